@@ -1,0 +1,721 @@
+=========================================
+Erwin-LDPC interface specification
+=========================================
+
+1. Overview
+===========
+
+Erwin-LDPC decodes quasi-cyclic non-binary LDPC codes over GF(4) and GF(32)
+that software loads into a run-time code table. Software places job
+descriptors in rings in system memory and rings a doorbell. The block fetches
+each descriptor, takes the job's frame of LLR vectors from the input stream,
+recovers the mother-code word from the rate-matched frame, decodes it in one
+of two decode contexts with a layered trellis EMS decoder, streams the
+information hard decisions on the output stream and writes a completion
+record back to memory.
+
+The block has one clock (``clk_i``) and one asynchronous active-low reset
+(``rst_ni``). The reset is released synchronously inside the block.
+
+The build options below are fixed at build time. The minimum build is selected
+with the define ``ERW_MIN_BUILD``.
+
+.. list-table:: Build options
+   :header-rows: 1
+
+   * - Option
+     - Default build
+     - Minimum build
+     - Effect when absent
+   * - ``HAS_GF32``
+     - 1
+     - 0
+     - A code with q = 32 is refused on commit.
+   * - ``HAS_HARQ``
+     - 1
+     - 0
+     - No HARQ buffers. Frames go straight into a decode context.
+   * - ``HAS_ENC``
+     - 1
+     - 0
+     - Encode descriptors complete with status ``DESC_INVALID``.
+
+2. Ports
+========
+
+Every port is synchronous to ``clk_i``. The table lists the ports of
+``erw_top``.
+
+.. list-table:: Top-level ports
+   :header-rows: 1
+
+   * - Port group
+     - Signals
+     - Width
+     - Notes
+   * - Clock and reset
+     - ``clk_i``, ``rst_ni``
+     - 1
+     - ``rst_ni`` is asynchronous, active low
+   * - AXI4-Lite subordinate
+     - ``s_axil_aw*``, ``s_axil_w*``, ``s_axil_b*``, ``s_axil_ar*``, ``s_axil_r*``
+     - address 16, data 32
+     - registers and code table window, ``*prot`` ignored
+   * - AXI4 manager
+     - ``m_axi_aw*``, ``m_axi_w*``, ``m_axi_b*``, ``m_axi_ar*``, ``m_axi_r*``
+     - address 32, data 128, ID 4
+     - descriptor reads and completion record writes
+   * - LLR stream in
+     - ``s_axis_tvalid_i``, ``s_axis_tready_o``, ``s_axis_tdata_i``, ``s_axis_tuser_i``, ``s_axis_tlast_i``
+     - data 512, user 8
+     - one frame per job, ``TLAST`` on the last beat
+   * - Bit stream out
+     - ``m_axis_tvalid_o``, ``m_axis_tready_i``, ``m_axis_tdata_o``, ``m_axis_tuser_o``, ``m_axis_tlast_o``
+     - data 256, user 8
+     - one packet per decoded job
+   * - Interrupt
+     - ``irq_o``
+     - 1
+     - level, high while an enabled cause is set
+
+The AXI4 manager issues single-beat transfers only: ``*len`` = 0,
+``*size`` = 4 (16 bytes), ``*burst`` = INCR, ``*id`` = 0, ``*cache`` = 0b0011
+and ``*prot`` = 0. It expects responses in order. Read data and write
+responses with any ``*resp`` other than OKAY are errors (section 9).
+
+On both streams ``TUSER[3:0]`` is the stream slot and ``TUSER[7:4]`` is the
+job sequence number. The input stream carries them on every beat, and the
+block samples them on the first beat of a frame. The output stream drives them
+on every beat.
+
+3. Reset
+========
+
+While ``rst_ni`` is low, and for two clock cycles after it rises, every valid
+and ready output of the block is low, so no port accepts or offers a transfer.
+The first transfer can be accepted in the third rising edge after ``rst_ni``
+rises. A reset abandons every job, frame, ring pointer and counter. Registers
+and the code table return to their reset values (the code table entries
+become invalid). An input frame that was partly received before the reset is
+not resumed: after the reset, the next beat on the input stream is taken as
+the first beat of a new frame.
+
+4. Data formats
+===============
+
+4.1 Fields
+----------
+
+GF(4) uses the polynomial x^2 + x + 1 and GF(32) uses x^5 + x^2 + 1. Bit i of
+a symbol is the coefficient of x^i. Addition is XOR.
+
+4.2 LLR vectors
+---------------
+
+An LLR vector holds one 8-bit cost per field element, element a in byte a.
+Lower cost means more likely. Only differences within a vector matter. A
+GF(4) vector takes 32 bits (16 per beat) and a GF(32) vector 256 bits (2 per
+beat). Frame symbol f occupies beat f div V at bit offset (f mod V) times the
+vector width, where V is 16 for GF(4) and 2 for GF(32). A frame of E symbols
+has ceil(E / V) beats, and the unused part of the last beat is ignored.
+
+4.3 Output bits
+---------------
+
+The output packet of a decode job holds the hard decisions of the K
+information symbols in index order, packed contiguously LSB first, log2(q)
+bits per symbol. It is cut into 256-bit beats, the last beat is padded with
+zeros and carries ``TLAST``. A GF(4) job with K = 3,456 takes 27 beats.
+
+4.4 Internal soft format
+------------------------
+
+Every stored soft vector is normalized, so its smallest cost is zero. It is
+kept as its hard decision z, the lowest index holding cost zero, and the q−1
+deltas D[e] = cost(z xor e), 8 bits each, saturating at 255.
+
+5. Codes
+========
+
+5.1 Code entries
+----------------
+
+A code entry describes a quasi-cyclic parity-check matrix of mb block rows and
+nb block columns of Z x Z circulants. Each block is either absent or holds a
+shift s (0 to Z−1) and a nonzero coefficient h. Check r of block row l meets
+symbol (r + s) mod Z of block column j with coefficient h, so the symbol index
+is n = j·Z + ((r + s) mod Z). A word c is a codeword when every check gives
+sum over n of h·c_n = 0 over GF(q). The last mb block columns are parity, so
+the mother code has N = nb·Z symbols and Km = (nb − mb)·Z information
+positions.
+
+A commit is refused unless every rule below holds. Blocks in columns at or
+beyond nb and in rows at or beyond mb are ignored.
+
+.. list-table:: Code entry rules
+   :header-rows: 1
+
+   * - Field
+     - GF(4)
+     - GF(32)
+   * - Z
+     - 8 to 160, multiple of 8
+     - 8 to 32, multiple of 8
+   * - nb
+     - 2 to 32
+     - 2 to 32
+   * - mb
+     - 1 to 6, less than nb
+     - 1 to 6, less than nb
+   * - N = nb·Z
+     - at most 3,888
+     - at most 1,024
+   * - blocks per row
+     - at least 2 in each of the mb rows
+     - at least 2 in each of the mb rows
+   * - present block
+     - shift below Z, coefficient 1 to 3
+     - shift below Z, coefficient 1 to 31
+
+5.2 Commit and lock
+-------------------
+
+An entry is valid after a successful commit. A write to the header or a block
+of an entry clears its valid and refused bits. A commit checks the rules of
+section 5.1 and sets either valid or refused. A refused commit also sets the
+interrupt cause ``CODE``.
+
+An entry is locked while any job that refers to it is in the job table, from
+the fetch of its descriptor to the write of its completion record. A write to
+any word of a locked entry, its commit word included, gets SLVERR and has no
+effect. Reads are always allowed. When a code table write and the validation
+of a descriptor that names the same entry fall in the same cycle, the
+validation goes first and the write gets SLVERR.
+
+6. Rate matching
+================
+
+A frame carries E symbols read from a circular buffer over the mother
+codeword. With S shortened and P punctured symbols:
+
+- K = Km − S is the number of information symbols delivered.
+- Shortened symbols are the last S information positions, n in [Km − S, Km).
+- Punctured symbols are the first P positions, n in [0, P).
+- The buffer holds the remaining L = N − S − P positions in increasing order.
+  Buffer index b maps to n = P + b when P + b < Km − S, else to n = P + b + S.
+- Frame symbol f (0 to E−1) is buffer index (k0 + f) mod L, so frame symbols
+  beyond L are repeats.
+
+Rate recovery normalizes every received vector, adds the vectors received for
+one position (normalizing the sum again and saturating each entry at 255),
+fills each shortened position with a certain zero symbol (cost 0 for element
+0 and 255 for every other element) and fills punctured and unsent positions
+with a zero vector (all costs 0, hard decision 0).
+
+The descriptor fields must satisfy 1 ≤ E ≤ 16,384, S ≤ Km − 1,
+P ≤ Km − S and k0 ≤ L − 1, or the job is invalid.
+
+7. Decoding
+===========
+
+7.1 Schedule
+------------
+
+Block row l of the code is layer l. One iteration runs layers 0 to mb−1 in
+order, and within a layer the checks in groups of eight (checks 8g to 8g+7).
+The result equals strictly sequential layered decoding. The scheduler's
+interlock stalls any group that would read a symbol whose update is still in
+the pipeline.
+
+7.2 Check and variable update
+-----------------------------
+
+The exact arithmetic is given below. It follows the trellis EMS with an extra
+column of "Low Latency T-EMS decoder for Non-Binary LDPC codes" (section III),
+with nr = 2, nc = 1 or 2 per job, and the layered min-max schedule of
+"Low-complexity Check Node Processing for Trellis Min-max Nonbinary LDPC
+Decoding" (Algorithm 1), without its half-row approximation.
+
+For a check m and each of its present columns p with symbol n and
+coefficient h:
+
+1. The permuted APP vector is U[a] = Q_n[h⁻¹·a]. Its hard decision is h·z_n.
+2. The old C2V vector R_old (6-bit costs) is regenerated from the check's
+   record (section 7.3), or is zero in the first iteration.
+3. V2C[a] = U[a] − R_old[a]. The 8-bit V2C vector V8 is V2C minus its minimum,
+   saturated at 255.
+4. z_p is the lowest index with V8[z_p] = 0. The delta-domain input (equation
+   (5) of the first reference) is dU_p[e] = min(V8[z_p xor e], 63) for e = 1
+   to q−1. β is the XOR of z_p over the check's present columns.
+
+The check node works on the delta rows e = 1 to q−1:
+
+5. m1[e] is the smallest dU_p[e] over the present columns and idx1[e] the
+   lowest column that holds it. m2[e] is the smallest over the other columns,
+   and idx2[e] the lowest column that holds it.
+6. The extra column (equation (10)) takes, for each e, the smallest of these
+   candidates, in this order, a later candidate winning only when its sum is
+   strictly smaller. Sums are compared at full precision.
+
+   a. The single deviation m1[e] at column idx1[e].
+   b. With nc = 2, for each pair of distinct nonzero rows a < b with
+      a xor b = e, in increasing a: m1[a] + m1[b] at columns idx1[a] and
+      idx1[b] when those differ, otherwise m1[a] + m2[b] at idx1[a] and
+      idx2[b], then m2[a] + m1[b] at idx2[a] and idx1[b].
+
+   dW[e] is the winning sum saturated at 63, and the configuration of e is the
+   set of its deviating columns.
+7. The output of column p for delta row e is given by equation (11) followed
+   by the fill. Because nr = 2, this equals dW[e] when the configuration of e
+   does not deviate in column p, otherwise m2[e] when idx1[e] = p, else
+   m1[e]. Entry 0 is 0.
+8. The offset clamp of equation (12) in cost form gives
+   max(dV − δ, 0), where δ is the OFFSET register latched when the job is
+   dispatched to the decoder.
+9. The new C2V vector in the normal domain is R_p[e xor β xor z_p] = dV'_p[e].
+
+The APP update of each column then follows:
+
+10. U_new[a] = V8[a] + R_p[a], minus its minimum, saturated at 255. The new
+    APP symbol is U_new inverse-permuted, Q_n[c] = U_new[h·c].
+
+A check is satisfied as read when the XOR over its present columns of h·z_n,
+the APP hard decisions read in step 1, is zero. A decision changed when the
+hard decision of U_new differs from h·z_n for some present column.
+
+7.3 Compressed check messages
+-----------------------------
+
+For every check the decoder keeps one record: for each e, dW[e], the
+configuration's deviating columns, m1[e], m2[e] and idx1[e], then z_p of every
+column and β. Steps 7 to 9 applied to the record regenerate every old C2V
+vector of the check on its next visit. The offset is fixed for the whole job,
+so a regenerated message always equals the message that was sent.
+
+7.4 Termination
+---------------
+
+One iteration runs every layer once. After an iteration in which every check
+was satisfied as read and no decision changed, decoding stops with success,
+unless the descriptor disables early termination. Otherwise decoding stops at
+the job's iteration cap. At the cap, when no decision changed in the last
+iteration, the status is success if every check of that iteration was
+satisfied as read. When a decision changed in the last iteration, the decoder
+runs one extra pass over all layers with every write suppressed and reports
+success if every check is satisfied in that pass. The reported iteration count
+does not include this pass. A decode that does not succeed completes with
+status ``DECODE_FAIL``, and its hard decisions are still delivered.
+
+7.5 Decode time
+---------------
+
+With D = 11 cycles from issue to write (GF(4)), G = Z/8 groups per layer and
+a job capped at I iterations, the decode of a GF(4) job takes at most
+
+  T_dec = I·mb·(G + D − 1) + mb·G + 2·D cycles,
+
+including the check-only pass. For the team's GF(4) code at I = 10 this is
+916 cycles. An urgent job that arrives while both contexts are busy starts
+decoding within T_dec of the decode in progress plus 200 cycles, provided no
+earlier urgent job is pending and the output stream is ready.
+
+8. Jobs
+=======
+
+8.1 Descriptor rings
+--------------------
+
+Three descriptor rings (0 urgent, 1 normal, 2 background) and one completion
+ring live in system memory. Each ring has a base address (16-byte aligned), a
+size in entries (2 to 65,535), a head and a tail. Software produces
+descriptors at the tail of a descriptor ring and writes the new TAIL (the
+doorbell). The block consumes at the head. The block produces completion
+records at the completion ring's tail, and software consumes them and writes
+its HEAD. A ring is empty when head equals tail. The completion ring is full
+when (tail + 1) mod size equals head. Entry i of a ring is at base + 16·i.
+
+The block fetches descriptors only while ``CTRL.ENABLE`` is set and the rings
+are not halted. It always fetches from the highest-priority non-empty ring
+whose head descriptor can enter the job table. A descriptor whose slot is
+still held by a live job waits at its ring head, and the lower rings may be
+served meanwhile.
+
+8.2 Descriptor
+--------------
+
+A descriptor is 16 bytes (one AXI beat), little-endian.
+
+.. list-table:: Descriptor layout
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 31:0
+     - ``tag``
+     - returned in the completion record
+   * - 35:32
+     - ``slot``
+     - stream slot, 0 to 7 for decode (also the HARQ process), 8 to 15 for encode
+   * - 39:36
+     - ``seq``
+     - sequence number, must match ``TUSER[7:4]`` of the frame
+   * - 43:40
+     - ``code``
+     - code table entry
+   * - 44
+     - ``encode``
+     - 1 for an encode job
+   * - 45
+     - ``harq_combine``
+     - 1 to combine with the HARQ process contents, 0 to start afresh
+   * - 46
+     - ``et_disable``
+     - 1 disables early termination
+   * - 49:48
+     - ``nc``
+     - deviations per configuration, 1 or 2
+   * - 60:56
+     - ``cap``
+     - iteration cap, 1 to 31
+   * - 79:64
+     - ``E``
+     - frame length in symbols
+   * - 95:80
+     - ``k0``
+     - buffer start offset
+   * - 111:96
+     - ``S``
+     - shortened symbols
+   * - 127:112
+     - ``P``
+     - punctured symbols
+
+Reserved bits are ignored. A descriptor is invalid when its code entry is not
+valid, its q is not supported by the build, nc is not 1 or 2, cap is 0, the
+slot does not suit the job kind, an encode job is requested without
+``HAS_ENC``, or E, S, P or k0 break the rules of section 6.
+
+8.3 Frames
+----------
+
+The input stream is consumed in arrival order. A frame is taken by the job in
+the job table whose slot equals ``TUSER[3:0]``, whose sequence number equals
+``TUSER[7:4]`` and which awaits its frame. A frame whose slot holds a waiting
+job with another sequence number is dropped at once when its number is older,
+that is when (job seq − frame seq) mod 16 is 1 to 7. Otherwise a frame that
+matches no job waits at the head of the stream. When it has waited for the
+frame timeout it is dropped and counted.
+
+A job whose frame has not started within the frame timeout completes with
+status ``FRAME_MISSING`` and frees its slot. Its timer runs only while the
+block could accept that frame, that is while the frame at the stream head (if
+any) is not waiting for a context. A FRAME_TIMEOUT of 0 disables both
+timeouts.
+
+A frame of an invalid job is consumed and dropped, and the job then completes
+with ``DESC_INVALID``. If it does not arrive within the frame timeout the job
+completes with ``DESC_INVALID`` at the timeout.
+
+8.4 Contexts and priority
+-------------------------
+
+When a frame starts, its job is bound to a free decode context, or else to a
+context that holds a loaded job of a lower class that has not started
+decoding (preemption). The frame is then written straight into that context.
+Decodes start in the order their contexts were bound, except that an urgent
+job goes first.
+
+Without HARQ, a frame that finds no context waits at the stream head, and a
+preempted job completes with status ``PREEMPTED``. While a fetched urgent job
+awaits its frame, a lower-class frame at the stream head that finds no context
+is consumed and dropped, and its job completes with ``PREEMPTED``.
+
+With HARQ built, a frame that finds no context is written into its HARQ
+process only, the job becomes ready at the frame's end and is loaded into the
+next context that comes free (highest class first, in order within a class).
+From its first beat, an urgent frame reserves the next context that comes
+free. A ready urgent job without a context preempts a loaded lower-class job
+that has not started. A preempted job stays ready in its HARQ process. When a
+frame of a HARQ job ends with a length error, the process is marked invalid,
+and the next frame on that process starts from zero vectors whatever its
+``harq_combine`` bit says. The completion record of that next job has
+``harq_reset`` set.
+
+8.5 Completion
+--------------
+
+After the last output beat of a decode job is accepted, the completion record
+is written to the completion ring. A job that ends without output (an error)
+completes when its error is found. Records are written in completion order.
+While the completion ring is full, completions are held back, and the output
+stream stalls once the internal completion queue is full.
+
+.. list-table:: Completion record layout (16 bytes)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 31:0
+     - ``tag``
+     - the descriptor's tag
+   * - 39:32
+     - ``status``
+     - section 8.6
+   * - 43:40
+     - ``slot``
+     - the descriptor's slot
+   * - 47:44
+     - ``seq``
+     - the descriptor's sequence number
+   * - 52:48
+     - ``iters``
+     - iterations run, 0 when not decoded
+   * - 53
+     - ``unsat``
+     - 1 when the final decisions do not satisfy every check
+   * - 54
+     - ``harq_reset``
+     - 1 when the HARQ process was restarted from zero (section 8.4)
+   * - 95:64
+     - ``latency``
+     - cycles from the frame's last input beat to the last output beat, 0 without output
+   * - 127:96
+     - reserved
+     - 0
+
+8.6 Status codes
+----------------
+
+The table gives every status code.
+
+.. list-table:: Status codes
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Meaning
+   * - 0
+     - ``OK``
+     - decoded, every check satisfied
+   * - 1
+     - ``DECODE_FAIL``
+     - decoded, some check unsatisfied
+   * - 2
+     - ``DESC_INVALID``
+     - descriptor refused (section 8.2)
+   * - 3
+     - ``FRAME_LENGTH``
+     - frame length differs from E, or ``TLAST`` early
+   * - 4
+     - ``FRAME_MISSING``
+     - no frame within the frame timeout
+   * - 5
+     - ``PREEMPTED``
+     - preempted in a build without HARQ
+
+9. Errors
+=========
+
+Every error case and its outcome is listed below.
+
+.. list-table:: Error outcomes
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+     - Interrupt cause
+   * - invalid descriptor
+     - its frame is consumed and dropped, the job completes with ``DESC_INVALID``
+     - ``ERR``
+   * - frame of more or fewer beats than ceil(E/V), or ``TLAST`` early
+     - beats up to ``TLAST`` are consumed and dropped, the job completes with ``FRAME_LENGTH``
+     - ``ERR``
+   * - no frame for a fetched job within the frame timeout
+     - the job completes with ``FRAME_MISSING``
+     - ``ERR``
+   * - frame for no job within the frame timeout, or with an older sequence number
+     - the frame is consumed and dropped, ``CNT_DROPS`` counts it
+     - ``DROP``
+   * - job preempted in a build without HARQ
+     - the job completes with ``PREEMPTED``
+     - ``ERR``
+   * - decode failure
+     - the job completes with ``DECODE_FAIL`` and its output
+     - ``FAIL``
+   * - AXI error response on a descriptor read or record write
+     - all rings halt, ``STATUS.HALTED`` and ``FATAL_INFO`` are set, jobs in progress finish but no record is written
+     - ``FATAL``
+   * - AXI-Lite write to a locked code entry, to a read-only or unmapped address
+     - SLVERR, no effect
+     - none
+   * - AXI-Lite read of an unmapped address
+     - SLVERR, data 0
+     - none
+
+Writing 1 to ``IRQ_STATUS.FATAL`` clears the halt. The rings then resume from
+their current heads, and the record that failed is not written again.
+
+10. Registers
+=============
+
+All registers are 32 bits wide at 4-byte aligned addresses. Byte strobes are
+ignored: a write replaces the whole register. The table lists the register
+map.
+
+.. list-table:: Register map
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0000
+     - ``ID``
+     - RO
+     - 0xE701000x
+     - [31:24] 0xE7, [23:16] version 0x01, [2] ``HAS_ENC``, [1] ``HAS_HARQ``, [0] ``HAS_GF32``
+   * - 0x0004
+     - ``CTRL``
+     - RW
+     - 0
+     - [0] ``ENABLE``, descriptor fetching on
+   * - 0x0008
+     - ``STATUS``
+     - RO
+     - 0x2
+     - [0] ``HALTED``, [1] ``IDLE`` no live job, [3:2] context busy
+   * - 0x000C
+     - ``OFFSET``
+     - RW
+     - 1
+     - [5:0] offset δ
+   * - 0x0010
+     - ``FRAME_TIMEOUT``
+     - RW
+     - 65,536
+     - [23:0] cycles, 0 disables
+   * - 0x0014
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - [0] ``CPL``, [1] ``ERR``, [2] ``FAIL``, [3] ``DROP``, [4] ``FATAL``, [5] ``CODE``
+   * - 0x0018
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - same bits as ``IRQ_STATUS``
+   * - 0x001C
+     - ``ERR_INFO``
+     - RO
+     - 0
+     - last error completion: [7:0] status, [11:8] slot, [15:12] seq
+   * - 0x0020
+     - ``FATAL_INFO``
+     - RO
+     - 0
+     - [0] 1 for a record write, 0 for a descriptor read, [2:1] ring, [5:4] AXI response
+   * - 0x0040 + 16·r
+     - ``RING_BASE`` r
+     - RW
+     - 0
+     - [31:4] base address, [3:0] read as 0
+   * - 0x0044 + 16·r
+     - ``RING_SIZE`` r
+     - RW
+     - 0
+     - [15:0] entries
+   * - 0x0048 + 16·r
+     - ``RING_HEAD`` r
+     - RO for r < 3, RW for r = 3
+     - 0
+     - [15:0]
+   * - 0x004C + 16·r
+     - ``RING_TAIL`` r
+     - RW for r < 3, RO for r = 3
+     - 0
+     - [15:0]
+   * - 0x0080
+     - ``CNT_FRAMES``
+     - RO, write clears
+     - 0
+     - decoded jobs (``OK`` and ``DECODE_FAIL``)
+   * - 0x0084
+     - ``CNT_ITERS``
+     - RO, write clears
+     - 0
+     - sum of iterations of decoded jobs
+   * - 0x0088
+     - ``CNT_FAILS``
+     - RO, write clears
+     - 0
+     - ``DECODE_FAIL`` completions
+   * - 0x008C
+     - ``CNT_LAT_MAX``
+     - RO, write clears
+     - 0
+     - largest latency field of any completion
+   * - 0x0090
+     - ``CNT_DROPS``
+     - RO, write clears
+     - 0
+     - dropped frames
+   * - 0x0094
+     - ``CNT_ERRORS``
+     - RO, write clears
+     - 0
+     - completions with status 2 or above
+   * - 0x4000 + 0x400·c
+     - ``CODE_HDR`` c
+     - RW
+     - 0
+     - [0] q32 (0 for GF(4)), [15:8] Z, [21:16] nb, [26:24] mb
+   * - 0x4004 + 0x400·c
+     - ``CODE_CMD`` c
+     - W: [0] commit; R: status
+     - 0
+     - read [0] valid, [1] locked, [2] refused
+   * - 0x4100 + 0x400·c + 4·(32·l + j)
+     - ``CODE_BLK`` c, l, j
+     - RW
+     - 0
+     - [7:0] shift, [12:8] coefficient, [15] present
+
+Ring index r is 0 urgent, 1 normal, 2 background and 3 completion. A write to
+``RING_BASE`` or ``RING_SIZE`` while ``CTRL.ENABLE`` is set gets SLVERR and has
+no effect. A write to ``RING_SIZE`` resets that ring's head and tail to 0. A
+write of a ``RING_TAIL`` (or completion ``RING_HEAD``) value not below the
+ring's size gets SLVERR and has no effect. Counters saturate at their maximum.
+Unused register bits read as 0. Addresses in the code window that hold no
+word of section 5 are unmapped.
+
+11. Conflicts and ordering
+==========================
+
+The table gives the outcome wherever two requests can meet on one resource.
+
+.. list-table:: Conflicts
+   :header-rows: 1
+
+   * - Meeting requests
+     - Outcome
+   * - code table write and a job using the entry
+     - the write gets SLVERR (section 5.2)
+   * - code table write and descriptor validation in the same cycle
+     - the validation goes first
+   * - doorbell write and a fetch of the same ring
+     - the fetch uses the tail value before the write, so the new descriptor is fetched later
+   * - two descriptors for one live slot
+     - the second waits at its ring head until the first completes
+   * - two frames for one slot
+     - the first frame goes to the waiting job, the second waits for the next job of that slot
+   * - OFFSET write during a decode
+     - takes effect from the next dispatched job
+   * - completion ring HEAD write and a record write
+     - the record write uses the head value before the write
+   * - IRQ_STATUS write-one-to-clear and a new event of the same cause in one cycle
+     - the cause stays set
+   * - counter write and an increment in one cycle
+     - the counter reads 0 afterwards

@@ -1,0 +1,463 @@
+// =============================================================================
+// erw_pkg.sv : shared widths, fields, records and build options
+// =============================================================================
+
+package erw_pkg;
+
+  // ===========================================================================
+  // Build options
+  // ===========================================================================
+
+`ifdef ERW_MIN_BUILD
+  localparam bit HAS_GF32 = 1'b0;
+  localparam bit HAS_HARQ = 1'b0;
+  localparam bit HAS_ENC  = 1'b0;
+`else
+  localparam bit HAS_GF32 = 1'b1;
+  localparam bit HAS_HARQ = 1'b1;
+  localparam bit HAS_ENC  = 1'b1;
+`endif
+
+  localparam logic [7:0] ID_MAGIC   = 8'hE7;
+  localparam logic [7:0] ID_VERSION = 8'h01;
+
+  // ===========================================================================
+  // External interface widths
+  // ===========================================================================
+
+  localparam int AXIL_ADDR_W = 16;
+  localparam int AXIL_DATA_W = 32;
+  localparam int AXI_ADDR_W  = 32;
+  localparam int AXI_DATA_W  = 128;
+  localparam int AXI_STRB_W  = AXI_DATA_W / 8;
+  localparam int AXI_ID_W    = 4;
+  localparam int LLR_DATA_W  = 512;
+  localparam int OUT_DATA_W  = 256;
+  localparam int TUSER_W     = 8;
+
+  // ===========================================================================
+  // Code and memory geometry
+  // ===========================================================================
+
+  localparam int NUM_CODES   = 16;
+  localparam int CODE_W      = 4;
+  localparam int MAX_COLS    = 32;
+  localparam int COL_W       = 5;
+  localparam int MAX_ROWS    = 6;
+  localparam int ROW_W       = 3;
+  localparam int MAX_Z       = 160;
+  localparam int Z_W         = 8;
+  localparam int MAX_Z32     = 32;
+  localparam int MAX_N4      = 3888;
+  localparam int MAX_N32     = 1024;
+  localparam int POS_W       = 12;
+  localparam int LANES       = 8;
+  localparam int LANE_W      = 3;
+  localparam int NUM_CNU     = LANES;
+  localparam int BANK_WORDS  = MAX_Z / LANES;
+  localparam int WORD_W      = 5;
+  localparam int MAX_GROUPS  = MAX_ROWS * BANK_WORDS;
+  localparam int GROUP_W     = 7;
+  localparam int NUM_CTX     = 2;
+  localparam int NUM_SLOTS   = 16;
+  localparam int SLOT_W      = 4;
+  localparam int SEQ_W       = 4;
+  localparam int NUM_RINGS   = 3;
+  localparam int RING_PTR_W  = 16;
+  localparam int ITER_W      = 5;
+  localparam int MAX_ITER    = 31;
+  localparam int E_W         = 16;
+  localparam int E_MAX       = 16384;
+  localparam int TIMEOUT_W   = 24;
+  localparam int LAT_W       = 32;
+
+  // ===========================================================================
+  // Number formats
+  // ===========================================================================
+
+  localparam int COST_W   = 8;
+  localparam int C2V_W    = 6;
+  localparam int OFFSET_W = 6;
+  localparam logic [COST_W-1:0] COST_MAX = '1;
+  localparam logic [C2V_W-1:0] C2V_MAX = '1;
+
+  localparam int Q4       = 4;
+  localparam int Q32      = 32;
+  localparam int GF4_W    = 2;
+  localparam int GF32_W   = 5;
+  localparam int GF_W     = 5;
+
+  // A stored symbol is q bytes: byte 0 holds z, byte e holds the delta of
+  // z xor e. GF(4) symbols use the low four bytes of a slot.
+  localparam int SYM4_W   = Q4 * COST_W;
+  localparam int SYM32_W  = Q32 * COST_W;
+  localparam int SYM_W    = HAS_GF32 ? SYM32_W : SYM4_W;
+  localparam int SYMS_PER_BEAT4  = LLR_DATA_W / SYM4_W;
+  localparam int SYMS_PER_BEAT32 = LLR_DATA_W / SYM32_W;
+
+  typedef logic [COST_W-1:0] cost_t;
+  typedef logic [C2V_W-1:0] c2v_t;
+  typedef logic [Q4-1:0][COST_W-1:0] sym4_t;
+  typedef logic [Q4-1:0][C2V_W-1:0] c2v4_t;
+  typedef logic [SYM_W-1:0] sym_slot_t;
+
+  // ===========================================================================
+  // Decode pipeline timing (GF(4))
+  // ===========================================================================
+
+  // Issue in cycle 0, CNU inputs in cycle APP_RD_LAT, CNU outputs and the
+  // APP and C2V writes in cycle APP_RD_LAT + CNU4_LAT. A group issued
+  // DEC4_DEPTH cycles after another sees all of its writes.
+  localparam int APP_RD_LAT  = 3;
+  localparam int CNU4_LAT    = 7;
+  localparam int DEC4_WB     = APP_RD_LAT + CNU4_LAT;
+  localparam int DEC4_DEPTH  = DEC4_WB + 1;
+  localparam int CT_RD_LAT   = 1;
+
+  // ===========================================================================
+  // Field tables
+  // ===========================================================================
+
+  // GF(4), x^2 + x + 1, alpha = x
+  localparam logic [GF4_W-1:0] GF4_EXP[3] = '{2'd1, 2'd2, 2'd3};
+  localparam logic [1:0] GF4_LOG[4] = '{2'd0, 2'd0, 2'd1, 2'd2};
+
+  // GF(32), x^5 + x^2 + 1, alpha = x
+  localparam logic [GF32_W-1:0] GF32_EXP[31] = '{
+    5'd1,  5'd2,  5'd4,  5'd8,  5'd16, 5'd5,  5'd10, 5'd20,
+    5'd13, 5'd26, 5'd17, 5'd7,  5'd14, 5'd28, 5'd29, 5'd31,
+    5'd27, 5'd19, 5'd3,  5'd6,  5'd12, 5'd24, 5'd21, 5'd15,
+    5'd30, 5'd25, 5'd23, 5'd11, 5'd22, 5'd9,  5'd18
+  };
+  localparam logic [4:0] GF32_LOG[32] = '{
+    5'd0,  5'd0,  5'd1,  5'd18, 5'd2,  5'd5,  5'd19, 5'd11,
+    5'd3,  5'd29, 5'd6,  5'd27, 5'd20, 5'd8,  5'd12, 5'd23,
+    5'd4,  5'd10, 5'd30, 5'd17, 5'd7,  5'd22, 5'd28, 5'd26,
+    5'd21, 5'd25, 5'd9,  5'd16, 5'd13, 5'd14, 5'd24, 5'd15
+  };
+
+  function automatic logic [GF4_W-1:0] gf4_mul(input logic [GF4_W-1:0] a,
+                                               input logic [GF4_W-1:0] b);
+    if (a == '0 || b == '0) return '0;
+    return GF4_EXP[(int'(GF4_LOG[a]) + int'(GF4_LOG[b])) % 3];
+  endfunction
+
+  function automatic logic [GF4_W-1:0] gf4_inv(input logic [GF4_W-1:0] a);
+    if (a == '0) return '0;
+    return GF4_EXP[(3 - int'(GF4_LOG[a])) % 3];
+  endfunction
+
+  function automatic logic [GF32_W-1:0] gf32_mul(input logic [GF32_W-1:0] a,
+                                                 input logic [GF32_W-1:0] b);
+    if (a == '0 || b == '0) return '0;
+    return GF32_EXP[(int'(GF32_LOG[a]) + int'(GF32_LOG[b])) % 31];
+  endfunction
+
+  function automatic logic [GF32_W-1:0] gf32_inv(input logic [GF32_W-1:0] a);
+    if (a == '0) return '0;
+    return GF32_EXP[(31 - int'(GF32_LOG[a])) % 31];
+  endfunction
+
+  // ===========================================================================
+  // Code table
+  // ===========================================================================
+
+  typedef struct packed {
+    logic            q32;
+    logic [Z_W-1:0]  z;
+    logic [5:0]      nb;
+    logic [ROW_W-1:0] mb;
+  } code_hdr_t;
+
+  typedef struct packed {
+    logic              present;
+    logic [GF_W-1:0]   coef;
+    logic [Z_W-1:0]    shift;
+  } code_blk_t;
+
+  typedef code_blk_t [MAX_COLS-1:0] code_row_t;
+
+  // Window words, byte offset from the window base divided by four
+  localparam int CT_WIN_BASE    = 'h4000;
+  localparam int CT_ENTRY_BYTES = 'h0400;
+  localparam int CT_ADDR_W      = 12;
+  localparam int CT_WORD_HDR    = 0;
+  localparam int CT_WORD_CMD    = 1;
+  localparam int CT_WORD_BLK    = 64;
+
+  typedef struct packed {
+    logic                   write;
+    logic [CT_ADDR_W-1:0]   addr;
+    logic [AXIL_DATA_W-1:0] wdata;
+  } ct_req_t;
+
+  typedef struct packed {
+    logic                   err;
+    logic [AXIL_DATA_W-1:0] rdata;
+  } ct_rsp_t;
+
+  // ===========================================================================
+  // Descriptor and completion record
+  // ===========================================================================
+
+  typedef struct packed {
+    logic [15:0]       p;
+    logic [15:0]       s;
+    logic [15:0]       k0;
+    logic [E_W-1:0]    e;
+    logic [2:0]        rsvd2;
+    logic [ITER_W-1:0] cap;
+    logic [5:0]        rsvd1;
+    logic [1:0]        nc;
+    logic              rsvd0;
+    logic              et_disable;
+    logic              harq_combine;
+    logic              encode;
+    logic [CODE_W-1:0] code;
+    logic [SEQ_W-1:0]  seq;
+    logic [SLOT_W-1:0] slot;
+    logic [31:0]       tag;
+  } desc_t;
+
+  typedef enum logic [7:0] {
+    ST_OK           = 8'd0,
+    ST_DECODE_FAIL  = 8'd1,
+    ST_DESC_INVALID = 8'd2,
+    ST_FRAME_LENGTH = 8'd3,
+    ST_FRAME_MISSING = 8'd4,
+    ST_PREEMPTED    = 8'd5
+  } status_e;
+
+  typedef struct packed {
+    logic [31:0]       rsvd3;
+    logic [LAT_W-1:0]  latency;
+    logic [8:0]        rsvd1;
+    logic              harq_reset;
+    logic              unsat;
+    logic [ITER_W-1:0] iters;
+    logic [SEQ_W-1:0]  seq;
+    logic [SLOT_W-1:0] slot;
+    status_e           status;
+    logic [31:0]       tag;
+  } cpl_t;
+
+  typedef enum logic [1:0] {
+    CLASS_URGENT     = 2'd0,
+    CLASS_NORMAL     = 2'd1,
+    CLASS_BACKGROUND = 2'd2
+  } class_e;
+
+  // ===========================================================================
+  // Registers
+  // ===========================================================================
+
+  localparam logic [AXIL_ADDR_W-1:0] REG_ID            = 16'h0000;
+  localparam logic [AXIL_ADDR_W-1:0] REG_CTRL          = 16'h0004;
+  localparam logic [AXIL_ADDR_W-1:0] REG_STATUS        = 16'h0008;
+  localparam logic [AXIL_ADDR_W-1:0] REG_OFFSET        = 16'h000C;
+  localparam logic [AXIL_ADDR_W-1:0] REG_FRAME_TIMEOUT = 16'h0010;
+  localparam logic [AXIL_ADDR_W-1:0] REG_IRQ_STATUS    = 16'h0014;
+  localparam logic [AXIL_ADDR_W-1:0] REG_IRQ_ENABLE    = 16'h0018;
+  localparam logic [AXIL_ADDR_W-1:0] REG_ERR_INFO      = 16'h001C;
+  localparam logic [AXIL_ADDR_W-1:0] REG_FATAL_INFO    = 16'h0020;
+  localparam logic [AXIL_ADDR_W-1:0] REG_RING_BASE     = 16'h0040;
+  localparam int                     RING_STRIDE       = 'h0010;
+  localparam logic [AXIL_ADDR_W-1:0] REG_CNT_FRAMES    = 16'h0080;
+  localparam logic [AXIL_ADDR_W-1:0] REG_CNT_ITERS     = 16'h0084;
+  localparam logic [AXIL_ADDR_W-1:0] REG_CNT_FAILS     = 16'h0088;
+  localparam logic [AXIL_ADDR_W-1:0] REG_CNT_LAT_MAX   = 16'h008C;
+  localparam logic [AXIL_ADDR_W-1:0] REG_CNT_DROPS     = 16'h0090;
+  localparam logic [AXIL_ADDR_W-1:0] REG_CNT_ERRORS    = 16'h0094;
+
+  localparam logic [OFFSET_W-1:0]  OFFSET_RESET  = 6'd1;
+  localparam logic [TIMEOUT_W-1:0] TIMEOUT_RESET = 24'd65536;
+
+  localparam int IRQ_CPL   = 0;
+  localparam int IRQ_ERR   = 1;
+  localparam int IRQ_FAIL  = 2;
+  localparam int IRQ_DROP  = 3;
+  localparam int IRQ_FATAL = 4;
+  localparam int IRQ_CODE  = 5;
+  localparam int IRQ_W     = 6;
+
+  typedef struct packed {
+    logic                                   enable;
+    logic [OFFSET_W-1:0]                    offset;
+    logic [TIMEOUT_W-1:0]                   frame_timeout;
+    logic [NUM_RINGS:0][AXI_ADDR_W-1:0]     ring_base;
+    logic [NUM_RINGS:0][RING_PTR_W-1:0]     ring_size;
+    logic [NUM_RINGS-1:0][RING_PTR_W-1:0]   desc_tail;
+    logic [RING_PTR_W-1:0]                  cpl_head;
+    logic [NUM_RINGS:0]                     ring_reset;
+    logic                                   fatal_clear;
+  } csr_cfg_t;
+
+  typedef struct packed {
+    logic [NUM_RINGS-1:0][RING_PTR_W-1:0]   desc_head;
+    logic [RING_PTR_W-1:0]                  cpl_tail;
+    logic                                   halted;
+    logic                                   idle;
+    logic [NUM_CTX-1:0]                     ctx_busy;
+    logic [15:0]                            err_info;
+    logic [7:0]                             fatal_info;
+  } jobq_stat_t;
+
+  typedef struct packed {
+    logic              cpl;
+    logic              err;
+    logic              fail;
+    logic              drop;
+    logic              fatal;
+    logic              decoded;
+    logic [ITER_W-1:0] iters;
+    logic [LAT_W-1:0]  latency;
+  } jobq_evt_t;
+
+  // ===========================================================================
+  // Job commands between units
+  // ===========================================================================
+
+  typedef enum logic [0:0] {
+    FRM_ACCEPT = 1'b0,
+    FRM_DROP   = 1'b1
+  } frm_act_e;
+
+  typedef struct packed {
+    frm_act_e          act;
+    logic              ctx;
+    code_hdr_t         hdr;
+    logic [E_W-1:0]    e;
+    logic [15:0]       k0;
+    logic [15:0]       s;
+    logic [15:0]       p;
+  } frm_act_t;
+
+  typedef struct packed {
+    logic              ctx;
+    logic              dropped;
+    logic              len_err;
+  } frm_done_t;
+
+  typedef struct packed {
+    logic                ctx;
+    logic [SLOT_W-1:0]   slot;
+    logic [CODE_W-1:0]   code;
+    code_hdr_t           hdr;
+    logic                nc2;
+    logic [ITER_W-1:0]   cap;
+    logic                et_disable;
+    logic [OFFSET_W-1:0] offset;
+  } dec_cmd_t;
+
+  typedef struct packed {
+    logic              ctx;
+    logic [SLOT_W-1:0] slot;
+    logic [ITER_W-1:0] iters;
+    logic              ok;
+  } dec_done_t;
+
+  typedef struct packed {
+    logic              ctx;
+    logic [SLOT_W-1:0] slot;
+    logic [SEQ_W-1:0]  seq;
+    code_hdr_t         hdr;
+    logic [15:0]       s;
+  } out_cmd_t;
+
+  typedef struct packed {
+    logic              ctx;
+    logic [SLOT_W-1:0] slot;
+  } out_done_t;
+
+  // ===========================================================================
+  // Decode core buses
+  // ===========================================================================
+
+  typedef struct packed {
+    logic [MAX_COLS-1:0]                  col_en;
+    logic [MAX_COLS-1:0][WORD_W-1:0]      word;
+    logic [MAX_COLS-1:0][LANE_W-1:0]      rot;
+    logic [MAX_COLS-1:0][GF_W-1:0]        coef;
+    logic [WORD_W-1:0]                    last_word;
+  } app_addr_t;
+
+  typedef struct packed {
+    logic                 valid;
+    logic                 ctx;
+    logic                 q32;
+    app_addr_t            addr;
+    logic [GROUP_W-1:0]   group;
+    logic                 first_iter;
+    logic [OFFSET_W-1:0]  offset;
+  } dec_issue_t;
+
+  typedef struct packed {
+    logic                 valid;
+    logic [MAX_COLS-1:0]  col_en;
+    logic                 nc2;
+    logic [OFFSET_W-1:0]  offset;
+  } cnu_ctl_t;
+
+  typedef struct packed {
+    logic                 valid;
+    logic                 ctx;
+    app_addr_t            addr;
+    logic [GROUP_W-1:0]   group;
+  } dec_wb_t;
+
+  typedef logic [MAX_COLS-1:0][SYM4_W-1:0] cnu_app4_t;
+  typedef logic [MAX_COLS-1:0][Q4*C2V_W-1:0] cnu_c2v4_t;
+
+  // ===========================================================================
+  // Compressed C2V record (GF(4))
+  // ===========================================================================
+
+  typedef struct packed {
+    logic [C2V_W-1:0] w;
+    logic             dev1_valid;
+    logic [COL_W-1:0] dev1_col;
+    logic             dev0_valid;
+    logic [COL_W-1:0] dev0_col;
+    logic [C2V_W-1:0] m1;
+    logic [C2V_W-1:0] m2;
+    logic [COL_W-1:0] idx1;
+  } c2v_row_t;
+
+  typedef struct packed {
+    logic [MAX_COLS-1:0][GF4_W-1:0] zp;
+    logic [GF4_W-1:0]               beta;
+    c2v_row_t [Q4-2:0]              row;
+  } c2v_rec4_t;
+
+  localparam int C2V_REC4_W = $bits(c2v_rec4_t);
+
+  // One delta-domain output entry of column p for delta row e, before the
+  // offset: the extra column where the configuration of e does not deviate
+  // in p, else the row minimum that excludes p.
+  function automatic logic [C2V_W-1:0] c2v_select(input c2v_row_t r,
+                                                  input logic [COL_W-1:0] p);
+    logic deviates;
+    deviates = (r.dev0_valid && r.dev0_col == p) || (r.dev1_valid && r.dev1_col == p);
+    if (!deviates) return r.w;
+    if (r.idx1 == p) return r.m2;
+    return r.m1;
+  endfunction
+
+  // Cost vector of column p in the normal domain, offset applied
+  function automatic logic [Q4-1:0][C2V_W-1:0] c2v_regen4(input c2v_rec4_t rec,
+                                                         input logic [COL_W-1:0] p,
+                                                         input logic [OFFSET_W-1:0] offset);
+    logic [Q4-1:0][C2V_W-1:0] vec;
+    logic [GF4_W-1:0] base;
+    logic [C2V_W-1:0] dv;
+    base = rec.beta ^ rec.zp[p];
+    vec = '0;
+    for (int e = 1; e < Q4; e++) begin
+      dv = c2v_select(rec.row[e-1], p);
+      dv = (dv > offset) ? dv - offset : '0;
+      vec[base ^ GF4_W'(e)] = dv;
+    end
+    return vec;
+  endfunction
+
+endpackage
