@@ -1,0 +1,35 @@
+[tasks]
+account
+urgent
+cover
+
+[options]
+account: mode prove
+account: depth 2
+urgent: mode prove
+cover: mode cover
+cover: depth 20
+
+[engines]
+account: smtbmc bitwuzla
+urgent: abc pdr
+cover: smtbmc bitwuzla
+
+[script]
+account: read_slang -DJOBQ_ACCOUNT -DJOBQ_TAG -I. erw_pkg.sv erw_jobq_fetch.sv erw_jobq_table.sv erw_jobq_cpl.sv erw_jobq.sv jobq_formal.sv --top jobq_formal
+cover: read_slang -DJOBQ_COVER -I. erw_pkg.sv erw_jobq_fetch.sv erw_jobq_table.sv erw_jobq_cpl.sv erw_jobq.sv jobq_formal.sv --top jobq_formal
+urgent: read_slang -DJOBQ_URGENT -I. erw_pkg.sv erw_jobq_fetch.sv erw_jobq_table.sv erw_jobq_cpl.sv erw_jobq.sv jobq_formal.sv --top jobq_formal
+prep -flatten -top jobq_formal
+# Timer values and the descriptor check result are left free, which only
+# adds behaviour, so a proof with them free holds for the design
+cutpoint w:u_dut.u_table.wait_over w:u_dut.u_table.head_expired w:u_dut.chk_bad w:u_dut.u_fetch.buf_q
+opt_clean
+
+[files]
+../../../rtl/erw_assert.svh
+../../../rtl/erw_pkg.sv
+../../../rtl/erw_jobq_fetch.sv
+../../../rtl/erw_jobq_table.sv
+../../../rtl/erw_jobq_cpl.sv
+../../../rtl/erw_jobq.sv
+jobq_formal.sv

@@ -1,0 +1,444 @@
+// =============================================================================
+// jobq_formal.sv : job queue proof harness, job accounting and urgent wait
+// =============================================================================
+
+module jobq_formal
+  import erw_pkg::*;
+(
+  input  logic                      clk_i,
+
+  input  logic                      m_axi_awready_i,
+  input  logic                      m_axi_wready_i,
+  input  logic                      m_axi_bvalid_i,
+  input  logic                      m_axi_arready_i,
+  input  logic                      m_axi_rvalid_i,
+  input  logic [AXI_DATA_W-1:0]     m_axi_rdata_i,
+
+  input  logic                      enable_i,
+  input  logic [OFFSET_W-1:0]       offset_i,
+  input  logic [NUM_RINGS-1:0][RING_PTR_W-1:0] desc_tail_i,
+  input  logic [RING_PTR_W-1:0]     cpl_head_i,
+  input  logic [NUM_RINGS:0]        ring_reset_i,
+  input  logic                      fatal_clear_i,
+
+  input  logic [NUM_CODES-1:0]      code_valid_i,
+  input  code_hdr_t [NUM_CODES-1:0] code_hdr_i,
+
+  input  logic                      frm_head_valid_i,
+  input  logic [SLOT_W-1:0]         frm_slot_i,
+  input  logic [SEQ_W-1:0]          frm_seq_i,
+  input  logic                      frm_last_i,
+  input  logic                      frm_done_valid_i,
+  input  frm_done_t                 frm_done_i,
+  input  logic                      dec_cmd_ready_i,
+  input  logic                      dec_done_valid_i,
+  input  dec_done_t                 dec_done_i,
+  input  logic                      out_cmd_ready_i,
+  input  logic                      out_done_valid_i,
+  input  out_done_t                 out_done_i
+);
+
+  // ===========================================================================
+  // Reset in the first cycle only
+  // ===========================================================================
+
+  logic init_q = 1'b1;
+  logic rst_n;
+
+  always_ff @(posedge clk_i) init_q <= 1'b0;
+
+  assign rst_n = !init_q;
+
+  // ===========================================================================
+  // Design under proof
+  // ===========================================================================
+
+  logic                  awvalid;
+  logic [AXI_ID_W-1:0]   awid;
+  logic [AXI_ADDR_W-1:0] awaddr;
+  logic [7:0]            awlen;
+  logic [2:0]            awsize;
+  logic [1:0]            awburst;
+  logic [3:0]            awcache;
+  logic [2:0]            awprot;
+  logic                  wvalid;
+  logic [AXI_DATA_W-1:0] wdata;
+  logic [AXI_STRB_W-1:0] wstrb;
+  logic                  wlast;
+  logic                  bready;
+  logic                  arvalid;
+  logic [AXI_ID_W-1:0]   arid;
+  logic [AXI_ADDR_W-1:0] araddr;
+  logic [7:0]            arlen;
+  logic [2:0]            arsize;
+  logic [1:0]            arburst;
+  logic [3:0]            arcache;
+  logic [2:0]            arprot;
+  logic                  rready;
+  csr_cfg_t              cfg;
+  jobq_stat_t            stat;
+  jobq_evt_t             evt;
+  logic [NUM_CODES-1:0]  code_lock;
+  logic                  frm_act_valid;
+  frm_act_t              frm_act;
+  logic                  dec_cmd_valid;
+  dec_cmd_t              dec_cmd;
+  logic                  out_cmd_valid;
+  out_cmd_t              out_cmd;
+
+  erw_jobq u_dut (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_n),
+    .m_axi_awvalid_o  (awvalid),
+    .m_axi_awready_i  (m_axi_awready_i),
+    .m_axi_awid_o     (awid),
+    .m_axi_awaddr_o   (awaddr),
+    .m_axi_awlen_o    (awlen),
+    .m_axi_awsize_o   (awsize),
+    .m_axi_awburst_o  (awburst),
+    .m_axi_awcache_o  (awcache),
+    .m_axi_awprot_o   (awprot),
+    .m_axi_wvalid_o   (wvalid),
+    .m_axi_wready_i   (m_axi_wready_i),
+    .m_axi_wdata_o    (wdata),
+    .m_axi_wstrb_o    (wstrb),
+    .m_axi_wlast_o    (wlast),
+    .m_axi_bvalid_i   (m_axi_bvalid_i),
+    .m_axi_bready_o   (bready),
+    .m_axi_bid_i      ('0),
+    .m_axi_bresp_i    (2'b00),
+    .m_axi_arvalid_o  (arvalid),
+    .m_axi_arready_i  (m_axi_arready_i),
+    .m_axi_arid_o     (arid),
+    .m_axi_araddr_o   (araddr),
+    .m_axi_arlen_o    (arlen),
+    .m_axi_arsize_o   (arsize),
+    .m_axi_arburst_o  (arburst),
+    .m_axi_arcache_o  (arcache),
+    .m_axi_arprot_o   (arprot),
+    .m_axi_rvalid_i   (m_axi_rvalid_i),
+    .m_axi_rready_o   (rready),
+    .m_axi_rid_i      ('0),
+    .m_axi_rdata_i    (m_axi_rdata_i),
+    .m_axi_rresp_i    (2'b00),
+    .m_axi_rlast_i    (1'b1),
+    .cfg_i            (cfg),
+    .stat_o           (stat),
+    .evt_o            (evt),
+    .code_valid_i     (code_valid_i),
+    .code_hdr_i       (code_hdr_i),
+    .code_lock_o      (code_lock),
+    .frm_head_valid_i (frm_head_valid_i),
+    .frm_slot_i       (frm_slot_i),
+    .frm_seq_i        (frm_seq_i),
+    .frm_act_valid_o  (frm_act_valid),
+    .frm_act_o        (frm_act),
+    .frm_last_i       (frm_last_i),
+    .frm_done_valid_i (frm_done_valid_i),
+    .frm_done_i       (frm_done_i),
+    .dec_cmd_valid_o  (dec_cmd_valid),
+    .dec_cmd_ready_i  (dec_cmd_ready_i),
+    .dec_cmd_o        (dec_cmd),
+    .dec_done_valid_i (dec_done_valid_i),
+    .dec_done_i       (dec_done_i),
+    .out_cmd_valid_o  (out_cmd_valid),
+    .out_cmd_ready_i  (out_cmd_ready_i),
+    .out_cmd_o        (out_cmd),
+    .out_done_valid_i (out_done_valid_i),
+    .out_done_i       (out_done_i)
+  );
+
+  // ===========================================================================
+  // Environment
+  // ===========================================================================
+
+  (* anyconst *) logic [NUM_RINGS:0][1:0]   size_sel;
+  (* anyconst *) logic [1:0]                timeout_sel;
+
+  // Small rings in separate windows, short frame timeout
+  always_comb begin
+    cfg               = '0;
+    cfg.enable        = enable_i;
+    cfg.offset        = offset_i;
+    cfg.frame_timeout = TIMEOUT_W'(timeout_sel);
+    for (int r = 0; r <= NUM_RINGS; r++) begin
+      cfg.ring_base[r] = AXI_ADDR_W'(32'h100 * (r + 1));
+      cfg.ring_size[r] = RING_PTR_W'(2 + size_sel[r]);
+    end
+    cfg.desc_tail   = desc_tail_i;
+    cfg.cpl_head    = cpl_head_i;
+    cfg.ring_reset  = ring_reset_i;
+    cfg.fatal_clear = fatal_clear_i;
+  end
+
+  always_comb begin
+    assume (size_sel[0] != 2'd3 && size_sel[1] != 2'd3 && size_sel[2] != 2'd3 &&
+            size_sel[3] != 2'd3);
+    assume (desc_tail_i[0] < cfg.ring_size[0]);
+    assume (desc_tail_i[1] < cfg.ring_size[1]);
+    assume (desc_tail_i[2] < cfg.ring_size[2]);
+    assume (cpl_head_i < cfg.ring_size[3]);
+  end
+
+  // Responses only to requests; one request of each kind is open at a time
+  logic rd_open_q;
+  logic aw_done_q;
+  logic w_done_q;
+
+  always_ff @(posedge clk_i) begin
+    if (init_q) begin
+      rd_open_q <= 1'b0;
+      aw_done_q <= 1'b0;
+      w_done_q  <= 1'b0;
+    end else begin
+      if (arvalid && m_axi_arready_i) rd_open_q <= 1'b1;
+      if (m_axi_rvalid_i && rready) rd_open_q <= 1'b0;
+      if (awvalid && m_axi_awready_i) aw_done_q <= 1'b1;
+      if (wvalid && m_axi_wready_i) w_done_q <= 1'b1;
+      if (m_axi_bvalid_i && bready) begin
+        aw_done_q <= 1'b0;
+        w_done_q  <= 1'b0;
+      end
+    end
+  end
+
+`ifdef JOBQ_FEW_SLOTS
+  always_comb assume (!u_dut.new_valid || u_dut.new_desc.slot < 4'd4);
+`endif
+
+  always_comb begin
+    assume (!m_axi_rvalid_i || rd_open_q);
+    assume (!m_axi_bvalid_i || (aw_done_q && w_done_q));
+  end
+
+  // The frame head holds until it is answered; reports name a loading context
+  logic                    head_wait_q;
+  logic [SLOT_W-1:0]       head_slot_q;
+  logic [SEQ_W-1:0]        head_seq_q;
+  logic [NUM_CTX-1:0]      loading_q;
+
+  always_ff @(posedge clk_i) begin
+    head_wait_q <= !init_q && frm_head_valid_i && !frm_act_valid;
+    head_slot_q <= frm_slot_i;
+    head_seq_q  <= frm_seq_i;
+  end
+
+  always_comb begin
+    if (head_wait_q) begin
+      assume (frm_head_valid_i && frm_slot_i == head_slot_q && frm_seq_i == head_seq_q);
+    end
+    if (frm_done_valid_i) begin
+      assume (!frm_done_i.dropped && loading_q[frm_done_i.ctx]);
+    end
+  end
+
+  // ===========================================================================
+  // Job accounting
+  // ===========================================================================
+
+  logic [NUM_SLOTS-1:0]       open_q;
+  logic [NUM_SLOTS-1:0][31:0] open_tag_q;
+  class_e [NUM_SLOTS-1:0]     open_class_q;
+  cpl_t                       wr_rec_q;
+  logic                       entry;
+  desc_t                      entry_desc;
+  class_e                     entry_class;
+  logic                       record;
+
+  assign entry       = u_dut.new_valid;
+  assign entry_desc  = u_dut.new_desc;
+  assign entry_class = u_dut.new_class;
+  assign record      = m_axi_bvalid_i && bready;
+
+  always_ff @(posedge clk_i) begin
+    if (init_q) begin
+      open_q <= '0;
+    end else begin
+      if (entry) begin
+        open_q[entry_desc.slot]       <= 1'b1;
+        open_tag_q[entry_desc.slot]   <= entry_desc.tag;
+        open_class_q[entry_desc.slot] <= entry_class;
+      end
+      if (record) begin
+        open_q[wr_rec_q.slot] <= 1'b0;
+      end
+    end
+    if (wvalid && m_axi_wready_i) begin
+      wr_rec_q <= cpl_t'(wdata);
+    end
+  end
+
+  // ===========================================================================
+  // Inductive strengthening
+  // ===========================================================================
+
+  // Every job state is held by exactly one carrier: the check pipeline, a
+  // context, the completion queue or the ring writer. Together with the
+  // accounting below this makes the proof close by induction.
+  localparam int Depth = 4;
+
+  logic                 inv_queue;
+  logic                 inv_writer;
+  logic [NUM_SLOTS-1:0] inv_pipe;
+  logic [NUM_SLOTS-1:0] inv_ctx;
+  logic [NUM_SLOTS-1:0] inv_cpl;
+  logic [NUM_SLOTS-1:0] inv_open;
+  logic                 inv;
+
+  always_comb begin
+    int in_pipe;
+    int in_ctx;
+    int in_cpl;
+    logic [2:0] state;
+
+    inv_queue = u_dut.u_cpl.fifo_count_q <= 3'(Depth) &&
+                u_dut.u_cpl.fifo_wr_q == 2'(u_dut.u_cpl.fifo_rd_q + 2'(u_dut.u_cpl.fifo_count_q));
+    inv_writer = u_dut.u_cpl.wr_state_q != 2'd3 && !u_dut.halted_q;
+    inv_queue &= !u_dut.u_table.out_cmd_valid_q ||
+                 u_dut.u_table.ctx_state_q[u_dut.u_table.out_cmd_q.ctx] == 3'd4;
+    if (u_dut.u_cpl.wr_state_q == 2'd2 ||
+        (u_dut.u_cpl.wr_state_q == 2'd1 && !u_dut.u_cpl.w_valid_q)) begin
+      inv_writer &= wr_rec_q.slot == u_dut.u_cpl.rec_q.slot;
+      inv_writer &= wr_rec_q.tag == u_dut.u_cpl.rec_q.tag;
+    end
+
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      state   = u_dut.u_table.job_state_q[s];
+      in_pipe = 0;
+      in_ctx  = 0;
+      in_cpl  = 0;
+      inv_cpl[s] = 1'b1;
+      if (u_dut.u_fetch.s1_valid_q && u_dut.u_fetch.s1_slot_q == 4'(s)) in_pipe++;
+      if (u_dut.u_fetch.s2_valid_q && u_dut.u_fetch.s2_slot_q == 4'(s)) in_pipe++;
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (u_dut.u_table.ctx_state_q[c] != 3'd0 && u_dut.u_table.ctx_slot_q[c] == 4'(s)) begin
+          in_ctx++;
+        end
+      end
+      for (int i = 0; i < Depth; i++) begin
+        if (2'(i - u_dut.u_cpl.fifo_rd_q) < u_dut.u_cpl.fifo_count_q &&
+            u_dut.u_cpl.fifo_q[i].slot == 4'(s)) begin
+          in_cpl++;
+          inv_cpl[s] &= u_dut.u_cpl.fifo_q[i].tag == u_dut.u_table.job_tag_q[s];
+        end
+      end
+      if (u_dut.u_cpl.wr_state_q != 2'd0 && u_dut.u_cpl.rec_q.slot == 4'(s)) begin
+        in_cpl++;
+        inv_cpl[s] &= u_dut.u_cpl.rec_q.tag == u_dut.u_table.job_tag_q[s];
+      end
+      inv_pipe[s] = state <= 3'd4 && in_pipe == int'(state == 3'd1);
+      inv_ctx[s]  = in_ctx == int'(state == 3'd3);
+      inv_cpl[s] &= in_cpl == int'(state == 3'd4);
+      inv_open[s] = open_q[s] == (state != 3'd0) &&
+                    (!open_q[s] || open_tag_q[s] == u_dut.u_table.job_tag_q[s]);
+    end
+
+    inv = inv_queue && inv_writer && &inv_pipe && &inv_ctx && &inv_cpl && &inv_open;
+  end
+
+`ifdef JOBQ_ACCOUNT
+  always_ff @(posedge clk_i) begin
+    if (!init_q) assert (inv);
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!init_q) begin
+      // A descriptor enters only into a slot without an open job
+      if (entry) begin
+        assert (!open_q[entry_desc.slot]);
+      end
+
+      // Every record belongs to exactly one open job
+      if (record) begin
+        assert (open_q[wr_rec_q.slot]);
+`ifdef JOBQ_TAG
+        assert (wr_rec_q.tag == open_tag_q[wr_rec_q.slot]);
+`endif
+      end
+
+      // An open job is held in the job table until its record
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        assert (open_q[s] == (u_dut.u_table.job_state_q[s] != 3'd0));
+      end
+    end
+  end
+`endif
+
+  // ===========================================================================
+  // Urgent wait
+  // ===========================================================================
+
+  logic [NUM_CTX-1:0]   urgent_q;
+  logic [NUM_CTX-1:0]   loaded_q;
+  logic [NUM_CTX-1:0]   started_q;
+  logic [NUM_CTX-1:0]   urgent_ready;
+  logic [NUM_CTX-1:0]   passed_q;
+  logic                 accept;
+  logic                 dec_fire;
+
+  assign accept   = frm_act_valid && frm_act.act == FRM_ACCEPT;
+  assign dec_fire = dec_cmd_valid && dec_cmd_ready_i;
+
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_urgent
+    assign urgent_ready[c] = urgent_q[c] && loaded_q[c] && !started_q[c];
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (init_q) begin
+      urgent_q  <= '0;
+      loaded_q  <= '0;
+      started_q <= '0;
+      loading_q <= '0;
+      passed_q  <= '0;
+    end else begin
+      if (frm_done_valid_i) begin
+        loading_q[frm_done_i.ctx] <= 1'b0;
+        loaded_q[frm_done_i.ctx]  <= !frm_done_i.len_err;
+      end
+      if (dec_fire) begin
+        started_q[dec_cmd.ctx] <= 1'b1;
+        if (urgent_ready[!dec_cmd.ctx]) begin
+          passed_q[!dec_cmd.ctx] <= 1'b1;
+        end
+      end
+      if (accept) begin
+        urgent_q[frm_act.ctx]  <= open_class_q[frm_slot_i] == CLASS_URGENT;
+        loaded_q[frm_act.ctx]  <= 1'b0;
+        started_q[frm_act.ctx] <= 1'b0;
+        loading_q[frm_act.ctx] <= 1'b1;
+        passed_q[frm_act.ctx]  <= 1'b0;
+      end
+    end
+  end
+
+`ifdef JOBQ_URGENT
+  always_ff @(posedge clk_i) begin
+    if (!init_q) begin
+      // At most one decode, of an earlier urgent job, starts ahead of a ready
+      // urgent job, and a ready urgent job is never preempted
+      if (dec_fire && urgent_ready[!dec_cmd.ctx]) begin
+        assert (urgent_ready[dec_cmd.ctx]);
+        assert (!passed_q[!dec_cmd.ctx]);
+      end
+      if (accept) begin
+        assert (!urgent_ready[frm_act.ctx]);
+      end
+    end
+  end
+`endif
+
+  // ===========================================================================
+  // Reachability
+  // ===========================================================================
+
+`ifdef JOBQ_COVER
+  always_ff @(posedge clk_i) begin
+    if (!init_q) begin
+      cover (record);
+      cover (u_dut.u_table.decide && u_dut.u_table.head_preempt);
+      cover (dec_fire && urgent_q[dec_cmd.ctx]);
+    end
+  end
+`endif
+
+endmodule

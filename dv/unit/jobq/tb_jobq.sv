@@ -1,0 +1,1260 @@
+// =============================================================================
+// tb_jobq.sv : job queue unit testbench
+// =============================================================================
+
+module tb;
+  import erw_pkg::*;
+
+  // ===========================================================================
+  // Clock, reset and cycle count
+  // ===========================================================================
+
+  logic clk_i = 1'b0;
+  logic rst_ni;
+  int unsigned cycle = 0;
+
+  always #1 clk_i = ~clk_i;
+
+  always @(posedge clk_i) cycle <= cycle + 1;
+
+  // ===========================================================================
+  // Design under test
+  // ===========================================================================
+
+  logic                  m_axi_awvalid;
+  logic                  m_axi_awready;
+  logic [AXI_ID_W-1:0]   m_axi_awid;
+  logic [AXI_ADDR_W-1:0] m_axi_awaddr;
+  logic [7:0]            m_axi_awlen;
+  logic [2:0]            m_axi_awsize;
+  logic [1:0]            m_axi_awburst;
+  logic [3:0]            m_axi_awcache;
+  logic [2:0]            m_axi_awprot;
+  logic                  m_axi_wvalid;
+  logic                  m_axi_wready;
+  logic [AXI_DATA_W-1:0] m_axi_wdata;
+  logic [AXI_STRB_W-1:0] m_axi_wstrb;
+  logic                  m_axi_wlast;
+  logic                  m_axi_bvalid;
+  logic                  m_axi_bready;
+  logic [1:0]            m_axi_bresp;
+  logic                  m_axi_arvalid;
+  logic                  m_axi_arready;
+  logic [AXI_ID_W-1:0]   m_axi_arid;
+  logic [AXI_ADDR_W-1:0] m_axi_araddr;
+  logic [7:0]            m_axi_arlen;
+  logic [2:0]            m_axi_arsize;
+  logic [1:0]            m_axi_arburst;
+  logic [3:0]            m_axi_arcache;
+  logic [2:0]            m_axi_arprot;
+  logic                  m_axi_rvalid;
+  logic                  m_axi_rready;
+  logic [AXI_DATA_W-1:0] m_axi_rdata;
+  logic [1:0]            m_axi_rresp;
+
+  csr_cfg_t              cfg;
+  csr_cfg_t              cfg_dut;
+  jobq_stat_t            stat;
+  jobq_evt_t             evt;
+  logic [NUM_CODES-1:0]  code_valid;
+  code_hdr_t [NUM_CODES-1:0] code_hdr;
+  logic [NUM_CODES-1:0]  code_lock;
+
+  logic                  frm_head_valid;
+  logic [SLOT_W-1:0]     frm_slot;
+  logic [SEQ_W-1:0]      frm_seq;
+  logic                  frm_act_valid;
+  frm_act_t              frm_act;
+  logic                  frm_last;
+  logic                  frm_done_valid;
+  frm_done_t             frm_done;
+  logic                  dec_cmd_valid;
+  logic                  dec_cmd_ready;
+  dec_cmd_t              dec_cmd;
+  logic                  dec_done_valid;
+  dec_done_t             dec_done;
+  logic                  out_cmd_valid;
+  logic                  out_cmd_ready;
+  out_cmd_t              out_cmd;
+  logic                  out_done_valid;
+  out_done_t             out_done;
+
+  erw_jobq u_dut (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .m_axi_awvalid_o  (m_axi_awvalid),
+    .m_axi_awready_i  (m_axi_awready),
+    .m_axi_awid_o     (m_axi_awid),
+    .m_axi_awaddr_o   (m_axi_awaddr),
+    .m_axi_awlen_o    (m_axi_awlen),
+    .m_axi_awsize_o   (m_axi_awsize),
+    .m_axi_awburst_o  (m_axi_awburst),
+    .m_axi_awcache_o  (m_axi_awcache),
+    .m_axi_awprot_o   (m_axi_awprot),
+    .m_axi_wvalid_o   (m_axi_wvalid),
+    .m_axi_wready_i   (m_axi_wready),
+    .m_axi_wdata_o    (m_axi_wdata),
+    .m_axi_wstrb_o    (m_axi_wstrb),
+    .m_axi_wlast_o    (m_axi_wlast),
+    .m_axi_bvalid_i   (m_axi_bvalid),
+    .m_axi_bready_o   (m_axi_bready),
+    .m_axi_bid_i      ('0),
+    .m_axi_bresp_i    (m_axi_bresp),
+    .m_axi_arvalid_o  (m_axi_arvalid),
+    .m_axi_arready_i  (m_axi_arready),
+    .m_axi_arid_o     (m_axi_arid),
+    .m_axi_araddr_o   (m_axi_araddr),
+    .m_axi_arlen_o    (m_axi_arlen),
+    .m_axi_arsize_o   (m_axi_arsize),
+    .m_axi_arburst_o  (m_axi_arburst),
+    .m_axi_arcache_o  (m_axi_arcache),
+    .m_axi_arprot_o   (m_axi_arprot),
+    .m_axi_rvalid_i   (m_axi_rvalid),
+    .m_axi_rready_o   (m_axi_rready),
+    .m_axi_rid_i      ('0),
+    .m_axi_rdata_i    (m_axi_rdata),
+    .m_axi_rresp_i    (m_axi_rresp),
+    .m_axi_rlast_i    (1'b1),
+    .cfg_i            (cfg_dut),
+    .stat_o           (stat),
+    .evt_o            (evt),
+    .code_valid_i     (code_valid),
+    .code_hdr_i       (code_hdr),
+    .code_lock_o      (code_lock),
+    .frm_head_valid_i (frm_head_valid),
+    .frm_slot_i       (frm_slot),
+    .frm_seq_i        (frm_seq),
+    .frm_act_valid_o  (frm_act_valid),
+    .frm_act_o        (frm_act),
+    .frm_last_i       (frm_last),
+    .frm_done_valid_i (frm_done_valid),
+    .frm_done_i       (frm_done),
+    .dec_cmd_valid_o  (dec_cmd_valid),
+    .dec_cmd_ready_i  (dec_cmd_ready),
+    .dec_cmd_o        (dec_cmd),
+    .dec_done_valid_i (dec_done_valid),
+    .dec_done_i       (dec_done),
+    .out_cmd_valid_o  (out_cmd_valid),
+    .out_cmd_ready_i  (out_cmd_ready),
+    .out_cmd_o        (out_cmd),
+    .out_done_valid_i (out_done_valid),
+    .out_done_i       (out_done)
+  );
+
+  // ===========================================================================
+  // Results
+  // ===========================================================================
+
+  int passed = 0;
+  int failed = 0;
+  int test_errors = 0;
+  string test_name;
+
+  task automatic check(input bit cond, input string msg);
+    if (!cond) begin
+      test_errors++;
+      $display("[%0d] %s: FAIL %s", cycle, test_name, msg);
+    end
+  endtask
+
+  task automatic begin_test(input string name);
+    test_name   = name;
+    test_errors = 0;
+  endtask
+
+  task automatic end_test();
+    if (test_errors == 0) begin
+      passed++;
+      $display("%s: pass", test_name);
+    end else begin
+      failed++;
+      $display("%s: FAIL (%0d)", test_name, test_errors);
+    end
+  endtask
+
+  // ===========================================================================
+  // Memory and AXI subordinate
+  // ===========================================================================
+
+  localparam logic [AXI_ADDR_W-1:0] RING_BASE_ADDR[4] = '{
+      32'h0001_0000,
+      32'h0002_0000,
+      32'h0003_0000,
+      32'h0008_0000
+  };
+
+  logic [AXI_DATA_W-1:0] mem[logic [27:0]];
+
+  int  ready_pct = 70;
+  bit  rd_err_next = 1'b0;
+  bit  wr_err_next = 1'b0;
+  logic [AXI_ADDR_W-1:0] ar_log[$];
+  logic [AXI_ADDR_W-1:0] rd_pending[$];
+  logic [AXI_ADDR_W-1:0] aw_pending[$];
+  logic [AXI_DATA_W-1:0] w_pending[$];
+  int  b_owed = 0;
+  cpl_t cpl_log[$];
+  int  cpl_cycle[$];
+  int  attr_errors = 0;
+
+  function automatic logic [AXI_DATA_W-1:0] mem_read(input logic [AXI_ADDR_W-1:0] addr);
+    if (mem.exists(addr[31:4])) return mem[addr[31:4]];
+    return '0;
+  endfunction
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      m_axi_arready <= 1'b0;
+      m_axi_rvalid  <= 1'b0;
+      m_axi_rdata   <= '0;
+      m_axi_rresp   <= '0;
+      m_axi_awready <= 1'b0;
+      m_axi_wready  <= 1'b0;
+      m_axi_bvalid  <= 1'b0;
+      m_axi_bresp   <= '0;
+      rd_pending.delete();
+      aw_pending.delete();
+      w_pending.delete();
+      b_owed = 0;
+    end else begin
+      // Address read
+      if (m_axi_arvalid && m_axi_arready) begin
+        rd_pending.push_back(m_axi_araddr);
+        ar_log.push_back(m_axi_araddr);
+        if (m_axi_arlen != 0 || m_axi_arsize != 3'd4 || m_axi_arburst != 2'b01 ||
+            m_axi_arcache != 4'b0011 || m_axi_arid != 0 || m_axi_arprot != 0) begin
+          attr_errors++;
+        end
+      end
+      m_axi_arready <= ($urandom_range(99) < ready_pct);
+
+      // Read data
+      if (m_axi_rvalid && m_axi_rready) begin
+        m_axi_rvalid <= 1'b0;
+      end else if (!m_axi_rvalid && rd_pending.size() > 0 && $urandom_range(99) < ready_pct) begin
+        m_axi_rvalid <= 1'b1;
+        m_axi_rdata  <= mem_read(rd_pending.pop_front());
+        m_axi_rresp  <= rd_err_next ? 2'b10 : 2'b00;
+        rd_err_next = 1'b0;
+      end
+
+      // Record writes
+      if (m_axi_awvalid && m_axi_awready) begin
+        aw_pending.push_back(m_axi_awaddr);
+        if (m_axi_awlen != 0 || m_axi_awsize != 3'd4 || m_axi_awburst != 2'b01 ||
+            m_axi_awcache != 4'b0011 || m_axi_awid != 0 || m_axi_awprot != 0) begin
+          attr_errors++;
+        end
+      end
+      if (m_axi_wvalid && m_axi_wready) begin
+        w_pending.push_back(m_axi_wdata);
+        if (m_axi_wstrb != '1 || !m_axi_wlast) attr_errors++;
+      end
+      m_axi_awready <= ($urandom_range(99) < ready_pct);
+      m_axi_wready  <= ($urandom_range(99) < ready_pct);
+      if (aw_pending.size() > 0 && w_pending.size() > 0) begin
+        logic [AXI_ADDR_W-1:0] addr;
+        logic [AXI_DATA_W-1:0] data;
+        addr = aw_pending.pop_front();
+        data = w_pending.pop_front();
+        if (!wr_err_next) begin
+          mem[addr[31:4]] = data;
+          cpl_log.push_back(cpl_t'(data));
+          cpl_cycle.push_back(cycle);
+        end
+        b_owed++;
+      end
+
+      // Write response
+      if (m_axi_bvalid && m_axi_bready) begin
+        m_axi_bvalid <= 1'b0;
+      end else if (!m_axi_bvalid && b_owed > 0 && $urandom_range(99) < ready_pct) begin
+        m_axi_bvalid <= 1'b1;
+        m_axi_bresp  <= wr_err_next ? 2'b10 : 2'b00;
+        wr_err_next = 1'b0;
+        b_owed--;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Intake stand-in
+  // ===========================================================================
+
+  typedef struct {
+    int slot;
+    int seq;
+    int beats;
+    bit len_err;
+  } frame_t;
+
+  frame_t frame_q[$];
+  int     frm_state = 0;
+  int     frm_count = 0;
+  bit     frm_accepted;
+  bit     frm_ctx;
+  bit     frm_len_err;
+  int     done_delay[$];
+  bit     done_ctx[$];
+  bit     done_err[$];
+  int     acts_accept = 0;
+  int     acts_drop = 0;
+  int     drops_seen = 0;
+  int     last_cycle[2];
+  frm_act_t act_log[$];
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frm_head_valid <= 1'b0;
+      frm_slot       <= '0;
+      frm_seq        <= '0;
+      frm_last       <= 1'b0;
+      frm_done_valid <= 1'b0;
+      frm_done       <= '0;
+      frm_state = 0;
+      done_delay.delete();
+      done_ctx.delete();
+      done_err.delete();
+    end else begin
+      frm_last       <= 1'b0;
+      frm_done_valid <= 1'b0;
+      if (evt.drop) drops_seen++;
+
+      case (frm_state)
+        0: begin
+          if (frame_q.size() > 0) begin
+            frm_head_valid <= 1'b1;
+            frm_slot       <= SLOT_W'(frame_q[0].slot);
+            frm_seq        <= SEQ_W'(frame_q[0].seq);
+            frm_state = 1;
+          end
+        end
+        1: begin
+          if (frm_act_valid) begin
+            frame_t f;
+            f = frame_q.pop_front();
+            act_log.push_back(frm_act);
+            frm_head_valid <= 1'b0;
+            frm_accepted = frm_act.act == FRM_ACCEPT;
+            frm_ctx      = frm_act.ctx;
+            frm_len_err  = f.len_err;
+            frm_count    = f.beats;
+            if (frm_accepted) acts_accept++;
+            else acts_drop++;
+            frm_state = 2;
+          end
+        end
+        default: begin
+          if (frm_count > 1) begin
+            frm_count--;
+          end else begin
+            if (frm_accepted) begin
+              frm_last <= 1'b1;
+              last_cycle[frm_ctx] = cycle;
+              done_delay.push_back(cycle + 4);
+              done_ctx.push_back(frm_ctx);
+              done_err.push_back(frm_len_err);
+            end
+            frm_state = 0;
+          end
+        end
+      endcase
+
+      if (done_delay.size() > 0 && cycle >= done_delay[0]) begin
+        void'(done_delay.pop_front());
+        frm_done_valid   <= 1'b1;
+        frm_done.ctx     <= done_ctx.pop_front();
+        frm_done.dropped <= 1'b0;
+        frm_done.len_err <= done_err.pop_front();
+      end
+    end
+  end
+
+  task automatic send_frame(input int slot, input int seq, input int beats = 4,
+                            input bit len_err = 1'b0);
+    frame_t f;
+    f.slot    = slot;
+    f.seq     = seq;
+    f.beats   = beats;
+    f.len_err = len_err;
+    frame_q.push_back(f);
+  endtask
+
+  // ===========================================================================
+  // Decoder stand-in
+  // ===========================================================================
+
+  bit       dec_enable = 1'b1;
+  int       dec_time = 20;
+  bit       dec_busy;
+  int       dec_left;
+  dec_cmd_t dec_cur;
+  int       dec_log[$];
+  int       dec_cycle[$];
+  bit       dec_fail[NUM_SLOTS];
+  int       dec_iters[NUM_SLOTS];
+
+  assign dec_cmd_ready = rst_ni && dec_enable && !dec_busy;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dec_busy       <= 1'b0;
+      dec_done_valid <= 1'b0;
+      dec_done       <= '0;
+    end else begin
+      dec_done_valid <= 1'b0;
+      if (dec_busy) begin
+        if (dec_left > 1) begin
+          dec_left <= dec_left - 1;
+        end else begin
+          dec_busy       <= 1'b0;
+          dec_done_valid <= 1'b1;
+          dec_done.ctx   <= dec_cur.ctx;
+          dec_done.slot  <= dec_cur.slot;
+          dec_done.iters <= ITER_W'(dec_iters[dec_cur.slot]);
+          dec_done.ok    <= !dec_fail[dec_cur.slot];
+        end
+      end else if (dec_cmd_valid && dec_cmd_ready) begin
+        dec_busy <= 1'b1;
+        dec_left <= dec_time;
+        dec_cur  <= dec_cmd;
+        dec_log.push_back(int'(dec_cmd.slot));
+        dec_cycle.push_back(cycle);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Output stand-in
+  // ===========================================================================
+
+  bit       out_enable = 1'b1;
+  int       out_time = 6;
+  bit       out_busy;
+  int       out_left;
+  out_cmd_t out_cur;
+  int       out_log[$];
+  int       lat_expect[NUM_SLOTS];
+
+  assign out_cmd_ready = rst_ni && out_enable && !out_busy;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_busy       <= 1'b0;
+      out_done_valid <= 1'b0;
+      out_done       <= '0;
+    end else begin
+      out_done_valid <= 1'b0;
+      if (out_busy) begin
+        if (out_left > 1) begin
+          out_left <= out_left - 1;
+        end else begin
+          out_busy       <= 1'b0;
+          out_done_valid <= 1'b1;
+          out_done.ctx   <= out_cur.ctx;
+          out_done.slot  <= out_cur.slot;
+          lat_expect[out_cur.slot] = cycle - last_cycle[out_cur.ctx];
+        end
+      end else if (out_cmd_valid && out_cmd_ready) begin
+        out_busy <= 1'b1;
+        out_left <= out_time;
+        out_cur  <= out_cmd;
+        out_log.push_back(int'(out_cmd.slot));
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Software side
+  // ===========================================================================
+
+  bit auto_consume = 1'b1;
+  int fatal_seen = 0;
+  logic [RING_PTR_W-1:0] tail_seen;
+
+  always @(posedge clk_i) begin
+    tail_seen <= stat.cpl_tail;
+    if (rst_ni && evt.fatal) fatal_seen++;
+  end
+
+  always_comb begin
+    cfg_dut = cfg;
+    if (auto_consume) cfg_dut.cpl_head = tail_seen;
+  end
+
+  task automatic set_timeout(input int value);
+    @(negedge clk_i);
+    cfg.frame_timeout = TIMEOUT_W'(value);
+  endtask
+
+  task automatic set_dec(input bit en);
+    @(negedge clk_i);
+    dec_enable = en;
+  endtask
+
+  task automatic put_desc(input int ring, input int slot, input int seq, input int tag,
+                          input int code = 0, input int nc = 1, input int cap = 5,
+                          input int e = 128, input int k0 = 0, input int s = 0, input int p = 0,
+                          input bit encode = 1'b0);
+    desc_t d;
+    logic [RING_PTR_W-1:0] tail;
+    d = '0;
+    d.tag    = 32'(tag);
+    d.slot   = SLOT_W'(slot);
+    d.seq    = SEQ_W'(seq);
+    d.code   = CODE_W'(code);
+    d.encode = encode;
+    d.nc     = 2'(nc);
+    d.cap    = ITER_W'(cap);
+    d.e      = E_W'(e);
+    d.k0     = 16'(k0);
+    d.s      = 16'(s);
+    d.p      = 16'(p);
+    tail = cfg.desc_tail[ring];
+    mem[RING_BASE_ADDR[ring][31:4] + 28'(tail)] = AXI_DATA_W'(d);
+    @(negedge clk_i);
+    cfg.desc_tail[ring] = (tail + 1'b1 == cfg.ring_size[ring]) ? '0 : tail + 1'b1;
+  endtask
+
+  task automatic cycles(input int n);
+    repeat (n) @(posedge clk_i);
+  endtask
+
+  task automatic wait_cpl(input int n, input int limit = 3000);
+    int t;
+    t = 0;
+    while (cpl_log.size() < n && t < limit) begin
+      @(posedge clk_i);
+      t++;
+    end
+    check(cpl_log.size() >= n, $sformatf("expected %0d records, saw %0d", n, cpl_log.size()));
+  endtask
+
+  task automatic wait_idle(input int limit = 3000);
+    int t;
+    t = 0;
+    while (!(stat.idle && frame_q.size() == 0) && t < limit) begin
+      @(posedge clk_i);
+      t++;
+    end
+    check(stat.idle, "job table did not drain");
+  endtask
+
+  function automatic int find_cpl(input int tag);
+    foreach (cpl_log[i]) begin
+      if (cpl_log[i].tag == 32'(tag)) return i;
+    end
+    return -1;
+  endfunction
+
+  task automatic expect_cpl(input int tag, input status_e status, input int slot = -1);
+    int i;
+    i = find_cpl(tag);
+    check(i >= 0, $sformatf("no record for tag %0d", tag));
+    if (i >= 0) begin
+      check(cpl_log[i].status == status, $sformatf(
+            "tag %0d status %0d, expected %0d", tag, cpl_log[i].status, status));
+      if (slot >= 0) check(cpl_log[i].slot == SLOT_W'(slot), $sformatf("tag %0d slot", tag));
+    end
+  endtask
+
+  // Reset with every valid and ready output checked low
+  int reset_violations = 0;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni && cycle > 0 && (m_axi_awvalid || m_axi_wvalid || m_axi_bready || m_axi_arvalid ||
+                    m_axi_rready || frm_act_valid || dec_cmd_valid || out_cmd_valid)) begin
+      reset_violations++;
+      $display("[%0d] output active in reset: aw %b w %b b %b ar %b r %b act %b dec %b out %b",
+               cycle, m_axi_awvalid, m_axi_wvalid, m_axi_bready, m_axi_arvalid, m_axi_rready,
+               frm_act_valid, dec_cmd_valid, out_cmd_valid);
+    end
+  end
+
+  // The entry of every fetched descriptor is locked in the cycle it is taken
+  // Every record belongs to exactly one fetched job; a halt drops records
+  int                   acct_errors = 0;
+  bit                   halt_seen;
+  logic [NUM_SLOTS-1:0] open_job;
+  logic [31:0]          open_tag[NUM_SLOTS];
+  class_e               slot_class[NUM_SLOTS];
+  cpl_t                 wrec;
+
+  assign wrec = cpl_t'(m_axi_wdata);
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      open_job  = '0;
+      halt_seen = 1'b0;
+    end else begin
+      if (stat.halted) halt_seen = 1'b1;
+      if (m_axi_wvalid && m_axi_wready) open_job[wrec.slot] = 1'b0;
+    end
+  end
+
+  a_record_of_open_job :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   m_axi_wvalid && m_axi_wready |-> open_job[wrec.slot] &&
+                                                    open_tag[wrec.slot] == wrec.tag)
+  else $error("record without an open job");
+
+  // A ready urgent job is passed only by an earlier urgent job, never preempted
+  logic [1:0] ctx_urgent;
+  logic [1:0] ctx_loading;
+  logic [1:0] ctx_loaded;
+  logic [1:0] ctx_started;
+  logic [1:0] urgent_ready;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctx_urgent  <= '0;
+      ctx_loading <= '0;
+      ctx_loaded  <= '0;
+      ctx_started <= '0;
+    end else begin
+      if (frm_done_valid && ctx_loading[frm_done.ctx]) begin
+        ctx_loading[frm_done.ctx] <= 1'b0;
+        ctx_loaded[frm_done.ctx]  <= !frm_done.len_err;
+      end
+      if (dec_cmd_valid && dec_cmd_ready) ctx_started[dec_cmd.ctx] <= 1'b1;
+      if (frm_act_valid && frm_act.act == FRM_ACCEPT) begin
+        ctx_urgent[frm_act.ctx]  <= slot_class[frm_slot] == CLASS_URGENT;
+        ctx_loading[frm_act.ctx] <= 1'b1;
+        ctx_loaded[frm_act.ctx]  <= 1'b0;
+        ctx_started[frm_act.ctx] <= 1'b0;
+      end
+    end
+  end
+
+  assign urgent_ready = ctx_urgent & ctx_loaded & ~ctx_started;
+
+  a_urgent_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   dec_cmd_valid && dec_cmd_ready && urgent_ready[!dec_cmd.ctx] |->
+                   urgent_ready[dec_cmd.ctx])
+  else $error("urgent job passed");
+
+  a_urgent_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   frm_act_valid && frm_act.act == FRM_ACCEPT |-> !urgent_ready[frm_act.ctx])
+  else $error("ready urgent job preempted");
+
+  int lock_errors = 0;
+  int entry_log[$];
+  logic [NUM_RINGS-1:0][RING_PTR_W-1:0] head_prev;
+  logic [NUM_CODES-1:0] lock_prev;
+  logic [NUM_RINGS:0] ring_reset_prev;
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        if (stat.desc_head[r] != head_prev[r] && !ring_reset_prev[r]) begin
+          desc_t d;
+          d = desc_t'(mem_read(RING_BASE_ADDR[r] + {head_prev[r], 4'b0000}));
+          if (!lock_prev[d.code]) lock_errors++;
+          entry_log.push_back(r);
+          if (open_job[d.slot] && !halt_seen) acct_errors++;
+          open_job[d.slot] = 1'b1;
+          open_tag[d.slot] = d.tag;
+          slot_class[d.slot] = class_e'(r);
+        end
+      end
+    end
+    head_prev       <= stat.desc_head;
+    lock_prev       <= code_lock;
+    ring_reset_prev <= cfg_dut.ring_reset;
+  end
+
+  task automatic do_reset();
+    @(negedge clk_i);
+    rst_ni = 1'b0;
+    cfg              = '0;
+    cfg.offset       = OFFSET_RESET;
+    cfg.frame_timeout = 24'd400;
+    for (int r = 0; r < 4; r++) begin
+      cfg.ring_base[r] = RING_BASE_ADDR[r];
+      cfg.ring_size[r] = 16'd16;
+    end
+    frame_q.delete();
+    cpl_log.delete();
+    cpl_cycle.delete();
+    ar_log.delete();
+    dec_log.delete();
+    dec_cycle.delete();
+    out_log.delete();
+    act_log.delete();
+    entry_log.delete();
+    mem.delete();
+    rd_err_next  = 1'b0;
+    wr_err_next  = 1'b0;
+    dec_enable   = 1'b1;
+    out_enable   = 1'b1;
+    dec_time     = 20;
+    auto_consume = 1'b1;
+    acts_accept  = 0;
+    acts_drop    = 0;
+    drops_seen   = 0;
+    fatal_seen   = 0;
+    foreach (dec_fail[i]) dec_fail[i] = 1'b0;
+    foreach (dec_iters[i]) dec_iters[i] = 3;
+    cycles(4);
+    @(negedge clk_i);
+    rst_ni = 1'b1;
+    cycles(2);
+  endtask
+
+  task automatic enable();
+    @(negedge clk_i);
+    cfg.enable = 1'b1;
+  endtask
+
+  task automatic pulse_ring_reset(input int ring);
+    @(negedge clk_i);
+    cfg.ring_reset[ring] = 1'b1;
+    if (ring < NUM_RINGS) cfg.desc_tail[ring] = '0;
+    @(negedge clk_i);
+    cfg.ring_reset[ring] = 1'b0;
+  endtask
+
+  task automatic pulse_fatal_clear();
+    @(negedge clk_i);
+    cfg.fatal_clear = 1'b1;
+    @(negedge clk_i);
+    cfg.fatal_clear = 1'b0;
+  endtask
+
+  // ===========================================================================
+  // Tests
+  // ===========================================================================
+
+  task automatic test_basic();
+    begin_test("basic decode and record fields");
+    do_reset();
+    enable();
+    dec_iters[1] = 7;
+    dec_fail[2]  = 1'b1;
+    put_desc(1, 1, 3, 101);
+    put_desc(1, 2, 4, 102);
+    send_frame(1, 3);
+    send_frame(2, 4);
+    wait_cpl(2);
+    expect_cpl(101, ST_OK, 1);
+    expect_cpl(102, ST_DECODE_FAIL, 2);
+    if (cpl_log.size() >= 2) begin
+      check(cpl_log[0].seq == 3 && cpl_log[0].iters == 7 && !cpl_log[0].unsat, "record 0 fields");
+      check(cpl_log[1].unsat && cpl_log[1].iters == 3, "record 1 unsat");
+      check(cpl_log[0].latency == 32'(lat_expect[1]), $sformatf(
+            "latency %0d, expected %0d", cpl_log[0].latency, lat_expect[1]));
+      check(cpl_log[0].latency > 20, "latency covers the decode");
+      check(mem_read(RING_BASE_ADDR[3]) == AXI_DATA_W'(cpl_log[0]), "record at base");
+      check(mem_read(RING_BASE_ADDR[3] + 16) == AXI_DATA_W'(cpl_log[1]), "record at base + 16");
+    end
+    cycles(20);
+    check(stat.cpl_tail == 2, "completion tail");
+    check(stat.desc_head[1] == 2, "normal ring head");
+    check(dec_log.size() == 2, "two decodes");
+    check(attr_errors == 0, "AXI attributes");
+    wait_idle();
+    end_test();
+  endtask
+
+  task automatic test_priority();
+    begin_test("fetch in class priority");
+    do_reset();
+    put_desc(2, 5, 0, 205);
+    put_desc(2, 6, 0, 206);
+    put_desc(1, 3, 0, 103);
+    put_desc(1, 4, 0, 104);
+    put_desc(0, 1, 0, 1);
+    put_desc(0, 2, 0, 2);
+    enable();
+    cycles(200);
+    check(ar_log.size() == 6, $sformatf("six reads, saw %0d", ar_log.size()));
+    check(entry_log.size() == 6, $sformatf("six entries, saw %0d", entry_log.size()));
+    if (entry_log.size() == 6) begin
+      check(entry_log[0] == 0 && entry_log[1] == 0, "urgent first");
+      check(entry_log[2] == 1 && entry_log[3] == 1, "normal next");
+      check(entry_log[4] == 2 && entry_log[5] == 2, "background last");
+    end
+    check(lock_errors == 0, "entry lock in its check cycle");
+    check(code_lock[0] && !code_lock[1], "code 0 locked by live jobs");
+    for (int s = 1; s <= 6; s++) send_frame(s, 0);
+    wait_cpl(6);
+    wait_idle();
+    check(!code_lock[0], "lock released after the records");
+    end_test();
+  endtask
+
+  task automatic test_slot_busy();
+    begin_test("slot busy waits at ring head");
+    do_reset();
+    put_desc(0, 1, 0, 10);
+    put_desc(0, 1, 1, 11);
+    put_desc(1, 2, 0, 20);
+    enable();
+    cycles(100);
+    check(stat.desc_head[0] == 1, "second urgent descriptor waits");
+    check(stat.desc_head[1] == 1, "normal ring served meanwhile");
+    send_frame(1, 0);
+    send_frame(2, 0);
+    wait_cpl(2);
+    cycles(60);
+    check(stat.desc_head[0] == 2, "second urgent descriptor taken after the record");
+    send_frame(1, 1);
+    wait_cpl(3);
+    expect_cpl(10, ST_OK);
+    expect_cpl(11, ST_OK);
+    expect_cpl(20, ST_OK);
+    if (cpl_log.size() >= 3) check(cpl_log[2].tag == 11, "record order");
+    wait_idle();
+    end_test();
+  endtask
+
+  task automatic test_sequence();
+    begin_test("older frame dropped, newer frame waits");
+    do_reset();
+    enable();
+    put_desc(1, 3, 5, 30);
+    cycles(60);
+    send_frame(3, 4);
+    send_frame(3, 5);
+    send_frame(3, 6);
+    cycles(150);
+    check(drops_seen == 1, $sformatf("one drop counted, saw %0d", drops_seen));
+    check(acts_accept == 1, "frame 5 accepted");
+    check(frame_q.size() == 1 && frm_head_valid, "frame 6 waits at the head");
+    put_desc(1, 3, 6, 31);
+    wait_cpl(2);
+    expect_cpl(30, ST_OK);
+    expect_cpl(31, ST_OK);
+    check(drops_seen == 1, "no further drop");
+    wait_idle();
+
+    // A newer frame ahead of the waiting job's frame waits for its timeout
+    set_timeout(200);
+    send_frame(3, 15);
+    cycles(50);
+    put_desc(1, 3, 7, 32);
+    send_frame(3, 7);
+    cycles(100);
+    check(drops_seen == 1 && cpl_log.size() == 2, "newer frame (gap 8) not dropped");
+    wait_cpl(3, 400);
+    expect_cpl(32, ST_OK);
+    check(drops_seen == 2, "newer frame dropped at its timeout");
+    wait_idle();
+    end_test();
+  endtask
+
+  task automatic test_timeouts();
+    int t0;
+    begin_test("frame timeout and frame missing");
+    do_reset();
+    set_timeout(60);
+    enable();
+    t0 = cycle;
+    send_frame(4, 0);
+    cycles(40);
+    check(drops_seen == 0 && frame_q.size() == 1, "unmatched frame waits");
+    cycles(40);
+    check(drops_seen == 1 && frame_q.size() == 0, "unmatched frame dropped at the timeout");
+    put_desc(1, 5, 2, 50);
+    cycles(40);
+    check(cpl_log.size() == 0, "job waits for its frame");
+    wait_cpl(1, 200);
+    expect_cpl(50, ST_FRAME_MISSING, 5);
+    if (cpl_log.size() >= 1) check(cpl_log[0].latency == 0 && cpl_log[0].iters == 0, "no output");
+    // Timeouts off
+    set_timeout(0);
+    put_desc(1, 6, 0, 60);
+    send_frame(7, 0);
+    cycles(300);
+    check(cpl_log.size() == 1 && drops_seen == 1, "zero disables both timeouts");
+    // The job timer ran while the unmatched frame 7 held the head
+    send_frame(6, 0);
+    set_timeout(60);
+    wait_cpl(2);
+    expect_cpl(60, ST_FRAME_MISSING);
+    cycles(200);
+    check(drops_seen == 3, "both waiting frames dropped once enabled again");
+    wait_idle();
+    end_test();
+  endtask
+
+  task automatic test_frame_missing_paused();
+    begin_test("frame-missing timer paused while head waits for a context");
+    do_reset();
+    set_timeout(80);
+    set_dec(1'b0);
+    enable();
+    put_desc(1, 1, 0, 1);
+    put_desc(1, 2, 0, 2);
+    put_desc(1, 3, 0, 3);
+    put_desc(1, 4, 0, 4);
+    send_frame(1, 0);
+    send_frame(2, 0);
+    send_frame(3, 0);
+    cycles(300);
+    check(cpl_log.size() == 0, "no job timed out while the head waited for a context");
+    set_dec(1'b1);
+    wait_cpl(4, 2000);
+    expect_cpl(1, ST_OK);
+    expect_cpl(2, ST_OK);
+    expect_cpl(3, ST_OK);
+    expect_cpl(4, ST_FRAME_MISSING);
+    wait_idle();
+    end_test();
+  endtask
+
+  task automatic test_invalid();
+    begin_test("invalid descriptors");
+    do_reset();
+    set_timeout(100);
+    enable();
+    // code 0: Km = 96, N = 128
+    put_desc(1, 0, 0, 1, 2);
+    put_desc(1, 1, 0, 2, 1);
+    put_desc(1, 2, 0, 3, 0, 3);
+    put_desc(1, 3, 0, 4, 0, 1, 0);
+    put_desc(1, 4, 0, 5, 0, 1, 5, 0);
+    put_desc(1, 5, 0, 6, 0, 1, 5, 16385);
+    put_desc(1, 6, 0, 7, 0, 1, 5, 128, 0, 96);
+    put_desc(1, 7, 0, 8, 0, 1, 5, 128, 0, 10, 87);
+    wait_cpl(8, 400);
+    put_desc(1, 0, 1, 9, 0, 1, 5, 128, 128);
+    put_desc(1, 9, 0, 10, 0);
+    put_desc(1, 10, 0, 11, 0, 1, 5, 128, 0, 0, 0, 1'b1);
+    put_desc(1, 1, 1, 12, 0, 1, 5, 128, 0, 0, 0, 1'b1);
+    send_frame(0, 1);
+    send_frame(10, 0);
+    wait_cpl(12, 400);
+    for (int t = 1; t <= 12; t++) expect_cpl(t, ST_DESC_INVALID);
+    check(acts_drop == 2 && acts_accept == 0, "frames of invalid jobs dropped");
+    check(drops_seen == 0, "not counted as dropped frames");
+    check(dec_log.size() == 0, "nothing decoded");
+    // Limits that hold exactly
+    put_desc(1, 1, 2, 20, 0, 2, 31, 16384, 0, 95);
+    put_desc(1, 2, 0, 21, 0, 1, 1, 1, 0, 10, 86);
+    put_desc(1, 3, 0, 22, 0, 1, 5, 128, 127);
+    send_frame(1, 2);
+    send_frame(2, 0);
+    send_frame(3, 0);
+    wait_cpl(15, 600);
+    expect_cpl(20, ST_OK);
+    expect_cpl(21, ST_OK);
+    expect_cpl(22, ST_OK);
+    wait_idle();
+    end_test();
+  endtask
+
+  task automatic test_frame_length();
+    begin_test("frame length error");
+    do_reset();
+    enable();
+    put_desc(1, 1, 0, 1);
+    put_desc(1, 2, 0, 2);
+    send_frame(1, 0, 4, 1'b1);
+    send_frame(2, 0);
+    wait_cpl(2);
+    expect_cpl(1, ST_FRAME_LENGTH);
+    expect_cpl(2, ST_OK);
+    check(dec_log.size() == 1 && dec_log[0] == 2, "only the good frame decoded");
+    if (cpl_log.size() >= 1) check(cpl_log[0].latency == 0, "no latency without output");
+    wait_idle();
+    end_test();
+  endtask
+
+  task automatic test_preempt();
+    begin_test("preemption and urgent first");
+    do_reset();
+    set_dec(1'b0);
+    enable();
+    // Both contexts loaded with normal jobs, then an urgent frame
+    put_desc(1, 1, 0, 1);
+    put_desc(1, 2, 0, 2);
+    send_frame(1, 0);
+    send_frame(2, 0);
+    cycles(60);
+    put_desc(0, 3, 0, 3);
+    cycles(30);
+    send_frame(3, 0);
+    cycles(60);
+    check(cpl_log.size() == 1, "one normal job preempted");
+    expect_cpl(2, ST_PREEMPTED);
+    set_dec(1'b1);
+    wait_cpl(3);
+    expect_cpl(1, ST_OK);
+    expect_cpl(3, ST_OK);
+    check(dec_log.size() == 2 && dec_log[0] == 3, "urgent job decoded first");
+    wait_idle();
+
+    // A lower-class frame is dropped while an urgent job awaits its frame
+    set_dec(1'b0);
+    put_desc(0, 4, 0, 4);
+    put_desc(0, 5, 0, 5);
+    put_desc(2, 6, 0, 6);
+    put_desc(0, 7, 0, 7);
+    cycles(100);
+    send_frame(4, 0);
+    send_frame(5, 0);
+    send_frame(6, 0);
+    cycles(100);
+    expect_cpl(6, ST_PREEMPTED);
+    check(acts_drop == 1, "background frame dropped");
+    set_dec(1'b1);
+    send_frame(7, 0);
+    wait_cpl(7);
+    expect_cpl(4, ST_OK);
+    expect_cpl(5, ST_OK);
+    expect_cpl(7, ST_OK);
+    wait_idle();
+    end_test();
+  endtask
+
+  task automatic test_urgent_wait();
+    int i_u;
+    begin_test("urgent job waits behind at most the decode in progress");
+    do_reset();
+    dec_time = 200;
+    enable();
+    put_desc(1, 1, 0, 1);
+    put_desc(1, 2, 0, 2);
+    send_frame(1, 0);
+    send_frame(2, 0);
+    cycles(80);
+    put_desc(0, 3, 0, 3);
+    send_frame(3, 0);
+    wait_cpl(3, 3000);
+    expect_cpl(2, ST_PREEMPTED);
+    check(dec_log.size() == 2 && dec_log[1] == 3, "urgent job decoded right after job 1");
+    if (dec_cycle.size() == 2) begin
+      check(dec_cycle[1] - dec_cycle[0] <= 200 + 40, "urgent start within the decode in progress");
+    end
+    i_u = find_cpl(3);
+    check(i_u >= 0, "urgent record");
+    wait_idle();
+    end_test();
+  endtask
+
+  task automatic test_cpl_full();
+    int n;
+    begin_test("full completion ring holds records back");
+    do_reset();
+    @(negedge clk_i);
+    cfg.ring_size[3] = 16'd4;
+    auto_consume = 1'b0;
+    cfg.cpl_head = '0;
+    enable();
+    for (int s = 0; s < 6; s++) begin
+      put_desc(1, s, 0, 100 + s);
+      send_frame(s, 0);
+    end
+    cycles(600);
+    check(cpl_log.size() == 3, $sformatf("three records fit, saw %0d", cpl_log.size()));
+    check(stat.cpl_tail == 3, "tail stops before head");
+    check(!stat.idle, "jobs held");
+    @(negedge clk_i);
+    cfg.cpl_head = 16'd2;
+    cycles(100);
+    check(cpl_log.size() == 5, "two more records after the head moved");
+    check(stat.cpl_tail == 1, "tail wrapped");
+    @(negedge clk_i);
+    cfg.cpl_head = 16'd1;
+    auto_consume = 1'b1;
+    wait_cpl(6);
+    n = cpl_log.size();
+    for (int i = 0; i < n; i++) check(cpl_log[i].tag == 32'(100 + i), "record order");
+    check(mem_read(RING_BASE_ADDR[3]) == AXI_DATA_W'(cpl_log[4]), "wrapped record at entry 0");
+    wait_idle();
+    end_test();
+  endtask
+
+  task automatic test_axi_error();
+    begin_test("AXI error halts the rings");
+    do_reset();
+    enable();
+    put_desc(1, 1, 0, 1);
+    send_frame(1, 0);
+    wr_err_next = 1'b1;
+    cycles(200);
+    check(stat.halted, "halted after BRESP error");
+    check(fatal_seen == 1, "fatal event");
+    check(stat.fatal_info == 8'b0010_0111, $sformatf("fatal info %b", stat.fatal_info));
+    check(cpl_log.size() == 0, "failed record not logged");
+    check(stat.cpl_tail == 0, "tail unchanged");
+    // Jobs already in the table finish without records, no fetch while halted
+    put_desc(1, 2, 0, 2);
+    cycles(100);
+    check(stat.desc_head[1] == 1, "no fetch while halted");
+    pulse_fatal_clear();
+    check(!stat.halted, "halt cleared");
+    send_frame(2, 0);
+    wait_cpl(1);
+    expect_cpl(2, ST_OK);
+    check(find_cpl(1) < 0, "failed record not written again");
+    // Read error
+    rd_err_next = 1'b1;
+    put_desc(2, 3, 0, 3);
+    cycles(100);
+    check(stat.halted, "halted after RRESP error");
+    check(stat.fatal_info == 8'b0010_0100, $sformatf("fatal info %b", stat.fatal_info));
+    check(stat.desc_head[2] == 0, "head kept");
+    // Halted: a job in flight completes silently
+    pulse_fatal_clear();
+    cycles(100);
+    check(stat.desc_head[2] == 1, "descriptor fetched again after clear");
+    send_frame(3, 0);
+    wait_cpl(2);
+    expect_cpl(3, ST_OK);
+    put_desc(1, 4, 0, 4);
+    cycles(60);
+    rd_err_next = 1'b1;
+    put_desc(1, 5, 0, 5);
+    cycles(60);
+    check(stat.halted, "halted again");
+    send_frame(4, 0);
+    cycles(200);
+    check(find_cpl(4) < 0 && stat.idle, "job finished without record while halted");
+    check(fatal_seen == 3, "fatal events");
+    pulse_fatal_clear();
+    send_frame(5, 0);
+    wait_cpl(3);
+    expect_cpl(5, ST_OK);
+    wait_idle();
+    end_test();
+  endtask
+
+  task automatic test_ring_reset();
+    begin_test("ring reset");
+    do_reset();
+    put_desc(1, 1, 0, 1);
+    enable();
+    send_frame(1, 0);
+    wait_cpl(1);
+    @(negedge clk_i);
+    cfg.enable = 1'b0;
+    put_desc(1, 2, 0, 2);
+    cycles(40);
+    check(stat.desc_head[1] == 1, "no fetch while disabled");
+    pulse_ring_reset(1);
+    pulse_ring_reset(3);
+    check(stat.desc_head[1] == 0 && stat.cpl_tail == 0, "pointers reset");
+    put_desc(1, 3, 0, 3);
+    enable();
+    send_frame(3, 0);
+    wait_cpl(2);
+    expect_cpl(3, ST_OK);
+    check(find_cpl(2) < 0, "descriptor behind the reset not fetched");
+    check(mem_read(RING_BASE_ADDR[3]) == AXI_DATA_W'(cpl_log[1]), "record at entry 0");
+    wait_idle();
+    end_test();
+  endtask
+
+  task automatic test_reset_mid_job();
+    begin_test("reset in mid-job");
+    do_reset();
+    dec_time = 100;
+    enable();
+    put_desc(0, 1, 0, 1);
+    put_desc(1, 2, 0, 2);
+    put_desc(2, 3, 0, 3);
+    send_frame(1, 0);
+    send_frame(2, 0);
+    cycles(70);
+    check(dec_log.size() == 1, "decode running");
+    do_reset();
+    check(reset_violations == 0, "outputs low in reset");
+    check(stat.idle && stat.desc_head == '0 && stat.cpl_tail == 0 && !stat.halted,
+          "state abandoned");
+    check(stat.ctx_busy == '0, "contexts free");
+    enable();
+    put_desc(1, 1, 0, 9);
+    send_frame(1, 0);
+    wait_cpl(1);
+    expect_cpl(9, ST_OK);
+    check(cpl_log.size() == 1, "only the new job completes");
+    wait_idle();
+    end_test();
+  endtask
+
+  task automatic test_random_traffic();
+    int tag;
+    int expected;
+    begin_test("random traffic under backpressure");
+    do_reset();
+    set_timeout(2000);
+    ready_pct = 40;
+    dec_time = 15;
+    enable();
+    tag = 1000;
+    expected = 0;
+    for (int round = 0; round < 6; round++) begin
+      for (int s = 0; s < 8; s++) begin
+        int ring;
+        ring = $urandom_range(2);
+        put_desc(ring, s, round, tag);
+        tag++;
+        expected++;
+      end
+      for (int s = 0; s < 8; s++) send_frame(s, round, $urandom_range(1, 6));
+      wait_cpl(expected, 8000);
+    end
+    check(cpl_log.size() == expected, "every job completes once");
+    for (int i = 0; i < cpl_log.size(); i++) begin
+      check(cpl_log[i].status inside {ST_OK, ST_PREEMPTED}, $sformatf(
+            "tag %0d status %0d", cpl_log[i].tag, cpl_log[i].status));
+      for (int j = i + 1; j < cpl_log.size(); j++) begin
+        check(cpl_log[i].tag != cpl_log[j].tag, "no duplicate record");
+      end
+    end
+    ready_pct = 70;
+    wait_idle();
+    end_test();
+  endtask
+
+  initial begin
+    rst_ni = 1'b0;
+    cfg    = '0;
+    code_valid = '0;
+    code_hdr   = '0;
+    code_valid[0] = 1'b1;
+    code_hdr[0]   = '{q32: 1'b0, z: 8'd16, nb: 6'd8, mb: 3'd2};
+    code_valid[1] = 1'b1;
+    code_hdr[1]   = '{q32: 1'b1, z: 8'd16, nb: 6'd8, mb: 3'd2};
+    code_valid[2] = 1'b0;
+    code_hdr[2]   = '{q32: 1'b0, z: 8'd16, nb: 6'd8, mb: 3'd2};
+
+    test_basic();
+    test_priority();
+    test_slot_busy();
+    test_sequence();
+    test_timeouts();
+    test_frame_missing_paused();
+    test_invalid();
+    test_frame_length();
+    test_preempt();
+    test_urgent_wait();
+    test_cpl_full();
+    test_axi_error();
+    test_ring_reset();
+    test_reset_mid_job();
+    test_random_traffic();
+
+    begin_test("no AXI attribute or lock error");
+    check(attr_errors == 0, "AXI attributes");
+    check(lock_errors == 0, "entry lock");
+    check(acct_errors == 0, "descriptor taken into a slot with an open job");
+    end_test();
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $error("job queue unit test failed");
+    $finish;
+  end
+
+  initial begin
+    #2000000;
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $error("timeout");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,640 @@
+// =============================================================================
+// erw_jobq_table.sv : job table, frame matching and decode contexts
+// =============================================================================
+
+`include "erw_assert.svh"
+
+module erw_jobq_table
+  import erw_pkg::*;
+(
+  input  logic                        clk_i,
+  input  logic                        rst_ni,
+
+  input  csr_cfg_t                    cfg_i,
+
+  input  logic                        new_valid_i,
+  input  desc_t                       new_desc_i,
+  input  class_e                      new_class_i,
+  input  code_hdr_t                   new_hdr_i,
+  input  logic                        chk_valid_i,
+  input  logic [SLOT_W-1:0]           chk_slot_i,
+  input  logic                        chk_bad_i,
+  output logic [NUM_SLOTS-1:0]        slot_free_o,
+  output logic [NUM_CODES-1:0]        code_lock_o,
+  output logic                        idle_o,
+  output logic [NUM_CTX-1:0]          ctx_busy_o,
+  output logic                        drop_o,
+
+  input  logic                        frm_head_valid_i,
+  input  logic [SLOT_W-1:0]           frm_slot_i,
+  input  logic [SEQ_W-1:0]            frm_seq_i,
+  output logic                        frm_act_valid_o,
+  output frm_act_t                    frm_act_o,
+  input  logic                        frm_last_i,
+  input  logic                        frm_done_valid_i,
+  input  frm_done_t                   frm_done_i,
+
+  output logic                        dec_cmd_valid_o,
+  input  logic                        dec_cmd_ready_i,
+  output dec_cmd_t                    dec_cmd_o,
+  input  logic                        dec_done_valid_i,
+  input  dec_done_t                   dec_done_i,
+
+  output logic                        out_cmd_valid_o,
+  input  logic                        out_cmd_ready_i,
+  output out_cmd_t                    out_cmd_o,
+  input  logic                        out_done_valid_i,
+  input  out_done_t                   out_done_i,
+
+  output logic                        push_valid_o,
+  output cpl_t                        push_o,
+  input  logic                        push_ready_i,
+  input  logic                        free_valid_i,
+  input  logic [SLOT_W-1:0]           free_slot_i
+);
+
+  // A job holds its slot from entry until its record is written or dropped
+  typedef enum logic [2:0] {
+    JOB_FREE,
+    JOB_CHECK,
+    JOB_WAIT,
+    JOB_BOUND,
+    JOB_DONE
+  } job_state_e;
+
+  typedef enum logic [2:0] {
+    CTX_FREE,
+    CTX_LOAD,
+    CTX_READY,
+    CTX_DECODE,
+    CTX_DECODED,
+    CTX_OUTPUT,
+    CTX_FINISH
+  } ctx_state_e;
+
+  typedef enum logic [1:0] {
+    HEAD_WAIT,
+    HEAD_ACCEPT,
+    HEAD_DROP
+  } head_act_e;
+
+  // ===========================================================================
+  // Job table
+  // ===========================================================================
+
+  job_state_e [NUM_SLOTS-1:0]                 job_state_q;
+  logic [NUM_SLOTS-1:0]                       job_bad_q;
+  class_e [NUM_SLOTS-1:0]                     job_class_q;
+  logic [NUM_SLOTS-1:0][31:0]                 job_tag_q;
+  logic [NUM_SLOTS-1:0][SEQ_W-1:0]            job_seq_q;
+  logic [NUM_SLOTS-1:0][CODE_W-1:0]           job_code_q;
+  code_hdr_t [NUM_SLOTS-1:0]                  job_hdr_q;
+  logic [NUM_SLOTS-1:0]                       job_nc2_q;
+  logic [NUM_SLOTS-1:0][ITER_W-1:0]           job_cap_q;
+  logic [NUM_SLOTS-1:0]                       job_et_disable_q;
+  logic [NUM_SLOTS-1:0][E_W-1:0]              job_e_q;
+  logic [NUM_SLOTS-1:0][15:0]                 job_k0_q;
+  logic [NUM_SLOTS-1:0][15:0]                 job_s_q;
+  logic [NUM_SLOTS-1:0][15:0]                 job_p_q;
+  logic [NUM_SLOTS-1:0][TIMEOUT_W-1:0]        job_wait_q;
+
+  // ===========================================================================
+  // Contexts
+  // ===========================================================================
+
+  ctx_state_e [NUM_CTX-1:0]                   ctx_state_q;
+  logic [NUM_CTX-1:0][SLOT_W-1:0]             ctx_slot_q;
+  class_e [NUM_CTX-1:0]                       ctx_class_q;
+  status_e [NUM_CTX-1:0]                      ctx_status_q;
+  logic [NUM_CTX-1:0][ITER_W-1:0]             ctx_iters_q;
+  logic [NUM_CTX-1:0][LAT_W-1:0]              ctx_lat_q;
+  logic [NUM_CTX-1:0]                         ctx_lat_run_q;
+  logic                                       bind_older_q;
+  logic                                       out_older_q;
+  logic                                       recv_ctx_q;
+
+  // ===========================================================================
+  // Frame at the stream head
+  // ===========================================================================
+
+  job_state_e           head_state;
+  class_e               head_class;
+  logic [SEQ_W-1:0]     head_seq_gap;
+  logic                 head_matched;
+  logic                 head_older;
+  logic                 head_bad;
+  logic [NUM_SLOTS-1:0] urgent_waiting;
+  logic [NUM_CTX-1:0]   ctx_free;
+  logic [NUM_CTX-1:0]   preemptable;
+  logic [NUM_CTX-1:0]   dispatch;
+  logic                 any_free;
+  logic                 any_preempt;
+  logic                 free_ctx;
+  logic                 victim_ctx;
+  logic                 ctx_wait;
+  logic                 head_expired;
+  logic [TIMEOUT_W-1:0] head_wait_q;
+
+  head_act_e            head_act;
+  logic                 head_ctx;
+  logic                 head_preempt;
+  status_e              head_status;
+  logic                 head_push;
+  logic                 head_drop_count;
+  logic                 decide;
+
+  assign head_state   = job_state_q[frm_slot_i];
+  assign head_class   = job_class_q[frm_slot_i];
+  assign head_bad     = job_bad_q[frm_slot_i];
+  assign head_seq_gap = job_seq_q[frm_slot_i] - frm_seq_i;
+  assign head_matched = head_state == JOB_WAIT && head_seq_gap == '0;
+  assign head_older   = head_state == JOB_WAIT && head_seq_gap != '0 && !head_seq_gap[SEQ_W-1];
+
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_urgent
+    assign urgent_waiting[s] = job_state_q[s] == JOB_WAIT && job_class_q[s] == CLASS_URGENT &&
+                               !job_bad_q[s];
+  end
+
+  // A context handed to the decoder in this cycle cannot be preempted
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_ctx_avail
+    assign ctx_free[c]    = ctx_state_q[c] == CTX_FREE;
+    assign preemptable[c] = ctx_state_q[c] == CTX_READY && ctx_class_q[c] > head_class &&
+                            !dispatch[c];
+  end
+
+  assign any_free    = |ctx_free;
+  assign any_preempt = |preemptable;
+  assign free_ctx    = !ctx_free[0];
+
+  // Victim: the lower class, then the later bound
+  always_comb begin
+    victim_ctx = !preemptable[0];
+    if (&preemptable) begin
+      if (ctx_class_q[0] != ctx_class_q[1]) begin
+        victim_ctx = ctx_class_q[1] > ctx_class_q[0];
+      end else begin
+        victim_ctx = !bind_older_q;
+      end
+    end
+  end
+
+  assign ctx_wait = frm_head_valid_i && head_matched && !head_bad && !any_free && !any_preempt &&
+                    !(head_class != CLASS_URGENT && |urgent_waiting);
+
+  assign head_expired = cfg_i.frame_timeout != '0 && head_wait_q >= cfg_i.frame_timeout;
+
+  always_comb begin
+    head_act        = HEAD_WAIT;
+    head_ctx        = free_ctx;
+    head_preempt    = 1'b0;
+    head_status     = ST_DESC_INVALID;
+    head_push       = 1'b0;
+    head_drop_count = 1'b0;
+    if (head_matched) begin
+      if (head_bad) begin
+        head_act  = HEAD_DROP;
+        head_push = 1'b1;
+      end else if (any_free) begin
+        head_act = HEAD_ACCEPT;
+      end else if (any_preempt) begin
+        head_act     = HEAD_ACCEPT;
+        head_ctx     = victim_ctx;
+        head_preempt = 1'b1;
+        head_status  = ST_PREEMPTED;
+        head_push    = 1'b1;
+      end else if (head_class != CLASS_URGENT && |urgent_waiting) begin
+        head_act    = HEAD_DROP;
+        head_status = ST_PREEMPTED;
+        head_push   = 1'b1;
+      end
+    end else if (head_older || head_expired) begin
+      head_act        = HEAD_DROP;
+      head_drop_count = 1'b1;
+    end
+  end
+
+  // One answer per frame head; the head changes only after the answer
+  assign decide = frm_head_valid_i && !frm_act_valid_o && head_act != HEAD_WAIT &&
+                  (!head_push || push_ready_i);
+
+  // Unmatched frames age, frames that wait for a context do not
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_wait_q <= '0;
+    end else if (!frm_head_valid_i || frm_act_valid_o) begin
+      head_wait_q <= '0;
+    end else if (!head_matched && head_wait_q != '1) begin
+      head_wait_q <= head_wait_q + 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Answer to the frame head
+  // ===========================================================================
+
+  logic     frm_act_valid_q;
+  frm_act_t frm_act_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frm_act_valid_q <= 1'b0;
+      frm_act_q       <= '0;
+    end else begin
+      frm_act_valid_q <= decide;
+      if (decide) begin
+        frm_act_q.act <= head_act == HEAD_ACCEPT ? FRM_ACCEPT : FRM_DROP;
+        frm_act_q.ctx <= head_ctx;
+        frm_act_q.hdr <= job_hdr_q[frm_slot_i];
+        frm_act_q.e   <= job_e_q[frm_slot_i];
+        frm_act_q.k0  <= job_k0_q[frm_slot_i];
+        frm_act_q.s   <= job_s_q[frm_slot_i];
+        frm_act_q.p   <= job_p_q[frm_slot_i];
+      end
+    end
+  end
+
+  assign frm_act_valid_o = frm_act_valid_q;
+  assign frm_act_o       = frm_act_q;
+
+  logic drop_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_q <= 1'b0;
+    end else begin
+      drop_q <= decide && head_drop_count;
+    end
+  end
+
+  assign drop_o = drop_q;
+
+  // ===========================================================================
+  // Decode dispatch
+  // ===========================================================================
+
+  logic [NUM_CTX-1:0] ctx_ready;
+  logic [NUM_CTX-1:0] ctx_urgent;
+  logic               dec_ctx;
+
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_dec
+    assign ctx_ready[c]  = ctx_state_q[c] == CTX_READY;
+    assign ctx_urgent[c] = ctx_class_q[c] == CLASS_URGENT;
+    assign dispatch[c]   = dec_cmd_valid_o && dec_ctx == 1'(c);
+  end
+
+  // Urgent first, then bind order
+  always_comb begin
+    dec_ctx = !ctx_ready[0];
+    if (&ctx_ready) begin
+      if (ctx_urgent[0] != ctx_urgent[1]) begin
+        dec_ctx = ctx_urgent[1];
+      end else begin
+        dec_ctx = bind_older_q;
+      end
+    end
+  end
+
+  // The command is offered only while the decoder is ready, so it completes
+  // in the cycle it is offered and the choice can follow a late urgent load.
+  assign dec_cmd_valid_o = |ctx_ready && dec_cmd_ready_i;
+
+  always_comb begin
+    dec_cmd_o            = '0;
+    dec_cmd_o.ctx        = dec_ctx;
+    dec_cmd_o.slot       = ctx_slot_q[dec_ctx];
+    dec_cmd_o.code       = job_code_q[ctx_slot_q[dec_ctx]];
+    dec_cmd_o.hdr        = job_hdr_q[ctx_slot_q[dec_ctx]];
+    dec_cmd_o.nc2        = job_nc2_q[ctx_slot_q[dec_ctx]];
+    dec_cmd_o.cap        = job_cap_q[ctx_slot_q[dec_ctx]];
+    dec_cmd_o.et_disable = job_et_disable_q[ctx_slot_q[dec_ctx]];
+    dec_cmd_o.offset     = cfg_i.offset;
+  end
+
+  // ===========================================================================
+  // Output dispatch
+  // ===========================================================================
+
+  logic               out_cmd_valid_q;
+  out_cmd_t           out_cmd_q;
+  logic [NUM_CTX-1:0] ctx_decoded;
+  logic               out_ctx;
+  logic               out_start;
+  logic               out_fire;
+
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_out
+    assign ctx_decoded[c] = ctx_state_q[c] == CTX_DECODED;
+  end
+
+  assign out_ctx   = (&ctx_decoded) ? out_older_q : !ctx_decoded[0];
+  assign out_start = !out_cmd_valid_q && |ctx_decoded && push_ready_i;
+  assign out_fire  = out_cmd_valid_q && out_cmd_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_cmd_valid_q <= 1'b0;
+      out_cmd_q       <= '0;
+    end else begin
+      if (out_start) begin
+        out_cmd_valid_q <= 1'b1;
+        out_cmd_q.ctx   <= out_ctx;
+        out_cmd_q.slot  <= ctx_slot_q[out_ctx];
+        out_cmd_q.seq   <= job_seq_q[ctx_slot_q[out_ctx]];
+        out_cmd_q.hdr   <= job_hdr_q[ctx_slot_q[out_ctx]];
+        out_cmd_q.s     <= job_s_q[ctx_slot_q[out_ctx]];
+      end else if (out_fire) begin
+        out_cmd_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign out_cmd_valid_o = out_cmd_valid_q;
+  assign out_cmd_o       = out_cmd_q;
+
+  // ===========================================================================
+  // Completions
+  // ===========================================================================
+
+  logic [NUM_CTX-1:0]   ctx_finish;
+  logic [NUM_SLOTS-1:0] wait_over;
+  logic [NUM_SLOTS-1:0] job_expired;
+  logic                 expired_any;
+  logic [SLOT_W-1:0]    expired_slot;
+  logic                 push_head;
+  logic                 push_ctx;
+  logic                 push_ctx_sel;
+  logic                 push_timeout;
+  logic [SLOT_W-1:0]    push_slot;
+
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_finish
+    assign ctx_finish[c] = ctx_state_q[c] == CTX_FINISH;
+  end
+
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_expired
+    assign wait_over[s]   = cfg_i.frame_timeout != '0 && job_wait_q[s] >= cfg_i.frame_timeout;
+    assign job_expired[s] = job_state_q[s] == JOB_WAIT && wait_over[s];
+  end
+
+  always_comb begin
+    expired_slot = '0;
+    for (int s = NUM_SLOTS - 1; s >= 0; s--) begin
+      if (job_expired[s]) begin
+        expired_slot = SLOT_W'(s);
+      end
+    end
+  end
+
+  assign expired_any = |job_expired;
+
+  // One record per cycle: frame answer, then contexts, then timeouts
+  assign push_head    = decide && head_push;
+  assign push_ctx     = !push_head && |ctx_finish && push_ready_i;
+  assign push_ctx_sel = !ctx_finish[0];
+  assign push_timeout = !decide && !push_ctx && expired_any && push_ready_i;
+
+  always_comb begin
+    push_slot = expired_slot;
+    if (push_head) begin
+      push_slot = head_preempt ? ctx_slot_q[head_ctx] : frm_slot_i;
+    end else if (push_ctx) begin
+      push_slot = ctx_slot_q[push_ctx_sel];
+    end
+  end
+
+  always_comb begin
+    push_o      = '0;
+    push_o.tag  = job_tag_q[push_slot];
+    push_o.slot = push_slot;
+    push_o.seq  = job_seq_q[push_slot];
+    if (push_head) begin
+      push_o.status = head_status;
+    end else if (push_ctx) begin
+      push_o.status  = ctx_status_q[push_ctx_sel];
+      push_o.iters   = ctx_iters_q[push_ctx_sel];
+      push_o.unsat   = ctx_status_q[push_ctx_sel] == ST_DECODE_FAIL;
+      push_o.latency = ctx_status_q[push_ctx_sel] inside {ST_OK, ST_DECODE_FAIL} ?
+                       ctx_lat_q[push_ctx_sel] : '0;
+    end else begin
+      push_o.status = job_bad_q[push_slot] ? ST_DESC_INVALID : ST_FRAME_MISSING;
+    end
+  end
+
+  assign push_valid_o = push_head || push_ctx || push_timeout;
+
+  // ===========================================================================
+  // Job table update
+  // ===========================================================================
+
+  // Frame-missing timers run only while the head frame is not held back for
+  // a context, because only then could the block accept the missing frame.
+  logic wait_run;
+
+  assign wait_run = !ctx_wait;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_state_q      <= {NUM_SLOTS{JOB_FREE}};
+      job_bad_q        <= '0;
+      job_class_q      <= {NUM_SLOTS{CLASS_URGENT}};
+      job_tag_q        <= '0;
+      job_seq_q        <= '0;
+      job_code_q       <= '0;
+      job_hdr_q        <= '0;
+      job_nc2_q        <= '0;
+      job_cap_q        <= '0;
+      job_et_disable_q <= '0;
+      job_e_q          <= '0;
+      job_k0_q         <= '0;
+      job_s_q          <= '0;
+      job_p_q          <= '0;
+      job_wait_q       <= '0;
+    end else begin
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (job_state_q[s] == JOB_WAIT && wait_run && job_wait_q[s] != '1) begin
+          job_wait_q[s] <= job_wait_q[s] + 1'b1;
+        end
+      end
+
+      if (new_valid_i) begin
+        job_state_q[new_desc_i.slot]      <= JOB_CHECK;
+        job_class_q[new_desc_i.slot]      <= new_class_i;
+        job_tag_q[new_desc_i.slot]        <= new_desc_i.tag;
+        job_seq_q[new_desc_i.slot]        <= new_desc_i.seq;
+        job_code_q[new_desc_i.slot]       <= new_desc_i.code;
+        job_hdr_q[new_desc_i.slot]        <= new_hdr_i;
+        job_nc2_q[new_desc_i.slot]        <= new_desc_i.nc == 2'd2;
+        job_cap_q[new_desc_i.slot]        <= new_desc_i.cap;
+        job_et_disable_q[new_desc_i.slot] <= new_desc_i.et_disable;
+        job_e_q[new_desc_i.slot]          <= new_desc_i.e;
+        job_k0_q[new_desc_i.slot]         <= new_desc_i.k0;
+        job_s_q[new_desc_i.slot]          <= new_desc_i.s;
+        job_p_q[new_desc_i.slot]          <= new_desc_i.p;
+      end
+
+      if (chk_valid_i) begin
+        job_state_q[chk_slot_i] <= JOB_WAIT;
+        job_bad_q[chk_slot_i]   <= chk_bad_i;
+        job_wait_q[chk_slot_i]  <= '0;
+      end
+
+      if (decide && head_act == HEAD_ACCEPT) begin
+        job_state_q[frm_slot_i] <= JOB_BOUND;
+      end
+
+      if (push_valid_o) begin
+        job_state_q[push_slot] <= JOB_DONE;
+      end
+
+      if (free_valid_i) begin
+        job_state_q[free_slot_i] <= JOB_FREE;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Context update
+  // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctx_state_q   <= {NUM_CTX{CTX_FREE}};
+      ctx_slot_q    <= '0;
+      ctx_class_q   <= {NUM_CTX{CLASS_URGENT}};
+      ctx_status_q  <= {NUM_CTX{ST_OK}};
+      ctx_iters_q   <= '0;
+      ctx_lat_q     <= '0;
+      ctx_lat_run_q <= '0;
+      bind_older_q  <= 1'b0;
+      out_older_q   <= 1'b0;
+      recv_ctx_q    <= 1'b0;
+    end else begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (ctx_lat_run_q[c] && ctx_lat_q[c] != '1) begin
+          ctx_lat_q[c] <= ctx_lat_q[c] + 1'b1;
+        end
+      end
+
+      if (frm_last_i) begin
+        ctx_lat_q[recv_ctx_q]     <= '0;
+        ctx_lat_run_q[recv_ctx_q] <= 1'b1;
+      end
+
+      if (decide && head_act == HEAD_ACCEPT) begin
+        ctx_state_q[head_ctx]   <= CTX_LOAD;
+        ctx_slot_q[head_ctx]    <= frm_slot_i;
+        ctx_class_q[head_ctx]   <= head_class;
+        ctx_iters_q[head_ctx]   <= '0;
+        ctx_lat_q[head_ctx]     <= '0;
+        ctx_lat_run_q[head_ctx] <= 1'b0;
+        bind_older_q            <= !head_ctx;
+        recv_ctx_q              <= head_ctx;
+      end
+
+      // Reports on dropped frames carry no context and are ignored
+      if (frm_done_valid_i && !frm_done_i.dropped && ctx_state_q[frm_done_i.ctx] == CTX_LOAD) begin
+        if (frm_done_i.len_err) begin
+          ctx_state_q[frm_done_i.ctx]   <= CTX_FINISH;
+          ctx_status_q[frm_done_i.ctx]  <= ST_FRAME_LENGTH;
+          ctx_lat_q[frm_done_i.ctx]     <= '0;
+          ctx_lat_run_q[frm_done_i.ctx] <= 1'b0;
+        end else begin
+          ctx_state_q[frm_done_i.ctx] <= CTX_READY;
+        end
+      end
+
+      if (dec_cmd_valid_o) begin
+        ctx_state_q[dec_ctx] <= CTX_DECODE;
+      end
+
+      if (dec_done_valid_i && ctx_state_q[dec_done_i.ctx] == CTX_DECODE) begin
+        ctx_state_q[dec_done_i.ctx]  <= CTX_DECODED;
+        ctx_iters_q[dec_done_i.ctx]  <= dec_done_i.iters;
+        ctx_status_q[dec_done_i.ctx] <= dec_done_i.ok ? ST_OK : ST_DECODE_FAIL;
+        out_older_q                  <= ctx_decoded[!dec_done_i.ctx] ? !dec_done_i.ctx :
+                                                                       dec_done_i.ctx;
+      end
+
+      if (out_fire) begin
+        ctx_state_q[out_cmd_q.ctx] <= CTX_OUTPUT;
+      end
+
+      if (out_done_valid_i && ctx_state_q[out_done_i.ctx] == CTX_OUTPUT) begin
+        ctx_state_q[out_done_i.ctx]   <= CTX_FINISH;
+        ctx_lat_run_q[out_done_i.ctx] <= 1'b0;
+      end
+
+      if (push_ctx) begin
+        ctx_state_q[push_ctx_sel] <= CTX_FREE;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Status
+  // ===========================================================================
+
+  always_comb begin
+    code_lock_o = '0;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      slot_free_o[s] = job_state_q[s] == JOB_FREE;
+      if (job_state_q[s] != JOB_FREE) begin
+        code_lock_o[job_code_q[s]] = 1'b1;
+      end
+    end
+  end
+
+  assign idle_o = &slot_free_o;
+
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_busy
+    assign ctx_busy_o[c] = ctx_state_q[c] != CTX_FREE;
+  end
+
+  // Settings of the other units and descriptor fields without a use here
+  logic unused_table;
+  assign unused_table = ^{cfg_i.enable, cfg_i.ring_base, cfg_i.ring_size, cfg_i.desc_tail,
+                          cfg_i.cpl_head, cfg_i.ring_reset, cfg_i.fatal_clear,
+                          new_desc_i.rsvd0, new_desc_i.rsvd1, new_desc_i.rsvd2,
+                          new_desc_i.encode, new_desc_i.harq_combine};
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // A job is checked, waiting, held by exactly one context, or done
+  logic job_one_place;
+
+  always_comb begin
+    int holders;
+    job_one_place = 1'b1;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      holders = 0;
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (ctx_state_q[c] != CTX_FREE && ctx_slot_q[c] == SLOT_W'(s)) holders++;
+      end
+      if (holders != int'(job_state_q[s] == JOB_BOUND)) job_one_place = 1'b0;
+    end
+  end
+
+  `ERW_ASSERT(
+      a_ctx_one_owner,
+      !(ctx_state_q[0] != CTX_FREE && ctx_state_q[1] != CTX_FREE && ctx_slot_q[0] == ctx_slot_q[1]))
+  `ERW_ASSERT(a_job_one_place, job_one_place)
+  `ERW_ASSERT(a_job_state_known, !$isunknown(job_state_q))
+  `ERW_ASSERT(a_new_slot_free, new_valid_i |-> job_state_q[new_desc_i.slot] == JOB_FREE)
+  `ERW_ASSERT(a_chk_in_check, chk_valid_i |-> job_state_q[chk_slot_i] == JOB_CHECK)
+  `ERW_ASSERT(a_free_done, free_valid_i |-> job_state_q[free_slot_i] == JOB_DONE)
+  `ERW_ASSERT(a_push_ready, push_valid_o |-> push_ready_i)
+  `ERW_ASSERT(a_push_live, push_valid_o |-> job_state_q[push_slot] inside {JOB_WAIT, JOB_BOUND})
+  `ERW_ASSERT(a_frm_done_loading,
+              frm_done_valid_i && !frm_done_i.dropped |-> ctx_state_q[frm_done_i.ctx] == CTX_LOAD)
+  `ERW_ASSERT(a_dec_done_decoding, dec_done_valid_i |-> ctx_state_q[dec_done_i.ctx] == CTX_DECODE)
+  `ERW_ASSERT(a_out_done_output, out_done_valid_i |-> ctx_state_q[out_done_i.ctx] == CTX_OUTPUT)
+  `ERW_ASSERT_HANDSHAKE(a_head_stable, frm_head_valid_i, frm_act_valid_o, {frm_slot_i, frm_seq_i})
+  `ERW_ASSERT_HANDSHAKE(a_out_cmd_stable, out_cmd_valid_o, out_cmd_ready_i, out_cmd_o)
+  `ERW_ASSERT_HANDSHAKE(a_dec_cmd_stable, dec_cmd_valid_o, dec_cmd_ready_i, dec_cmd_o)
+  `ERW_ASSERT(a_dec_done_slot, dec_done_valid_i |-> dec_done_i.slot == ctx_slot_q[dec_done_i.ctx])
+  `ERW_ASSERT(a_out_done_slot, out_done_valid_i |-> out_done_i.slot == ctx_slot_q[out_done_i.ctx])
+  `ERW_ASSERT(a_act_on_head, frm_act_valid_o |-> frm_head_valid_i)
+`endif
+
+endmodule
