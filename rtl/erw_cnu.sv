@@ -1,0 +1,494 @@
+// =============================================================================
+// erw_cnu.sv : GF(4) trellis EMS check-node unit
+// =============================================================================
+
+`include "erw_assert.svh"
+
+module erw_cnu
+  import erw_pkg::*;
+(
+  input logic clk_i,
+  input logic rst_ni,
+
+  input cnu_ctl_t  ctl_i,
+  input cnu_app4_t app_i,
+  input cnu_c2v4_t c2v_i,
+
+  output logic      out_valid_o,
+  output cnu_app4_t app_o,
+  output c2v_rec4_t rec_o,
+  output logic      sat_o,
+  output logic      changed_o
+);
+
+  // ===========================================================================
+  // Local formats
+  // ===========================================================================
+
+  localparam int STAGES = 7;
+  localparam int ROWS = Q4 - 1;
+  localparam int PAIRS = MAX_COLS / 2;
+  localparam int NORM_W = COST_W + 1;
+  localparam int TREE_W = C2V_W + 1;
+  localparam int SUM_W = C2V_W + 1;
+
+  typedef logic [NORM_W-1:0] norm_t;
+  typedef logic [TREE_W-1:0] tree_t;
+  typedef logic [SUM_W-1:0] sum_t;
+  typedef logic [MAX_COLS-1:0][GF4_W-1:0] zcol_t;
+  typedef logic [Q4-1:0][COST_W-1:0] delta_t;
+
+  // An absent column enters the minimum trees one above the largest cost
+  localparam tree_t TREE_ABSENT = tree_t'(1) << C2V_W;
+
+  typedef struct packed {
+    tree_t            m1;
+    logic [COL_W-1:0] idx1;
+    tree_t            m2;
+    logic [COL_W-1:0] idx2;
+  } min2_t;
+
+  typedef struct packed {
+    sum_t             total;
+    logic             pair;
+    logic [COL_W-1:0] col0;
+    logic [COL_W-1:0] col1;
+  } config_t;
+
+  // Operands come from lower columns in lo, so ties keep lo
+  function automatic min2_t min2_merge(input min2_t lo, input min2_t hi);
+    min2_t res;
+    if (hi.m1 < lo.m1) begin
+      res.m1   = hi.m1;
+      res.idx1 = hi.idx1;
+      if (hi.m2 < lo.m1) begin
+        res.m2   = hi.m2;
+        res.idx2 = hi.idx2;
+      end else begin
+        res.m2   = lo.m1;
+        res.idx2 = lo.idx1;
+      end
+    end else begin
+      res.m1   = lo.m1;
+      res.idx1 = lo.idx1;
+      if (hi.m1 < lo.m2) begin
+        res.m2   = hi.m1;
+        res.idx2 = hi.idx1;
+      end else begin
+        res.m2   = lo.m2;
+        res.idx2 = lo.idx2;
+      end
+    end
+    return res;
+  endfunction
+
+  // Earlier candidate wins ties
+  function automatic config_t config_min(input config_t first, input config_t second);
+    return (second.total < first.total) ? second : first;
+  endfunction
+
+  function automatic sum_t tree_sum(input c2v_t a, input c2v_t b);
+    return sum_t'(a) + sum_t'(b);
+  endfunction
+
+  // Pair of rows a < b, first m1 + m1, else m1 + m2 then m2 + m1
+  function automatic config_t pair_config(input min2_t ra, input min2_t rb);
+    config_t cand;
+    config_t alt;
+    cand.total = tree_sum(ra.m1[C2V_W-1:0], rb.m1[C2V_W-1:0]);
+    cand.pair  = 1'b1;
+    cand.col0  = ra.idx1;
+    cand.col1  = rb.idx1;
+    alt.total  = tree_sum(ra.m2[C2V_W-1:0], rb.m1[C2V_W-1:0]);
+    alt.pair   = 1'b1;
+    alt.col0   = ra.idx2;
+    alt.col1   = rb.idx1;
+    if (ra.idx1 == rb.idx1) begin
+      cand.total = tree_sum(ra.m1[C2V_W-1:0], rb.m2[C2V_W-1:0]);
+      cand.col1  = rb.idx2;
+      cand       = config_min(cand, alt);
+    end
+    return cand;
+  endfunction
+
+  // Configuration of delta row e: the single deviation, then every pair of
+  // rows a < b with a xor b = e in increasing a.
+  function automatic config_t extra_config(input min2_t [ROWS-1:0] rows, input int e,
+                                           input logic nc2);
+    config_t best;
+    best.total = tree_sum(rows[e-1].m1[C2V_W-1:0], '0);
+    best.pair  = 1'b0;
+    best.col0  = rows[e-1].idx1;
+    best.col1  = '0;
+    if (nc2) begin
+      for (int a = 1; a < Q4; a++) begin
+        if (a < (a ^ e)) begin
+          best = config_min(best, pair_config(rows[a-1], rows[(a^e)-1]));
+        end
+      end
+    end
+    return best;
+  endfunction
+
+  if (CNU4_LAT != STAGES) begin : g_latency_check
+    $error("erw_cnu has %0d stages, CNU4_LAT is %0d", STAGES, CNU4_LAT);
+  end
+
+  // ===========================================================================
+  // Control pipeline
+  // ===========================================================================
+
+  logic  [    STAGES:1] valid_q;
+  logic  [MAX_COLS-1:0] col_en_q    [  1:STAGES];
+  logic  [  STAGES-1:1] synd_zero_q;
+  logic  [         3:1] nc2_q;
+  logic  [OFFSET_W-1:0] offset_q    [       1:4];
+  zcol_t                zin_q       [1:STAGES-1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[STAGES-1:1], ctl_i.valid};
+    end
+  end
+
+  logic synd_zero;
+
+  always_comb begin
+    logic [GF4_W-1:0] synd;
+    synd = '0;
+    for (int p = 0; p < MAX_COLS; p++) begin
+      if (ctl_i.col_en[p]) begin
+        synd ^= app_i[p][GF4_W-1:0];
+      end
+    end
+    synd_zero = (synd == '0);
+  end
+
+  always_ff @(posedge clk_i) begin
+    col_en_q[1]    <= ctl_i.col_en;
+    synd_zero_q[1] <= synd_zero;
+    nc2_q[1]       <= ctl_i.nc2;
+    offset_q[1]    <= ctl_i.offset;
+    for (int p = 0; p < MAX_COLS; p++) begin
+      zin_q[1][p] <= app_i[p][GF4_W-1:0];
+    end
+    for (int s = 2; s <= STAGES; s++) begin
+      col_en_q[s] <= col_en_q[s-1];
+    end
+    for (int s = 2; s < STAGES; s++) begin
+      zin_q[s] <= zin_q[s-1];
+    end
+    synd_zero_q[STAGES-1:2] <= synd_zero_q[STAGES-2:1];
+    nc2_q[3:2]              <= nc2_q[2:1];
+    for (int s = 2; s <= 4; s++) begin
+      offset_q[s] <= offset_q[s-1];
+    end
+  end
+
+  // ===========================================================================
+  // Stage 1: V2C and its minimum
+  // ===========================================================================
+
+  // V2C is kept with a bias of C2V_MAX so that it never goes negative, and
+  // C2V_MAX - old is the complement of the 6-bit old C2V.
+  norm_t [MAX_COLS-1:0][Q4-1:0] v2c;
+  norm_t [MAX_COLS-1:0]         v2c_min;
+  zcol_t                        v2c_arg;
+
+  always_comb begin
+    for (int p = 0; p < MAX_COLS; p++) begin
+      sym4_t             sym;
+      logic  [GF4_W-1:0] z;
+      logic  [GF4_W-1:0] arg_lo;
+      logic  [GF4_W-1:0] arg_hi;
+      cost_t             cost;
+      c2v_t              old_inv;
+      sym = app_i[p];
+      z   = sym[0][GF4_W-1:0];
+      for (int a = 0; a < Q4; a++) begin
+        cost      = (GF4_W'(a) == z) ? '0 : sym[GF4_W'(a)^z];
+        old_inv   = ~c2v_i[p][C2V_W*a+:C2V_W];
+        v2c[p][a] = norm_t'(cost) + norm_t'(old_inv);
+      end
+      arg_lo     = (v2c[p][1] < v2c[p][0]) ? 2'd1 : 2'd0;
+      arg_hi     = (v2c[p][3] < v2c[p][2]) ? 2'd3 : 2'd2;
+      v2c_arg[p] = (v2c[p][arg_hi] < v2c[p][arg_lo]) ? arg_hi : arg_lo;
+      v2c_min[p] = v2c[p][v2c_arg[p]];
+    end
+  end
+
+  norm_t [MAX_COLS-1:0][Q4-1:0] v2c_q;
+  norm_t [MAX_COLS-1:0]         v2c_min_q;
+  zcol_t                        zp1_q;
+
+  always_ff @(posedge clk_i) begin
+    v2c_q     <= v2c;
+    v2c_min_q <= v2c_min;
+    zp1_q     <= v2c_arg;
+  end
+
+  // ===========================================================================
+  // Stage 2: normalize, delta domain, first merge level, beta
+  // ===========================================================================
+
+  delta_t [MAX_COLS-1:0]            v2c_delta;
+  min2_t  [    ROWS-1:0][PAIRS-1:0] level1;
+  zcol_t                            zp_masked;
+  logic   [   GF4_W-1:0]            beta;
+
+  always_comb begin
+    min2_t [ROWS-1:0][MAX_COLS-1:0] leaf;
+    for (int p = 0; p < MAX_COLS; p++) begin
+      cost_t [Q4-1:0] v2c8;
+      norm_t          norm;
+      logic           present;
+      present = col_en_q[1][p];
+      for (int a = 0; a < Q4; a++) begin
+        norm    = v2c_q[p][a] - v2c_min_q[p];
+        v2c8[a] = (norm > norm_t'(COST_MAX)) ? COST_MAX : norm[COST_W-1:0];
+      end
+      v2c_delta[p][0] = '0;
+      for (int e = 1; e < Q4; e++) begin
+        v2c_delta[p][e] = v2c8[zp1_q[p]^GF4_W'(e)];
+        if (!present) begin
+          leaf[e-1][p].m1 = TREE_ABSENT;
+        end else if (v2c_delta[p][e] > cost_t'(C2V_MAX)) begin
+          leaf[e-1][p].m1 = tree_t'(C2V_MAX);
+        end else begin
+          leaf[e-1][p].m1 = tree_t'(v2c_delta[p][e]);
+        end
+        leaf[e-1][p].idx1 = COL_W'(p);
+        leaf[e-1][p].m2   = TREE_ABSENT;
+        leaf[e-1][p].idx2 = COL_W'(p);
+      end
+      zp_masked[p] = present ? zp1_q[p] : '0;
+    end
+    for (int r = 0; r < ROWS; r++) begin
+      for (int k = 0; k < PAIRS; k++) begin
+        level1[r][k] = min2_merge(leaf[r][2*k], leaf[r][2*k+1]);
+      end
+    end
+    beta = '0;
+    for (int p = 0; p < MAX_COLS; p++) begin
+      beta ^= zp_masked[p];
+    end
+  end
+
+  delta_t [MAX_COLS-1:0]            delta2_q;
+  min2_t  [    ROWS-1:0][PAIRS-1:0] level1_q;
+  zcol_t                            zp2_q;
+  logic   [   GF4_W-1:0]            beta2_q;
+
+  always_ff @(posedge clk_i) begin
+    delta2_q <= v2c_delta;
+    level1_q <= level1;
+    zp2_q    <= zp_masked;
+    beta2_q  <= beta;
+  end
+
+  // ===========================================================================
+  // Stage 3: merge levels two to four
+  // ===========================================================================
+
+  min2_t [ROWS-1:0][1:0] level4;
+
+  always_comb begin
+    min2_t [PAIRS/2-1:0] level2;
+    min2_t [PAIRS/4-1:0] level3;
+    for (int r = 0; r < ROWS; r++) begin
+      for (int k = 0; k < PAIRS / 2; k++) begin
+        level2[k] = min2_merge(level1_q[r][2*k], level1_q[r][2*k+1]);
+      end
+      for (int k = 0; k < PAIRS / 4; k++) begin
+        level3[k] = min2_merge(level2[2*k], level2[2*k+1]);
+      end
+      for (int k = 0; k < 2; k++) begin
+        level4[r][k] = min2_merge(level3[2*k], level3[2*k+1]);
+      end
+    end
+  end
+
+  delta_t [MAX_COLS-1:0]      delta3_q;
+  min2_t  [    ROWS-1:0][1:0] level4_q;
+  zcol_t                      zp3_q;
+  logic   [   GF4_W-1:0]      beta3_q;
+
+  always_ff @(posedge clk_i) begin
+    delta3_q <= delta2_q;
+    level4_q <= level4;
+    zp3_q    <= zp2_q;
+    beta3_q  <= beta2_q;
+  end
+
+  // ===========================================================================
+  // Stage 4: last merge level, extra column, record
+  // ===========================================================================
+
+  min2_t     [ROWS-1:0] row_min;
+  c2v_rec4_t            rec;
+
+  always_comb begin
+    for (int r = 0; r < ROWS; r++) begin
+      row_min[r] = min2_merge(level4_q[r][0], level4_q[r][1]);
+    end
+
+    rec.zp   = zp3_q;
+    rec.beta = beta3_q;
+    for (int e = 1; e < Q4; e++) begin
+      config_t best;
+      best                    = extra_config(row_min, e, nc2_q[3]);
+
+      rec.row[e-1].w          = (best.total > sum_t'(C2V_MAX)) ? C2V_MAX : best.total[C2V_W-1:0];
+      rec.row[e-1].dev0_valid = 1'b1;
+      rec.row[e-1].dev0_col   = best.col0;
+      rec.row[e-1].dev1_valid = best.pair;
+      rec.row[e-1].dev1_col   = best.pair ? best.col1 : '0;
+      rec.row[e-1].m1         = row_min[e-1].m1[C2V_W-1:0];
+      rec.row[e-1].m2         = row_min[e-1].m2[C2V_W-1:0];
+      rec.row[e-1].idx1       = row_min[e-1].idx1;
+    end
+  end
+
+  delta_t    [MAX_COLS-1:0] delta4_q;
+  c2v_rec4_t                rec4_q;
+
+  always_ff @(posedge clk_i) begin
+    delta4_q <= delta3_q;
+    rec4_q   <= rec;
+  end
+
+  // ===========================================================================
+  // Stage 5: output select, offset, normal domain, APP sum
+  // ===========================================================================
+
+  norm_t [MAX_COLS-1:0][Q4-1:0] app_sum;
+
+  always_comb begin
+    for (int p = 0; p < MAX_COLS; p++) begin
+      c2v4_t             c2v_new;
+      cost_t             v2c8;
+      logic  [GF4_W-1:0] zp;
+      zp      = rec4_q.zp[p];
+      c2v_new = c2v_regen4(rec4_q, COL_W'(p), offset_q[4]);
+      for (int a = 0; a < Q4; a++) begin
+        v2c8 = delta4_q[p][GF4_W'(a)^zp];
+        app_sum[p][a] = norm_t'(v2c8) + norm_t'(c2v_new[a]);
+      end
+    end
+  end
+
+  norm_t     [MAX_COLS-1:0][Q4-1:0] app_sum_q;
+  c2v_rec4_t                        rec5_q;
+
+  always_ff @(posedge clk_i) begin
+    app_sum_q <= app_sum;
+    rec5_q    <= rec4_q;
+  end
+
+  // ===========================================================================
+  // Stage 6: APP minimum and hard decision
+  // ===========================================================================
+
+  norm_t [MAX_COLS-1:0] app_min;
+  zcol_t                app_arg;
+
+  always_comb begin
+    for (int p = 0; p < MAX_COLS; p++) begin
+      logic [GF4_W-1:0] arg_lo;
+      logic [GF4_W-1:0] arg_hi;
+      arg_lo = (app_sum_q[p][1] < app_sum_q[p][0]) ? 2'd1 : 2'd0;
+      arg_hi = (app_sum_q[p][3] < app_sum_q[p][2]) ? 2'd3 : 2'd2;
+      app_arg[p] = (app_sum_q[p][arg_hi] < app_sum_q[p][arg_lo]) ? arg_hi : arg_lo;
+      app_min[p] = app_sum_q[p][app_arg[p]];
+    end
+  end
+
+  norm_t     [MAX_COLS-1:0][Q4-1:0] app_sum6_q;
+  norm_t     [MAX_COLS-1:0]         app_min_q;
+  zcol_t                            app_arg_q;
+  c2v_rec4_t                        rec6_q;
+
+  always_ff @(posedge clk_i) begin
+    app_sum6_q <= app_sum_q;
+    app_min_q  <= app_min;
+    app_arg_q  <= app_arg;
+    rec6_q     <= rec5_q;
+  end
+
+  // ===========================================================================
+  // Stage 7: APP deltas and changed flag
+  // ===========================================================================
+
+  cnu_app4_t app_new;
+  logic      changed;
+
+  always_comb begin
+    changed = 1'b0;
+    for (int p = 0; p < MAX_COLS; p++) begin
+      sym4_t sym;
+      norm_t diff;
+      sym[0] = cost_t'(app_arg_q[p]);
+      for (int e = 1; e < Q4; e++) begin
+        diff   = app_sum6_q[p][app_arg_q[p]^GF4_W'(e)] - app_min_q[p];
+        sym[e] = (diff > norm_t'(COST_MAX)) ? COST_MAX : diff[COST_W-1:0];
+      end
+      app_new[p] = sym;
+      if (col_en_q[STAGES-1][p] && app_arg_q[p] != zin_q[STAGES-1][p]) begin
+        changed = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    app_o     <= app_new;
+    rec_o     <= rec6_q;
+    sat_o     <= synd_zero_q[STAGES-1];
+    changed_o <= changed;
+  end
+
+  assign out_valid_o = valid_q[STAGES];
+
+  // Upper bits of byte 0 are zero by format and carry no information
+  logic unused_app_hi;
+
+  always_comb begin
+    unused_app_hi = 1'b0;
+    for (int p = 0; p < MAX_COLS; p++) begin
+      unused_app_hi ^= ^app_i[p][COST_W-1:GF4_W];
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `ERW_ASSERT_KNOWN(a_ctl_valid_known, 1'b1, ctl_i.valid)
+  `ERW_ASSERT_KNOWN(a_ctl_known, ctl_i.valid, ctl_i)
+  `ERW_ASSERT(a_two_columns, ctl_i.valid |-> $countones(ctl_i.col_en) >= 2)
+  `ERW_ASSERT(a_valid_latency, ctl_i.valid |-> ##(STAGES) out_valid_o)
+  `ERW_ASSERT(a_valid_origin, out_valid_o |-> $past(ctl_i.valid, STAGES))
+  `ERW_ASSERT_KNOWN(a_out_known, out_valid_o, {rec_o, sat_o, changed_o})
+
+  // The minimum trees start from the absent marker, which must never survive
+  for (genvar r = 0; r < ROWS; r++) begin : g_row_check
+    `ERW_ASSERT(a_m1_filled, valid_q[3] |-> !row_min[r].m1[C2V_W])
+    `ERW_ASSERT(a_m2_filled, valid_q[3] |-> !row_min[r].m2[C2V_W])
+    `ERW_ASSERT(a_idx1_present, valid_q[3] |-> col_en_q[3][row_min[r].idx1])
+    `ERW_ASSERT(a_idx2_present, valid_q[3] |-> col_en_q[3][row_min[r].idx2])
+    `ERW_ASSERT(a_idx_distinct, valid_q[3] |-> row_min[r].idx1 != row_min[r].idx2)
+    `ERW_ASSERT(a_dev0_present,
+                valid_q[3] |-> rec.row[r].dev0_valid && col_en_q[3][rec.row[r].dev0_col])
+    `ERW_ASSERT(a_dev1_present,
+                (valid_q[3] && rec.row[r].dev1_valid) |->
+                col_en_q[3][rec.row[r].dev1_col] && rec.row[r].dev1_col != rec.row[r].dev0_col)
+    `ERW_ASSERT(a_dev1_nc2, (valid_q[3] && rec.row[r].dev1_valid) |-> nc2_q[3])
+  end
+
+  for (genvar p = 0; p < MAX_COLS; p++) begin : g_col_check
+    `ERW_ASSERT_KNOWN(a_in_known, ctl_i.valid && ctl_i.col_en[p], {app_i[p], c2v_i[p]})
+    `ERW_ASSERT_KNOWN(a_app_known, out_valid_o && col_en_q[STAGES][p], app_o[p])
+  end
+
+endmodule
