@@ -2,6 +2,8 @@
 // erw_pkg.sv : shared widths, fields, records and build options
 // =============================================================================
 
+// Constants serve every unit and both builds, so some stay unread in a build
+/* verilator lint_off UNUSEDPARAM */
 package erw_pkg;
 
   // ===========================================================================
@@ -92,6 +94,7 @@ package erw_pkg;
   localparam int SYM4_W   = Q4 * COST_W;
   localparam int SYM32_W  = Q32 * COST_W;
   localparam int SYM_W    = HAS_GF32 ? SYM32_W : SYM4_W;
+  localparam int APP_SLOT_W = SYM4_W;
   localparam int SYMS_PER_BEAT4  = LLR_DATA_W / SYM4_W;
   localparam int SYMS_PER_BEAT32 = LLR_DATA_W / SYM32_W;
 
@@ -136,26 +139,36 @@ package erw_pkg;
     5'd21, 5'd25, 5'd9,  5'd16, 5'd13, 5'd14, 5'd24, 5'd15
   };
 
+  // Exponents add modulo q - 1 by one conditional subtract, so no divider is
+  // built for a multiply
   function automatic logic [GF4_W-1:0] gf4_mul(input logic [GF4_W-1:0] a,
                                                input logic [GF4_W-1:0] b);
+    logic [2:0] sum;
     if (a == '0 || b == '0) return '0;
-    return GF4_EXP[(int'(GF4_LOG[a]) + int'(GF4_LOG[b])) % 3];
+    sum = 3'(GF4_LOG[a]) + 3'(GF4_LOG[b]);
+    if (sum >= 3'd3) sum = sum - 3'd3;
+    return GF4_EXP[sum[1:0]];
   endfunction
 
   function automatic logic [GF4_W-1:0] gf4_inv(input logic [GF4_W-1:0] a);
     if (a == '0) return '0;
-    return GF4_EXP[(3 - int'(GF4_LOG[a])) % 3];
+    if (GF4_LOG[a] == '0) return GF4_EXP[0];
+    return GF4_EXP[2'd3 - GF4_LOG[a]];
   endfunction
 
   function automatic logic [GF32_W-1:0] gf32_mul(input logic [GF32_W-1:0] a,
                                                  input logic [GF32_W-1:0] b);
+    logic [5:0] sum;
     if (a == '0 || b == '0) return '0;
-    return GF32_EXP[(int'(GF32_LOG[a]) + int'(GF32_LOG[b])) % 31];
+    sum = 6'(GF32_LOG[a]) + 6'(GF32_LOG[b]);
+    if (sum >= 6'd31) sum = sum - 6'd31;
+    return GF32_EXP[sum[4:0]];
   endfunction
 
   function automatic logic [GF32_W-1:0] gf32_inv(input logic [GF32_W-1:0] a);
     if (a == '0) return '0;
-    return GF32_EXP[(31 - int'(GF32_LOG[a])) % 31];
+    if (GF32_LOG[a] == '0) return GF32_EXP[0];
+    return GF32_EXP[5'd31 - GF32_LOG[a]];
   endfunction
 
   // ===========================================================================
@@ -461,3 +474,4 @@ package erw_pkg;
   endfunction
 
 endpackage
+/* verilator lint_on UNUSEDPARAM */

@@ -1,0 +1,347 @@
+// =============================================================================
+// erw_qmem.sv : APP memory, two contexts, rotator and h permutation
+// =============================================================================
+
+`include "erw_assert.svh"
+
+module erw_qmem
+  import erw_pkg::*;
+(
+  input  logic                                       clk_i,
+  input  logic                                       rst_ni,
+
+  input  dec_issue_t                                 iss_i,
+  output cnu_app4_t [LANES-1:0]                      rd_app_o,
+
+  input  dec_wb_t                                    wb_i,
+  input  cnu_app4_t [LANES-1:0]                      wb_app_i,
+
+  input  logic [1:0]                                 ld_valid_i,
+  input  logic                                       ld_ctx_i,
+  input  logic [1:0][COL_W-1:0]                      ld_bank_i,
+  input  logic [1:0][WORD_W-1:0]                     ld_word_i,
+  input  logic [1:0][LANES-1:0]                      ld_lane_en_i,
+  input  logic [1:0][LANES-1:0][SYM_W-1:0]           ld_data_i,
+
+  input  logic [1:0]                                 lr_valid_i,
+  input  logic                                       lr_ctx_i,
+  input  logic [1:0][COL_W-1:0]                      lr_bank_i,
+  input  logic [1:0][WORD_W-1:0]                     lr_word_i,
+  output logic [1:0][LANES-1:0][SYM_W-1:0]           lr_data_o,
+
+  input  logic                                       dr_valid_i,
+  input  logic                                       dr_ctx_i,
+  input  logic [COL_W-1:0]                           dr_bank_i,
+  output logic [MAX_Z-1:0][GF_W-1:0]                 dr_hd_o
+);
+
+  // ===========================================================================
+  // GF(4) h permutation in delta form
+  // ===========================================================================
+
+  // Products and inverses are tables built from the package functions at
+  // elaboration, so no modulo of theirs reaches the netlist
+  function automatic logic [Q4-1:0][Q4-1:0][GF4_W-1:0] gf4_products();
+    logic [Q4-1:0][Q4-1:0][GF4_W-1:0] products;
+    for (int a = 0; a < Q4; a++) begin
+      for (int b = 0; b < Q4; b++) begin
+        products[a][b] = gf4_mul(GF4_W'(a), GF4_W'(b));
+      end
+    end
+    return products;
+  endfunction
+
+  function automatic logic [Q4-1:0][GF4_W-1:0] gf4_inverses();
+    logic [Q4-1:0][GF4_W-1:0] inverses;
+    for (int a = 0; a < Q4; a++) begin
+      inverses[a] = gf4_inv(GF4_W'(a));
+    end
+    return inverses;
+  endfunction
+
+  localparam logic [Q4-1:0][Q4-1:0][GF4_W-1:0] GF4_PRODUCT = gf4_products();
+  localparam logic [Q4-1:0][GF4_W-1:0] GF4_INVERSE = gf4_inverses();
+
+  // z' = h*z, D'[e] = D[h^-1 * e]
+  function automatic sym4_t permute4(input sym4_t sym, input logic [GF4_W-1:0] h);
+    sym4_t perm;
+    perm = '0;
+    perm[0][GF4_W-1:0] = GF4_PRODUCT[h][sym[0][GF4_W-1:0]];
+    for (int e = 1; e < Q4; e++) begin
+      perm[e] = sym[GF4_PRODUCT[GF4_INVERSE[h]][e]];
+    end
+    return perm;
+  endfunction
+
+  // z = h^-1 * z', D[e] = D'[h*e]
+  function automatic sym4_t unpermute4(input sym4_t perm, input logic [GF4_W-1:0] h);
+    sym4_t sym;
+    sym = '0;
+    sym[0][GF4_W-1:0] = GF4_PRODUCT[GF4_INVERSE[h]][perm[0][GF4_W-1:0]];
+    for (int e = 1; e < Q4; e++) begin
+      sym[e] = perm[GF4_PRODUCT[h][e]];
+    end
+    return sym;
+  endfunction
+
+  // Second word of a column, wrapping at the last word of the circulant
+  function automatic logic [WORD_W-1:0] next_word(input logic [WORD_W-1:0] word,
+                                                  input logic [WORD_W-1:0] last_word);
+    return (word == last_word) ? '0 : word + 1'b1;
+  endfunction
+
+  // ===========================================================================
+  // Decode read, stage 0: register the addresses
+  // ===========================================================================
+
+  logic                                 iss_valid_q;
+  logic                                 iss_ctx_q;
+  logic [MAX_COLS-1:0][WORD_W-1:0]      iss_word_q;
+  logic [MAX_COLS-1:0][WORD_W-1:0]      iss_word2_q;
+  logic [MAX_COLS-1:0][LANE_W-1:0]      iss_rot_q;
+  logic [MAX_COLS-1:0][GF4_W-1:0]       iss_coef_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      iss_valid_q <= 1'b0;
+      iss_ctx_q   <= 1'b0;
+    end else begin
+      iss_valid_q <= iss_i.valid;
+      if (iss_i.valid) begin
+        iss_ctx_q <= iss_i.ctx;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (iss_i.valid) begin
+      for (int col = 0; col < MAX_COLS; col++) begin
+        iss_word_q[col]  <= iss_i.addr.word[col];
+        iss_word2_q[col] <= next_word(iss_i.addr.word[col], iss_i.addr.last_word);
+        iss_rot_q[col]   <= iss_i.addr.rot[col];
+        iss_coef_q[col]  <= iss_i.addr.coef[col][GF4_W-1:0];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Context arrays
+  // ===========================================================================
+
+  logic [NUM_CTX-1:0][MAX_COLS-1:0][LANES-1:0][SYM_W-1:0] arr_rd_data;
+  logic [NUM_CTX-1:0][MAX_COLS-1:0][LANES-1:0][SYM_W-1:0] arr_rd_data2;
+  logic [NUM_CTX-1:0][1:0][LANES-1:0][SYM_W-1:0]          arr_lr_data;
+  logic [NUM_CTX-1:0][MAX_Z-1:0][GF_W-1:0]                arr_hd;
+
+  logic [MAX_COLS-1:0][WORD_W-1:0]                        wb_word;
+  logic [MAX_COLS-1:0][WORD_W-1:0]                        wb_word2;
+  logic [MAX_COLS-1:0][LANES-1:0]                         wb_en;
+  logic [MAX_COLS-1:0][LANES-1:0]                         wb_en2;
+  logic [MAX_COLS-1:0][LANES-1:0][SYM_W-1:0]              wb_data;
+
+  for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_ctx
+    logic wb_sel;
+    logic ld_sel;
+
+    assign wb_sel = wb_i.valid && (wb_i.ctx == 1'(ctx));
+    assign ld_sel = (ld_ctx_i == 1'(ctx));
+
+    erw_app_array u_array (
+      .clk_i        (clk_i),
+      .rd_word_i    (iss_word_q),
+      .rd_word2_i   (iss_word2_q),
+      .rd_data_o    (arr_rd_data[ctx]),
+      .rd_data2_o   (arr_rd_data2[ctx]),
+      .wr_word_i    (wb_word),
+      .wr_word2_i   (wb_word2),
+      .wr_en_i      (wb_sel ? wb_en : '0),
+      .wr_en2_i     (wb_sel ? wb_en2 : '0),
+      .wr_data_i    (wb_data),
+      .ld_valid_i   (ld_sel ? ld_valid_i : 2'b00),
+      .ld_bank_i    (ld_bank_i),
+      .ld_word_i    (ld_word_i),
+      .ld_lane_en_i (ld_lane_en_i),
+      .ld_data_i    (ld_data_i),
+      .lr_bank_i    (lr_bank_i),
+      .lr_word_i    (lr_word_i),
+      .lr_data_o    (arr_lr_data[ctx]),
+      .hd_bank_i    (dr_bank_i),
+      .hd_o         (arr_hd[ctx])
+    );
+  end
+
+  // ===========================================================================
+  // Decode read, stage 1: array read
+  // ===========================================================================
+
+  // Only the GF(4) part of each slot is kept
+  logic                                          app_valid_q;
+  logic [MAX_COLS-1:0][LANES-1:0][SYM4_W-1:0]    app_lo_q;
+  logic [MAX_COLS-1:0][LANES-1:0][SYM4_W-1:0]    app_hi_q;
+  logic [MAX_COLS-1:0][LANE_W-1:0]               app_rot_q;
+  logic [MAX_COLS-1:0][GF4_W-1:0]                app_coef_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      app_valid_q <= 1'b0;
+    end else begin
+      app_valid_q <= iss_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (iss_valid_q) begin
+      for (int col = 0; col < MAX_COLS; col++) begin
+        for (int slot = 0; slot < LANES; slot++) begin
+          app_lo_q[col][slot] <= arr_rd_data[iss_ctx_q][col][slot][SYM4_W-1:0];
+          app_hi_q[col][slot] <= arr_rd_data2[iss_ctx_q][col][slot][SYM4_W-1:0];
+        end
+      end
+      app_rot_q  <= iss_rot_q;
+      app_coef_q <= iss_coef_q;
+    end
+  end
+
+  // ===========================================================================
+  // Decode read, stage 2: splice, rotate, permute
+  // ===========================================================================
+
+  // Lane k takes symbol rot+k of word w followed by word w2. Slots at or
+  // above rot come from w and the ones below from w2, then a rotation by rot
+  // aligns the lanes.
+  cnu_app4_t [LANES-1:0] rd_app_d;
+  cnu_app4_t [LANES-1:0] rd_app_q;
+
+  always_comb begin
+    logic [LANES-1:0][SYM4_W-1:0] spliced;
+    for (int col = 0; col < MAX_COLS; col++) begin
+      for (int slot = 0; slot < LANES; slot++) begin
+        spliced[slot] = (LANE_W'(slot) >= app_rot_q[col]) ? app_lo_q[col][slot]
+                                                           : app_hi_q[col][slot];
+      end
+      for (int lane = 0; lane < LANES; lane++) begin
+        rd_app_d[lane][col] = permute4(spliced[LANE_W'(lane)+app_rot_q[col]], app_coef_q[col]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (app_valid_q) begin
+      rd_app_q <= rd_app_d;
+    end
+  end
+
+  assign rd_app_o = rd_app_q;
+
+  // ===========================================================================
+  // Decode write
+  // ===========================================================================
+
+  // Inverse of the read: slot i of both words takes lane i-rot, word w keeps
+  // the slots at or above rot and w2 the ones below
+  always_comb begin
+    for (int col = 0; col < MAX_COLS; col++) begin
+      wb_word[col]  = wb_i.addr.word[col];
+      wb_word2[col] = next_word(wb_i.addr.word[col], wb_i.addr.last_word);
+      for (int slot = 0; slot < LANES; slot++) begin
+        wb_en[col][slot]   = wb_i.valid && wb_i.addr.col_en[col]
+                           && (LANE_W'(slot) >= wb_i.addr.rot[col]);
+        wb_en2[col][slot]  = wb_i.valid && wb_i.addr.col_en[col]
+                           && (LANE_W'(slot) < wb_i.addr.rot[col]);
+        wb_data[col][slot] = SYM_W'(unpermute4(wb_app_i[LANE_W'(slot)-wb_i.addr.rot[col]][col],
+                                               wb_i.addr.coef[col][GF4_W-1:0]));
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Load reads and drain
+  // ===========================================================================
+
+  logic [1:0][LANES-1:0][SYM_W-1:0] lr_data_q;
+  logic [MAX_Z-1:0][GF_W-1:0]       dr_hd_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int port = 0; port < 2; port++) begin
+      if (lr_valid_i[port]) begin
+        lr_data_q[port] <= arr_lr_data[lr_ctx_i][port];
+      end
+    end
+    if (dr_valid_i) begin
+      dr_hd_q <= arr_hd[dr_ctx_i];
+    end
+  end
+
+  assign lr_data_o = lr_data_q;
+  assign dr_hd_o   = dr_hd_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  // Context phases exclude each other
+  `ERW_ASSERT(a_ctx_iss_ld, iss_i.valid && |ld_valid_i |-> iss_i.ctx != ld_ctx_i)
+  `ERW_ASSERT(a_ctx_iss_lr, iss_i.valid && |lr_valid_i |-> iss_i.ctx != lr_ctx_i)
+  `ERW_ASSERT(a_ctx_iss_dr, iss_i.valid && dr_valid_i |-> iss_i.ctx != dr_ctx_i)
+  `ERW_ASSERT(a_ctx_wb_ld, wb_i.valid && |ld_valid_i |-> wb_i.ctx != ld_ctx_i)
+  `ERW_ASSERT(a_ctx_wb_lr, wb_i.valid && |lr_valid_i |-> wb_i.ctx != lr_ctx_i)
+  `ERW_ASSERT(a_ctx_wb_dr, wb_i.valid && dr_valid_i |-> wb_i.ctx != dr_ctx_i)
+  `ERW_ASSERT(a_ctx_ld_dr, |ld_valid_i && dr_valid_i |-> ld_ctx_i != dr_ctx_i)
+  `ERW_ASSERT(a_ctx_lr_dr, |lr_valid_i && dr_valid_i |-> lr_ctx_i != dr_ctx_i)
+
+  // Control known
+  `ERW_ASSERT_KNOWN(a_iss_valid_known, 1'b1, iss_i.valid)
+  `ERW_ASSERT_KNOWN(a_wb_valid_known, 1'b1, wb_i.valid)
+  `ERW_ASSERT_KNOWN(a_ld_valid_known, 1'b1, ld_valid_i)
+  `ERW_ASSERT_KNOWN(a_lr_valid_known, 1'b1, lr_valid_i)
+  `ERW_ASSERT_KNOWN(a_dr_valid_known, 1'b1, dr_valid_i)
+  `ERW_ASSERT_KNOWN(a_iss_known, iss_i.valid, {iss_i.ctx, iss_i.addr.col_en, iss_i.addr.last_word})
+  `ERW_ASSERT_KNOWN(a_wb_known, wb_i.valid, {wb_i.ctx, wb_i.addr.col_en, wb_i.addr.last_word})
+  `ERW_ASSERT_KNOWN(a_ld_known, |ld_valid_i, {ld_ctx_i, ld_bank_i, ld_word_i, ld_lane_en_i})
+  `ERW_ASSERT_KNOWN(a_lr_known, |lr_valid_i, {lr_ctx_i, lr_bank_i, lr_word_i})
+  `ERW_ASSERT_KNOWN(a_dr_known, dr_valid_i, {dr_ctx_i, dr_bank_i})
+
+  // Addresses inside the bank
+  `ERW_ASSERT(a_iss_last_word, iss_i.valid |-> iss_i.addr.last_word < WORD_W'(BANK_WORDS))
+  `ERW_ASSERT(a_wb_last_word, wb_i.valid |-> wb_i.addr.last_word < WORD_W'(BANK_WORDS))
+
+  // Per-column and per-port checks, with helper nets kept out of synthesis
+`ifndef SYNTHESIS
+  for (genvar col = 0; col < MAX_COLS; col++) begin : g_col_check
+    logic iss_present;
+    logic wb_present;
+    logic [WORD_W+LANE_W+GF_W-1:0] iss_fields;
+    logic [WORD_W+LANE_W+GF_W-1:0] wb_fields;
+
+    assign iss_present = iss_i.valid && iss_i.addr.col_en[col];
+    assign wb_present  = wb_i.valid && wb_i.addr.col_en[col];
+    assign iss_fields  = {iss_i.addr.word[col], iss_i.addr.rot[col], iss_i.addr.coef[col]};
+    assign wb_fields   = {wb_i.addr.word[col], wb_i.addr.rot[col], wb_i.addr.coef[col]};
+
+    `ERW_ASSERT_KNOWN(a_iss_col_known, iss_present, iss_fields)
+    `ERW_ASSERT_KNOWN(a_wb_col_known, wb_present, wb_fields)
+    `ERW_ASSERT(a_iss_word, iss_present |-> iss_i.addr.word[col] <= iss_i.addr.last_word)
+    `ERW_ASSERT(a_wb_word, wb_present |-> wb_i.addr.word[col] <= wb_i.addr.last_word)
+    `ERW_ASSERT(a_iss_coef4, iss_present && !iss_i.q32 |-> iss_i.addr.coef[col] inside {[1 : 3]})
+  end
+
+  for (genvar port = 0; port < 2; port++) begin : g_port_check
+    `ERW_ASSERT(a_ld_word, ld_valid_i[port] |-> ld_word_i[port] < WORD_W'(BANK_WORDS))
+    `ERW_ASSERT(a_lr_word, lr_valid_i[port] |-> lr_word_i[port] < WORD_W'(BANK_WORDS))
+  end
+
+  // The two word writes of a cycle never share a symbol
+  logic ld_same_word;
+  assign ld_same_word = &ld_valid_i && ld_bank_i[0] == ld_bank_i[1] && ld_word_i[0] == ld_word_i[1];
+  `ERW_ASSERT(a_ld_overlap, ld_same_word |-> (ld_lane_en_i[0] & ld_lane_en_i[1]) == '0)
+`endif
+
+  // ===========================================================================
+  // Unused fields
+  // ===========================================================================
+
+  // Group and job fields belong to other units
+  logic unused_fields;
+  assign unused_fields = ^{iss_i.q32, iss_i.group, iss_i.first_iter, iss_i.offset, wb_i.group};
+
+endmodule
