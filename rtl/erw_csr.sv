@@ -1,0 +1,612 @@
+// =============================================================================
+// erw_csr.sv : AXI4-Lite registers, counters and interrupt
+// =============================================================================
+
+`include "erw_assert.svh"
+
+module erw_csr
+  import erw_pkg::*;
+(
+  input  logic                   clk_i,
+  input  logic                   rst_ni,
+
+  input  logic                   s_axil_awvalid_i,
+  output logic                   s_axil_awready_o,
+  input  logic [AXIL_ADDR_W-1:0] s_axil_awaddr_i,
+  input  logic [2:0]             s_axil_awprot_i,
+  input  logic                   s_axil_wvalid_i,
+  output logic                   s_axil_wready_o,
+  input  logic [AXIL_DATA_W-1:0] s_axil_wdata_i,
+  input  logic [3:0]             s_axil_wstrb_i,
+  output logic                   s_axil_bvalid_o,
+  input  logic                   s_axil_bready_i,
+  output logic [1:0]             s_axil_bresp_o,
+  input  logic                   s_axil_arvalid_i,
+  output logic                   s_axil_arready_o,
+  input  logic [AXIL_ADDR_W-1:0] s_axil_araddr_i,
+  input  logic [2:0]             s_axil_arprot_i,
+  output logic                   s_axil_rvalid_o,
+  input  logic                   s_axil_rready_i,
+  output logic [AXIL_DATA_W-1:0] s_axil_rdata_o,
+  output logic [1:0]             s_axil_rresp_o,
+
+  output csr_cfg_t               cfg_o,
+  input  jobq_stat_t             stat_i,
+  input  jobq_evt_t              evt_i,
+  input  logic                   ct_refused_i,
+
+  output logic                   ct_req_valid_o,
+  input  logic                   ct_req_ready_i,
+  output ct_req_t                ct_req_o,
+  input  logic                   ct_rsp_valid_i,
+  input  ct_rsp_t                ct_rsp_i,
+
+  output logic                   irq_o
+);
+
+  // ===========================================================================
+  // Constants
+  // ===========================================================================
+
+  localparam int CNT_W = 32;
+  localparam int NUM_RING_REGS = NUM_RINGS + 1;
+  localparam int CPL_RING = NUM_RINGS;
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+
+  // Ring block 0x0040..0x007F and code window 0x4000..0x7FFF
+  localparam logic [AXIL_ADDR_W-7:0] RING_PAGE = 10'h001;
+  localparam logic [1:0] WIN_PAGE = 2'b01;
+
+  localparam logic [1:0] RING_REG_BASE = 2'd0;
+  localparam logic [1:0] RING_REG_SIZE = 2'd1;
+  localparam logic [1:0] RING_REG_HEAD = 2'd2;
+  localparam logic [1:0] RING_REG_TAIL = 2'd3;
+
+  localparam int FATAL_INFO_W = 6;
+  localparam logic [FATAL_INFO_W-1:0] FATAL_INFO_MASK = 6'h37;
+
+  // Saturating sum of a counter and an increment
+  function automatic logic [CNT_W-1:0] sat_add(input logic [CNT_W-1:0] count,
+                                               input logic [CNT_W-1:0] step);
+    logic [CNT_W:0] sum;
+    sum = {1'b0, count} + {1'b0, step};
+    return sum[CNT_W] ? '1 : sum[CNT_W-1:0];
+  endfunction
+
+  // ===========================================================================
+  // Reset release
+  // ===========================================================================
+
+  logic active_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Write address and data capture
+  // ===========================================================================
+
+  logic                   aw_full_q;
+  logic [AXIL_ADDR_W-1:0] aw_addr_q;
+  logic                   w_full_q;
+  logic [AXIL_DATA_W-1:0] w_data_q;
+  logic                   b_valid_q;
+  logic [1:0]             b_resp_q;
+  logic                   aw_fire;
+  logic                   w_fire;
+  logic                   b_fire;
+
+  assign s_axil_awready_o = active_q && !aw_full_q;
+  assign s_axil_wready_o  = active_q && !w_full_q;
+  assign aw_fire          = s_axil_awvalid_i && s_axil_awready_o;
+  assign w_fire           = s_axil_wvalid_i && s_axil_wready_o;
+  assign b_fire           = b_valid_q && s_axil_bready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_full_q <= 1'b0;
+      w_full_q  <= 1'b0;
+    end else begin
+      if (aw_fire) begin
+        aw_full_q <= 1'b1;
+      end else if (b_fire) begin
+        aw_full_q <= 1'b0;
+      end
+      if (w_fire) begin
+        w_full_q <= 1'b1;
+      end else if (b_fire) begin
+        w_full_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (aw_fire) begin
+      aw_addr_q <= s_axil_awaddr_i;
+    end
+    if (w_fire) begin
+      w_data_q <= s_axil_wdata_i;
+    end
+  end
+
+  // ===========================================================================
+  // Read address capture
+  // ===========================================================================
+
+  logic                   ar_full_q;
+  logic [AXIL_ADDR_W-1:0] ar_addr_q;
+  logic                   r_valid_q;
+  logic [1:0]             r_resp_q;
+  logic [AXIL_DATA_W-1:0] r_data_q;
+  logic                   ar_fire;
+  logic                   r_fire;
+
+  assign s_axil_arready_o = active_q && !ar_full_q;
+  assign ar_fire          = s_axil_arvalid_i && s_axil_arready_o;
+  assign r_fire           = r_valid_q && s_axil_rready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_full_q <= 1'b0;
+    end else if (ar_fire) begin
+      ar_full_q <= 1'b1;
+    end else if (r_fire) begin
+      ar_full_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ar_fire) begin
+      ar_addr_q <= s_axil_araddr_i;
+    end
+  end
+
+  // ===========================================================================
+  // Request dispatch
+  // ===========================================================================
+
+  logic ct_busy_q;
+  logic ct_write_q;
+  logic ct_req_valid_q;
+  ct_req_t ct_req_q;
+  logic wr_win;
+  logic rd_win;
+  logic wr_pending;
+  logic rd_pending;
+  logic wr_reg_go;
+  logic rd_reg_go;
+  logic ct_wr_go;
+  logic ct_rd_go;
+
+  assign wr_win     = aw_addr_q[AXIL_ADDR_W-1-:2] == WIN_PAGE;
+  assign rd_win     = ar_addr_q[AXIL_ADDR_W-1-:2] == WIN_PAGE;
+  assign wr_pending = aw_full_q && w_full_q && !b_valid_q && !(ct_busy_q && ct_write_q);
+  assign rd_pending = ar_full_q && !r_valid_q && !(ct_busy_q && !ct_write_q);
+  assign wr_reg_go  = wr_pending && !wr_win;
+  assign rd_reg_go  = rd_pending && !rd_win;
+  assign ct_wr_go   = wr_pending && wr_win && !ct_busy_q;
+  assign ct_rd_go   = rd_pending && rd_win && !ct_busy_q && !ct_wr_go;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ct_busy_q      <= 1'b0;
+      ct_write_q     <= 1'b0;
+      ct_req_valid_q <= 1'b0;
+    end else begin
+      if (ct_wr_go || ct_rd_go) begin
+        ct_busy_q      <= 1'b1;
+        ct_write_q     <= ct_wr_go;
+        ct_req_valid_q <= 1'b1;
+      end else begin
+        if (ct_req_valid_q && ct_req_ready_i) begin
+          ct_req_valid_q <= 1'b0;
+        end
+        if (ct_rsp_valid_i) begin
+          ct_busy_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ct_wr_go) begin
+      ct_req_q.write <= 1'b1;
+      ct_req_q.addr  <= aw_addr_q[2+:CT_ADDR_W];
+      ct_req_q.wdata <= w_data_q;
+    end else if (ct_rd_go) begin
+      ct_req_q.write <= 1'b0;
+      ct_req_q.addr  <= ar_addr_q[2+:CT_ADDR_W];
+      ct_req_q.wdata <= '0;
+    end
+  end
+
+  assign ct_req_valid_o = ct_req_valid_q;
+  assign ct_req_o       = ct_req_q;
+
+  // ===========================================================================
+  // Register write decode
+  // ===========================================================================
+
+  logic                     ctrl_enable_q;
+  logic [OFFSET_W-1:0]      offset_q;
+  logic [TIMEOUT_W-1:0]     frame_timeout_q;
+  logic [IRQ_W-1:0]         irq_status_q;
+  logic [IRQ_W-1:0]         irq_enable_q;
+  logic [AXI_ADDR_W-1:4]    ring_base_q     [NUM_RING_REGS];
+  logic [RING_PTR_W-1:0]    ring_size_q     [NUM_RING_REGS];
+  logic [RING_PTR_W-1:0]    sw_ptr_q        [NUM_RING_REGS];
+  logic [NUM_RING_REGS-1:0] ring_reset_q;
+  logic                     fatal_clear_q;
+
+  logic [AXIL_ADDR_W-1:0]   wr_addr;
+  logic [1:0]               wr_ring;
+  logic [1:0]               wr_field;
+  logic                     wr_ring_page;
+  logic                     wr_ptr_bad;
+  logic                     wr_err;
+  logic                     we_ctrl;
+  logic                     we_offset;
+  logic                     we_timeout;
+  logic                     we_irq_status;
+  logic                     we_irq_enable;
+  logic                     we_ring_base;
+  logic                     we_ring_size;
+  logic                     we_ring_ptr;
+  logic                     clr_frames;
+  logic                     clr_iters;
+  logic                     clr_fails;
+  logic                     clr_lat_max;
+  logic                     clr_drops;
+  logic                     clr_errors;
+
+  assign wr_addr      = {aw_addr_q[AXIL_ADDR_W-1:2], 2'b00};
+  assign wr_ring      = aw_addr_q[5:4];
+  assign wr_field     = aw_addr_q[3:2];
+  assign wr_ring_page = aw_addr_q[AXIL_ADDR_W-1:6] == RING_PAGE;
+  assign wr_ptr_bad   = w_data_q >= AXIL_DATA_W'(ring_size_q[wr_ring]);
+
+  always_comb begin
+    wr_err        = 1'b0;
+    we_ctrl       = 1'b0;
+    we_offset     = 1'b0;
+    we_timeout    = 1'b0;
+    we_irq_status = 1'b0;
+    we_irq_enable = 1'b0;
+    we_ring_base  = 1'b0;
+    we_ring_size  = 1'b0;
+    we_ring_ptr   = 1'b0;
+    clr_frames    = 1'b0;
+    clr_iters     = 1'b0;
+    clr_fails     = 1'b0;
+    clr_lat_max   = 1'b0;
+    clr_drops     = 1'b0;
+    clr_errors    = 1'b0;
+
+    if (wr_ring_page) begin
+      unique case (wr_field)
+        RING_REG_BASE: begin
+          wr_err       = ctrl_enable_q;
+          we_ring_base = !ctrl_enable_q;
+        end
+        RING_REG_SIZE: begin
+          wr_err       = ctrl_enable_q;
+          we_ring_size = !ctrl_enable_q;
+        end
+        RING_REG_HEAD: begin
+          wr_err      = wr_ring != 2'(CPL_RING) || wr_ptr_bad;
+          we_ring_ptr = !wr_err;
+        end
+        RING_REG_TAIL: begin
+          wr_err      = wr_ring == 2'(CPL_RING) || wr_ptr_bad;
+          we_ring_ptr = !wr_err;
+        end
+      endcase
+    end else begin
+      unique case (wr_addr)
+        REG_CTRL:          we_ctrl = 1'b1;
+        REG_OFFSET:        we_offset = 1'b1;
+        REG_FRAME_TIMEOUT: we_timeout = 1'b1;
+        REG_IRQ_STATUS:    we_irq_status = 1'b1;
+        REG_IRQ_ENABLE:    we_irq_enable = 1'b1;
+        REG_CNT_FRAMES:    clr_frames = 1'b1;
+        REG_CNT_ITERS:     clr_iters = 1'b1;
+        REG_CNT_FAILS:     clr_fails = 1'b1;
+        REG_CNT_LAT_MAX:   clr_lat_max = 1'b1;
+        REG_CNT_DROPS:     clr_drops = 1'b1;
+        REG_CNT_ERRORS:    clr_errors = 1'b1;
+        default:           wr_err = 1'b1;
+      endcase
+    end
+  end
+
+  // ===========================================================================
+  // Configuration registers
+  // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctrl_enable_q   <= 1'b0;
+      offset_q        <= OFFSET_RESET;
+      frame_timeout_q <= TIMEOUT_RESET;
+      irq_enable_q    <= '0;
+      ring_reset_q    <= '0;
+      fatal_clear_q   <= 1'b0;
+      for (int r = 0; r < NUM_RING_REGS; r++) begin
+        ring_base_q[r] <= '0;
+        ring_size_q[r] <= '0;
+        sw_ptr_q[r]    <= '0;
+      end
+    end else begin
+      ring_reset_q  <= '0;
+      fatal_clear_q <= wr_reg_go && we_irq_status && w_data_q[IRQ_FATAL];
+
+      if (wr_reg_go) begin
+        if (we_ctrl) begin
+          ctrl_enable_q <= w_data_q[0];
+        end
+        if (we_offset) begin
+          offset_q <= w_data_q[OFFSET_W-1:0];
+        end
+        if (we_timeout) begin
+          frame_timeout_q <= w_data_q[TIMEOUT_W-1:0];
+        end
+        if (we_irq_enable) begin
+          irq_enable_q <= w_data_q[IRQ_W-1:0];
+        end
+        if (we_ring_base) begin
+          ring_base_q[wr_ring] <= w_data_q[AXI_ADDR_W-1:4];
+        end
+
+        // A new size empties the ring
+        if (we_ring_size) begin
+          ring_size_q[wr_ring]  <= w_data_q[RING_PTR_W-1:0];
+          ring_reset_q[wr_ring] <= 1'b1;
+          sw_ptr_q[wr_ring]     <= '0;
+        end
+
+        if (we_ring_ptr) begin
+          sw_ptr_q[wr_ring] <= w_data_q[RING_PTR_W-1:0];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    cfg_o.enable        = ctrl_enable_q;
+    cfg_o.offset        = offset_q;
+    cfg_o.frame_timeout = frame_timeout_q;
+    cfg_o.cpl_head      = sw_ptr_q[CPL_RING];
+    cfg_o.ring_reset    = ring_reset_q;
+    cfg_o.fatal_clear   = fatal_clear_q;
+    for (int r = 0; r < NUM_RING_REGS; r++) begin
+      cfg_o.ring_base[r] = {ring_base_q[r], 4'b0000};
+      cfg_o.ring_size[r] = ring_size_q[r];
+    end
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      cfg_o.desc_tail[r] = sw_ptr_q[r];
+    end
+  end
+
+  // ===========================================================================
+  // Events, counters and interrupt
+  // ===========================================================================
+
+  // The event record is registered before the counter adders for timing
+  jobq_evt_t        evt_q;
+  logic [CNT_W-1:0] cnt_frames_q;
+  logic [CNT_W-1:0] cnt_iters_q;
+  logic [CNT_W-1:0] cnt_fails_q;
+  logic [CNT_W-1:0] cnt_lat_max_q;
+  logic [CNT_W-1:0] cnt_drops_q;
+  logic [CNT_W-1:0] cnt_errors_q;
+  logic [IRQ_W-1:0] irq_set;
+  logic [IRQ_W-1:0] irq_clear;
+  logic             irq_q;
+  logic             decoded;
+
+  assign decoded = evt_q.cpl && evt_q.decoded;
+
+  always_comb begin
+    irq_set            = '0;
+    irq_set[IRQ_CPL]   = evt_q.cpl;
+    irq_set[IRQ_ERR]   = evt_q.err;
+    irq_set[IRQ_FAIL]  = evt_q.fail;
+    irq_set[IRQ_DROP]  = evt_q.drop;
+    irq_set[IRQ_FATAL] = evt_q.fatal;
+    irq_set[IRQ_CODE]  = ct_refused_i;
+    irq_clear          = (wr_reg_go && we_irq_status) ? w_data_q[IRQ_W-1:0] : '0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evt_q         <= '0;
+      cnt_frames_q  <= '0;
+      cnt_iters_q   <= '0;
+      cnt_fails_q   <= '0;
+      cnt_lat_max_q <= '0;
+      cnt_drops_q   <= '0;
+      cnt_errors_q  <= '0;
+      irq_status_q  <= '0;
+      irq_q         <= 1'b0;
+    end else begin
+      evt_q        <= evt_i;
+      irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
+      irq_q        <= |(irq_status_q & irq_enable_q);
+
+      // A clear in the cycle of an increment wins
+      if (wr_reg_go && clr_frames) begin
+        cnt_frames_q <= '0;
+      end else if (decoded) begin
+        cnt_frames_q <= sat_add(cnt_frames_q, CNT_W'(1));
+      end
+      if (wr_reg_go && clr_iters) begin
+        cnt_iters_q <= '0;
+      end else if (decoded) begin
+        cnt_iters_q <= sat_add(cnt_iters_q, CNT_W'(evt_q.iters));
+      end
+      if (wr_reg_go && clr_fails) begin
+        cnt_fails_q <= '0;
+      end else if (evt_q.fail) begin
+        cnt_fails_q <= sat_add(cnt_fails_q, CNT_W'(1));
+      end
+      if (wr_reg_go && clr_lat_max) begin
+        cnt_lat_max_q <= '0;
+      end else if (evt_q.cpl && evt_q.latency > cnt_lat_max_q) begin
+        cnt_lat_max_q <= evt_q.latency;
+      end
+      if (wr_reg_go && clr_drops) begin
+        cnt_drops_q <= '0;
+      end else if (evt_q.drop) begin
+        cnt_drops_q <= sat_add(cnt_drops_q, CNT_W'(1));
+      end
+      if (wr_reg_go && clr_errors) begin
+        cnt_errors_q <= '0;
+      end else if (evt_q.err) begin
+        cnt_errors_q <= sat_add(cnt_errors_q, CNT_W'(1));
+      end
+    end
+  end
+
+  assign irq_o = irq_q;
+
+  // ===========================================================================
+  // Register read mux
+  // ===========================================================================
+
+  logic [AXIL_ADDR_W-1:0] rd_addr;
+  logic [1:0]             rd_ring;
+  logic [1:0]             rd_field;
+  logic [AXIL_DATA_W-1:0] rd_data;
+  logic                   rd_err;
+  logic [RING_PTR_W-1:0]  ring_head [NUM_RING_REGS];
+  logic [RING_PTR_W-1:0]  ring_tail [NUM_RING_REGS];
+
+  assign rd_addr  = {ar_addr_q[AXIL_ADDR_W-1:2], 2'b00};
+  assign rd_ring  = ar_addr_q[5:4];
+  assign rd_field = ar_addr_q[3:2];
+
+  // Software writes the tails of the descriptor rings and the completion head
+  always_comb begin
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      ring_head[r] = stat_i.desc_head[r];
+      ring_tail[r] = sw_ptr_q[r];
+    end
+    ring_head[CPL_RING] = sw_ptr_q[CPL_RING];
+    ring_tail[CPL_RING] = stat_i.cpl_tail;
+  end
+
+  always_comb begin
+    rd_data = '0;
+    rd_err  = 1'b0;
+
+    if (ar_addr_q[AXIL_ADDR_W-1:6] == RING_PAGE) begin
+      unique case (rd_field)
+        RING_REG_BASE: rd_data = {ring_base_q[rd_ring], 4'b0000};
+        RING_REG_SIZE: rd_data = AXIL_DATA_W'(ring_size_q[rd_ring]);
+        RING_REG_HEAD: rd_data = AXIL_DATA_W'(ring_head[rd_ring]);
+        RING_REG_TAIL: rd_data = AXIL_DATA_W'(ring_tail[rd_ring]);
+      endcase
+    end else begin
+      unique case (rd_addr)
+        REG_ID:            rd_data = {ID_MAGIC, ID_VERSION, 13'b0, HAS_ENC, HAS_HARQ, HAS_GF32};
+        REG_CTRL:          rd_data = AXIL_DATA_W'(ctrl_enable_q);
+        REG_STATUS:        rd_data = AXIL_DATA_W'({stat_i.ctx_busy, stat_i.idle, stat_i.halted});
+        REG_OFFSET:        rd_data = AXIL_DATA_W'(offset_q);
+        REG_FRAME_TIMEOUT: rd_data = AXIL_DATA_W'(frame_timeout_q);
+        REG_IRQ_STATUS:    rd_data = AXIL_DATA_W'(irq_status_q);
+        REG_IRQ_ENABLE:    rd_data = AXIL_DATA_W'(irq_enable_q);
+        REG_ERR_INFO:      rd_data = AXIL_DATA_W'(stat_i.err_info);
+        REG_FATAL_INFO:    rd_data = AXIL_DATA_W'(stat_i.fatal_info[FATAL_INFO_W-1:0] & FATAL_INFO_MASK);
+        REG_CNT_FRAMES:    rd_data = cnt_frames_q;
+        REG_CNT_ITERS:     rd_data = cnt_iters_q;
+        REG_CNT_FAILS:     rd_data = cnt_fails_q;
+        REG_CNT_LAT_MAX:   rd_data = cnt_lat_max_q;
+        REG_CNT_DROPS:     rd_data = cnt_drops_q;
+        REG_CNT_ERRORS:    rd_data = cnt_errors_q;
+        default:           rd_err = 1'b1;
+      endcase
+    end
+  end
+
+  // ===========================================================================
+  // Responses
+  // ===========================================================================
+
+  logic ct_rsp_wr;
+  logic ct_rsp_rd;
+
+  assign ct_rsp_wr = ct_rsp_valid_i && ct_write_q;
+  assign ct_rsp_rd = ct_rsp_valid_i && !ct_write_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_valid_q <= 1'b0;
+      b_resp_q  <= RESP_OKAY;
+      r_valid_q <= 1'b0;
+      r_resp_q  <= RESP_OKAY;
+      r_data_q  <= '0;
+    end else begin
+      if (wr_reg_go) begin
+        b_valid_q <= 1'b1;
+        b_resp_q  <= wr_err ? RESP_SLVERR : RESP_OKAY;
+      end else if (ct_rsp_wr) begin
+        b_valid_q <= 1'b1;
+        b_resp_q  <= ct_rsp_i.err ? RESP_SLVERR : RESP_OKAY;
+      end else if (b_fire) begin
+        b_valid_q <= 1'b0;
+      end
+
+      // Unmapped reads return zero
+      if (rd_reg_go) begin
+        r_valid_q <= 1'b1;
+        r_resp_q  <= rd_err ? RESP_SLVERR : RESP_OKAY;
+        r_data_q  <= rd_data;
+      end else if (ct_rsp_rd) begin
+        r_valid_q <= 1'b1;
+        r_resp_q  <= ct_rsp_i.err ? RESP_SLVERR : RESP_OKAY;
+        r_data_q  <= ct_rsp_i.err ? '0 : ct_rsp_i.rdata;
+      end else if (r_fire) begin
+        r_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign s_axil_bvalid_o = b_valid_q;
+  assign s_axil_bresp_o  = b_resp_q;
+  assign s_axil_rvalid_o = r_valid_q;
+  assign s_axil_rresp_o  = r_resp_q;
+  assign s_axil_rdata_o  = r_data_q;
+
+  // ===========================================================================
+  // Unused inputs
+  // ===========================================================================
+
+  logic unused;
+  assign unused = ^{s_axil_awprot_i, s_axil_arprot_i, s_axil_wstrb_i, aw_addr_q[1:0],
+                    ar_addr_q[1:0], stat_i.fatal_info[7:FATAL_INFO_W]};
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `ERW_ASSERT_HANDSHAKE(a_aw_hs, s_axil_awvalid_i, s_axil_awready_o, s_axil_awaddr_i)
+  `ERW_ASSERT_HANDSHAKE(a_w_hs, s_axil_wvalid_i, s_axil_wready_o, s_axil_wdata_i)
+  `ERW_ASSERT_HANDSHAKE(a_ar_hs, s_axil_arvalid_i, s_axil_arready_o, s_axil_araddr_i)
+  `ERW_ASSERT_HANDSHAKE(a_b_hs, s_axil_bvalid_o, s_axil_bready_i, s_axil_bresp_o)
+  `ERW_ASSERT_HANDSHAKE(a_r_hs, s_axil_rvalid_o, s_axil_rready_i, {s_axil_rresp_o, s_axil_rdata_o})
+  `ERW_ASSERT_HANDSHAKE(a_ct_req_hs, ct_req_valid_o, ct_req_ready_i, ct_req_o)
+  `ERW_ASSERT(a_ct_rsp_owned, ct_rsp_valid_i |-> ct_busy_q && !ct_req_valid_q)
+  `ERW_ASSERT(a_b_once, b_valid_q |-> aw_full_q && w_full_q)
+  `ERW_ASSERT(a_r_once, r_valid_q |-> ar_full_q)
+  `ERW_ASSERT(a_irq_level, irq_o == $past(|(irq_status_q & irq_enable_q)))
+  `ERW_ASSERT(a_irq_set_wins, |irq_set |=> (irq_status_q & $past(irq_set)) == $past(irq_set))
+  `ERW_ASSERT_KNOWN(a_evt_known, 1'b1, {evt_i.cpl, evt_i.err, evt_i.fail, evt_i.drop, evt_i.fatal})
+  `ERW_ASSERT_KNOWN(a_rsp_known, ct_rsp_valid_i, ct_rsp_i)
+
+endmodule
