@@ -1,0 +1,49 @@
+# =============================================================================
+# Makefile : intake and output unit tests and stream proofs
+# =============================================================================
+
+ROOT   ?= $(abspath ../../..)
+include $(ROOT)/tools/tools.mk
+
+BUILD  ?= $(ROOT)/build/llrin
+SEED   ?= 1
+FRAMES ?= 300
+PLUSARGS = +seed=$(SEED) +frames=$(FRAMES)
+# +define+ERW_MIN_BUILD for the minimum build
+DEFINES ?=
+
+VL_FLAGS = --binary --timing --assert --timescale 1ns/1ps --x-initial unique --x-assign unique \
+           -Wno-fatal -Wno-lint -Wno-style -j 0
+
+.PHONY: all verilator sim verilator-qmem sim-qmem formal
+
+all: verilator sim formal
+
+verilator:
+	mkdir -p $(BUILD)
+	cd $(ROOT) && $(VERILATOR) $(VL_FLAGS) $(DEFINES) -f dv/unit/llrin/llrin.f --top-module tb \
+	  -Mdir $(BUILD)/vobj >$(BUILD)/verilator_build.log
+	cd $(ROOT) && $(BUILD)/vobj/Vtb +verilator+rand+reset+2 $(PLUSARGS)
+
+sim:
+	mkdir -p $(BUILD)
+	cd $(ROOT) && $(SIM) $(SIM_FLAGS) $(DEFINES) -f dv/unit/llrin/llrin.f --top tb --seed $(SEED) \
+	  $(call SIM_RANDOM,$(SEED),erw_llrin) $(PLUSARGS)
+
+# The same cases with the real APP memory beside the model, which checks every
+# read. Its Verilator build takes about ten minutes.
+verilator-qmem:
+	mkdir -p $(BUILD)
+	cd $(ROOT) && $(VERILATOR) $(VL_FLAGS) $(DEFINES) -f dv/unit/llrin/llrin_qmem.f --top-module tb \
+	  -Mdir $(BUILD)/vobj_qmem -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
+	  >$(BUILD)/verilator_qmem_build.log
+	cd $(ROOT) && $(BUILD)/vobj_qmem/Vtb +verilator+rand+reset+2 $(PLUSARGS)
+
+sim-qmem:
+	cd $(ROOT) && $(SIM) $(SIM_FLAGS) $(DEFINES) -f dv/unit/llrin/llrin_qmem.f --top tb --seed $(SEED) \
+	  $(call SIM_RANDOM,$(SEED),erw_llrin) $(PLUSARGS)
+
+formal:
+	mkdir -p $(BUILD)/formal
+	cd $(ROOT)/dv/formal/streams && for task in out llrin llrin_min; do \
+	  $(SBY) -f streams.sby -d $(BUILD)/formal/$$task $$task || exit 1; done

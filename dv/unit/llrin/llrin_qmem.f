@@ -1,0 +1,10 @@
++define+TB_QMEM
++incdir+rtl
+rtl/erw_pkg.sv
+rtl/erw_app_array.sv
+rtl/erw_qmem.sv
+rtl/erw_llrin_walk.sv
+rtl/erw_llrin_upd.sv
+rtl/erw_llrin.sv
+rtl/erw_out.sv
+dv/unit/llrin/tb_llrin.sv

@@ -1,0 +1,694 @@
+// =============================================================================
+// tb_llrin.sv : intake rate recovery and output packing testbench
+// =============================================================================
+
+module tb;
+  import erw_pkg::*;
+
+  localparam int NBANK = MAX_COLS;
+  localparam int NWORD = BANK_WORDS;
+  localparam logic [SYM4_W-1:0] SENTINEL = 32'hA5C3_5A3C;
+  localparam logic [SYM4_W-1:0] SURE     = 32'hFFFF_FF00;
+
+  // ===========================================================================
+  // Clock, reset, design under test
+  // ===========================================================================
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = ~clk;
+
+  logic                              s_tvalid = 1'b0;
+  logic                              s_tready;
+  logic [LLR_DATA_W-1:0]             s_tdata = '0;
+  logic [TUSER_W-1:0]                s_tuser = '0;
+  logic                              s_tlast = 1'b0;
+  logic                              head_valid;
+  logic [SLOT_W-1:0]                 head_slot;
+  logic [SEQ_W-1:0]                  head_seq;
+  logic                              act_valid = 1'b0;
+  frm_act_t                          act = '0;
+  logic                              frm_last;
+  logic                              done_valid;
+  frm_done_t                         done;
+  logic [1:0]                        dut_ld_valid;
+  logic                              dut_ld_ctx;
+  logic [1:0][COL_W-1:0]             dut_ld_bank;
+  logic [1:0][WORD_W-1:0]            dut_ld_word;
+  logic [1:0][LANES-1:0]             dut_ld_lane_en;
+  logic [1:0][LANES-1:0][SYM_W-1:0]  dut_ld_data;
+  logic                              tb_ld_sel = 1'b0;
+  logic [1:0]                        tb_ld_valid = '0;
+  logic                              tb_ld_ctx = 1'b0;
+  logic [1:0][COL_W-1:0]             tb_ld_bank = '0;
+  logic [1:0][WORD_W-1:0]            tb_ld_word = '0;
+  logic [1:0][LANES-1:0][SYM_W-1:0]  tb_ld_data = '0;
+  logic [1:0]                        ld_valid;
+  logic                              ld_ctx;
+  logic [1:0][COL_W-1:0]             ld_bank;
+  logic [1:0][WORD_W-1:0]            ld_word;
+  logic [1:0][LANES-1:0]             ld_lane_en;
+  logic [1:0][LANES-1:0][SYM_W-1:0]  ld_data;
+  logic [1:0][LANES-1:0][SYM_W-1:0]  model_lr_data;
+  logic [MAX_Z-1:0][GF_W-1:0]        model_dr_hd;
+  int                                errors_mon;
+  logic [1:0]                        lr_valid;
+  logic                              lr_ctx;
+  logic [1:0][COL_W-1:0]             lr_bank;
+  logic [1:0][WORD_W-1:0]            lr_word;
+  logic [1:0][LANES-1:0][SYM_W-1:0]  lr_data;
+
+  logic                              cmd_valid = 1'b0;
+  logic                              cmd_ready;
+  out_cmd_t                          cmd = '0;
+  logic                              odone_valid;
+  out_done_t                         odone;
+  logic                              dr_valid;
+  logic                              dr_ctx;
+  logic [COL_W-1:0]                  dr_bank;
+  logic [MAX_Z-1:0][GF_W-1:0]        dr_hd;
+  logic                              m_tvalid;
+  logic                              m_tready = 1'b0;
+  logic [OUT_DATA_W-1:0]             m_tdata;
+  logic [TUSER_W-1:0]                m_tuser;
+  logic                              m_tlast;
+
+  erw_llrin u_llrin (
+    .clk_i            (clk),
+    .rst_ni           (rst_n),
+    .s_axis_tvalid_i  (s_tvalid),
+    .s_axis_tready_o  (s_tready),
+    .s_axis_tdata_i   (s_tdata),
+    .s_axis_tuser_i   (s_tuser),
+    .s_axis_tlast_i   (s_tlast),
+    .frm_head_valid_o (head_valid),
+    .frm_slot_o       (head_slot),
+    .frm_seq_o        (head_seq),
+    .frm_act_valid_i  (act_valid),
+    .frm_act_i        (act),
+    .frm_last_o       (frm_last),
+    .frm_done_valid_o (done_valid),
+    .frm_done_o       (done),
+    .ld_valid_o       (dut_ld_valid),
+    .ld_ctx_o         (dut_ld_ctx),
+    .ld_bank_o        (dut_ld_bank),
+    .ld_word_o        (dut_ld_word),
+    .ld_lane_en_o     (dut_ld_lane_en),
+    .ld_data_o        (dut_ld_data),
+    .lr_valid_o       (lr_valid),
+    .lr_ctx_o         (lr_ctx),
+    .lr_bank_o        (lr_bank),
+    .lr_word_o        (lr_word),
+    .lr_data_i        (lr_data)
+  );
+
+  erw_out u_out (
+    .clk_i            (clk),
+    .rst_ni           (rst_n),
+    .out_cmd_valid_i  (cmd_valid),
+    .out_cmd_ready_o  (cmd_ready),
+    .out_cmd_i        (cmd),
+    .out_done_valid_o (odone_valid),
+    .out_done_o       (odone),
+    .dr_valid_o       (dr_valid),
+    .dr_ctx_o         (dr_ctx),
+    .dr_bank_o        (dr_bank),
+    .dr_hd_i          (dr_hd),
+    .m_axis_tvalid_o  (m_tvalid),
+    .m_axis_tready_i  (m_tready),
+    .m_axis_tdata_o   (m_tdata),
+    .m_axis_tuser_o   (m_tuser),
+    .m_axis_tlast_o   (m_tlast)
+  );
+
+  // ===========================================================================
+  // Context memory model
+  // ===========================================================================
+
+  // The testbench loads whole contexts for the output cases through the same port
+  assign ld_valid   = tb_ld_sel ? tb_ld_valid : dut_ld_valid;
+  assign ld_ctx     = tb_ld_sel ? tb_ld_ctx : dut_ld_ctx;
+  assign ld_bank    = tb_ld_sel ? tb_ld_bank : dut_ld_bank;
+  assign ld_word    = tb_ld_sel ? tb_ld_word : dut_ld_word;
+  assign ld_lane_en = tb_ld_sel ? '1 : dut_ld_lane_en;
+  assign ld_data    = tb_ld_sel ? tb_ld_data : dut_ld_data;
+
+`ifdef TB_QMEM
+  // Real APP memory; the model runs beside it and checks every read
+  dec_issue_t            iss = '0;
+  dec_wb_t               wb = '0;
+  cnu_app4_t [LANES-1:0] app_rd;
+  cnu_app4_t [LANES-1:0] wb_app = '0;
+  logic [1:0]            lr_valid_q;
+  logic                  dr_valid_q;
+
+  erw_qmem u_qmem (
+    .clk_i        (clk),
+    .rst_ni       (rst_n),
+    .iss_i        (iss),
+    .rd_app_o     (app_rd),
+    .wb_i         (wb),
+    .wb_app_i     (wb_app),
+    .ld_valid_i   (ld_valid),
+    .ld_ctx_i     (ld_ctx),
+    .ld_bank_i    (ld_bank),
+    .ld_word_i    (ld_word),
+    .ld_lane_en_i (ld_lane_en),
+    .ld_data_i    (ld_data),
+    .lr_valid_i   (lr_valid),
+    .lr_ctx_i     (lr_ctx),
+    .lr_bank_i    (lr_bank),
+    .lr_word_i    (lr_word),
+    .lr_data_o    (lr_data),
+    .dr_valid_i   (dr_valid),
+    .dr_ctx_i     (dr_ctx),
+    .dr_bank_i    (dr_bank),
+    .dr_hd_o      (dr_hd)
+  );
+
+  always @(posedge clk) begin
+    lr_valid_q <= lr_valid;
+    dr_valid_q <= dr_valid;
+    for (int p = 0; p < 2; p++) begin
+      if (rst_n && lr_valid_q[p] && lr_data[p] !== model_lr_data[p]) begin
+        $display("ERROR: memory read port %0d returned other data than the model", p);
+        errors_mon++;
+      end
+    end
+    if (rst_n && dr_valid_q && dr_hd !== model_dr_hd) begin
+      $display("ERROR: memory drain returned other decisions than the model");
+      errors_mon++;
+    end
+  end
+`else
+  assign lr_data = model_lr_data;
+  assign dr_hd   = model_dr_hd;
+`endif
+
+  // Load writes land at the clock edge; reads return the word one cycle later
+  logic [SYM4_W-1:0] mem[NUM_CTX][NBANK][NWORD][LANES];
+  int                writes_seen;
+  bit                no_write_window;
+
+  always @(posedge clk) begin
+    for (int p = 0; p < 2; p++) begin
+      for (int l = 0; l < LANES; l++) begin
+        model_lr_data[p][l] <= '0;
+        if (lr_valid[p]) begin
+          model_lr_data[p][l] <= SYM_W'(mem[lr_ctx][lr_bank[p]][lr_word[p]][l]);
+        end
+      end
+    end
+    for (int i = 0; i < MAX_Z; i++) begin
+      model_dr_hd[i] <= mem[dr_ctx][dr_bank][i/LANES][i%LANES][GF_W-1:0];
+    end
+    if (rst_n) begin
+      for (int p = 0; p < 2; p++) begin
+        if (ld_valid[p]) begin
+          writes_seen++;
+          if (no_write_window) begin
+            $display("ERROR: write while no frame is being loaded");
+            errors_mon++;
+          end
+          if (int'(ld_word[p]) >= NWORD) begin
+            $display("ERROR: word %0d out of range", ld_word[p]);
+            errors_mon++;
+          end else begin
+            for (int l = 0; l < LANES; l++) begin
+              if (ld_lane_en[p][l]) begin
+                mem[ld_ctx][ld_bank[p]][ld_word[p]][l] <= ld_data[p][l][SYM4_W-1:0];
+                if (ld_data[p][l] >> SYM4_W != '0) begin
+                  $display("ERROR: upper slot bits set");
+                  errors_mon++;
+                end
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Frame parameters and reference of the rate recovery
+  // ===========================================================================
+
+  int                z_p, nb_p, mb_p, s_p, p_p, k0_p, e_p, n_p, km_p, l_p;
+  logic              ctx_p;
+  logic [SLOT_W-1:0] slot_p;
+  logic [SEQ_W-1:0]  seq_p;
+  bit                drop_p;
+  logic [SYM4_W-1:0] frame[E_MAX];
+  logic [SYM4_W-1:0] expect_sym[MAX_N4];
+
+  function automatic logic [SYM4_W-1:0] norm(logic [SYM4_W-1:0] v);
+    int m = 255;
+    logic [SYM4_W-1:0] r;
+    for (int a = 0; a < 4; a++) if (int'(v[8*a+:8]) < m) m = int'(v[8*a+:8]);
+    for (int a = 0; a < 4; a++) r[8*a+:8] = 8'(int'(v[8*a+:8]) - m);
+    return r;
+  endfunction
+
+  function automatic logic [SYM4_W-1:0] pack(logic [SYM4_W-1:0] c);
+    int z = -1;
+    logic [SYM4_W-1:0] r;
+    for (int a = 3; a >= 0; a--) if (c[8*a+:8] == 8'd0) z = a;
+    r = '0;
+    r[7:0] = 8'(z);
+    for (int e = 1; e < 4; e++) r[8*e+:8] = c[8*(z^e)+:8];
+    return r;
+  endfunction
+
+  task automatic reference();
+    logic [SYM4_W-1:0] acc[MAX_N4];
+    bit                have[MAX_N4];
+    for (int n = 0; n < n_p; n++) have[n] = 0;
+    for (int f = 0; f < e_p; f++) begin
+      int b = (k0_p + f) % l_p;
+      int n = (p_p + b < km_p - s_p) ? p_p + b : p_p + b + s_p;
+      logic [SYM4_W-1:0] v = norm(frame[f]);
+      if (!have[n]) begin
+        acc[n] = v;
+      end else begin
+        int sum[4];
+        int m = 1 << 20;
+        for (int a = 0; a < 4; a++) begin
+          sum[a] = int'(acc[n][8*a+:8]) + int'(v[8*a+:8]);
+          if (sum[a] < m) m = sum[a];
+        end
+        for (int a = 0; a < 4; a++) acc[n][8*a+:8] = 8'((sum[a] - m > 255) ? 255 : sum[a] - m);
+      end
+      have[n] = 1;
+    end
+    for (int n = 0; n < n_p; n++) begin
+      if (n < p_p) expect_sym[n] = '0;
+      else if (n >= km_p - s_p && n < km_p) expect_sym[n] = SURE;
+      else if (!have[n]) expect_sym[n] = '0;
+      else expect_sym[n] = pack(acc[n]);
+    end
+  endtask
+
+  task automatic mem_fill(logic [SYM4_W-1:0] value);
+    for (int c = 0; c < NUM_CTX; c++)
+      for (int b = 0; b < NBANK; b++)
+        for (int w = 0; w < NWORD; w++)
+          for (int l = 0; l < LANES; l++) mem[c][b][w][l] = value;
+  endtask
+
+  function automatic int mem_check();
+    int bad = 0;
+    for (int c = 0; c < NUM_CTX; c++)
+      for (int b = 0; b < NBANK; b++)
+        for (int w = 0; w < NWORD; w++)
+          for (int l = 0; l < LANES; l++) begin
+            int n = b * z_p + 8 * w + l;
+            logic [SYM4_W-1:0] want;
+            want = (c == int'(ctx_p) && b < nb_p && 8 * w < z_p) ? expect_sym[n] : SENTINEL;
+            if (mem[c][b][w][l] !== want) begin
+              if (bad < 4)
+                $display("  mismatch ctx %0d n %0d (bank %0d word %0d lane %0d): got %h want %h",
+                         c, n, b, w, l, mem[c][b][w][l], want);
+              bad++;
+            end
+          end
+    return bad;
+  endfunction
+
+  // ===========================================================================
+  // Job side: answers every frame head
+  // ===========================================================================
+
+  int act_delay_max = 4;
+  int head_errors;
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (rst_n && head_valid) begin
+        if (head_slot !== slot_p || head_seq !== seq_p) begin
+          $display("ERROR: head slot/seq %0d/%0d, want %0d/%0d", head_slot, head_seq, slot_p,
+                   seq_p);
+          head_errors++;
+        end
+        repeat ($urandom_range(act_delay_max)) @(posedge clk);
+        @(negedge clk);
+        act_valid   = 1'b1;
+        act.act     = drop_p ? FRM_DROP : FRM_ACCEPT;
+        act.ctx     = ctx_p;
+        act.hdr.q32 = 1'b0;
+        act.hdr.z   = Z_W'(z_p);
+        act.hdr.nb  = 6'(nb_p);
+        act.hdr.mb  = ROW_W'(mb_p);
+        act.e       = E_W'(e_p);
+        act.k0      = 16'(k0_p);
+        act.s       = 16'(s_p);
+        act.p       = 16'(p_p);
+        @(negedge clk);
+        act_valid = 1'b0;
+        act       = '0;
+      end
+    end
+  end
+
+  int  last_pulses;
+  int  dones;
+  frm_done_t done_seen;
+  int  done_cycle;
+  int  cycle;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n && frm_last) last_pulses <= last_pulses + 1;
+    if (rst_n && done_valid) begin
+      dones     <= dones + 1;
+      done_seen <= done;
+      done_cycle <= cycle;
+    end
+  end
+
+  // ===========================================================================
+  // Stream driver
+  // ===========================================================================
+
+  int gap_pct;
+  int first_beat_cycle;
+  int last_beat_cycle;
+
+  task automatic send_beats(int beats, int last_at);
+    for (int i = 0; i < beats; i++) begin
+      if (gap_pct != 0) begin
+        while ($urandom_range(99) < gap_pct) @(negedge clk);
+      end
+      for (int j = 0; j < SYMS_PER_BEAT4; j++) begin
+        s_tdata[j*SYM4_W+:SYM4_W] = (16 * i + j < e_p) ? frame[16*i+j] : $urandom();
+      end
+      s_tuser  = {seq_p, slot_p};
+      s_tlast  = (i == last_at);
+      s_tvalid = 1'b1;
+      do @(posedge clk); while (!s_tready);
+      if (i == 0) first_beat_cycle = cycle;
+      last_beat_cycle = cycle;
+      @(negedge clk);
+      s_tvalid = 1'b0;
+      s_tlast  = 1'b0;
+    end
+  endtask
+
+  task automatic wait_done(int limit);
+    int d0 = dones;
+    for (int t = 0; t < limit && dones == d0; t++) @(posedge clk);
+  endtask
+
+  // ===========================================================================
+  // Frame cases
+  // ===========================================================================
+
+  int passed;
+  int failed;
+  bit verbose;
+
+  task automatic pick_code(bit team);
+    if (team) begin
+      z_p = 144; nb_p = 27; mb_p = 3;
+    end else begin
+      do begin
+        z_p  = 8 * $urandom_range(1, 20);
+        nb_p = $urandom_range(2, 32);
+      end while (z_p * nb_p > MAX_N4);
+      mb_p = $urandom_range(1, (nb_p - 1 < 6) ? nb_p - 1 : 6);
+    end
+    n_p  = nb_p * z_p;
+    km_p = (nb_p - mb_p) * z_p;
+  endtask
+
+  task automatic pick_rate();
+    int mode = $urandom_range(9);
+    s_p = (mode < 4) ? $urandom_range(km_p - 1) : (mode < 6) ? $urandom_range(km_p / 4) : 0;
+    p_p = (mode % 3 == 0) ? $urandom_range(km_p - s_p) : $urandom_range((km_p - s_p) / 8);
+    l_p = n_p - s_p - p_p;
+    mode = $urandom_range(7);
+    if (mode == 0) k0_p = 0;
+    else if (mode == 1 && km_p - s_p - p_p < l_p) k0_p = km_p - s_p - p_p;
+    else k0_p = $urandom_range(l_p - 1);
+    mode = $urandom_range(9);
+    if (mode < 4) e_p = $urandom_range(1, l_p);
+    else if (mode < 5) e_p = l_p;
+    else if (mode < 8) e_p = $urandom_range(l_p + 1, 2 * l_p + 40);
+    else e_p = $urandom_range(l_p + 1, (8 * l_p < E_MAX) ? 8 * l_p : E_MAX);
+    if (e_p > E_MAX) e_p = E_MAX;
+  endtask
+
+  // Runs one frame; beats_delta moves TLAST off the expected beat
+  task automatic run_frame(string name, int beats_delta, bit drop);
+    int beats = (e_p + 15) / 16;
+    int sent = beats + beats_delta;
+    int bad = 0;
+    int l0 = last_pulses;
+    int d0 = dones;
+    drop_p = drop;
+    ctx_p  = 1'($urandom());
+    slot_p = SLOT_W'($urandom());
+    seq_p  = SEQ_W'($urandom());
+    for (int f = 0; f < e_p; f++) frame[f] = $urandom();
+    if (verbose)
+      $display("%s: Z %0d nb %0d mb %0d S %0d P %0d k0 %0d E %0d L %0d", name, z_p, nb_p, mb_p,
+               s_p, p_p, k0_p, e_p, l_p);
+    reference();
+    mem_fill(SENTINEL);
+    no_write_window = drop;
+    send_beats(sent, sent - 1);
+    wait_done(20000);
+    @(posedge clk);
+    if (dones != d0 + 1) begin
+      $display("  no frame done");
+      bad++;
+    end else begin
+      if (done_seen.dropped !== drop || done_seen.len_err !== (beats_delta != 0 && !drop) ||
+          done_seen.ctx !== ctx_p) begin
+        $display("  done fields ctx %0d dropped %0d len_err %0d", done_seen.ctx, done_seen.dropped,
+                 done_seen.len_err);
+        bad++;
+      end
+    end
+    if (last_pulses != l0 + (drop ? 0 : 1)) begin
+      $display("  %0d last pulses", last_pulses - l0);
+      bad++;
+    end
+    if (!drop && beats_delta == 0) bad += mem_check();
+    no_write_window = 0;
+    if (bad != 0 || head_errors != 0 || errors_mon != 0) begin
+      $display("FAIL %s: Z %0d nb %0d mb %0d S %0d P %0d k0 %0d E %0d L %0d", name, z_p, nb_p, mb_p,
+               s_p, p_p, k0_p, e_p, l_p);
+      failed++;
+      head_errors = 0;
+      errors_mon  = 0;
+    end else begin
+      passed++;
+    end
+  endtask
+
+  // ===========================================================================
+  // Output cases
+  // ===========================================================================
+
+  int ready_pct;
+
+  // Random decisions into every word of context ctx_p, two words a cycle
+  task automatic load_ctx();
+    @(negedge clk);
+    tb_ld_sel = 1'b1;
+    tb_ld_ctx = ctx_p;
+    for (int b = 0; b < NBANK; b++) begin
+      for (int w = 0; w < NWORD; w += 2) begin
+        for (int p = 0; p < 2; p++) begin
+          tb_ld_valid[p] = 1'b1;
+          tb_ld_bank[p]  = COL_W'(b);
+          tb_ld_word[p]  = WORD_W'(w + p);
+          for (int l = 0; l < LANES; l++) tb_ld_data[p][l] = SYM_W'($urandom());
+        end
+        @(negedge clk);
+      end
+    end
+    tb_ld_valid = '0;
+    tb_ld_sel   = 1'b0;
+  endtask
+
+  always @(negedge clk) begin
+    m_tready <= ($urandom_range(99) < ready_pct);
+  end
+
+  // Packs the decisions of ctx for the command in cmd and checks the packet
+  task automatic run_out(string name, output int cycles);
+    int k = (nb_p - mb_p) * z_p - s_p;
+    int beats = (2 * k + OUT_DATA_W - 1) / OUT_DATA_W;
+    int got = 0;
+    int bad = 0;
+    int t0;
+    int guard = 0;
+    bit done_flag = 0;
+    logic [OUT_DATA_W-1:0] want;
+    logic [OUT_DATA_W-1:0] held;
+    bit stalled = 0;
+    load_ctx();
+    @(negedge clk);
+    cmd_valid = 1'b1;
+    cmd.ctx   = ctx_p;
+    cmd.slot  = slot_p;
+    cmd.seq   = seq_p;
+    cmd.hdr   = '{q32: 1'b0, z: Z_W'(z_p), nb: 6'(nb_p), mb: ROW_W'(mb_p)};
+    cmd.s     = 16'(s_p);
+    do @(posedge clk); while (!cmd_ready);
+    t0 = cycle;
+    @(negedge clk);
+    cmd_valid = 1'b0;
+    while (!done_flag && guard < 20000) begin
+      @(posedge clk);
+      guard++;
+      if (odone_valid) begin
+        done_flag = 1;
+        if (got != beats || odone.ctx !== ctx_p || odone.slot !== slot_p) bad++;
+      end
+      if (stalled && (!m_tvalid || m_tdata !== held)) begin
+        $display("  payload changed under backpressure");
+        bad++;
+      end
+      stalled = m_tvalid && !m_tready;
+      held    = m_tdata;
+      if (m_tvalid && m_tready) begin
+        cycles = cycle - t0 + 1;
+        for (int i = 0; i < OUT_DATA_W / 2; i++) begin
+          int n = got * (OUT_DATA_W / 2) + i;
+          want[2*i+:2] = (n < k) ? mem[ctx_p][n/z_p][(n%z_p)/8][n%8][1:0] : 2'b00;
+        end
+        if (m_tdata !== want || m_tuser !== {seq_p, slot_p} || m_tlast !== (got == beats - 1)) begin
+          if (bad < 3) $display("  beat %0d: data/user/last mismatch", got);
+          bad++;
+        end
+        got++;
+      end
+    end
+    if (!done_flag) bad++;
+    if (bad != 0) begin
+      $display("FAIL %s: Z %0d nb %0d mb %0d S %0d K %0d beats %0d/%0d", name, z_p, nb_p, mb_p, s_p,
+               k, got, beats);
+      failed++;
+    end else begin
+      passed++;
+    end
+  endtask
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+
+  int seed;
+  int n_random;
+
+  initial begin
+    int cycles;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("frames=%d", n_random)) n_random = 300;
+    verbose = $test$plusargs("verbose");
+    void'($urandom(seed));
+    cycle = 0;
+    mem_fill(SENTINEL);
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(posedge clk);
+
+    // Team code, no gaps: rate of the intake
+    pick_code(1);
+    s_p = 0; p_p = 2 * z_p; l_p = n_p - p_p; k0_p = 0; e_p = l_p;
+    gap_pct = 0; act_delay_max = 0;
+    run_frame("team code", 0, 0);
+    $display("intake: E %0d, first beat to done %0d cycles (%0d beats), last beat to done %0d",
+             e_p, done_cycle - first_beat_cycle, (e_p + 15) / 16, done_cycle - last_beat_cycle);
+    pick_code(1);
+    s_p = 0; p_p = 2 * z_p; l_p = n_p - p_p; k0_p = 77; e_p = 2 * l_p;
+    run_frame("team code, repeats", 0, 0);
+    $display("intake: E %0d with repeats, first beat to done %0d cycles (%0d beats)", e_p,
+             done_cycle - first_beat_cycle, (e_p + 15) / 16);
+    pick_code(1);
+    s_p = 0; p_p = 2 * z_p; l_p = n_p - p_p; k0_p = 1000; e_p = l_p;
+    run_frame("team code, k0 inside", 0, 0);
+    $display("intake: E %0d k0 %0d, first beat to done %0d cycles, last beat to done %0d", e_p,
+             k0_p, done_cycle - first_beat_cycle, done_cycle - last_beat_cycle);
+
+    // Random codes and rates
+    act_delay_max = 4;
+    for (int i = 0; i < n_random; i++) begin
+      pick_code($urandom_range(9) == 0);
+      pick_rate();
+      gap_pct = ($urandom_range(1) == 0) ? 0 : $urandom_range(60);
+      run_frame("random frame", 0, 0);
+    end
+
+    // Length errors, then a clean frame
+    for (int i = 0; i < 40; i++) begin
+      int delta;
+      pick_code(0);
+      pick_rate();
+      gap_pct = $urandom_range(40);
+      if (e_p <= 16 || $urandom_range(1) == 0) delta = $urandom_range(1, 3);
+      else delta = -int'($urandom_range(1, ((e_p + 15) / 16 - 1 < 3) ? (e_p + 15) / 16 - 1 : 3));
+      run_frame(delta > 0 ? "TLAST late" : "TLAST early", delta, 0);
+      pick_rate();
+      run_frame("after length error", 0, 0);
+    end
+
+    // Dropped frames
+    for (int i = 0; i < 20; i++) begin
+      pick_code(0);
+      pick_rate();
+      gap_pct = $urandom_range(40);
+      run_frame("dropped", $urandom_range(1) == 0 ? 0 : 2, 1);
+    end
+
+    // Reset in the middle of a frame, then a clean frame
+    pick_code(1);
+    s_p = 0; p_p = 2 * z_p; l_p = n_p - p_p; k0_p = 5; e_p = l_p;
+    gap_pct = 0;
+    drop_p = 0;
+    fork
+      send_beats(100, 99);
+      begin
+        repeat (60) @(posedge clk);
+        @(negedge clk);
+        rst_n = 1'b0;
+      end
+    join_any
+    disable fork;
+    @(negedge clk);
+    s_tvalid = 1'b0;
+    s_tlast  = 1'b0;
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(posedge clk);
+    pick_rate();
+    run_frame("after reset", 0, 0);
+
+    // Output packing, first without backpressure
+    pick_code(1);
+    s_p = 0;
+    ctx_p = 1; slot_p = 4'd3; seq_p = 4'd9;
+    ready_pct = 100;
+    run_out("team code output", cycles);
+    $display("output: K %0d, command to last beat %0d cycles (%0d beats)", (nb_p - mb_p) * z_p,
+             cycles, ((nb_p - mb_p) * z_p * 2 + 255) / 256);
+    for (int i = 0; i < 100; i++) begin
+      pick_code($urandom_range(4) == 0);
+      s_p = ($urandom_range(2) == 0) ? 0 : $urandom_range(km_p - 1);
+      ctx_p = 1'($urandom()); slot_p = SLOT_W'($urandom()); seq_p = SEQ_W'($urandom());
+      ready_pct = ($urandom_range(2) == 0) ? 100 : $urandom_range(10, 90);
+      run_out("random output", cycles);
+    end
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $error("unit test failed");
+    $finish;
+  end
+
+endmodule

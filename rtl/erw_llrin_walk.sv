@@ -1,0 +1,404 @@
+// =============================================================================
+// erw_llrin_walk.sv : rate recovery position walker
+// =============================================================================
+
+`include "erw_assert.svh"
+
+module erw_llrin_walk
+  import erw_pkg::*;
+(
+  input  logic                        clk_i,
+  input  logic                        rst_ni,
+
+  input  logic                        start_i,
+  input  frm_act_t                    act_i,
+  input  logic                        abort_i,
+  input  logic [5:0]                  avail_i,
+  output logic                        busy_o,
+
+  output logic                        issue_o,
+  output logic                        new_o,
+  output logic                        add_o,
+  output logic                        sure_o,
+  output logic [LANE_W-1:0]           lane_o,
+  output logic [4:0]                  len_o,
+  output logic [1:0]                  word_en_o,
+  output logic [1:0][COL_W-1:0]       bank_o,
+  output logic [1:0][WORD_W-1:0]      word_o
+);
+
+  localparam int PW        = POS_W + 1;
+  localparam int LEN_W     = 5;
+  localparam int BEAT_SYMS = SYMS_PER_BEAT4;
+  // Writes land three cycles after issue. One more cycle of history covers a
+  // memory that shows a write to reads only a cycle later.
+  localparam int HIST      = 4;
+
+  typedef enum logic [1:0] {
+    RG_PUNCT,
+    RG_DATA1,
+    RG_SHORT,
+    RG_DATA2
+  } region_e;
+
+  typedef enum logic [1:0] {
+    WK_IDLE,
+    WK_SETUP,
+    WK_RUN
+  } wstate_e;
+
+  typedef struct packed {
+    logic [COL_W-1:0]  bank;
+    logic [WORD_W-1:0] word;
+  } waddr_t;
+
+  // ===========================================================================
+  // Frame parameters
+  // ===========================================================================
+
+  wstate_e           state_q;
+  logic [2:0]        step_q;
+  logic [Z_W-1:0]    z_q;
+  logic [5:0]        nb_q;
+  logic [ROW_W-1:0]  mb_q;
+  logic [PW-1:0]     s_q;
+  logic [PW-1:0]     p_q;
+  logic [PW-1:0]     k0_q;
+  logic [PW-1:0]     n_q;
+  logic [PW-1:0]     km_q;
+  logic [PW-1:0]     data1_len_q;
+  logic [PW-1:0]     data2_len_q;
+  logic [WORD_W-1:0] word_last_q;
+  logic [COL_W-1:0]  km_bank_q;
+
+  logic [PW-1:0]     rem_n_q;
+  logic [PW-1:0]     rem_p_q;
+  logic [COL_W-2:0]  quo_n_q;
+  logic [COL_W-2:0]  quo_p_q;
+  logic              unused_act;
+
+  assign unused_act = ^{act_i.act, act_i.ctx, act_i.hdr.q32};
+
+  // ===========================================================================
+  // Walk state
+  // ===========================================================================
+
+  region_e           region_q;
+  logic              circle_q;
+  logic [PW-1:0]     region_left_q;
+  logic [PW-1:0]     circle_left_q;
+  logic [E_W-1:0]    data_left_q;
+  waddr_t            pos_q;
+  logic [LANE_W-1:0] lane_q;
+  waddr_t            pos_p_q;
+  logic [LANE_W-1:0] lane_p_q;
+
+  logic [HIST-1:0][1:0]              hist_en_q;
+  logic [HIST-1:0][1:0][COL_W-1:0]   hist_bank_q;
+  logic [HIST-1:0][1:0][WORD_W-1:0]  hist_word_q;
+
+  // ===========================================================================
+  // Chunk selection
+  // ===========================================================================
+
+  function automatic waddr_t next_word(input waddr_t a, input logic [WORD_W-1:0] word_last);
+    waddr_t r;
+    if (a.word == word_last) begin
+      r.bank = a.bank + COL_W'(1);
+      r.word = '0;
+    end else begin
+      r.bank = a.bank;
+      r.word = a.word + WORD_W'(1);
+    end
+    return r;
+  endfunction
+
+  function automatic logic [LEN_W-1:0] clip(input logic [LEN_W-1:0] len,
+                                            input logic [E_W-1:0] bound);
+    if (bound < E_W'(len)) return LEN_W'(bound);
+    return len;
+  endfunction
+
+  function automatic logic [PW-1:0] region_len(input region_e r, input logic [PW-1:0] p,
+                                               input logic [PW-1:0] data1,
+                                               input logic [PW-1:0] s,
+                                               input logic [PW-1:0] data2);
+    unique case (r)
+      RG_PUNCT: return p;
+      RG_DATA1: return data1;
+      RG_SHORT: return s;
+      default:  return data2;
+    endcase
+  endfunction
+
+  waddr_t            addr0;
+  waddr_t            addr1;
+  waddr_t            addr2;
+  logic              data_region;
+  logic              take_new;
+  logic [LEN_W-1:0]  len;
+  logic [LEN_W-1:0]  end_lane;
+  logic [1:0]        word_en;
+  logic              hazard;
+  logic              issue;
+
+  assign addr0       = pos_q;
+  assign addr1       = next_word(addr0, word_last_q);
+  assign addr2       = next_word(addr1, word_last_q);
+  assign data_region = (region_q == RG_DATA1) || (region_q == RG_DATA2);
+  assign take_new    = data_region && (data_left_q != '0);
+
+  always_comb begin
+    len = LEN_W'(BEAT_SYMS) - LEN_W'(lane_q);
+    len = clip(len, E_W'(region_left_q));
+    if (circle_q) begin
+      len = clip(len, E_W'(circle_left_q));
+    end
+    if (take_new) begin
+      len = clip(len, data_left_q);
+    end
+  end
+
+  assign end_lane   = LEN_W'(lane_q) + len;
+  assign word_en[0] = 1'b1;
+  assign word_en[1] = end_lane > LEN_W'(LANES);
+
+  // Stored words still in the update pipeline
+  always_comb begin
+    hazard = 1'b0;
+    for (int k = 0; k < HIST; k++) begin
+      for (int i = 0; i < 2; i++) begin
+        for (int j = 0; j < 2; j++) begin
+          if (hist_en_q[k][j] && word_en[i] && hist_bank_q[k][j] == bank_o[i] &&
+              hist_word_q[k][j] == word_o[i]) begin
+            hazard = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  assign issue = (state_q == WK_RUN) && !abort_i &&
+                 (!take_new || avail_i >= 6'(len)) && (circle_q || !hazard);
+
+  assign busy_o    = state_q != WK_IDLE;
+  assign issue_o   = issue;
+  assign new_o     = take_new;
+  assign add_o     = !circle_q;
+  assign sure_o    = circle_q && (region_q == RG_SHORT);
+  assign lane_o    = lane_q;
+  assign len_o     = len;
+  assign word_en_o = word_en;
+  assign bank_o    = {addr1.bank, addr0.bank};
+  assign word_o    = {addr1.word, addr0.word};
+
+  // ===========================================================================
+  // Next walk state
+  // ===========================================================================
+
+  region_e           region_d;
+  logic [PW-1:0]     region_left_d;
+  logic [PW-1:0]     region_rest;
+  logic [PW-1:0]     circle_left_d;
+  logic [E_W-1:0]    data_left_d;
+  logic              circle_d;
+  waddr_t            pos_d;
+  logic [LANE_W-1:0] lane_d;
+
+  always_comb begin
+    region_rest   = region_left_q - PW'(len);
+    circle_left_d = circle_q ? circle_left_q - PW'(len) : circle_left_q;
+    data_left_d   = take_new ? data_left_q - E_W'(len) : data_left_q;
+    circle_d      = circle_q && (circle_left_d != '0);
+    region_d      = region_q;
+    region_left_d = region_rest;
+
+    if (end_lane[LEN_W-1]) begin
+      pos_d  = addr2;
+      lane_d = '0;
+    end else if (end_lane[LANE_W]) begin
+      pos_d  = addr1;
+      lane_d = end_lane[LANE_W-1:0];
+    end else begin
+      pos_d  = addr0;
+      lane_d = end_lane[LANE_W-1:0];
+    end
+
+    // Region change: contiguous around the circle, a jump to the next data
+    // region between repeats. The circle ends on a region end only where it
+    // began on fill, and the repeats then take the jump to symbol k0.
+    if (region_rest == '0) begin
+      if (circle_d) begin
+        unique case (region_q)
+          RG_PUNCT: region_d = (data1_len_q != '0) ? RG_DATA1 : (s_q != '0) ? RG_SHORT : RG_DATA2;
+          RG_DATA1: region_d = (s_q != '0) ? RG_SHORT : RG_DATA2;
+          RG_SHORT: region_d = RG_DATA2;
+          default: begin
+            region_d = (p_q != '0) ? RG_PUNCT : (data1_len_q != '0) ? RG_DATA1 :
+                       (s_q != '0) ? RG_SHORT : RG_DATA2;
+            pos_d    = '0;
+            lane_d   = '0;
+          end
+        endcase
+        region_left_d = region_len(region_d, p_q, data1_len_q, s_q, data2_len_q);
+      end else if (region_q == RG_DATA1 || data1_len_q == '0) begin
+        region_d      = RG_DATA2;
+        region_left_d = data2_len_q;
+        pos_d.bank    = km_bank_q;
+        pos_d.word    = '0;
+        lane_d        = '0;
+      end else begin
+        region_d      = RG_DATA1;
+        region_left_d = data1_len_q;
+        pos_d         = pos_p_q;
+        lane_d        = lane_p_q;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Setup and walk registers
+  // ===========================================================================
+
+  logic [PW-1:0] divisor;
+  logic [PW-1:0] rem_n_d;
+  logic [PW-1:0] rem_p_d;
+  logic          fits_n;
+  logic          fits_p;
+  logic [PW-1:0] start_n;
+  region_e       start_region;
+  logic [PW-1:0] start_left;
+
+  assign divisor = PW'(z_q) << (3'd7 - step_q);
+  assign fits_n  = rem_n_q >= divisor;
+  assign fits_p  = rem_p_q >= divisor;
+  assign rem_n_d = fits_n ? rem_n_q - divisor : rem_n_q;
+  assign rem_p_d = fits_p ? rem_p_q - divisor : rem_p_q;
+
+  // First position of the circle: the data symbol k0, moved back over the
+  // fill regions right before it so that fill is not left for the frame's end
+  always_comb begin
+    if (k0_q > data1_len_q) begin
+      start_n      = p_q + k0_q + s_q;
+      start_region = RG_DATA2;
+      start_left   = data1_len_q + data2_len_q - k0_q;
+    end else if (k0_q == data1_len_q && data1_len_q == '0) begin
+      start_n      = '0;
+      start_region = (p_q != '0) ? RG_PUNCT : RG_SHORT;
+      start_left   = (p_q != '0) ? p_q : s_q;
+    end else if (k0_q == data1_len_q) begin
+      start_n      = (s_q != '0) ? km_q - s_q : km_q;
+      start_region = (s_q != '0) ? RG_SHORT : RG_DATA2;
+      start_left   = (s_q != '0) ? s_q : data2_len_q;
+    end else if (k0_q == '0 && p_q != '0) begin
+      start_n      = '0;
+      start_region = RG_PUNCT;
+      start_left   = p_q;
+    end else begin
+      start_n      = p_q + k0_q;
+      start_region = RG_DATA1;
+      start_left   = data1_len_q - k0_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= WK_IDLE;
+      step_q  <= '0;
+    end else if (start_i) begin
+      state_q <= WK_SETUP;
+      step_q  <= '0;
+    end else if (abort_i) begin
+      state_q <= WK_IDLE;
+    end else if (state_q == WK_SETUP) begin
+      step_q <= step_q + 3'd1;
+      if (step_q == 3'd7) begin
+        state_q <= WK_RUN;
+      end
+    end else if (issue && !circle_d && data_left_d == '0) begin
+      state_q <= WK_IDLE;
+    end
+  end
+
+  // Setup: sizes and start region, then the start position and P are divided
+  // by Z in five restoring steps for their bank, word and lane
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      z_q         <= act_i.hdr.z;
+      nb_q        <= act_i.hdr.nb;
+      mb_q        <= act_i.hdr.mb;
+      s_q         <= PW'(act_i.s);
+      p_q         <= PW'(act_i.p);
+      k0_q        <= PW'(act_i.k0);
+      data_left_q <= act_i.e;
+    end else if (state_q == WK_SETUP) begin
+      unique case (step_q)
+        3'd0: begin
+          n_q         <= PW'(nb_q) * PW'(z_q);
+          km_q        <= PW'(nb_q - 6'(mb_q)) * PW'(z_q);
+          km_bank_q   <= COL_W'(nb_q - 6'(mb_q));
+          word_last_q <= WORD_W'(z_q >> 3) - WORD_W'(1);
+        end
+        3'd1: begin
+          data1_len_q <= km_q - s_q - p_q;
+          data2_len_q <= n_q - km_q;
+        end
+        3'd2: begin
+          circle_left_q <= n_q;
+          circle_q      <= 1'b1;
+          rem_n_q       <= start_n;
+          rem_p_q       <= p_q;
+          quo_n_q       <= '0;
+          quo_p_q       <= '0;
+          region_q      <= start_region;
+          region_left_q <= start_left;
+        end
+        default: begin
+          rem_n_q <= rem_n_d;
+          rem_p_q <= rem_p_d;
+          quo_n_q <= {quo_n_q[COL_W-3:0], fits_n};
+          quo_p_q <= {quo_p_q[COL_W-3:0], fits_p};
+          if (step_q == 3'd7) begin
+            pos_q.bank   <= {quo_n_q, fits_n};
+            pos_q.word   <= WORD_W'(rem_n_d >> 3);
+            lane_q       <= rem_n_d[LANE_W-1:0];
+            pos_p_q.bank <= {quo_p_q, fits_p};
+            pos_p_q.word <= WORD_W'(rem_p_d >> 3);
+            lane_p_q     <= rem_p_d[LANE_W-1:0];
+          end
+        end
+      endcase
+    end else if (issue) begin
+      region_q      <= region_d;
+      region_left_q <= region_left_d;
+      circle_left_q <= circle_left_d;
+      data_left_q   <= data_left_d;
+      circle_q      <= circle_d;
+      pos_q         <= pos_d;
+      lane_q        <= lane_d;
+    end
+  end
+
+  // Issued words, one entry per cycle until the write has landed
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hist_en_q <= '0;
+    end else begin
+      hist_en_q <= {hist_en_q[HIST-2:0], issue ? word_en : 2'b00};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    hist_bank_q <= {hist_bank_q[HIST-2:0], bank_o};
+    hist_word_q <= {hist_word_q[HIST-2:0], word_o};
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `ERW_ASSERT(a_walk_len_nonzero, issue |-> len != '0)
+  `ERW_ASSERT(a_walk_two_words, issue |-> end_lane <= LEN_W'(BEAT_SYMS))
+  `ERW_ASSERT(a_walk_in_code, issue |-> (6'(bank_o[0]) < nb_q))
+
+endmodule

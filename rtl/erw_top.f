@@ -1,0 +1,21 @@
++incdir+rtl
+rtl/erw_pkg.sv
+rtl/erw_rst_sync.sv
+rtl/erw_ram_sp.sv
+rtl/erw_rf_1r1w.sv
+rtl/erw_app_array.sv
+rtl/erw_csr.sv
+rtl/erw_codetab.sv
+rtl/erw_jobq_fetch.sv
+rtl/erw_jobq_table.sv
+rtl/erw_jobq_cpl.sv
+rtl/erw_jobq.sv
+rtl/erw_llrin_walk.sv
+rtl/erw_llrin_upd.sv
+rtl/erw_llrin.sv
+rtl/erw_qmem.sv
+rtl/erw_c2v.sv
+rtl/erw_cnu.sv
+rtl/erw_sched.sv
+rtl/erw_out.sv
+rtl/erw_top.sv

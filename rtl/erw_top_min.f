@@ -1,0 +1,2 @@
++define+ERW_MIN_BUILD
+-f rtl/erw_top.f
