@@ -1,0 +1,4 @@
++incdir+rtl
+rtl/erw_pkg.sv
+rtl/erw_sched.sv
+dv/unit/sched/tb_sched.sv

@@ -1,0 +1,716 @@
+// =============================================================================
+// tb_sched.sv : unit testbench of the decode scheduler
+// =============================================================================
+
+module tb;
+  import erw_pkg::*;
+
+  // ===========================================================================
+  // Settings
+  // ===========================================================================
+
+  localparam int Depth = DEC4_WB;
+  localparam int History = DEC4_WB + 1;
+  localparam int MaxSeq = (MAX_ITER + 1) * MAX_GROUPS;
+  localparam int TimeoutCy = 200000;
+
+  // ===========================================================================
+  // Code and job records
+  // ===========================================================================
+
+  typedef struct {
+    code_hdr_t hdr;
+    code_row_t rows[MAX_ROWS];
+  } code_t;
+
+  typedef struct {
+    int        id;
+    dec_cmd_t  cmd;
+    // flags per iteration, index cap + 1 is the check-only pass
+    bit        sat_all[MAX_ITER+2];
+    int        sat_miss[MAX_ITER+2];
+    bit        chg_any[MAX_ITER+2];
+    int        chg_at[MAX_ITER+2];
+    // expected outcome
+    int        groups_per_iter;
+    int        stop_seq;
+    bit        exp_ok;
+    int        exp_iters;
+    bit        exp_check;
+    // progress
+    int        issued;
+    int        written;
+    bit        done;
+    longint    done_cycle;
+  } job_t;
+
+  typedef struct {
+    bit                                valid;
+    int                                job;
+    int                                seq;
+    bit                                check;
+    int                                layer;
+    int                                index;
+    int                                iter;
+    dec_issue_t                        iss;
+    logic [MAX_COLS-1:0][MAX_Z-1:0]    syms;
+  } flight_t;
+
+  code_t      codes[NUM_CODES];
+  job_t       jobs[$];
+  int         cmd_queue[$];
+  int         front_job;
+  flight_t    hist[History];
+
+  // ===========================================================================
+  // Clock, reset and device
+  // ===========================================================================
+
+  logic              clk;
+  logic              rst_n;
+  logic              dec_cmd_valid;
+  logic              dec_cmd_ready;
+  dec_cmd_t          dec_cmd;
+  logic              dec_done_valid;
+  dec_done_t         dec_done;
+  logic              row_rd_valid;
+  logic              row_rd_ready;
+  logic [CODE_W-1:0] row_rd_code;
+  logic [ROW_W-1:0]  row_rd_row;
+  code_row_t         row_rd_data;
+  dec_issue_t        iss;
+  cnu_ctl_t          cnu_ctl;
+  dec_wb_t           wb;
+  logic [LANES-1:0]  cnu_valid;
+  logic [LANES-1:0]  cnu_sat;
+  logic [LANES-1:0]  cnu_changed;
+
+  initial clk = 1'b0;
+  always #1 clk = !clk;
+
+  erw_sched u_dut (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .dec_cmd_valid_i  (dec_cmd_valid),
+      .dec_cmd_ready_o  (dec_cmd_ready),
+      .dec_cmd_i        (dec_cmd),
+      .dec_done_valid_o (dec_done_valid),
+      .dec_done_o       (dec_done),
+      .row_rd_valid_o   (row_rd_valid),
+      .row_rd_ready_i   (row_rd_ready),
+      .row_rd_code_o    (row_rd_code),
+      .row_rd_row_o     (row_rd_row),
+      .row_rd_data_i    (row_rd_data),
+      .iss_o            (iss),
+      .cnu_ctl_o        (cnu_ctl),
+      .wb_o             (wb),
+      .cnu_valid_i      (cnu_valid),
+      .cnu_sat_i        (cnu_sat),
+      .cnu_changed_i    (cnu_changed)
+  );
+
+  // ===========================================================================
+  // Bookkeeping
+  // ===========================================================================
+
+  longint cycle;
+  int     errors;
+  int     passed;
+  int     failed;
+  int     row_ready_pct;
+  int     backpressure;
+
+  function automatic void fail(input string msg);
+    errors++;
+    if (errors <= 20) $display("[%0d] ERROR %s", cycle, msg);
+  endfunction
+
+  function automatic int code_z(input int code);
+    return int'(codes[code].hdr.z);
+  endfunction
+
+  // Symbols of column j read by a group, from its word and rotation
+  function automatic logic [MAX_Z-1:0] group_syms(input dec_issue_t g, input int j, input int z);
+    logic [MAX_Z-1:0] s;
+    int base;
+    s = '0;
+    base = int'(g.addr.word[j]) * LANES + int'(g.addr.rot[j]);
+    for (int i = 0; i < LANES; i++) s[(base+i)%z] = 1'b1;
+    return s;
+  endfunction
+
+  // Termination rule of the decode rules
+  function automatic void plan_job(ref job_t jb);
+    int cap;
+    int mb;
+    int gpi;
+    cap = int'(jb.cmd.cap);
+    mb  = int'(jb.cmd.hdr.mb);
+    gpi = mb * (int'(jb.cmd.hdr.z) / LANES);
+    jb.groups_per_iter = gpi;
+    jb.exp_check = 1'b0;
+    for (int k = 1; k <= cap; k++) begin
+      if (!jb.cmd.et_disable && jb.sat_all[k] && !jb.chg_any[k]) begin
+        jb.stop_seq = k * gpi - 1;
+        jb.exp_ok = 1'b1;
+        jb.exp_iters = k;
+        return;
+      end
+    end
+    jb.exp_iters = cap;
+    if (!jb.chg_any[cap]) begin
+      jb.stop_seq = cap * gpi - 1;
+      jb.exp_ok = jb.sat_all[cap];
+    end else begin
+      jb.stop_seq = (cap + 1) * gpi - 1;
+      jb.exp_ok = jb.sat_all[cap+1];
+      jb.exp_check = 1'b1;
+    end
+  endfunction
+
+  function automatic int new_job(input int code, input bit ctx, input int cap, input bit et_dis);
+    job_t jb;
+    jb = '{default: 0};
+    jb.id = jobs.size();
+    jb.cmd = '0;
+    jb.cmd.ctx = ctx;
+    jb.cmd.slot = SLOT_W'(jb.id);
+    jb.cmd.code = CODE_W'(code);
+    jb.cmd.hdr = codes[code].hdr;
+    jb.cmd.nc2 = jb.id[0];
+    jb.cmd.cap = ITER_W'(cap);
+    jb.cmd.et_disable = et_dis;
+    jb.cmd.offset = OFFSET_W'(jb.id + 3);
+    for (int k = 0; k < MAX_ITER + 2; k++) begin
+      jb.sat_all[k] = 1'b1;
+      jb.chg_any[k] = 1'b0;
+      jb.sat_miss[k] = 0;
+      jb.chg_at[k] = 0;
+    end
+    jobs.push_back(jb);
+    return jb.id;
+  endfunction
+
+  function automatic void set_iter(input int id, input int k, input bit sat, input bit chg);
+    int gpi;
+    gpi = int'(jobs[id].cmd.hdr.mb) * (int'(jobs[id].cmd.hdr.z) / LANES);
+    jobs[id].sat_all[k] = sat;
+    jobs[id].chg_any[k] = chg;
+    jobs[id].sat_miss[k] = $urandom_range(gpi - 1);
+    jobs[id].chg_at[k] = $urandom_range(gpi - 1);
+  endfunction
+
+  function automatic void make_code(input int code, input int z, input int nb, input int mb,
+                                    input bit dense, input bit q32);
+    codes[code].hdr = '0;
+    codes[code].hdr.q32 = q32;
+    codes[code].hdr.z = Z_W'(z);
+    codes[code].hdr.nb = 6'(nb);
+    codes[code].hdr.mb = ROW_W'(mb);
+    for (int l = 0; l < MAX_ROWS; l++) begin
+      int count;
+      codes[code].rows[l] = '0;
+      count = 0;
+      for (int j = 0; j < MAX_COLS; j++) begin
+        codes[code].rows[l][j].shift = Z_W'($urandom_range(z - 1));
+        codes[code].rows[l][j].coef = GF_W'($urandom_range(3, 1));
+        if (j < nb && l < mb && (dense || $urandom_range(1) == 1)) begin
+          codes[code].rows[l][j].present = 1'b1;
+          count++;
+        end
+      end
+      // every row needs two blocks
+      if (l < mb && count < 2) begin
+        codes[code].rows[l][0].present = 1'b1;
+        codes[code].rows[l][nb-1].present = 1'b1;
+      end
+      // blocks past nb are left marked present to check the column limit
+      if (l < mb && nb < MAX_COLS) codes[code].rows[l][nb].present = 1'b1;
+    end
+  endfunction
+
+  // ===========================================================================
+  // Code table model
+  // ===========================================================================
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_rd_ready <= 1'b0;
+    end else begin
+      row_rd_ready <= ($urandom_range(99) < row_ready_pct);
+      if (row_rd_valid && row_rd_ready) begin
+        row_rd_data <= codes[row_rd_code].rows[row_rd_row];
+      end else begin
+        row_rd_data <= code_row_t'({
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom
+        });
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Command driver
+  // ===========================================================================
+
+  int cmd_job;
+  bit verbose;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dec_cmd_valid <= 1'b0;
+      dec_cmd <= '0;
+    end else begin
+      if (dec_cmd_valid && dec_cmd_ready) void'(cmd_queue.pop_front());
+      if (!dec_cmd_valid || dec_cmd_ready) begin
+        if (cmd_queue.size() > 0 && $urandom_range(99) >= backpressure) begin
+          dec_cmd_valid <= 1'b1;
+          dec_cmd <= jobs[cmd_queue[0]].cmd;
+          cmd_job <= cmd_queue[0];
+        end else begin
+          dec_cmd_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // CNU flags at the write stage
+  // ===========================================================================
+
+  // Flags for the group entering the write stage
+  function automatic void drive_flags(input flight_t f);
+    cnu_valid <= {LANES{f.valid}};
+    if (f.valid) begin
+      int k;
+      int pos;
+      logic [LANES-1:0] sat;
+      logic [LANES-1:0] chg;
+      k = f.check ? int'(jobs[f.job].cmd.cap) + 1 : f.iter;
+      sat = '1;
+      chg = '0;
+      pos = f.seq % jobs[f.job].groups_per_iter;
+      if (!jobs[f.job].sat_all[k] && pos == jobs[f.job].sat_miss[k]) begin
+        sat[f.seq%LANES] = 1'b0;
+      end
+      if (jobs[f.job].chg_any[k] && pos == jobs[f.job].chg_at[k]) begin
+        chg[(f.seq+3)%LANES] = 1'b1;
+      end
+      cnu_sat <= sat;
+      cnu_changed <= chg;
+    end else begin
+      cnu_sat <= LANES'($urandom);
+      cnu_changed <= LANES'($urandom);
+    end
+  endfunction
+
+  // ===========================================================================
+  // Monitor
+  // ===========================================================================
+
+  int last_issue_cycle[int];
+  int max_stall_in_pass;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 0; s < History; s++) hist[s].valid <= 1'b0;
+      cnu_valid <= '0;
+      cycle <= cycle + 1;
+    end else begin
+      flight_t f;
+      cycle <= cycle + 1;
+
+      // issue against the expected schedule and the in-flight groups
+      f = '{default: 0};
+      if (iss.valid) begin
+        job_t jb;
+        int seq;
+        int mb;
+        int gcount;
+        int z;
+        jb = jobs[front_job];
+        seq = jb.issued;
+        z = int'(jb.cmd.hdr.z);
+        gcount = z / LANES;
+        mb = int'(jb.cmd.hdr.mb);
+        f.valid = 1'b1;
+        f.job = front_job;
+        f.seq = seq;
+        f.iter = seq / jb.groups_per_iter + 1;
+        f.check = (f.iter > int'(jb.cmd.cap));
+        f.layer = (seq % jb.groups_per_iter) / gcount;
+        f.index = seq % gcount;
+        f.iss = iss;
+        if (f.iter > int'(jb.cmd.cap) + 1) begin
+          fail($sformatf("job %0d issued past the check-only pass", jb.id));
+        end else begin
+          // addresses
+          for (int j = 0; j < MAX_COLS; j++) begin
+            code_blk_t blk;
+            int start;
+            blk = codes[jb.cmd.code].rows[f.layer][j];
+            start = (LANES * f.index + int'(blk.shift)) % z;
+            if (iss.addr.col_en[j] != (blk.present && j < int'(jb.cmd.hdr.nb))) begin
+              fail($sformatf("job %0d seq %0d col %0d enable", jb.id, seq, j));
+            end
+            if (iss.addr.col_en[j] && (int'(iss.addr.word[j]) != start / LANES ||
+                int'(iss.addr.rot[j]) != start % LANES || iss.addr.coef[j] != blk.coef)) begin
+              fail($sformatf(
+                   "job %0d seq %0d col %0d word %0d rot %0d, expected %0d %0d",
+                   jb.id,
+                   seq,
+                   j,
+                   iss.addr.word[j],
+                   iss.addr.rot[j],
+                   start / LANES,
+                   start % LANES
+                   ));
+            end
+            if (iss.addr.col_en[j]) f.syms[j] = group_syms(iss, j, z);
+          end
+          if (int'(iss.addr.last_word) != gcount - 1
+              || int'(iss.group) != f.layer * gcount + f.index
+              || iss.first_iter != (f.iter == 1) || iss.ctx != jb.cmd.ctx
+              || iss.offset != jb.cmd.offset || iss.q32 != jb.cmd.hdr.q32) begin
+            fail($sformatf("job %0d seq %0d issue fields", jb.id, seq));
+          end
+        end
+
+        // no read of a symbol whose write is still ahead
+        for (int s = 0; s < Depth; s++) begin
+          for (int j = 0; j < MAX_COLS; j++) begin
+            if (hist[s].valid && |(hist[s].syms[j] & f.syms[j])) begin
+              fail($sformatf(
+                   "job %0d seq %0d reads col %0d while job %0d seq %0d is in flight",
+                   jb.id,
+                   seq,
+                   j,
+                   hist[s].job,
+                   hist[s].seq
+                   ));
+            end
+          end
+        end
+
+        // a late issue must have had a real hit one cycle earlier
+        if (seq > 0 && last_issue_cycle[front_job] != int'(cycle) - 1) begin
+          bit hit;
+          hit = 1'b0;
+          for (int s = 1; s <= Depth; s++) begin
+            for (int j = 0; j < MAX_COLS; j++) begin
+              if (hist[s].valid && |(hist[s].syms[j] & f.syms[j])) hit = 1'b1;
+            end
+          end
+          if (!hit) fail($sformatf("job %0d seq %0d stalled with no hazard", jb.id, seq));
+        end
+
+        // first issue after a change of q waits for the last write
+        if (seq == 0) begin
+          for (int s = 0; s < Depth; s++) begin
+            if (hist[s].valid && jobs[hist[s].job].cmd.hdr.q32 != jb.cmd.hdr.q32) begin
+              fail($sformatf("job %0d started with q changed and writes in flight", jb.id));
+            end
+          end
+        end
+        last_issue_cycle[front_job] = int'(cycle);
+        jobs[front_job].issued++;
+      end
+
+      // write stage
+      if (hist[Depth-1].valid) begin
+        flight_t h;
+        bit expect_valid;
+        h = hist[Depth-1];
+        expect_valid = !h.check && h.seq <= jobs[h.job].stop_seq;
+        if (wb.valid != expect_valid) begin
+          fail($sformatf(
+               "job %0d seq %0d write valid %0b, expected %0b", h.job, h.seq, wb.valid, expect_valid
+               ));
+        end
+        if (wb.valid
+            && (wb.addr != h.iss.addr || wb.group != h.iss.group || wb.ctx != h.iss.ctx)) begin
+          fail($sformatf("job %0d seq %0d write fields", h.job, h.seq));
+        end
+        jobs[h.job].written++;
+      end else if (wb.valid) begin
+        fail("write with no group in flight");
+      end
+      if (cnu_ctl.valid != hist[APP_RD_LAT-1].valid) fail("CNU control out of step");
+      if (cnu_ctl.valid && (cnu_ctl.col_en != hist[APP_RD_LAT-1].iss.addr.col_en
+                            || cnu_ctl.offset != hist[APP_RD_LAT-1].iss.offset
+                            || cnu_ctl.nc2 != jobs[hist[APP_RD_LAT-1].job].cmd.nc2)) begin
+        fail("CNU control fields");
+      end
+
+      // completion
+      if (dec_done_valid) begin
+        int id;
+        id = -1;
+        foreach (jobs[i]) if (id < 0 && !jobs[i].done && jobs[i].issued > 0) id = i;
+        if (id < 0) begin
+          fail("completion with no job");
+        end else begin
+          jobs[id].done = 1'b1;
+          jobs[id].done_cycle = cycle;
+          if (dec_done.ctx != jobs[id].cmd.ctx || dec_done.slot != jobs[id].cmd.slot
+              || int'(dec_done.iters) != jobs[id].exp_iters || dec_done.ok != jobs[id].exp_ok) begin
+            fail($sformatf(
+                 "job %0d completion iters %0d ok %0b, expected %0d %0b",
+                 id,
+                 dec_done.iters,
+                 dec_done.ok,
+                 jobs[id].exp_iters,
+                 jobs[id].exp_ok
+                 ));
+          end
+          if (jobs[id].issued <= jobs[id].stop_seq) begin
+            fail($sformatf(
+                 "job %0d completed after %0d groups, needs %0d",
+                 id,
+                 jobs[id].issued,
+                 jobs[id].stop_seq + 1
+                 ));
+          end
+          if (jobs[id].written != jobs[id].issued || (iss.valid && front_job == id)
+              || (hist[Depth-1].valid && hist[Depth-1].job == id)) begin
+            fail($sformatf("job %0d completed with groups in flight", id));
+          end
+        end
+      end
+
+      // accepted command, after the last issue of the previous job
+      if (dec_cmd_valid && dec_cmd_ready) begin
+        front_job = cmd_job;
+        if (verbose) $display("[%0d] accept job %0d", cycle, cmd_job);
+      end
+      if (verbose && iss.valid)
+        $display("[%0d] issue job %0d group %0d", cycle, front_job, iss.group);
+      if (verbose && dec_done_valid) $display("[%0d] done slot %0d", cycle, dec_done.slot);
+
+      drive_flags(hist[Depth-2]);
+      for (int s = History - 1; s > 0; s--) hist[s] <= hist[s-1];
+      hist[0] <= f;
+    end
+  end
+
+  // ===========================================================================
+  // Test steps
+  // ===========================================================================
+
+  task automatic do_reset(input int cycles);
+    rst_n <= 1'b0;
+    repeat (cycles) begin
+      @(negedge clk);
+      if (dec_cmd_ready || dec_done_valid || row_rd_valid || iss.valid || cnu_ctl.valid
+          || wb.valid) begin
+        fail("valid or ready output high in reset");
+      end
+    end
+    cmd_queue.delete();
+    @(negedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+  endtask
+
+  task automatic run_jobs(input int ids[$]);
+    longint start;
+    foreach (ids[i]) begin
+      plan_job(jobs[ids[i]]);
+      cmd_queue.push_back(ids[i]);
+    end
+    start = cycle;
+    while (!jobs[ids[ids.size()-1]].done && cycle - start < TimeoutCy) @(posedge clk);
+    if (!jobs[ids[ids.size()-1]].done) fail("timeout");
+    foreach (ids[i]) if (!jobs[ids[i]].done) fail($sformatf("job %0d never completed", ids[i]));
+    repeat (History + 2) @(posedge clk);
+  endtask
+
+  task automatic finish_test(input string name, input int errors_before);
+    if (errors == errors_before) begin
+      passed++;
+      $display("PASS %s", name);
+    end else begin
+      failed++;
+      $display("FAIL %s", name);
+    end
+  endtask
+
+  // ===========================================================================
+  // Tests
+  // ===========================================================================
+
+  initial begin
+    int e;
+    int id;
+    int ids[$];
+    int seed;
+    errors = 0;
+    passed = 0;
+    failed = 0;
+    cycle = 0;
+    row_ready_pct = 70;
+    backpressure = 20;
+    front_job = 0;
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    verbose = $test$plusargs("verbose");
+    rst_n = 1'b0;
+    dec_cmd_valid = 1'b0;
+    do_reset(4);
+
+    make_code(0, 16, 4, 2, 1'b0, 1'b0);
+    make_code(1, 8, 3, 1, 1'b1, 1'b0);
+    make_code(2, 8, 5, 2, 1'b0, 1'b0);
+    make_code(3, 144, 27, 3, 1'b1, 1'b0);
+    make_code(4, 24, 6, 3, 1'b0, 1'b0);
+    make_code(5, 16, 4, 2, 1'b0, 1'b1);
+    make_code(6, 160, 32, 6, 1'b0, 1'b0);
+
+    // stop after iteration 1, speculative groups squashed
+    e = errors;
+    id = new_job(0, 1'b0, 5, 1'b0);
+    run_jobs('{id});
+    finish_test("stop_iter1", e);
+
+    // cap reached with no change in the last iteration
+    e = errors;
+    id = new_job(0, 1'b1, 3, 1'b0);
+    set_iter(id, 1, 1'b0, 1'b1);
+    set_iter(id, 2, 1'b1, 1'b1);
+    set_iter(id, 3, 1'b0, 1'b0);
+    run_jobs('{id});
+    finish_test("cap_no_check_fail", e);
+
+    // cap reached with a change: check-only pass, satisfied
+    e = errors;
+    id = new_job(4, 1'b0, 2, 1'b0);
+    set_iter(id, 1, 1'b0, 1'b1);
+    set_iter(id, 2, 1'b1, 1'b1);
+    run_jobs('{id});
+    finish_test("cap_check_pass_ok", e);
+
+    // cap reached with a change: check-only pass, not satisfied
+    e = errors;
+    id = new_job(4, 1'b1, 2, 1'b1);
+    set_iter(id, 2, 1'b1, 1'b1);
+    set_iter(id, 3, 1'b0, 1'b0);
+    run_jobs('{id});
+    finish_test("cap_check_pass_fail", e);
+
+    // cap 1 with the check-only pass
+    e = errors;
+    id = new_job(2, 1'b0, 1, 1'b0);
+    set_iter(id, 1, 1'b1, 1'b1);
+    run_jobs('{id});
+    finish_test("cap1_check_pass", e);
+
+    // early termination disabled
+    e = errors;
+    id = new_job(0, 1'b0, 4, 1'b1);
+    run_jobs('{id});
+    finish_test("et_disable", e);
+
+    // early stop then a second job on the same context
+    e = errors;
+    id = new_job(4, 1'b1, 6, 1'b0);
+    run_jobs('{id});
+    id = new_job(4, 1'b1, 3, 1'b0);
+    set_iter(id, 1, 1'b0, 1'b1);
+    set_iter(id, 2, 1'b0, 1'b1);
+    run_jobs('{id});
+    finish_test("squash_then_same_ctx", e);
+
+    // one block row, Z = 8
+    e = errors;
+    id = new_job(1, 1'b0, 4, 1'b0);
+    set_iter(id, 1, 1'b0, 1'b1);
+    set_iter(id, 2, 1'b1, 1'b1);
+    ids = '{id};
+    id = new_job(1, 1'b1, 2, 1'b0);
+    set_iter(id, 2, 1'b1, 1'b1);
+    ids.push_back(id);
+    run_jobs(ids);
+    finish_test("mb1_z8", e);
+
+    // two short layers, Z = 8
+    e = errors;
+    id = new_job(2, 1'b1, 3, 1'b1);
+    set_iter(id, 3, 1'b1, 1'b1);
+    run_jobs('{id});
+    finish_test("mb2_z8", e);
+
+    // q change between consecutive jobs
+    e = errors;
+    ids.delete();
+    ids.push_back(new_job(0, 1'b0, 2, 1'b1));
+    ids.push_back(new_job(5, 1'b1, 2, 1'b1));
+    ids.push_back(new_job(0, 1'b0, 1, 1'b0));
+    run_jobs(ids);
+    finish_test("q_change", e);
+
+    // reset in mid-decode, then a clean job
+    e = errors;
+    id = new_job(6, 1'b0, 8, 1'b1);
+    plan_job(jobs[id]);
+    cmd_queue.push_back(id);
+    repeat (300) @(posedge clk);
+    jobs[id].done = 1'b1;
+    do_reset(3);
+    id = new_job(6, 1'b1, 2, 1'b0);
+    set_iter(id, 1, 1'b0, 1'b1);
+    run_jobs('{id});
+    finish_test("reset_mid_decode", e);
+
+    // team GF(4) code back to back, cap 10, no early termination
+    e = errors;
+    row_ready_pct = 100;
+    backpressure = 0;
+    ids.delete();
+    for (int n = 0; n < 4; n++) ids.push_back(new_job(3, n[0], 10, 1'b1));
+    run_jobs(ids);
+    for (int n = 1; n < 4; n++) begin
+      $display("GF(4) Z=144 nb=27 mb=3 cap 10: %0d cycles per frame",
+               jobs[ids[n]].done_cycle - jobs[ids[n-1]].done_cycle);
+      if (jobs[ids[n]].done_cycle - jobs[ids[n-1]].done_cycle >= 993) fail("throughput");
+    end
+    finish_test("throughput_gf4", e);
+    row_ready_pct = 70;
+    backpressure = 20;
+
+    // random codes, flags and options
+    e = errors;
+    for (int r = 0; r < 6; r++) begin
+      int z;
+      z = 8 * $urandom_range(6, 1);
+      make_code(8 + r, z, $urandom_range(8, 2), $urandom_range(MAX_ROWS, 1), $urandom_range(1),
+                1'b0);
+    end
+    ids.delete();
+    for (int n = 0; n < 24; n++) begin
+      int cap;
+      cap = $urandom_range(5, 1);
+      id = new_job(8 + $urandom_range(5), $urandom_range(1), cap, $urandom_range(3) == 0);
+      for (int k = 1; k <= cap + 1; k++)
+      set_iter(id, k, $urandom_range(2) != 0, $urandom_range(2) == 0);
+      ids.push_back(id);
+    end
+    run_jobs(ids);
+    finish_test("random_jobs", e);
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $error("scheduler unit test failed");
+    $finish;
+  end
+
+endmodule
