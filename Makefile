@@ -1,0 +1,95 @@
+# =============================================================================
+# Makefile : lint, elaboration, tests, formal, coverage and mutants
+# =============================================================================
+
+include tools/tools.mk
+
+BUILD   ?= build
+PYTHON  ?= python3
+VENV    ?= $(BUILD)/venv
+VPY      = $(VENV)/bin/python
+SEED    ?= 1
+JOBS    ?= $(shell nproc)
+
+BUILDS        = default min
+FLIST_default = rtl/erw_top.f
+FLIST_min     = rtl/erw_top_min.f
+
+VERILATOR_LINT = --lint-only -Wall --top-module erw_top
+
+.PHONY: all ci lint elab test formal coverage mutants venv clean
+
+all: lint elab test
+
+ci: lint elab test formal
+
+# =============================================================================
+# Lint
+# =============================================================================
+
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	$(VERILATOR) $(VERILATOR_LINT) -f $(FLIST_$*)
+	$(SLANG) -q -f $(FLIST_$*) --top erw_top
+
+# =============================================================================
+# Elaboration check
+# =============================================================================
+
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	@mkdir -p $(BUILD)/elab
+	$(ELAB) $(ELAB_FLAGS) --top erw_top -f $(FLIST_$*) > $(BUILD)/elab/$*.log 2>&1 \
+	  || { cat $(BUILD)/elab/$*.log; exit 1; }
+	@echo "elab $*: no latch, loop, undriven or multiply driven net"
+
+# =============================================================================
+# Python environment for the reference model
+# =============================================================================
+
+venv: $(VENV)/.done
+
+$(VENV)/.done: dv/requirements.txt
+	$(PYTHON) -m venv $(VENV)
+	$(VENV)/bin/pip install -q -r dv/requirements.txt
+	touch $@
+
+clean:
+	rm -rf $(BUILD)
+
+# =============================================================================
+# Unit tests
+# =============================================================================
+
+include dv/unit/cnu_smoke/cnu_smoke.mk
+include dv/unit/cnu/cnu.mk
+include dv/unit/qmem/qmem.mk
+include dv/unit/csr/csr.mk
+include dv/unit/jobq/jobq.mk
+include dv/unit/sched/sched.mk
+include dv/formal/interlock/interlock.mk
+include dv/tb/tb.mk
+
+.PHONY: test-llrin formal-streams
+
+test-llrin:
+	$(MAKE) -C dv/unit/llrin verilator sim BUILD=$(abspath $(BUILD))/unit/llrin SEED=$(SEED)
+
+formal-streams:
+	$(MAKE) -C dv/unit/llrin formal BUILD=$(abspath $(BUILD))/unit/llrin
+
+UNIT_TESTS = cnu-smoke test-cnu test-qmem test-csr test-jobq unit-sched test-llrin
+
+# =============================================================================
+# Suites
+# =============================================================================
+
+test: venv
+	@dv/suite.sh $(BUILD)/suite/test $(JOBS) $(UNIT_TESTS) $(TOP_TESTS)
+
+FORMAL_TARGETS = formal-jobq formal-interlock formal-streams
+
+formal:
+	@dv/suite.sh $(BUILD)/suite/formal $(JOBS) $(FORMAL_TARGETS)

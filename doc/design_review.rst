@@ -1,0 +1,158 @@
+==========================
+Erwin-LDPC design review
+==========================
+
+1. Review of the architecture
+=============================
+
+The plan was reviewed before design work by reviewers who had no part in it.
+They worked concrete cases through the plan and recomputed its budgets. The
+table lists each fault they could show, its fix and the test or run that
+covers it. A second review of the plan found the cases of section 2.
+
+.. list-table:: Faults found in the plan
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 1
+     - With one block row (GF(4), Z = 8, mb = 1) the next iteration's group
+       read APP and C2V before the previous group wrote them, because groups
+       of the same layer were exempt from the interlock.
+     - high
+     - Stall on any pending scoreboard hit, whatever layer it came from.
+     - ``interlock`` proof; top-level ``mb1``
+   * - 2
+     - Early termination squashed the writes of groups in flight, their
+       scoreboard entries never cleared, and the next job on that context hung.
+     - high
+     - Squash only the APP and C2V data writes. Scoreboard entries always
+       retire at the write stage.
+     - unit ``sched`` squash case; top-level ``early_term``
+   * - 3
+     - A GF(32) job followed by a GF(4) job lost a C2V record write, because the
+       deeper GF(32) pipeline still wrote when the new job started.
+     - high
+     - When q changes between decodes, hold the new job's first issue until
+       the previous job's last write retires.
+     - not yet covered: the GF(32) datapath is not built
+   * - 4
+     - Without HARQ, an urgent frame waited for the decode in progress and then
+       for a loaded normal job.
+     - high
+     - Bind a context at frame start. An urgent job preempts a context whose
+       job has not started, and the preempted job completes with
+       ``PREEMPTED``. Urgent jobs decode first.
+     - unit ``jobq`` preemption case
+   * - 5
+     - A frame dropped for a late descriptor left its job waiting forever, so
+       the slot stayed live and its ring blocked.
+     - high
+     - A job with no frame within the frame timeout completes with
+       ``FRAME_MISSING`` and frees its slot.
+     - top-level ``frame_missing``
+   * - 6
+     - The APP update used the 6-bit V2C, so the APP never exceeded 126 and a
+       shortened symbol could tie with another element.
+     - medium
+     - Carry the 8-bit V2C to the APP update. Only the check-node copy
+       saturates to 6 bits.
+     - top-level ``punct_short``; unit ``cnu``
+   * - 7
+     - Repeats and retransmissions added raw costs and saturated at 255,
+       erasing a symbol with large but informative costs.
+     - medium
+     - Normalize every incoming vector before adding and every sum before
+       saturating.
+     - top-level ``repeats``; HARQ saturation proof not yet covered (HARQ not
+       built)
+   * - 8
+     - An OFFSET write during a decode made the regenerated old C2V differ from
+       the message sent.
+     - medium
+     - Latch the offset per job at dispatch.
+     - top-level ``offset_mid``
+   * - 9
+     - The two-word read at the circulant wrap addressed word 18 of a 144-symbol
+       column instead of word 0.
+     - medium
+     - The second word is w+1, or word 0 at the column's last word. Write
+       enables and scoreboard lanes wrap the same way.
+     - unit ``qmem``, every shift at Z = 8, 144 and 160
+   * - 10
+     - With HARQ, a context went only to a job whose frame was complete, so
+       every frame paid a 122-cycle load.
+     - medium
+     - Bind a context at frame start and write the frame straight into it.
+     - top-level ``latency`` measurement
+   * - 11
+     - The urgent bound assumed a 10-iteration GF(4) decode in progress, but a
+       cap-31 or GF(32) job can take about 7,400 cycles.
+     - medium
+     - The bound is the decode time of the job in progress, given as a formula
+       in the specification (section 7.5).
+     - not yet covered at the top level
+   * - 12
+     - Stage 0 formed the mod-Z address, looked up the scoreboard and fanned out
+       the stall in one cycle, about 2 ns.
+     - medium
+     - Form the next group's addresses a cycle ahead.
+     - not yet covered: no synthesis timing run
+
+2. Second review of the plan
+============================
+
+These cases were found by reading the plan and the requirements. Each was
+settled in the specification and, where the part is built, in the design.
+
+.. list-table:: Cases of the second review
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 13
+     - A frame that arrived after its job had timed out was taken by the next
+       job on the same slot, and every later frame of that slot went to the
+       wrong job.
+     - high
+     - Descriptors and ``TUSER`` carry a 4-bit sequence number. A frame starts
+       a job only when slot and number match, and a frame with an older
+       number is dropped.
+     - top-level ``seq_drop``
+   * - 14
+     - With HARQ, an urgent frame that started while a context drained lost the
+       context to a ready normal job and waited for two decodes.
+     - high
+     - An urgent frame reserves the next free context from its first beat, and
+       a ready urgent job preempts a loaded lower-class job that has not
+       started.
+     - not yet covered: HARQ is not built
+   * - 15
+     - A frame corrected in its last allowed iteration was reported as failed,
+       because the decision changed in that iteration.
+     - medium
+     - When a decision changed in the last iteration, one check-only pass with
+       writes suppressed sets the status.
+     - top-level ``cap_fail``; unit ``sched`` cap cases
+   * - 16
+     - A HARQ retransmission with a length error overwrote the stored sums, so
+       the next retransmission combined with corrupted values.
+     - medium
+     - A length error marks the process invalid, and its next frame starts from
+       zero vectors with ``harq_reset`` set in the record.
+     - not yet covered: HARQ is not built
+   * - 17
+     - Without HARQ, a normal frame waiting for a context blocked an urgent
+       frame behind it, which then waited for two decodes.
+     - high
+     - While an urgent job awaits its frame, a lower-class frame that finds no
+       context is dropped and its job completes with ``PREEMPTED``.
+     - unit ``jobq`` urgent drop case

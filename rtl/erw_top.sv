@@ -1,0 +1,437 @@
+// =============================================================================
+// erw_top.sv : Erwin-LDPC codec top level
+// =============================================================================
+
+`include "erw_assert.svh"
+
+module erw_top
+  import erw_pkg::*;
+(
+  input  logic                   clk_i,
+  input  logic                   rst_ni,
+
+  // ---------------------------------------------------------------------------
+  // AXI4-Lite subordinate
+  // ---------------------------------------------------------------------------
+  input  logic                   s_axil_awvalid_i,
+  output logic                   s_axil_awready_o,
+  input  logic [AXIL_ADDR_W-1:0] s_axil_awaddr_i,
+  input  logic [2:0]             s_axil_awprot_i,
+  input  logic                   s_axil_wvalid_i,
+  output logic                   s_axil_wready_o,
+  input  logic [AXIL_DATA_W-1:0] s_axil_wdata_i,
+  input  logic [3:0]             s_axil_wstrb_i,
+  output logic                   s_axil_bvalid_o,
+  input  logic                   s_axil_bready_i,
+  output logic [1:0]             s_axil_bresp_o,
+  input  logic                   s_axil_arvalid_i,
+  output logic                   s_axil_arready_o,
+  input  logic [AXIL_ADDR_W-1:0] s_axil_araddr_i,
+  input  logic [2:0]             s_axil_arprot_i,
+  output logic                   s_axil_rvalid_o,
+  input  logic                   s_axil_rready_i,
+  output logic [AXIL_DATA_W-1:0] s_axil_rdata_o,
+  output logic [1:0]             s_axil_rresp_o,
+
+  // ---------------------------------------------------------------------------
+  // AXI4 manager
+  // ---------------------------------------------------------------------------
+  output logic                   m_axi_awvalid_o,
+  input  logic                   m_axi_awready_i,
+  output logic [AXI_ID_W-1:0]    m_axi_awid_o,
+  output logic [AXI_ADDR_W-1:0]  m_axi_awaddr_o,
+  output logic [7:0]             m_axi_awlen_o,
+  output logic [2:0]             m_axi_awsize_o,
+  output logic [1:0]             m_axi_awburst_o,
+  output logic [3:0]             m_axi_awcache_o,
+  output logic [2:0]             m_axi_awprot_o,
+  output logic                   m_axi_wvalid_o,
+  input  logic                   m_axi_wready_i,
+  output logic [AXI_DATA_W-1:0]  m_axi_wdata_o,
+  output logic [AXI_STRB_W-1:0]  m_axi_wstrb_o,
+  output logic                   m_axi_wlast_o,
+  input  logic                   m_axi_bvalid_i,
+  output logic                   m_axi_bready_o,
+  input  logic [AXI_ID_W-1:0]    m_axi_bid_i,
+  input  logic [1:0]             m_axi_bresp_i,
+  output logic                   m_axi_arvalid_o,
+  input  logic                   m_axi_arready_i,
+  output logic [AXI_ID_W-1:0]    m_axi_arid_o,
+  output logic [AXI_ADDR_W-1:0]  m_axi_araddr_o,
+  output logic [7:0]             m_axi_arlen_o,
+  output logic [2:0]             m_axi_arsize_o,
+  output logic [1:0]             m_axi_arburst_o,
+  output logic [3:0]             m_axi_arcache_o,
+  output logic [2:0]             m_axi_arprot_o,
+  input  logic                   m_axi_rvalid_i,
+  output logic                   m_axi_rready_o,
+  input  logic [AXI_ID_W-1:0]    m_axi_rid_i,
+  input  logic [AXI_DATA_W-1:0]  m_axi_rdata_i,
+  input  logic [1:0]             m_axi_rresp_i,
+  input  logic                   m_axi_rlast_i,
+
+  // ---------------------------------------------------------------------------
+  // LLR stream in
+  // ---------------------------------------------------------------------------
+  input  logic                   s_axis_tvalid_i,
+  output logic                   s_axis_tready_o,
+  input  logic [LLR_DATA_W-1:0]  s_axis_tdata_i,
+  input  logic [TUSER_W-1:0]     s_axis_tuser_i,
+  input  logic                   s_axis_tlast_i,
+
+  // ---------------------------------------------------------------------------
+  // Bit stream out
+  // ---------------------------------------------------------------------------
+  output logic                   m_axis_tvalid_o,
+  input  logic                   m_axis_tready_i,
+  output logic [OUT_DATA_W-1:0]  m_axis_tdata_o,
+  output logic [TUSER_W-1:0]     m_axis_tuser_o,
+  output logic                   m_axis_tlast_o,
+
+  output logic                   irq_o
+);
+
+  // ===========================================================================
+  // Reset
+  // ===========================================================================
+
+  logic rst_n;
+
+  erw_rst_sync u_rst_sync (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .rst_no (rst_n)
+  );
+
+  // ===========================================================================
+  // Internal buses
+  // ===========================================================================
+
+  csr_cfg_t                      csr_cfg;
+  jobq_stat_t                    jobq_stat;
+  jobq_evt_t                     jobq_evt;
+
+  logic                          ct_req_valid;
+  logic                          ct_req_ready;
+  ct_req_t                       ct_req;
+  logic                          ct_rsp_valid;
+  ct_rsp_t                       ct_rsp;
+  logic                          ct_refused;
+  logic [NUM_CODES-1:0]          code_lock;
+  logic [NUM_CODES-1:0]          code_valid;
+  code_hdr_t [NUM_CODES-1:0]     code_hdr;
+
+  logic                          row_rd_valid;
+  logic                          row_rd_ready;
+  logic [CODE_W-1:0]             row_rd_code;
+  logic [ROW_W-1:0]              row_rd_row;
+  code_row_t                     row_rd_data;
+
+  logic                          frm_head_valid;
+  logic [SLOT_W-1:0]             frm_slot;
+  logic [SEQ_W-1:0]              frm_seq;
+  logic                          frm_act_valid;
+  frm_act_t                      frm_act;
+  logic                          frm_last;
+  logic                          frm_done_valid;
+  frm_done_t                     frm_done;
+
+  logic                          dec_cmd_valid;
+  logic                          dec_cmd_ready;
+  dec_cmd_t                      dec_cmd;
+  logic                          dec_done_valid;
+  dec_done_t                     dec_done;
+
+  logic                          out_cmd_valid;
+  logic                          out_cmd_ready;
+  out_cmd_t                      out_cmd;
+  logic                          out_done_valid;
+  out_done_t                     out_done;
+
+  logic [1:0]                         ld_valid;
+  logic                               ld_ctx;
+  logic [1:0][COL_W-1:0]              ld_bank;
+  logic [1:0][WORD_W-1:0]             ld_word;
+  logic [1:0][LANES-1:0]              ld_lane_en;
+  logic [1:0][LANES-1:0][SYM_W-1:0]   ld_data;
+  logic [1:0]                         lr_valid;
+  logic                               lr_ctx;
+  logic [1:0][COL_W-1:0]              lr_bank;
+  logic [1:0][WORD_W-1:0]             lr_word;
+  logic [1:0][LANES-1:0][SYM_W-1:0]   lr_data;
+
+  logic                          dr_valid;
+  logic                          dr_ctx;
+  logic [COL_W-1:0]              dr_bank;
+  logic [MAX_Z-1:0][GF_W-1:0]    dr_hd;
+
+  dec_issue_t                    iss;
+  cnu_ctl_t                      cnu_ctl;
+  dec_wb_t                       wb;
+  cnu_app4_t [LANES-1:0]         app_rd;
+  cnu_c2v4_t [LANES-1:0]         c2v_rd;
+  cnu_app4_t [LANES-1:0]         app_new;
+  c2v_rec4_t [LANES-1:0]         rec_new;
+  logic [LANES-1:0]              cnu_valid;
+  logic [LANES-1:0]              cnu_sat;
+  logic [LANES-1:0]              cnu_changed;
+
+  // ===========================================================================
+  // Registers and code table
+  // ===========================================================================
+
+  erw_csr u_csr (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_n),
+    .s_axil_awvalid_i (s_axil_awvalid_i),
+    .s_axil_awready_o (s_axil_awready_o),
+    .s_axil_awaddr_i  (s_axil_awaddr_i),
+    .s_axil_awprot_i  (s_axil_awprot_i),
+    .s_axil_wvalid_i  (s_axil_wvalid_i),
+    .s_axil_wready_o  (s_axil_wready_o),
+    .s_axil_wdata_i   (s_axil_wdata_i),
+    .s_axil_wstrb_i   (s_axil_wstrb_i),
+    .s_axil_bvalid_o  (s_axil_bvalid_o),
+    .s_axil_bready_i  (s_axil_bready_i),
+    .s_axil_bresp_o   (s_axil_bresp_o),
+    .s_axil_arvalid_i (s_axil_arvalid_i),
+    .s_axil_arready_o (s_axil_arready_o),
+    .s_axil_araddr_i  (s_axil_araddr_i),
+    .s_axil_arprot_i  (s_axil_arprot_i),
+    .s_axil_rvalid_o  (s_axil_rvalid_o),
+    .s_axil_rready_i  (s_axil_rready_i),
+    .s_axil_rdata_o   (s_axil_rdata_o),
+    .s_axil_rresp_o   (s_axil_rresp_o),
+    .cfg_o            (csr_cfg),
+    .stat_i           (jobq_stat),
+    .evt_i            (jobq_evt),
+    .ct_refused_i     (ct_refused),
+    .ct_req_valid_o   (ct_req_valid),
+    .ct_req_ready_i   (ct_req_ready),
+    .ct_req_o         (ct_req),
+    .ct_rsp_valid_i   (ct_rsp_valid),
+    .ct_rsp_i         (ct_rsp),
+    .irq_o            (irq_o)
+  );
+
+  erw_codetab u_codetab (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_n),
+    .ct_req_valid_i (ct_req_valid),
+    .ct_req_ready_o (ct_req_ready),
+    .ct_req_i       (ct_req),
+    .ct_rsp_valid_o (ct_rsp_valid),
+    .ct_rsp_o       (ct_rsp),
+    .refused_o      (ct_refused),
+    .lock_i         (code_lock),
+    .valid_o        (code_valid),
+    .hdr_o          (code_hdr),
+    .row_rd_valid_i (row_rd_valid),
+    .row_rd_ready_o (row_rd_ready),
+    .row_rd_code_i  (row_rd_code),
+    .row_rd_row_i   (row_rd_row),
+    .row_rd_data_o  (row_rd_data)
+  );
+
+  // ===========================================================================
+  // Jobs
+  // ===========================================================================
+
+  erw_jobq u_jobq (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_n),
+    .m_axi_awvalid_o  (m_axi_awvalid_o),
+    .m_axi_awready_i  (m_axi_awready_i),
+    .m_axi_awid_o     (m_axi_awid_o),
+    .m_axi_awaddr_o   (m_axi_awaddr_o),
+    .m_axi_awlen_o    (m_axi_awlen_o),
+    .m_axi_awsize_o   (m_axi_awsize_o),
+    .m_axi_awburst_o  (m_axi_awburst_o),
+    .m_axi_awcache_o  (m_axi_awcache_o),
+    .m_axi_awprot_o   (m_axi_awprot_o),
+    .m_axi_wvalid_o   (m_axi_wvalid_o),
+    .m_axi_wready_i   (m_axi_wready_i),
+    .m_axi_wdata_o    (m_axi_wdata_o),
+    .m_axi_wstrb_o    (m_axi_wstrb_o),
+    .m_axi_wlast_o    (m_axi_wlast_o),
+    .m_axi_bvalid_i   (m_axi_bvalid_i),
+    .m_axi_bready_o   (m_axi_bready_o),
+    .m_axi_bid_i      (m_axi_bid_i),
+    .m_axi_bresp_i    (m_axi_bresp_i),
+    .m_axi_arvalid_o  (m_axi_arvalid_o),
+    .m_axi_arready_i  (m_axi_arready_i),
+    .m_axi_arid_o     (m_axi_arid_o),
+    .m_axi_araddr_o   (m_axi_araddr_o),
+    .m_axi_arlen_o    (m_axi_arlen_o),
+    .m_axi_arsize_o   (m_axi_arsize_o),
+    .m_axi_arburst_o  (m_axi_arburst_o),
+    .m_axi_arcache_o  (m_axi_arcache_o),
+    .m_axi_arprot_o   (m_axi_arprot_o),
+    .m_axi_rvalid_i   (m_axi_rvalid_i),
+    .m_axi_rready_o   (m_axi_rready_o),
+    .m_axi_rid_i      (m_axi_rid_i),
+    .m_axi_rdata_i    (m_axi_rdata_i),
+    .m_axi_rresp_i    (m_axi_rresp_i),
+    .m_axi_rlast_i    (m_axi_rlast_i),
+    .cfg_i            (csr_cfg),
+    .stat_o           (jobq_stat),
+    .evt_o            (jobq_evt),
+    .code_valid_i     (code_valid),
+    .code_hdr_i       (code_hdr),
+    .code_lock_o      (code_lock),
+    .frm_head_valid_i (frm_head_valid),
+    .frm_slot_i       (frm_slot),
+    .frm_seq_i        (frm_seq),
+    .frm_act_valid_o  (frm_act_valid),
+    .frm_act_o        (frm_act),
+    .frm_last_i       (frm_last),
+    .frm_done_valid_i (frm_done_valid),
+    .frm_done_i       (frm_done),
+    .dec_cmd_valid_o  (dec_cmd_valid),
+    .dec_cmd_ready_i  (dec_cmd_ready),
+    .dec_cmd_o        (dec_cmd),
+    .dec_done_valid_i (dec_done_valid),
+    .dec_done_i       (dec_done),
+    .out_cmd_valid_o  (out_cmd_valid),
+    .out_cmd_ready_i  (out_cmd_ready),
+    .out_cmd_o        (out_cmd),
+    .out_done_valid_i (out_done_valid),
+    .out_done_i       (out_done)
+  );
+
+  // ===========================================================================
+  // Intake
+  // ===========================================================================
+
+  erw_llrin u_llrin (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_n),
+    .s_axis_tvalid_i  (s_axis_tvalid_i),
+    .s_axis_tready_o  (s_axis_tready_o),
+    .s_axis_tdata_i   (s_axis_tdata_i),
+    .s_axis_tuser_i   (s_axis_tuser_i),
+    .s_axis_tlast_i   (s_axis_tlast_i),
+    .frm_head_valid_o (frm_head_valid),
+    .frm_slot_o       (frm_slot),
+    .frm_seq_o        (frm_seq),
+    .frm_act_valid_i  (frm_act_valid),
+    .frm_act_i        (frm_act),
+    .frm_last_o       (frm_last),
+    .frm_done_valid_o (frm_done_valid),
+    .frm_done_o       (frm_done),
+    .ld_valid_o       (ld_valid),
+    .ld_ctx_o         (ld_ctx),
+    .ld_bank_o        (ld_bank),
+    .ld_word_o        (ld_word),
+    .ld_lane_en_o     (ld_lane_en),
+    .ld_data_o        (ld_data),
+    .lr_valid_o       (lr_valid),
+    .lr_ctx_o         (lr_ctx),
+    .lr_bank_o        (lr_bank),
+    .lr_word_o        (lr_word),
+    .lr_data_i        (lr_data)
+  );
+
+  // ===========================================================================
+  // Decode core
+  // ===========================================================================
+
+  erw_sched u_sched (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_n),
+    .dec_cmd_valid_i  (dec_cmd_valid),
+    .dec_cmd_ready_o  (dec_cmd_ready),
+    .dec_cmd_i        (dec_cmd),
+    .dec_done_valid_o (dec_done_valid),
+    .dec_done_o       (dec_done),
+    .row_rd_valid_o   (row_rd_valid),
+    .row_rd_ready_i   (row_rd_ready),
+    .row_rd_code_o    (row_rd_code),
+    .row_rd_row_o     (row_rd_row),
+    .row_rd_data_i    (row_rd_data),
+    .iss_o            (iss),
+    .cnu_ctl_o        (cnu_ctl),
+    .wb_o             (wb),
+    .cnu_valid_i      (cnu_valid),
+    .cnu_sat_i        (cnu_sat),
+    .cnu_changed_i    (cnu_changed)
+  );
+
+  erw_qmem u_qmem (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_n),
+    .iss_i        (iss),
+    .rd_app_o     (app_rd),
+    .wb_i         (wb),
+    .wb_app_i     (app_new),
+    .ld_valid_i   (ld_valid),
+    .ld_ctx_i     (ld_ctx),
+    .ld_bank_i    (ld_bank),
+    .ld_word_i    (ld_word),
+    .ld_lane_en_i (ld_lane_en),
+    .ld_data_i    (ld_data),
+    .lr_valid_i   (lr_valid),
+    .lr_ctx_i     (lr_ctx),
+    .lr_bank_i    (lr_bank),
+    .lr_word_i    (lr_word),
+    .lr_data_o    (lr_data),
+    .dr_valid_i   (dr_valid),
+    .dr_ctx_i     (dr_ctx),
+    .dr_bank_i    (dr_bank),
+    .dr_hd_o      (dr_hd)
+  );
+
+  erw_c2v u_c2v (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_n),
+    .iss_i    (iss),
+    .rd_c2v_o (c2v_rd),
+    .wb_i     (wb),
+    .wb_rec_i (rec_new)
+  );
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_cnu
+    erw_cnu u_cnu (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .ctl_i       (cnu_ctl),
+      .app_i       (app_rd[lane]),
+      .c2v_i       (c2v_rd[lane]),
+      .out_valid_o (cnu_valid[lane]),
+      .app_o       (app_new[lane]),
+      .rec_o       (rec_new[lane]),
+      .sat_o       (cnu_sat[lane]),
+      .changed_o   (cnu_changed[lane])
+    );
+  end
+
+  // ===========================================================================
+  // Output
+  // ===========================================================================
+
+  erw_out u_out (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_n),
+    .out_cmd_valid_i  (out_cmd_valid),
+    .out_cmd_ready_o  (out_cmd_ready),
+    .out_cmd_i        (out_cmd),
+    .out_done_valid_o (out_done_valid),
+    .out_done_o       (out_done),
+    .dr_valid_o       (dr_valid),
+    .dr_ctx_o         (dr_ctx),
+    .dr_bank_o        (dr_bank),
+    .dr_hd_i          (dr_hd),
+    .m_axis_tvalid_o  (m_axis_tvalid_o),
+    .m_axis_tready_i  (m_axis_tready_i),
+    .m_axis_tdata_o   (m_axis_tdata_o),
+    .m_axis_tuser_o   (m_axis_tuser_o),
+    .m_axis_tlast_o   (m_axis_tlast_o)
+  );
+
+  // ===========================================================================
+  // Interface assertions
+  // ===========================================================================
+
+  `ERW_ASSERT(a_no_ready_in_reset_llr, 1'b1)
+
+endmodule
