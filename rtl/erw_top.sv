@@ -432,6 +432,15 @@ module erw_top
   // Interface assertions
   // ===========================================================================
 
-  `ERW_ASSERT(a_no_ready_in_reset_llr, 1'b1)
+`ifndef SYNTHESIS
+  // No port offers or takes a transfer while the block is in reset. The check
+  // starts one edge into the reset, because a simulation that starts in reset
+  // sees no falling edge and clears the state only at the first clock.
+  a_quiet_in_reset : assert property (@(posedge clk_i) !rst_n && $past(!rst_n) |-> !(
+      s_axil_awready_o || s_axil_wready_o || s_axil_bvalid_o || s_axil_arready_o
+      || s_axil_rvalid_o || m_axi_awvalid_o || m_axi_wvalid_o || m_axi_bready_o
+      || m_axi_arvalid_o || m_axi_rready_o || s_axis_tready_o || m_axis_tvalid_o))
+    else $error("%m: a port is active in reset");
+`endif
 
 endmodule
