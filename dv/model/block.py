@@ -1,0 +1,196 @@
+# =============================================================================
+# block.py : descriptors, frames, output packets and completion records
+# =============================================================================
+
+from dataclasses import dataclass
+
+from .decoder import decode
+from .ratematch import buffer_length, recover
+
+# Status codes
+OK = 0
+DECODE_FAIL = 1
+DESC_INVALID = 2
+FRAME_LENGTH = 3
+FRAME_MISSING = 4
+PREEMPTED = 5
+
+E_MAX = 16384
+LLR_BEAT_BITS = 512
+OUT_BEAT_BITS = 256
+VECTORS_PER_BEAT = {4: 16, 32: 2}
+SYMBOL_BITS = {4: 2, 32: 5}
+
+
+@dataclass
+class Build:
+    has_gf32: bool = True
+    has_harq: bool = True
+    has_enc: bool = True
+
+    @property
+    def id_word(self):
+        return 0xE7010000 | int(self.has_enc) << 2 | int(self.has_harq) << 1 | int(self.has_gf32)
+
+
+DEFAULT_BUILD = Build()
+MIN_BUILD = Build(False, False, False)
+
+
+# =============================================================================
+# Descriptor
+# =============================================================================
+
+@dataclass
+class Descriptor:
+    tag: int
+    slot: int
+    seq: int
+    code: int
+    e: int
+    k0: int = 0
+    s: int = 0
+    p: int = 0
+    nc: int = 1
+    cap: int = 10
+    et_disable: bool = False
+    encode: bool = False
+    harq_combine: bool = False
+
+    def pack(self):
+        return (self.tag & 0xFFFFFFFF
+                | (self.slot & 0xF) << 32
+                | (self.seq & 0xF) << 36
+                | (self.code & 0xF) << 40
+                | int(self.encode) << 44
+                | int(self.harq_combine) << 45
+                | int(self.et_disable) << 46
+                | (self.nc & 0x3) << 48
+                | (self.cap & 0x1F) << 56
+                | (self.e & 0xFFFF) << 64
+                | (self.k0 & 0xFFFF) << 80
+                | (self.s & 0xFFFF) << 96
+                | (self.p & 0xFFFF) << 112)
+
+    @classmethod
+    def unpack(cls, value):
+        return cls(tag=value & 0xFFFFFFFF, slot=value >> 32 & 0xF, seq=value >> 36 & 0xF,
+                   code=value >> 40 & 0xF, encode=bool(value >> 44 & 1),
+                   harq_combine=bool(value >> 45 & 1), et_disable=bool(value >> 46 & 1),
+                   nc=value >> 48 & 0x3, cap=value >> 56 & 0x1F, e=value >> 64 & 0xFFFF,
+                   k0=value >> 80 & 0xFFFF, s=value >> 96 & 0xFFFF, p=value >> 112 & 0xFFFF)
+
+    @property
+    def tuser(self):
+        return (self.seq & 0xF) << 4 | (self.slot & 0xF)
+
+
+def descriptor_refusal(desc, code, valid, build=DEFAULT_BUILD):
+    """None for a valid descriptor, else the rule it breaks. `code` is the entry
+    as committed and `valid` its valid bit."""
+    if desc.encode and not build.has_enc:
+        return "encode without encoder"
+    if desc.encode and not 8 <= desc.slot <= 15:
+        return "encode slot"
+    if not desc.encode and not 0 <= desc.slot <= 7:
+        return "decode slot"
+    if not valid or code is None:
+        return "code entry not valid"
+    if code.q == 32 and not build.has_gf32:
+        return "q not built"
+    if desc.nc not in (1, 2):
+        return "nc"
+    if desc.cap == 0:
+        return "cap"
+    if not 1 <= desc.e <= E_MAX:
+        return "E"
+    if desc.s > code.km - 1:
+        return "S"
+    if desc.p > code.km - desc.s:
+        return "P"
+    if desc.k0 > buffer_length(code, desc.s, desc.p) - 1:
+        return "k0"
+    return None
+
+
+# =============================================================================
+# Streams
+# =============================================================================
+
+def frame_beats(q, frame):
+    """512-bit beats of a frame of cost vectors."""
+    per_beat = VECTORS_PER_BEAT[q]
+    width = LLR_BEAT_BITS // per_beat
+    beats = []
+    for start in range(0, len(frame), per_beat):
+        value = 0
+        for i, vec in enumerate(frame[start:start + per_beat]):
+            word = 0
+            for a, cost in enumerate(vec):
+                if not 0 <= cost <= 255:
+                    raise ValueError("cost out of range")
+                word |= cost << (8 * a)
+            value |= word << (width * i)
+        beats.append(value)
+    return beats
+
+
+def output_beats(q, decisions):
+    bits = SYMBOL_BITS[q]
+    total = 0
+    for i, z in enumerate(decisions):
+        total |= z << (bits * i)
+    count = -(-len(decisions) * bits // OUT_BEAT_BITS)
+    mask = (1 << OUT_BEAT_BITS) - 1
+    return [(total >> (OUT_BEAT_BITS * i)) & mask for i in range(count)]
+
+
+# =============================================================================
+# Completion record
+# =============================================================================
+
+@dataclass
+class Completion:
+    tag: int
+    status: int
+    slot: int
+    seq: int
+    iters: int = 0
+    unsat: bool = False
+    harq_reset: bool = False
+    latency: int = 0
+
+    def pack(self):
+        return (self.tag & 0xFFFFFFFF | (self.status & 0xFF) << 32 | (self.slot & 0xF) << 40
+                | (self.seq & 0xF) << 44 | (self.iters & 0x1F) << 48 | int(self.unsat) << 53
+                | int(self.harq_reset) << 54 | (self.latency & 0xFFFFFFFF) << 64)
+
+
+@dataclass
+class JobResult:
+    completion: Completion
+    beats: list
+    decisions: list = None
+    decode: object = None
+
+
+def run_job(desc, code, valid, frame, offset, build=DEFAULT_BUILD, check=True):
+    """Completion record and output packet of one job whose frame arrives whole."""
+    def done(status, **kw):
+        return JobResult(Completion(desc.tag, status, desc.slot, desc.seq, **kw), [])
+
+    if descriptor_refusal(desc, code, valid, build) is not None:
+        return done(DESC_INVALID)
+    if len(frame) != desc.e:
+        return done(FRAME_LENGTH)
+    app = recover(code, frame, desc.k0, desc.s, desc.p)
+    result = decode(code, app, desc.nc, desc.cap, desc.et_disable, offset)
+    if check and result.ok:
+        if not code.galois_check(result.decisions):
+            raise AssertionError("decode reported success on a word that is not a codeword")
+    k = code.km - desc.s
+    decisions = result.decisions[:k]
+    status = OK if result.ok else DECODE_FAIL
+    cpl = Completion(desc.tag, status, desc.slot, desc.seq, iters=result.iters,
+                     unsat=not result.ok)
+    return JobResult(cpl, output_beats(code.q, decisions), decisions, result)

@@ -1,0 +1,4 @@
++incdir+rtl
+rtl/erw_pkg.sv
+rtl/erw_cnu.sv
+dv/unit/cnu/tb_cnu.sv
