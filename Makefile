@@ -83,6 +83,27 @@ formal-streams:
 UNIT_TESTS = cnu-smoke test-cnu test-qmem test-csr test-jobq unit-sched test-llrin
 
 # =============================================================================
+# Top-level tests: hand-written cases and cases made by the model
+# =============================================================================
+
+STIM_DIR   = $(BUILD)/stim
+TOP_STIMS  = $$(ls dv/tests/cases/stim/*.stim $(STIM_DIR)/$(1)/*.stim)
+TOP_TESTS  = $(foreach b,$(BUILDS),test-top-$(b) test-top-sim-$(b))
+
+.PRECIOUS: $(STIM_DIR)/%/.done
+
+$(STIM_DIR)/%/.done: dv/tests/gen_tests.py $(wildcard dv/model/*.py) | venv
+	@mkdir -p $(STIM_DIR)/$*
+	$(VPY) dv/tests/gen_tests.py --out $(STIM_DIR)/$* --build $*
+	touch $@
+
+test-top-%: $(STIM_DIR)/%/.done
+	$(MAKE) --no-print-directory tb-list TB=$* TB_STIMS="$(call TOP_STIMS,$*)"
+
+test-top-sim-%: $(STIM_DIR)/%/.done
+	$(MAKE) --no-print-directory tb-list-sim TB=$* TB_STIMS="$(call TOP_STIMS,$*)"
+
+# =============================================================================
 # Suites
 # =============================================================================
 

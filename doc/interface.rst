@@ -131,8 +131,11 @@ zeros and carries ``TLAST``. A GF(4) job with K = 3,456 takes 27 beats.
 ------------------------
 
 Every stored soft vector is normalized, so its smallest cost is zero. It is
-kept as its hard decision z, the lowest index holding cost zero, and the q−1
-deltas D[e] = cost(z xor e), 8 bits each, saturating at 255.
+kept as its hard decision z and the q−1 deltas D[e] = cost(z xor e), 8 bits
+each, saturating at 255. Rate recovery takes z as the lowest index holding
+cost zero. The decoder takes the lowest such index of the permuted vector
+(section 7.2, step 10), so after a decoder write z is h⁻¹ times that index,
+which can differ from the lowest index of the stored vector when costs tie.
 
 5. Codes
 ========
@@ -186,9 +189,13 @@ section 5.1 and sets either valid or refused. A refused commit also sets the
 interrupt cause ``CODE``.
 
 An entry is locked while any job that refers to it is in the job table, from
-the fetch of its descriptor to the write of its completion record. A write to
+the validation of its descriptor to the write of its completion record. A
+descriptor fetched but not yet validated does not lock its entry. A write to
 any word of a locked entry, its commit word included, gets SLVERR and has no
-effect. Reads are always allowed. When a code table write and the validation
+effect. Reads are always allowed. A commit answers after its checks, a few
+cycles plus one per block row. When the entry becomes locked while a commit
+runs, the commit gets SLVERR and has no effect. A write to ``CODE_CMD`` with
+bit 0 clear has no effect. When a code table write and the validation
 of a descriptor that names the same entry fall in the same cycle, the
 validation goes first and the write gets SLVERR.
 
@@ -206,10 +213,11 @@ codeword. With S shortened and P punctured symbols:
 - Frame symbol f (0 to E−1) is buffer index (k0 + f) mod L, so frame symbols
   beyond L are repeats.
 
-Rate recovery normalizes every received vector, adds the vectors received for
-one position (normalizing the sum again and saturating each entry at 255),
+Rate recovery normalizes every received vector and adds the vectors received
+for one position in frame order, normalizing the running sum after each
+addition and saturating each entry at 255. It
 fills each shortened position with a certain zero symbol (cost 0 for element
-0 and 255 for every other element) and fills punctured and unsent positions
+0 and 255 for every other element), and fills punctured and unsent positions
 with a zero vector (all costs 0, hard decision 0).
 
 The descriptor fields must satisfy 1 ≤ E ≤ 16,384, S ≤ Km − 1,
@@ -276,8 +284,9 @@ The check node works on the delta rows e = 1 to q−1:
 
 The APP update of each column then follows:
 
-10. U_new[a] = V8[a] + R_p[a], minus its minimum, saturated at 255. The new
-    APP symbol is U_new inverse-permuted, Q_n[c] = U_new[h·c].
+10. U_new[a] = V8[a] + R_p[a], minus its minimum, saturated at 255. Its hard
+    decision z' is the lowest index holding cost zero. The new APP symbol is
+    U_new inverse-permuted, Q_n[c] = U_new[h·c], with hard decision h⁻¹·z'.
 
 A check is satisfied as read when the XOR over its present columns of h·z_n,
 the APP hard decisions read in step 1, is zero. A decision changed when the
@@ -287,8 +296,8 @@ hard decision of U_new differs from h·z_n for some present column.
 -----------------------------
 
 For every check the decoder keeps one record: for each e, dW[e], the
-configuration's deviating columns, m1[e], m2[e] and idx1[e], then z_p of every
-column and β. Steps 7 to 9 applied to the record regenerate every old C2V
+configuration's deviating columns (for a pair, the column of the lower row
+first), m1[e], m2[e] and idx1[e], then z_p of every column and β. Steps 7 to 9 applied to the record regenerate every old C2V
 vector of the check on its next visit. The offset is fixed for the whole job,
 so a regenerated message always equals the message that was sent.
 
@@ -408,13 +417,14 @@ matches no job waits at the head of the stream. When it has waited for the
 frame timeout it is dropped and counted.
 
 A job whose frame has not started within the frame timeout completes with
-status ``FRAME_MISSING`` and frees its slot. Its timer runs only while the
+status ``FRAME_MISSING``. A job holds its slot until its completion record is
+written, so a full completion ring keeps slots held. Its timer runs only while the
 block could accept that frame, that is while the frame at the stream head (if
 any) is not waiting for a context. A FRAME_TIMEOUT of 0 disables both
 timeouts.
 
-A frame of an invalid job is consumed and dropped, and the job then completes
-with ``DESC_INVALID``. If it does not arrive within the frame timeout the job
+A frame of an invalid job is consumed and dropped, and the job completes with
+``DESC_INVALID`` when the drop is decided. If it does not arrive within the frame timeout the job
 completes with ``DESC_INVALID`` at the timeout.
 
 8.4 Contexts and priority
@@ -429,7 +439,9 @@ job goes first.
 Without HARQ, a frame that finds no context waits at the stream head, and a
 preempted job completes with status ``PREEMPTED``. While a fetched urgent job
 awaits its frame, a lower-class frame at the stream head that finds no context
-is consumed and dropped, and its job completes with ``PREEMPTED``.
+is consumed and dropped, and its job completes with ``PREEMPTED``. When
+several contexts could be preempted, the one holding the lowest class is
+taken, and among equals the one bound later.
 
 With HARQ built, a frame that finds no context is written into its HARQ
 process only, the job becomes ready at the frame's end and is loaded into the
@@ -536,7 +548,7 @@ Every error case and its outcome is listed below.
      - the job completes with ``FRAME_MISSING``
      - ``ERR``
    * - frame for no job within the frame timeout, or with an older sequence number
-     - the frame is consumed and dropped, ``CNT_DROPS`` counts it
+     - the frame is consumed and dropped, ``CNT_DROPS`` counts it (frames of invalid or preempted jobs are not counted there)
      - ``DROP``
    * - job preempted in a build without HARQ
      - the job completes with ``PREEMPTED``
@@ -554,7 +566,9 @@ Every error case and its outcome is listed below.
      - SLVERR, data 0
      - none
 
-Writing 1 to ``IRQ_STATUS.FATAL`` clears the halt. The rings then resume from
+While the rings are halted, jobs that complete write no record and raise no
+event, and only the first AXI error sets ``FATAL_INFO``. Writing 1 to
+``IRQ_STATUS.FATAL`` clears the halt. The rings then resume from
 their current heads, and the record that failed is not written again.
 
 10. Registers
@@ -687,9 +701,11 @@ Ring index r is 0 urgent, 1 normal, 2 background and 3 completion. A write to
 ``RING_BASE`` or ``RING_SIZE`` while ``CTRL.ENABLE`` is set gets SLVERR and has
 no effect. A write to ``RING_SIZE`` resets that ring's head and tail to 0. A
 write of a ``RING_TAIL`` (or completion ``RING_HEAD``) value not below the
-ring's size gets SLVERR and has no effect. Counters saturate at their maximum.
-Unused register bits read as 0. Addresses in the code window that hold no
-word of section 5 are unmapped.
+ring's size gets SLVERR and has no effect, and the whole 32-bit value is
+compared. Sizes 0 and 1 are accepted and leave the ring unusable. Counters
+saturate at their maximum. Unused register bits read as 0. Address bits [1:0]
+are ignored. Addresses in the code window that hold no word of section 5 are
+unmapped.
 
 11. Conflicts and ordering
 ==========================
@@ -719,3 +735,5 @@ The table gives the outcome wherever two requests can meet on one resource.
      - the cause stays set
    * - counter write and an increment in one cycle
      - the counter reads 0 afterwards
+   * - several jobs complete in one cycle
+     - their records are queued in this order: the job answered at the stream head, the job of context 0, of context 1, then timed-out jobs by increasing slot

@@ -1,0 +1,349 @@
+// =============================================================================
+// tb_pkg.sv : testbench scoreboard, queues and error log
+// =============================================================================
+
+package tb_pkg;
+
+  // ===========================================================================
+  // Run state
+  // ===========================================================================
+
+  localparam int MAX_ERRORS = 20;
+
+  longint unsigned cycle = 0;
+  int              errors = 0;
+  string           first_error = "";
+  string           test_name;
+
+  function automatic void fail(input string reason);
+    errors++;
+    if (errors == 1) first_error = reason;
+    $display("ERROR %0d cycle %0d: %s", errors, cycle, reason);
+  endfunction
+
+  function automatic void info(input string text);
+    $display("INFO cycle %0d: %s", cycle, text);
+  endfunction
+
+  // ===========================================================================
+  // Traffic settings
+  // ===========================================================================
+
+  int sink_percent = 100;
+  int gaps_percent = 100;
+  int mem_lat_min  = 1;
+  int mem_lat_max  = 4;
+
+  function automatic bit chance(input int percent);
+    return ($urandom_range(99, 0) < percent);
+  endfunction
+
+  // ===========================================================================
+  // Input frames
+  // ===========================================================================
+
+  typedef struct packed {
+    logic [7:0]   tuser;
+    logic         tlast;
+    logic         frame_end;
+    logic [511:0] data;
+  } beat_t;
+
+  beat_t src_beats[$];
+  int    frames_queued = 0;
+  int    frames_sent = 0;
+  int    beats_sent = 0;
+
+  // Last beat of each sent frame, for the latency measurement
+  logic     [7:0] frame_end_tuser[$];
+  longint unsigned frame_end_cycle[$];
+
+  // ===========================================================================
+  // Expectations
+  // ===========================================================================
+
+  typedef struct packed {
+    logic [31:0]     tag;
+    logic [7:0]      status;
+    logic [4:0]      iters;
+    logic            unsat;
+    logic            harq_reset;
+    logic [3:0]      slot;
+    logic [3:0]      seq;
+    int              nbeats;
+    int              first_beat;
+    logic            rec_seen;
+    logic            pkt_seen;
+    longint unsigned pkt_cycle;
+    longint          latency;
+  } expect_t;
+
+  expect_t      exps[$];
+  logic [255:0] exp_beats[$];
+  bit           in_order = 1'b0;
+  int           records_seen = 0;
+  int           packets_seen = 0;
+
+  function automatic int find_tag(input logic [31:0] tag);
+    for (int i = 0; i < exps.size(); i++) begin
+      if (exps[i].tag == tag) return i;
+    end
+    return -1;
+  endfunction
+
+  // A record follows its packet, so once every record is in nothing more is
+  // waited for.
+  function automatic bit all_done();
+    for (int i = 0; i < exps.size(); i++) begin
+      if (!exps[i].rec_seen) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic string missing_list();
+    string text;
+    int    count;
+    text  = "";
+    count = 0;
+    for (int i = 0; i < exps.size(); i++) begin
+      if (!exps[i].rec_seen || (exps[i].nbeats > 0 && !exps[i].pkt_seen)) begin
+        if (count < 8) begin
+          text = {text, $sformatf(" %0h(%s%s)", exps[i].tag, exps[i].rec_seen ? "" : "record",
+                                  (exps[i].nbeats > 0 && !exps[i].pkt_seen) ? " packet" : "")};
+        end
+        count++;
+      end
+    end
+    return $sformatf("%0d jobs missing:%s", count, text);
+  endfunction
+
+  // ===========================================================================
+  // Completion record check
+  // ===========================================================================
+
+  function automatic void check_record(input logic [31:0] addr, input logic [127:0] rec);
+    logic [31:0] tag;
+    logic [7:0]  status;
+    logic [3:0]  slot;
+    logic [3:0]  seq;
+    logic [4:0]  iters;
+    logic        unsat;
+    logic        harq_reset;
+    logic [31:0] latency;
+    int          index;
+    string       where;
+
+    tag        = rec[31:0];
+    status     = rec[39:32];
+    slot       = rec[43:40];
+    seq        = rec[47:44];
+    iters      = rec[52:48];
+    unsat      = rec[53];
+    harq_reset = rec[54];
+    latency    = rec[95:64];
+    records_seen++;
+    where = $sformatf("record %0d at %08h tag %0h", records_seen, addr, tag);
+    $display("INFO cycle %0d: %s status %0d iters %0d unsat %0d slot %0d seq %0d latency %0d",
+             cycle, where, status, iters, unsat, slot, seq, latency);
+
+    if ($isunknown(rec)) fail($sformatf("%s has unknown bits %032h", where, rec));
+    if (rec[63:55] != '0 || rec[127:96] != '0) begin
+      fail($sformatf("%s reserved bits not zero %032h", where, rec));
+    end
+
+    index = -1;
+    for (int i = 0; i < exps.size(); i++) begin
+      if (!exps[i].rec_seen) begin
+        if (exps[i].tag == tag) begin
+          index = i;
+          break;
+        end
+        if (in_order) begin
+          fail($sformatf("%s out of order, expected tag %0h next", where, exps[i].tag));
+          break;
+        end
+      end
+    end
+    if (index < 0) begin
+      fail($sformatf("%s unexpected (no outstanding expectation)", where));
+      return;
+    end
+
+    exps[index].rec_seen = 1'b1;
+    if (status != exps[index].status) begin
+      fail($sformatf("%s status %0d, expected %0d", where, status, exps[index].status));
+    end
+    if (iters != exps[index].iters) begin
+      fail($sformatf("%s iters %0d, expected %0d", where, iters, exps[index].iters));
+    end
+    if (unsat != exps[index].unsat) begin
+      fail($sformatf("%s unsat %0d, expected %0d", where, unsat, exps[index].unsat));
+    end
+    if (harq_reset != exps[index].harq_reset) begin
+      fail($sformatf("%s harq_reset %0d, expected %0d", where, harq_reset, exps[index].harq_reset));
+    end
+    if (slot != exps[index].slot || seq != exps[index].seq) begin
+      fail($sformatf("%s slot %0d seq %0d, expected slot %0d seq %0d", where, slot, seq,
+                     exps[index].slot, exps[index].seq));
+    end
+    if (exps[index].nbeats > 0 && !exps[index].pkt_seen) begin
+      fail($sformatf("%s written before its output packet ended", where));
+    end
+    if (exps[index].nbeats == 0 && latency != 0) begin
+      fail($sformatf("%s latency %0d for a job without output", where, latency));
+    end
+  endfunction
+
+  // ===========================================================================
+  // Output packet check
+  // ===========================================================================
+
+  function automatic void check_packet(input logic [7:0] tuser, input logic [255:0] beats[$]);
+    int    index;
+    string where;
+
+    packets_seen++;
+    where = $sformatf("packet %0d tuser %02h (slot %0d seq %0d) of %0d beats", packets_seen, tuser,
+                      tuser[3:0], tuser[7:4], beats.size());
+    index = -1;
+    for (int i = 0; i < exps.size(); i++) begin
+      if (exps[i].nbeats > 0 && !exps[i].pkt_seen && {exps[i].seq, exps[i].slot} == tuser) begin
+        index = i;
+        break;
+      end
+    end
+    if (index < 0) begin
+      fail($sformatf("%s unexpected", where));
+      return;
+    end
+
+    exps[index].pkt_seen  = 1'b1;
+    exps[index].pkt_cycle = cycle;
+    exps[index].latency   = -1;
+    for (int i = 0; i < frame_end_tuser.size(); i++) begin
+      if (frame_end_tuser[i] == tuser) begin
+        exps[index].latency = longint'(cycle - frame_end_cycle[i]);
+        frame_end_tuser.delete(i);
+        frame_end_cycle.delete(i);
+        break;
+      end
+    end
+    info($sformatf("%s for tag %0h", where, exps[index].tag));
+
+    if (beats.size() != exps[index].nbeats) begin
+      fail($sformatf("%s for tag %0h, expected %0d beats", where, exps[index].tag,
+                     exps[index].nbeats));
+    end
+    for (int i = 0; i < beats.size() && i < exps[index].nbeats; i++) begin
+      if (beats[i] !== exp_beats[exps[index].first_beat+i]) begin
+        fail($sformatf("%s for tag %0h beat %0d: %064h, expected %064h", where, exps[index].tag, i,
+                       beats[i], exp_beats[exps[index].first_beat+i]));
+        break;
+      end
+    end
+  endfunction
+
+  // ===========================================================================
+  // Ring pointers seen by the testbench
+  // ===========================================================================
+
+  // Kept from the register writes the testbench makes, so every descriptor
+  // read and record write can be checked against its ring.
+  logic [31:0] ring_base[4];
+  logic [15:0] ring_size[4];
+  logic [15:0] ring_head[4];
+  logic [15:0] ring_tail[4];
+  logic [31:0] record_failed_addr = '1;
+  logic [31:0] read_failed_addr = '1;
+
+  function automatic void rings_reset();
+    for (int r = 0; r < 4; r++) begin
+      ring_base[r] = '0;
+      ring_size[r] = '0;
+      ring_head[r] = '0;
+      ring_tail[r] = '0;
+    end
+    record_failed_addr = '1;
+    read_failed_addr   = '1;
+  endfunction
+
+  function automatic void note_register_write(input logic [15:0] addr, input logic [31:0] data);
+    int ring;
+    if (addr < 16'h0040 || addr > 16'h007C) return;
+    ring = int'(addr[5:4]);
+    case (addr[3:2])
+      2'd0: ring_base[ring] = {data[31:4], 4'h0};
+      2'd1: begin
+        ring_size[ring] = data[15:0];
+        ring_head[ring] = '0;
+        ring_tail[ring] = '0;
+      end
+      2'd2: if (ring == 3) ring_head[3] = data[15:0];
+      default: if (ring < 3) ring_tail[ring] = data[15:0];
+    endcase
+  endfunction
+
+  function automatic logic [15:0] next_index(input int ring, input logic [15:0] index);
+    return (32'(index) + 1 >= 32'(ring_size[ring])) ? 16'd0 : index + 16'd1;
+  endfunction
+
+  // A descriptor whose read failed may be read again after the halt.
+  function automatic void check_descriptor_read(input logic [31:0] addr);
+    if (addr == read_failed_addr) begin
+      read_failed_addr = '1;
+      return;
+    end
+    for (int r = 0; r < 3; r++) begin
+      if (ring_head[r] != ring_tail[r] && addr == ring_base[r] + 32'(ring_head[r]) * 16) begin
+        ring_head[r] = next_index(r, ring_head[r]);
+        return;
+      end
+    end
+    fail($sformatf("read at %08h is not the head descriptor of a non-empty ring", addr));
+  endfunction
+
+  // A record after a failed write may take the failed address again.
+  function automatic void check_record_addr(input logic [31:0] addr);
+    logic [31:0] expected;
+    expected = ring_base[3] + 32'(ring_tail[3]) * 16;
+    if (addr == record_failed_addr) begin
+      record_failed_addr = '1;
+      return;
+    end
+    if (addr != expected) begin
+      fail($sformatf("record written at %08h, completion ring tail is at %08h", addr, expected));
+      return;
+    end
+    if (next_index(3, ring_tail[3]) == ring_head[3]) begin
+      fail($sformatf("record written at %08h into a full completion ring (head %0d)", addr,
+                     ring_head[3]));
+    end
+    ring_tail[3] = next_index(3, ring_tail[3]);
+  endfunction
+
+  // ===========================================================================
+  // Memory model requests
+  // ===========================================================================
+
+  logic [127:0] memory[logic [27:0]];
+
+  // Error responses armed by address, each used by one access
+  logic [27:0] err_line[$];
+  logic [1:0]  err_resp[$];
+  int          mem_reads = 0;
+  int          mem_writes = 0;
+
+  function automatic logic [1:0] take_error(input logic [31:0] addr);
+    logic [1:0] resp;
+    for (int i = 0; i < err_line.size(); i++) begin
+      if (err_line[i] == addr[31:4]) begin
+        resp = err_resp[i];
+        err_line.delete(i);
+        err_resp.delete(i);
+        return resp;
+      end
+    end
+    return 2'b00;
+  endfunction
+
+endpackage
