@@ -21,7 +21,7 @@ VERILATOR_LINT = --lint-only -Wall --top-module erw_top
 
 all: lint elab test
 
-ci: lint elab test formal
+ci: lint elab test formal mutants
 
 # =============================================================================
 # Lint
@@ -114,3 +114,27 @@ FORMAL_TARGETS = formal-jobq formal-interlock formal-streams
 
 formal:
 	@dv/suite.sh $(BUILD)/suite/formal $(JOBS) $(FORMAL_TARGETS)
+
+# =============================================================================
+# Mutants: deliberate test bugs, each applied to a copy of the tree
+# =============================================================================
+
+.PHONY: lint-build mutants mutants-draw
+
+lint-build:
+	$(VERILATOR) --lint-only -Wno-fatal -Wno-lint -Wno-style -f $(FLIST_default) --top-module erw_top
+
+mutant-cnu: test-cnu-sim
+mutant-qmem: test-qmem-sim-default
+mutant-csr: test-csr-sim-default
+mutant-jobq: test-jobq-sim
+mutant-sched: unit-sched-sim
+mutant-llrin:
+	$(MAKE) -C dv/unit/llrin sim BUILD=$(abspath $(BUILD))/unit/llrin SEED=$(SEED)
+mutant-top: test-top-sim-default
+
+mutants: venv $(STIM_DIR)/default/.done
+	$(PYTHON) dv/mutants/mutants.py run --jobs $(JOBS)
+
+mutants-draw:
+	$(PYTHON) dv/mutants/mutants.py draw --count 30

@@ -1,0 +1,248 @@
+#!/usr/bin/env python3
+# =============================================================================
+# mutants.py : draw, apply and run one-line RTL faults
+# =============================================================================
+"""Deliberate test bugs: each row of table.csv is one fault applied to a copy
+of the tree, never to the product. A row is killed when its test fails."""
+
+import argparse
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+TABLE = Path(__file__).resolve().parent / "table.csv"
+FIELDS = ["id", "unit", "file", "class", "old", "new", "test"]
+
+# Fixed operator list, tried in this order; the first that fits is used
+OPERATORS = [
+    (" == ", " != "),
+    (" != ", " == "),
+    (" && ", " || "),
+    (" || ", " && "),
+    (" + ", " - "),
+    (" - ", " + "),
+    (" < ", " > "),
+    (" > ", " < "),
+    (" >= ", " < "),
+    ("1'b1", "1'b0"),
+    ("1'b0", "1'b1"),
+    ("!", ""),
+    ("~", ""),
+    (" & ", " | "),
+    (" | ", " & "),
+    (" ^ ", " & "),
+]
+
+CONTROL_WORDS = re.compile(
+    r"valid|ready|state|stall|busy|done|last|halt|full|empty|count|cnt|"
+    r"pending|enable|_en\b|if \(|lock|timeout|iter|first|squash|grant|sel")
+
+SKIP_FILES = {"erw_pkg.sv", "erw_ram_sp.sv", "erw_rf_1r1w.sv", "erw_rst_sync.sv"}
+
+# Unit of each file and the make target that runs its own tests
+UNIT_OF = [
+    ("erw_cnu", "cnu"), ("erw_c2v", "cnu"), ("erw_qmem", "qmem"),
+    ("erw_app_array", "qmem"), ("erw_sched", "sched"), ("erw_csr", "csr"),
+    ("erw_codetab", "csr"), ("erw_jobq", "jobq"), ("erw_llrin", "llrin"),
+    ("erw_out", "llrin"), ("erw_top", "top"),
+]
+
+
+def unit_of(name):
+    for prefix, unit in UNIT_OF:
+        if name.startswith(prefix):
+            return unit
+    return "top"
+
+
+def candidates():
+    rows = []
+    for path in sorted((ROOT / "rtl").glob("*.sv")):
+        if path.name in SKIP_FILES:
+            continue
+        skip_depth = 0
+        in_property = False
+        for text in path.read_text().splitlines():
+            code = text.split("//")[0]
+            stripped = code.strip()
+            # Assertions and simulation-only blocks are no logic to mutate
+            if stripped.startswith("`ifndef SYNTHESIS"):
+                skip_depth = 1
+                continue
+            if skip_depth:
+                if stripped.startswith(("`ifdef", "`ifndef")):
+                    skip_depth += 1
+                elif stripped.startswith("`endif"):
+                    skip_depth -= 1
+                continue
+            if re.search(r"\b(assert|assume|cover)\b", code):
+                in_property = ";" not in code
+                continue
+            if in_property:
+                in_property = ";" not in code
+                continue
+            if "`ERW_" in code or stripped.startswith(("import", "localparam", "parameter")):
+                continue
+            for old, new in OPERATORS:
+                if old in code:
+                    cls = "control" if CONTROL_WORDS.search(code) else "data"
+                    rows.append((path.name, text, cls, old, new))
+                    break
+    return rows
+
+
+def shuffled(lines, count):
+    # shuf with a fixed random source, so a draw can be repeated exactly
+    source = ROOT / "build" / "mutants" / "random_source"
+    source.parent.mkdir(parents=True, exist_ok=True)
+    stream = subprocess.run(["openssl", "enc", "-aes-256-ctr", "-pass", "pass:erwin-ldpc", "-nosalt",
+                             "-pbkdf2"], input=bytes(65536), capture_output=True, check=True).stdout
+    source.write_bytes(stream)
+    proc = subprocess.run(["shuf", "-n", str(count), f"--random-source={source}"],
+                          input="\n".join(lines) + "\n", capture_output=True, text=True, check=True)
+    return [line for line in proc.stdout.splitlines() if line]
+
+
+def draw(args):
+    rows = read_table()
+    used = {(r["file"], r["old"]) for r in rows}
+    pool = [c for c in candidates() if (c[0], c[1]) not in used]
+    keyed = {f"{i}": c for i, c in enumerate(pool)}
+    picked = []
+    for cls in ("control", "data"):
+        keys = [k for k, c in keyed.items() if c[2] == cls]
+        picked += shuffled(keys, args.count // 2)
+    next_id = max([int(r["id"]) for r in rows] + [0]) + 1
+    for key in picked:
+        name, text, cls, old, new = keyed[key]
+        unit = unit_of(name)
+        rows.append({"id": str(next_id), "unit": unit, "file": name, "class": cls,
+                     "old": text, "new": text.replace(old, new, 1), "test": f"mutant-{unit}"})
+        next_id += 1
+    write_table(rows)
+    print(f"{len(picked)} rows added, {len(rows)} in the table")
+
+
+def read_table():
+    if not TABLE.exists():
+        return []
+    with TABLE.open() as handle:
+        return list(csv.DictReader(handle))
+
+
+def write_table(rows):
+    with TABLE.open("w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=FIELDS)
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def run(args):
+    rows = [r for r in read_table() if not args.units or r["unit"] in args.units.split(",")]
+    if args.ids:
+        rows = [r for r in rows if r["id"] in args.ids.split(",")]
+    work = ROOT / "build" / "mutants"
+    killed = survived = broken = 0
+    if args.jobs > 1:
+        return run_parallel(args, rows)
+    files = subprocess.run(["git", "ls-files"], cwd=ROOT, capture_output=True, text=True,
+                           check=True).stdout.split()
+    for row in rows:
+        copy = work / f"m{row['id']}"
+        shutil.rmtree(copy, ignore_errors=True)
+        for name in files:
+            dest = copy / name
+            dest.parent.mkdir(parents=True, exist_ok=True)
+            shutil.copy2(ROOT / name, dest)
+        target = copy / "rtl" / row["file"]
+        lines = target.read_text().splitlines(keepends=True)
+        hits = [i for i, line in enumerate(lines) if line.rstrip("\n") == row["old"]]
+        if not hits:
+            print(f"mutant {row['id']}: line gone")
+            broken += 1
+            continue
+        lines[hits[0]] = row["new"] + "\n"
+        target.write_text("".join(lines))
+        lint = subprocess.run(["make", "-s", "lint-build"], cwd=copy, capture_output=True,
+                              text=True)
+        if lint.returncode != 0:
+            print(f"mutant {row['id']} ({row['unit']}): does not build")
+            broken += 1
+            continue
+        venv = ROOT / "build" / "venv"
+        extra = [f"VENV={venv}", f"STIM_DIR={ROOT / 'build' / 'stim'}"] if venv.exists() else []
+        try:
+            proc = subprocess.run(["make", "-s", row["test"]] + extra, cwd=copy,
+                                  capture_output=True, text=True, timeout=args.timeout)
+        except subprocess.TimeoutExpired:
+            print(f"mutant {row['id']} ({row['unit']}): wall-clock time-out, not a kill")
+            survived += 1
+            continue
+        log = proc.stdout + proc.stderr
+        (copy / "mutant.log").write_text(log)
+        if proc.returncode != 0:
+            print(f"mutant {row['id']} ({row['unit']}): killed by {row['test']}")
+            killed += 1
+        else:
+            print(f"mutant {row['id']} ({row['unit']}): SURVIVED {row['test']}")
+            survived += 1
+    print(f"mutants: {killed} killed, {survived} survived, {broken} not built")
+    print(f"mutants: {killed} passed, {survived} failed")
+    return 1 if survived or (broken and args.strict) else 0
+
+
+def run_parallel(args, rows):
+    # One process per row, each with its own copy of the tree
+    base = [sys.executable, __file__, "run", "--jobs", "1", "--timeout", str(args.timeout)]
+    pending = list(rows)
+    running = []
+    outputs = []
+    while pending or running:
+        while pending and len(running) < args.jobs:
+            row = pending.pop(0)
+            running.append(subprocess.Popen(base + ["--ids", row["id"]], stdout=subprocess.PIPE,
+                                            text=True))
+        for proc in list(running):
+            if proc.poll() is not None:
+                running.remove(proc)
+                outputs.append(proc.stdout.read())
+        time.sleep(1)
+    killed = survived = broken = 0
+    for text in outputs:
+        for line in text.splitlines():
+            if line.startswith("mutant ") and ":" in line:
+                print(line)
+                killed += "killed" in line
+                survived += ("SURVIVED" in line) or ("time-out" in line)
+                broken += ("does not build" in line) or ("line gone" in line)
+    print(f"mutants: {killed} killed, {survived} survived, {broken} not built")
+    print(f"mutants: {killed} passed, {survived} failed")
+    return 1 if survived else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="cmd", required=True)
+    p_draw = sub.add_parser("draw")
+    p_draw.add_argument("--count", type=int, default=30)
+    p_run = sub.add_parser("run")
+    p_run.add_argument("--units", default="")
+    p_run.add_argument("--jobs", type=int, default=1)
+    p_run.add_argument("--ids", default="")
+    p_run.add_argument("--strict", action="store_true")
+    p_run.add_argument("--timeout", type=int, default=1200)
+    args = parser.parse_args()
+    if args.cmd == "draw":
+        draw(args)
+        return 0
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
