@@ -87,7 +87,7 @@ UNIT_TESTS = cnu-smoke test-cnu test-qmem test-csr test-jobq unit-sched test-llr
 # =============================================================================
 
 STIM_DIR   = $(BUILD)/stim
-TOP_STIMS  = $$(ls dv/tests/cases/stim/*.stim $(STIM_DIR)/$(1)/*.stim)
+TOP_STIMS  = $$(echo dv/tests/cases/stim/*.stim $(STIM_DIR)/$(1)/*.stim)
 TOP_TESTS  = $(foreach b,$(BUILDS),test-top-$(b) test-top-sim-$(b))
 
 .PRECIOUS: $(STIM_DIR)/%/.done

@@ -25,14 +25,14 @@ covers it. A second review of the plan found the cases of section 2.
        of the same layer were exempt from the interlock.
      - high
      - Stall on any pending scoreboard hit, whatever layer it came from.
-     - ``interlock`` proof; top-level ``mb1``
+     - ``formal-interlock`` proof (Z = 8 and 16, mb = 1 and 2); top-level ``mb1``
    * - 2
      - Early termination squashed the writes of groups in flight, their
        scoreboard entries never cleared, and the next job on that context hung.
      - high
      - Squash only the APP and C2V data writes. Scoreboard entries always
        retire at the write stage.
-     - unit ``sched`` squash case; top-level ``early_term``
+     - unit ``sched`` case of a squash followed by a second job on the same context; top-level ``early_term``
    * - 3
      - A GF(32) job followed by a GF(4) job lost a C2V record write, because the
        deeper GF(32) pipeline still wrote when the new job started.
@@ -47,21 +47,21 @@ covers it. A second review of the plan found the cases of section 2.
      - Bind a context at frame start. An urgent job preempts a context whose
        job has not started, and the preempted job completes with
        ``PREEMPTED``. Urgent jobs decode first.
-     - unit ``jobq`` preemption case
+     - unit ``jobq`` preemption and urgent cases; ``formal-jobq`` urgent order proof; no top-level urgent-wait test yet
    * - 5
      - A frame dropped for a late descriptor left its job waiting forever, so
        the slot stayed live and its ring blocked.
      - high
      - A job with no frame within the frame timeout completes with
        ``FRAME_MISSING`` and frees its slot.
-     - top-level ``frame_missing``
+     - top-level ``job_no_frame`` and ``cpl_ring_full``; the case of a full completion ring that delays a descriptor past its frame is not yet run
    * - 6
      - The APP update used the 6-bit V2C, so the APP never exceeded 126 and a
        shortened symbol could tie with another element.
      - medium
      - Carry the 8-bit V2C to the APP update. Only the check-node copy
        saturates to 6 bits.
-     - top-level ``punct_short``; unit ``cnu``
+     - top-level ``punct_short``; unit ``cnu`` and ``cnu-smoke``
    * - 7
      - Repeats and retransmissions added raw costs and saturated at 255,
        erasing a symbol with large but informative costs.
@@ -88,7 +88,7 @@ covers it. A second review of the plan found the cases of section 2.
        every frame paid a 122-cycle load.
      - medium
      - Bind a context at frame start and write the frame straight into it.
-     - top-level ``latency`` measurement
+     - top-level ``latency`` measurement, no HARQ load on the path (HARQ is not built)
    * - 11
      - The urgent bound assumed a 10-iteration GF(4) decode in progress, but a
        cap-31 or GF(32) job can take about 7,400 cycles.
@@ -126,7 +126,7 @@ settled in the specification and, where the part is built, in the design.
      - Descriptors and ``TUSER`` carry a 4-bit sequence number. A frame starts
        a job only when slot and number match, and a frame with an older
        number is dropped.
-     - top-level ``seq_drop``
+     - top-level ``older_seq``; unit ``jobq`` sequence cases
    * - 14
      - With HARQ, an urgent frame that started while a context drained lost the
        context to a ready normal job and waited for two decodes.
@@ -141,7 +141,7 @@ settled in the specification and, where the part is built, in the design.
      - medium
      - When a decision changed in the last iteration, one check-only pass with
        writes suppressed sets the status.
-     - top-level ``cap_fail``; unit ``sched`` cap cases
+     - unit ``sched`` cases of the check-only pass ending in success and in failure, and of cap 1; top-level ``cap_fail``
    * - 16
      - A HARQ retransmission with a length error overwrote the stored sums, so
        the next retransmission combined with corrupted values.
@@ -155,4 +155,4 @@ settled in the specification and, where the part is built, in the design.
      - high
      - While an urgent job awaits its frame, a lower-class frame that finds no
        context is dropped and its job completes with ``PREEMPTED``.
-     - unit ``jobq`` urgent drop case
+     - unit ``jobq`` case of the lower-class drop while an urgent job waits

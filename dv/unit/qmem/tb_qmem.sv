@@ -150,9 +150,11 @@ module tb;
     return addr;
   endfunction
 
+  // The array keeps the GF(4) part of a slot only
   function automatic sym_slot_t rand_slot();
     sym_slot_t slot;
-    for (int i = 0; i < SYM_W / 32; i++) begin
+    slot = '0;
+    for (int i = 0; i < APP_SLOT_W / 32; i++) begin
       slot[32*i+:32] = $urandom();
     end
     return slot;
