@@ -21,7 +21,7 @@ VERILATOR_LINT = --lint-only -Wall --top-module erw_top
 
 all: lint elab test
 
-ci: lint elab test formal mutants
+ci: lint elab test formal mutants coverage
 
 # =============================================================================
 # Lint
@@ -138,3 +138,19 @@ mutants: venv $(STIM_DIR)/default/.done
 
 mutants-draw:
 	$(PYTHON) dv/mutants/mutants.py draw --count 30
+
+# =============================================================================
+# Line and branch coverage of the RTL from the top-level tests
+# =============================================================================
+
+COVERAGE_GOAL ?= 90
+
+.PHONY: coverage-run
+
+coverage:
+	@dv/suite.sh $(BUILD)/suite/coverage 1 coverage-run
+
+coverage-run: $(STIM_DIR)/default/.done
+	-$(MAKE) --no-print-directory tb-list TB=cov TB_STIMS="$(call TOP_STIMS,default)"
+	$(MAKE) --no-print-directory tb-coverage TB=cov
+	$(PYTHON) dv/cov_report.py $(BUILD)/tb/cov/coverage.info $(COVERAGE_GOAL)

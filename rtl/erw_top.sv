@@ -433,10 +433,17 @@ module erw_top
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  // No port offers or takes a transfer while the block is in reset. The check
-  // starts one edge into the reset, because a simulation that starts in reset
-  // sees no falling edge and clears the state only at the first clock.
-  a_quiet_in_reset : assert property (@(posedge clk_i) !rst_n && $past(!rst_n) |-> !(
+  // No port offers or takes a transfer while the block is in reset. Only
+  // resets after the first release are checked here, because a simulation
+  // that starts in reset from a random state sees no falling edge and clears
+  // the flops at the first clock; the testbench covers the power-on reset.
+  bit reset_released;
+
+  initial reset_released = 1'b0;
+
+  always @(posedge rst_n) reset_released <= 1'b1;
+
+  a_quiet_in_reset : assert property (@(posedge clk_i) reset_released && !rst_n |-> !(
       s_axil_awready_o || s_axil_wready_o || s_axil_bvalid_o || s_axil_arready_o
       || s_axil_rvalid_o || m_axi_awvalid_o || m_axi_wvalid_o || m_axi_bready_o
       || m_axi_arvalid_o || m_axi_rready_o || s_axis_tready_o || m_axis_tvalid_o))
