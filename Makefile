@@ -3,6 +3,7 @@
 # =============================================================================
 
 include tools/tools.mk
+include tools/synth.mk
 
 BUILD   ?= build
 PYTHON  ?= python3
@@ -154,3 +155,16 @@ coverage-run: $(STIM_DIR)/default/.done
 	-$(MAKE) --no-print-directory tb-list TB=cov TB_STIMS="$(call TOP_STIMS,default)"
 	$(MAKE) --no-print-directory tb-coverage TB=cov
 	$(PYTHON) dv/cov_report.py $(BUILD)/tb/cov/coverage.info $(COVERAGE_GOAL)
+
+# =============================================================================
+# Synthesis of one unit at the slow corner (UNIT=erw_cnu, for example)
+# =============================================================================
+
+UNIT            ?= erw_cnu
+SYNTH_EXTRA_erw_qmem = rtl/erw_app_array.sv
+SYNTH_EXTRA_erw_c2v  = rtl/erw_rf_1r1w.sv
+
+.PHONY: synth-unit
+
+synth-unit:
+	$(call synth_run,$(UNIT),$(BUILD)/synth,rtl/erw_pkg.sv $(SYNTH_EXTRA_$(UNIT)) $(wildcard rtl/$(UNIT)*.sv))

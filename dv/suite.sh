@@ -31,6 +31,8 @@ known=0
 for target in "$@"; do
   result=$(cat "$logdir/$target.result" 2>/dev/null || echo missing)
   reason=$(grep -E "^$target[[:space:]]" dv/known_failures.txt 2>/dev/null | cut -f2-)
+  inner=$(grep -c "^KNOWN-FAIL" "$logdir/$target.log" 2>/dev/null)
+  known=$((known + ${inner:-0}))
   if [ "$result" = pass ]; then
     pass=$((pass + 1))
     if [ -n "$reason" ]; then

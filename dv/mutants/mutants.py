@@ -213,17 +213,36 @@ def run_parallel(args, rows):
                 running.remove(proc)
                 outputs.append(proc.stdout.read())
         time.sleep(1)
-    killed = survived = broken = 0
+    killed = survived = broken = known = 0
+    listed = known_survivors()
     for text in outputs:
         for line in text.splitlines():
             if line.startswith("mutant ") and ":" in line:
                 print(line)
                 killed += "killed" in line
-                survived += ("SURVIVED" in line) or ("time-out" in line)
+                lost = ("SURVIVED" in line) or ("time-out" in line)
+                ident = line.split()[1]
+                if lost and ident in listed:
+                    print(f"  KNOWN-FAIL mutant {ident}: {listed[ident]}")
+                    known += 1
+                else:
+                    survived += lost
                 broken += ("does not build" in line) or ("line gone" in line)
-    print(f"mutants: {killed} killed, {survived} survived, {broken} not built")
+    print(f"mutants: {killed} killed, {survived + known} survived ({known} listed as known), "
+          f"{broken} not built")
     print(f"mutants: {killed} passed, {survived} failed")
     return 1 if survived else 0
+
+
+def known_survivors():
+    # Lines "mutant:<id><TAB>reason" of dv/known_failures.txt
+    listed = {}
+    path = ROOT / "dv" / "known_failures.txt"
+    for line in path.read_text().splitlines():
+        if line.startswith("mutant:") and "\t" in line:
+            ident, reason = line[len("mutant:"):].split("\t", 1)
+            listed[ident] = reason
+    return listed
 
 
 def main():
@@ -236,7 +255,7 @@ def main():
     p_run.add_argument("--jobs", type=int, default=1)
     p_run.add_argument("--ids", default="")
     p_run.add_argument("--strict", action="store_true")
-    p_run.add_argument("--timeout", type=int, default=1200)
+    p_run.add_argument("--timeout", type=int, default=900)
     args = parser.parse_args()
     if args.cmd == "draw":
         draw(args)

@@ -19,6 +19,17 @@ module tb;
 
   always #1 clk = ~clk;
 
+  // Cycle watchdog: a run that stalls fails here instead of at a wall clock
+  longint unsigned cycles = 0;
+  longint unsigned watchdog = 5_000_000;
+
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (cycles == watchdog) begin
+      $fatal(1, "watchdog: no end after %0d cycles", watchdog);
+    end
+  end
+
   logic                              s_tvalid = 1'b0;
   logic                              s_tready;
   logic [LLR_DATA_W-1:0]             s_tdata = '0;
