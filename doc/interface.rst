@@ -486,13 +486,13 @@ stream stalls once the internal completion queue is full.
      - iterations run, 0 when not decoded
    * - 53
      - ``unsat``
-     - 1 when the final decisions do not satisfy every check
+     - 1 when the final decisions do not satisfy every check, 0 when not decoded
    * - 54
      - ``harq_reset``
      - 1 when the HARQ process was restarted from zero (section 8.4)
    * - 95:64
      - ``latency``
-     - cycles from the frame's last input beat to the last output beat, 0 without output
+     - cycles from the frame's last input beat to the end of the output, which the block marks one cycle after the last output beat is accepted; 0 without output
    * - 127:96
      - reserved
      - 0
@@ -569,7 +569,8 @@ Every error case and its outcome is listed below.
 While the rings are halted, jobs that complete write no record and raise no
 event, and only the first AXI error sets ``FATAL_INFO``. Writing 1 to
 ``IRQ_STATUS.FATAL`` clears the halt. The rings then resume from
-their current heads, and the record that failed is not written again.
+their current heads, so a descriptor whose read failed is read again, and
+the record that failed is not written again.
 
 10. Registers
 =============
