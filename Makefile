@@ -71,6 +71,7 @@ include dv/unit/csr/csr.mk
 include dv/unit/jobq/jobq.mk
 include dv/unit/sched/sched.mk
 include dv/formal/interlock/interlock.mk
+include dv/formal/cnu_fill/fill.mk
 include dv/tb/tb.mk
 
 .PHONY: test-llrin formal-streams
@@ -81,7 +82,7 @@ test-llrin:
 formal-streams:
 	$(MAKE) -C dv/unit/llrin formal BUILD=$(abspath $(BUILD))/unit/llrin
 
-UNIT_TESTS = cnu-smoke test-cnu test-qmem test-csr test-jobq unit-sched test-llrin
+UNIT_TESTS = cnu-smoke test-cnu test-qmem test-csr test-jobq unit-sched test-llrin sim-cnu-fill
 
 # =============================================================================
 # Top-level tests: hand-written cases and cases made by the model
@@ -111,7 +112,7 @@ test-top-sim-%: $(STIM_DIR)/%/.done
 test: venv
 	@dv/suite.sh $(BUILD)/suite/test $(JOBS) $(UNIT_TESTS) $(TOP_TESTS)
 
-FORMAL_TARGETS = formal-jobq formal-interlock formal-streams
+FORMAL_TARGETS = formal-jobq formal-interlock formal-streams formal-cnu-fill
 
 formal:
 	@dv/suite.sh $(BUILD)/suite/formal $(JOBS) $(FORMAL_TARGETS)
