@@ -27,3 +27,8 @@ VERIBLE_FORMAT ?= verible-verilog-format
 TOOL_VERSIONS   = $(SYNTH) --version; $(SIM) --version 2>&1 | head -1; \
                   $(EQUIV) --version 2>&1 | head -1; $(VERILATOR) --version; \
                   $(SLANG) --version; $(SBY) --version
+
+# Simulator and read-check options that name the top and the seed
+SIM_TOP         = --top $(1)
+SIM_SEED        = --seed $(1)
+ELAB_TOP        = --top $(1)
