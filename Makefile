@@ -42,7 +42,7 @@ elab: $(addprefix elab-,$(BUILDS))
 
 elab-%:
 	@mkdir -p $(BUILD)/elab
-	$(ELAB) $(ELAB_FLAGS) --top erw_top -f $(FLIST_$*) > $(BUILD)/elab/$*.log 2>&1 \
+	$(ELAB) $(ELAB_FLAGS) $(call ELAB_TOP,erw_top) -f $(FLIST_$*) > $(BUILD)/elab/$*.log 2>&1 \
 	  || { cat $(BUILD)/elab/$*.log; exit 1; }
 	@echo "elab $*: no latch, loop, undriven or multiply driven net"
 

@@ -45,7 +45,7 @@ TB_RUN_VERILATOR = $(TB_DIR)/$(TB)/Vtb +stim=$(1) +verilator+seed+$(SEED) \
                    +verilator+coverage+file+$(TB_DIR)/$(TB)/cov/$(2).dat \
                    $(TB_PLUSARGS) > $(3) 2>&1
 TB_RUN_SIM       = $(SIM) $(SIM_FLAGS) $(call SIM_RANDOM,$(SEED),erw_top) \
-                   -f $(TB_FLIST) -f $(TB_FILES) --top tb --seed $(SEED) \
+                   -f $(TB_FLIST) -f $(TB_FILES) $(call SIM_TOP,tb) $(call SIM_SEED,$(SEED)) \
                    +stim=$(1) $(TB_PLUSARGS) > $(3) 2>&1
 
 .PHONY: tb-build tb-run tb-run-sim tb-list tb-list-sim

@@ -27,4 +27,4 @@ sim-cnu-fill-verilator:
 	$(FILL_SIM_BUILD)/obj/tb_fill +verilator+rand+reset+2 +verilator+seed+1
 
 sim-cnu-fill-sim:
-	$(SIM) $(SIM_FLAGS) $(FILL_SOURCES) --top tb_fill --seed 1
+	$(SIM) $(SIM_FLAGS) $(FILL_SOURCES) $(call SIM_TOP,tb_fill) $(call SIM_SEED,1)

@@ -22,4 +22,4 @@ test-cnu-verilator: $(CNU_VEC)/cnu_count.hex
 
 test-cnu-sim: $(CNU_VEC)/cnu_count.hex
 	$(SIM) $(SIM_FLAGS) $(call SIM_RANDOM,$(SEED),erw_cnu) -f $(CNU_DIR)/tb_cnu.f \
-	  --top tb_cnu --seed $(SEED) +vectors=$(CNU_VEC)
+	  $(call SIM_TOP,tb_cnu) $(call SIM_SEED,$(SEED)) +vectors=$(CNU_VEC)

@@ -20,7 +20,7 @@ cnu-smoke-sim: $(addprefix cnu-smoke-sim-,$(CNU_SMOKE_TESTS))
 cnu-smoke-verilator: $(addprefix cnu-smoke-verilator-,$(CNU_SMOKE_TESTS))
 
 cnu-smoke-sim-%:
-	$(SIM) $(SIM_FLAGS) -f $(CNU_SMOKE_DIR)/$*.f --top tb_$* --seed $(SEED)
+	$(SIM) $(SIM_FLAGS) -f $(CNU_SMOKE_DIR)/$*.f $(call SIM_TOP,tb_$*) $(call SIM_SEED,$(SEED))
 
 cnu-smoke-verilator-%:
 	@mkdir -p $(CNU_SMOKE_BUILD)

@@ -38,7 +38,7 @@ test-csr-vl-%:
 
 test-csr-sim-%:
 	@mkdir -p $(CSR_BUILD)
-	$(SIM) $(SIM_FLAGS) $(CSR_DEFINES_$*) -f $(CSR_FLIST) --top tb --seed $(SEED) \
+	$(SIM) $(SIM_FLAGS) $(CSR_DEFINES_$*) -f $(CSR_FLIST) $(call SIM_TOP,tb) $(call SIM_SEED,$(SEED)) \
 	  $(call SIM_RANDOM,$(SEED),erw_codetab) > $(CSR_BUILD)/sim_$*.log 2>&1; \
 	  rc=$$?; cat $(CSR_BUILD)/sim_$*.log; \
 	  test $$rc -eq 0 && $(call CSR_PASS,$(CSR_BUILD)/sim_$*.log)

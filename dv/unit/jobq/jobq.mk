@@ -35,7 +35,7 @@ test-jobq-sim:
 	  def=$$( [ $$b = min ] && echo +define+ERW_MIN_BUILD ); \
 	  for s in $(JOBQ_SEEDS); do \
 	    echo "jobq simulator $$b seed $$s"; \
-	    $(SIM) $(SIM_FLAGS) $$def -f $(JOBQ_DIR)/jobq.f --top tb --seed $$s \
+	    $(SIM) $(SIM_FLAGS) $$def -f $(JOBQ_DIR)/jobq.f $(call SIM_TOP,tb) $(call SIM_SEED,$$s) \
 	      $(call SIM_RANDOM,$$s,erw_jobq) > $(JOBQ_OUT)/sim_$$b.$$s.log 2>&1; rc=$$?; \
 	    grep -E "^[0-9]+ passed" $(JOBQ_OUT)/sim_$$b.$$s.log || tail -n 5 $(JOBQ_OUT)/sim_$$b.$$s.log; \
 	    [ $$rc = 0 ] || exit 1; \

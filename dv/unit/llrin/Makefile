@@ -27,7 +27,7 @@ verilator:
 
 sim:
 	mkdir -p $(BUILD)
-	cd $(ROOT) && $(SIM) $(SIM_FLAGS) $(DEFINES) -f dv/unit/llrin/llrin.f --top tb --seed $(SEED) \
+	cd $(ROOT) && $(SIM) $(SIM_FLAGS) $(DEFINES) -f dv/unit/llrin/llrin.f $(call SIM_TOP,tb) $(call SIM_SEED,$(SEED)) \
 	  $(call SIM_RANDOM,$(SEED),erw_llrin) $(PLUSARGS)
 
 # The same cases with the real APP memory beside the model, which checks every
@@ -40,7 +40,7 @@ verilator-qmem:
 	cd $(ROOT) && $(BUILD)/vobj_qmem/Vtb +verilator+rand+reset+2 $(PLUSARGS)
 
 sim-qmem:
-	cd $(ROOT) && $(SIM) $(SIM_FLAGS) $(DEFINES) -f dv/unit/llrin/llrin_qmem.f --top tb --seed $(SEED) \
+	cd $(ROOT) && $(SIM) $(SIM_FLAGS) $(DEFINES) -f dv/unit/llrin/llrin_qmem.f $(call SIM_TOP,tb) $(call SIM_SEED,$(SEED)) \
 	  $(call SIM_RANDOM,$(SEED),erw_llrin) $(PLUSARGS)
 
 formal:

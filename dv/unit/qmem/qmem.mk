@@ -38,7 +38,7 @@ test-qmem-vl-%:
 
 test-qmem-sim-%:
 	@mkdir -p $(QMEM_BUILD)
-	$(SIM) $(SIM_FLAGS) $(QMEM_DEFINES_$*) -F $(QMEM_FLIST) --top tb --seed $(SEED) \
+	$(SIM) $(SIM_FLAGS) $(QMEM_DEFINES_$*) -F $(QMEM_FLIST) $(call SIM_TOP,tb) $(call SIM_SEED,$(SEED)) \
 	  $(call SIM_RANDOM,$(SEED),erw_qmem) > $(QMEM_BUILD)/sim_$*.log 2>&1; \
 	  rc=$$?; cat $(QMEM_BUILD)/sim_$*.log; \
 	  test $$rc -eq 0 && $(call QMEM_PASS,$(QMEM_BUILD)/sim_$*.log)

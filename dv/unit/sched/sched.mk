@@ -22,4 +22,4 @@ unit-sched-verilator: $(SCHED_UNIT_SRC)
 
 unit-sched-sim: $(SCHED_UNIT_SRC)
 	$(SIM) $(SIM_FLAGS) $(call SIM_RANDOM,$(SEED),erw_sched) -f $(SCHED_UNIT_DIR)/sched.f \
-	  --top tb --seed $(SEED) +seed=$(SEED)
+	  $(call SIM_TOP,tb) $(call SIM_SEED,$(SEED)) +seed=$(SEED)
