@@ -93,7 +93,7 @@ module erw_c2v
   // Only the group address and the valid bit matter here
   logic unused_fields;
 
-  assign unused_fields = ^{iss_i.ctx, iss_i.q32, iss_i.addr, wb_i.ctx, wb_i.addr};
+  assign unused_fields = ^{iss_i.ctx, iss_i.q32, iss_i.beat, iss_i.addr, wb_i.ctx, wb_i.q32, wb_i.beat, wb_i.addr};
 
   // ===========================================================================
   // Assertions

@@ -118,6 +118,23 @@ package erw_pkg;
   localparam int CT_RD_LAT   = 1;
 
   // ===========================================================================
+  // Decode pipeline timing (GF(32))
+  // ===========================================================================
+
+  // A GF(32) group issues as four beats in consecutive cycles, beat b
+  // carrying block columns 8b to 8b+7. Beat b of the permuted APP and of the
+  // regenerated old C2V reaches the CNU APP_RD_LAT32 cycles after its issue,
+  // and leaves the CNU CNU32_LAT cycles later as the APP write of beat b.
+  localparam int BEATS32      = 4;
+  localparam int BEAT_W       = 2;
+  localparam int COLS_PER_BEAT = MAX_COLS / BEATS32;
+  localparam int ROWS32       = Q32 - 1;
+  localparam int APP_RD_LAT32 = 4;
+  localparam int CNU32_LAT    = 16;
+  localparam int DEC32_WB     = APP_RD_LAT32 + CNU32_LAT;
+  localparam int DEC32_DEPTH  = DEC32_WB + 1;
+
+  // ===========================================================================
   // Field tables
   // ===========================================================================
 
@@ -394,10 +411,13 @@ package erw_pkg;
     logic [WORD_W-1:0]                    last_word;
   } app_addr_t;
 
+  // At q = 32 every beat of a group carries the addresses of all the row's
+  // columns, and beat selects the eight that it reads.
   typedef struct packed {
     logic                 valid;
     logic                 ctx;
     logic                 q32;
+    logic [BEAT_W-1:0]    beat;
     app_addr_t            addr;
     logic [GROUP_W-1:0]   group;
     logic                 first_iter;
@@ -414,12 +434,28 @@ package erw_pkg;
   typedef struct packed {
     logic                 valid;
     logic                 ctx;
+    logic                 q32;
+    logic [BEAT_W-1:0]    beat;
     app_addr_t            addr;
     logic [GROUP_W-1:0]   group;
   } dec_wb_t;
 
   typedef logic [MAX_COLS-1:0][SYM4_W-1:0] cnu_app4_t;
   typedef logic [MAX_COLS-1:0][Q4*C2V_W-1:0] cnu_c2v4_t;
+
+  // GF(32) CNU beat: column k of beat b is block column 8b + k. APP slots are
+  // permuted symbols (byte 0 holds z, byte e the delta of z xor e), old C2V
+  // vectors are 6-bit costs in the normal domain, element a at bits 6a.
+  typedef logic [COLS_PER_BEAT-1:0][SYM32_W-1:0] cnu_app32_t;
+  typedef logic [COLS_PER_BEAT-1:0][Q32*C2V_W-1:0] cnu_c2v32_t;
+
+  typedef struct packed {
+    logic                      valid;
+    logic [BEAT_W-1:0]         beat;
+    logic [COLS_PER_BEAT-1:0]  col_en;
+    logic                      nc2;
+    logic [OFFSET_W-1:0]       offset;
+  } cnu32_ctl_t;
 
   // ===========================================================================
   // Compressed C2V record (GF(4))
@@ -443,6 +479,18 @@ package erw_pkg;
   } c2v_rec4_t;
 
   localparam int C2V_REC4_W = $bits(c2v_rec4_t);
+
+  // ===========================================================================
+  // Compressed C2V record (GF(32))
+  // ===========================================================================
+
+  typedef struct packed {
+    logic [MAX_COLS-1:0][GF32_W-1:0] zp;
+    logic [GF32_W-1:0]               beta;
+    c2v_row_t [ROWS32-1:0]           row;
+  } c2v_rec32_t;
+
+  localparam int C2V_REC32_W = $bits(c2v_rec32_t);
 
   // One delta-domain output entry of column p for delta row e, before the
   // offset: the extra column where the configuration of e does not deviate

@@ -342,6 +342,6 @@ module erw_qmem
 
   // Group and job fields belong to other units
   logic unused_fields;
-  assign unused_fields = ^{iss_i.q32, iss_i.group, iss_i.first_iter, iss_i.offset, wb_i.group};
+  assign unused_fields = ^{iss_i.q32, iss_i.beat, iss_i.group, iss_i.first_iter, iss_i.offset, wb_i.q32, wb_i.beat, wb_i.group};
 
 endmodule

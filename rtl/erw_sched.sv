@@ -473,6 +473,8 @@ module erw_sched
   // dropped here, their scoreboard bits having cleared a cycle earlier.
   assign wb_o.valid = wb_live && !wb_check;
   assign wb_o.ctx   = pipe_q[DEC4_WB].iss.ctx;
+  assign wb_o.q32   = pipe_q[DEC4_WB].iss.q32;
+  assign wb_o.beat  = pipe_q[DEC4_WB].iss.beat;
   assign wb_o.addr  = pipe_q[DEC4_WB].iss.addr;
   assign wb_o.group = pipe_q[DEC4_WB].iss.group;
 
