@@ -220,6 +220,9 @@ fills each shortened position with a certain zero symbol (cost 0 for element
 0 and 255 for every other element), and fills punctured and unsent positions
 with a zero vector (all costs 0, hard decision 0).
 
+With HARQ built, the running sum of a position can start from a HARQ process
+vector instead (section 8.7).
+
 The descriptor fields must satisfy 1 ≤ E ≤ 16,384, S ≤ Km − 1,
 P ≤ Km − S and k0 ≤ L − 1, or the job is invalid.
 
@@ -432,27 +435,48 @@ completes with ``DESC_INVALID`` at the timeout.
 
 When a frame starts, its job is bound to a free decode context, or else to a
 context that holds a loaded job of a lower class that has not started
-decoding (preemption). The frame is then written straight into that context.
-Decodes start in the order their contexts were bound, except that an urgent
-job goes first.
+decoding (preemption). The frame is then written straight into that context,
+and with HARQ built also into its HARQ process. When both contexts are free,
+context 0 is taken. When several contexts could be preempted, the one holding
+the lowest class is taken, and among equals the one bound later. Decodes
+start in the order their contexts were bound, except that an urgent job goes
+first.
 
 Without HARQ, a frame that finds no context waits at the stream head, and a
 preempted job completes with status ``PREEMPTED``. While a fetched urgent job
 awaits its frame, a lower-class frame at the stream head that finds no context
-is consumed and dropped, and its job completes with ``PREEMPTED``. When
-several contexts could be preempted, the one holding the lowest class is
-taken, and among equals the one bound later.
+is consumed and dropped, and its job completes with ``PREEMPTED``.
 
-With HARQ built, a frame that finds no context is written into its HARQ
-process only, the job becomes ready at the frame's end and is loaded into the
-next context that comes free (highest class first, in order within a class).
-From its first beat, an urgent frame reserves the next context that comes
-free. A ready urgent job without a context preempts a loaded lower-class job
-that has not started. A preempted job stays ready in its HARQ process. When a
-frame of a HARQ job ends with a length error, the process is marked invalid,
-and the next frame on that process starts from zero vectors whatever its
-``harq_combine`` bit says. The completion record of that next job has
-``harq_reset`` set.
+With HARQ built, a frame that finds no context is accepted at once and
+written into its HARQ process only. Its job becomes ready at the frame's end
+and waits in the process for a context. A preempted job also becomes ready,
+in the cycle it is preempted, because its frame is complete in its process.
+Status ``PREEMPTED`` is never reported in this build. A ready job is loaded
+from its process into a context (section 8.7) and then counts as a loaded job
+that has not started. Ready jobs are served by class, urgent first, and
+within a class in the order they became ready. Jobs that became ready in the
+same cycle are served by increasing slot.
+
+A context that is free is given out in this order:
+
+1. To an urgent job whose frame is being written into its process only. From
+   the frame's first beat the job reserves the next context that comes free.
+   A context taken this way stays reserved until the frame ends and is then
+   loaded. When several urgent jobs hold a reservation, the one whose frame
+   started first is served.
+2. To the first ready job, unless a frame starts in the same cycle whose class
+   is higher than that job's. A frame of the same or a lower class then finds
+   no context.
+3. To a frame that starts.
+
+A ready urgent job that finds no free context preempts a context holding a
+loaded job of a lower class that has not started decoding, choosing between
+two such contexts as a frame does. A context that is loading from a process
+is not preempted until its load ends. The preempted job keeps its process
+contents and is loaded again later.
+
+When a frame of a HARQ job ends with a length error, its process is marked
+invalid (section 8.7).
 
 8.5 Completion
 --------------
@@ -462,6 +486,14 @@ is written to the completion ring. A job that ends without output (an error)
 completes when its error is found. Records are written in completion order.
 While the completion ring is full, completions are held back, and the output
 stream stalls once the internal completion queue is full.
+
+Let T be the rising edge at which the write response of a record is accepted
+(``BVALID`` and ``BREADY`` both high). The completion ring's ``RING_TAIL``,
+``STATUS.IDLE``, ``ERR_INFO``, the counters and ``IRQ_STATUS`` all take the
+values that include the record at the second rising edge after T (T + 2), and
+``irq_o`` follows one edge later (T + 3). A register read returns the value
+held at the rising edge that raises ``RVALID``. A record that is discarded
+while the rings are halted changes none of these.
 
 .. list-table:: Completion record layout (16 bytes)
    :header-rows: 1
@@ -489,7 +521,7 @@ stream stalls once the internal completion queue is full.
      - 1 when the final decisions do not satisfy every check, 0 when not decoded
    * - 54
      - ``harq_reset``
-     - 1 when the HARQ process was restarted from zero (section 8.4)
+     - 1 when ``harq_combine`` was set but the HARQ process was restarted from zero vectors (section 8.7)
    * - 95:64
      - ``latency``
      - cycles from the frame's last input beat to the end of the output, which the block marks one cycle after the last output beat is accepted; 0 without output
@@ -526,6 +558,67 @@ The table gives every status code.
    * - 5
      - ``PREEMPTED``
      - preempted in a build without HARQ
+
+8.7 HARQ processes
+------------------
+
+With HARQ built, the block keeps eight HARQ processes, one for each decode
+slot (slot s uses process s). A process holds one soft vector in the format
+of section 4.4 for each mother-code position n of the last code written into
+it, up to 1,024 GF(32) or 3,888 GF(4) positions. A process is either valid or
+invalid. After a reset every process is invalid.
+
+Every accepted frame of a decode job writes its process, whether the frame
+goes straight into a context or into the process only. The vectors written
+into the process are exactly the vectors written into the context, and the
+decoder never writes the process. The vector of each position n is formed as
+rate recovery describes in section 6, except that the running sum of a
+position that is not shortened starts from a start vector instead of the
+zero vector:
+
+.. list-table:: Start vector of a position
+   :header-rows: 1
+
+   * - Descriptor and process
+     - Start vector
+     - ``harq_reset``
+   * - ``harq_combine`` = 0
+     - zero vector
+     - 0
+   * - ``harq_combine`` = 1, process valid, same q and N as the frame that last wrote it
+     - the process vector of position n
+     - 0
+   * - ``harq_combine`` = 1, process invalid, or q or N differs
+     - zero vector
+     - 1
+
+Every frame symbol for position n is normalized and added to the running sum
+in frame order. After each addition the sum is normalized again and each
+entry saturates at 255, so the sum never wraps. A position that the frame does
+not carry (punctured, or not reached by the frame) keeps its start vector.
+A shortened position always holds the certain zero symbol. For example, with
+the GF(4) costs (0, 90, 200, 250) in the process and one received vector
+(150, 160, 230, 240), the received vector is normalized to (0, 10, 80, 90),
+and the sum (0, 100, 280, 340) saturates to (0, 100, 255, 255).
+
+The contents a combining frame starts from are those that the previous frame
+on the process left, at every position, including positions that frame did
+not carry. Decoding, its outcome and the completion record leave the process
+unchanged, so a later frame with ``harq_combine`` = 1 combines with the
+vectors of the previous frame, not with the decoder's result.
+
+A frame that ends without error makes its process valid and records its q
+and N. A frame that ends with a length error makes its process invalid. A
+write of 1 to a bit of ``HARQ_CLEAR`` (section 10) makes that process
+invalid. A frame that is dropped (invalid descriptor, older sequence number,
+timeout) does not touch the process. The ``harq_reset`` bit is 0 in every
+record of a job whose frame was not accepted into a context or process.
+
+A ready job is loaded from its process into a context at no less than 1,024
+bits per cycle (32 GF(4) or 4 GF(32) vectors), plus a fixed start of at most
+8 cycles. The team GF(4) code (3,888 positions) therefore loads in at most 130
+cycles. The latency field of the record counts any load time, because it
+starts at the frame's last input beat.
 
 9. Errors
 =========
@@ -632,6 +725,16 @@ map.
      - RO
      - 0
      - [0] 1 for a record write, 0 for a descriptor read, [2:1] ring, [5:4] AXI response
+   * - 0x0024
+     - ``HARQ_STATUS``
+     - RO
+     - 0
+     - [7:0] process s valid, [15:8] process s holds a ready job without a context
+   * - 0x0028
+     - ``HARQ_CLEAR``
+     - W, reads 0
+     - 0
+     - [7:0] write 1 to make process s invalid
    * - 0x0040 + 16·r
      - ``RING_BASE`` r
      - RW
@@ -708,6 +811,13 @@ saturate at their maximum. Unused register bits read as 0. Address bits [1:0]
 are ignored. Addresses in the code window that hold no word of section 5 are
 unmapped.
 
+A ``HARQ_CLEAR`` write that sets the bit of a slot whose job is in the job
+table (from the fetch of its descriptor to the write or discard of its
+record) gets SLVERR and has no effect on any process. ``HARQ_STATUS`` changes
+at the rising edge after the event that changes it. In a build without HARQ,
+``HARQ_STATUS`` reads 0 and a ``HARQ_CLEAR`` write has no effect and gets
+OKAY.
+
 11. Conflicts and ordering
 ==========================
 
@@ -736,5 +846,11 @@ The table gives the outcome wherever two requests can meet on one resource.
      - the cause stays set
    * - counter write and an increment in one cycle
      - the counter reads 0 afterwards
+   * - a context comes free while a ready job waits and a frame starts
+     - section 8.4: a reserving urgent job first, then the ready job unless the frame's class is higher
+   * - two jobs become ready in one cycle
+     - the lower slot is served first within their class
+   * - ``HARQ_CLEAR`` of a process whose slot holds a job
+     - SLVERR, no effect
    * - several jobs complete in one cycle
      - their records are queued in this order: the job answered at the stream head, the job of context 0, of context 1, then timed-out jobs by increasing slot
