@@ -295,14 +295,32 @@ module erw_jobq
   assign unused_rec = ^{written_rec.tag, written_rec.rsvd1, written_rec.rsvd3,
                         written_rec.harq_reset, written_rec.unsat};
 
+  // Tail, idle and error info are delayed to change at the edge where the
+  // counters and IRQ_STATUS change, two edges after the write response.
+  logic [1:0][RING_PTR_W-1:0] cpl_tail_q;
+  logic [1:0]                 idle_q;
+  logic [15:0]                err_info_late_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cpl_tail_q      <= '0;
+      idle_q          <= '1;
+      err_info_late_q <= '0;
+    end else begin
+      cpl_tail_q      <= cfg_i.ring_reset[NUM_RINGS] ? '0 : {cpl_tail_q[0], cpl_tail};
+      idle_q          <= {idle_q[0], idle};
+      err_info_late_q <= err_info_q;
+    end
+  end
+
   always_comb begin
     stat_o            = '0;
     stat_o.desc_head  = desc_head;
-    stat_o.cpl_tail   = cpl_tail;
+    stat_o.cpl_tail   = cpl_tail_q[1];
     stat_o.halted     = halted_q;
-    stat_o.idle       = idle;
+    stat_o.idle       = idle_q[1];
     stat_o.ctx_busy   = ctx_busy;
-    stat_o.err_info   = err_info_q;
+    stat_o.err_info   = err_info_late_q;
     stat_o.fatal_info = fatal_info_q;
   end
 

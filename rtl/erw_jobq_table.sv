@@ -274,12 +274,14 @@ module erw_jobq_table
 
   logic [NUM_CTX-1:0] ctx_ready;
   logic [NUM_CTX-1:0] ctx_urgent;
+  logic [NUM_CTX-1:0] ctx_decoding;
   logic               dec_ctx;
 
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_dec
-    assign ctx_ready[c]  = ctx_state_q[c] == CTX_READY;
-    assign ctx_urgent[c] = ctx_class_q[c] == CLASS_URGENT;
-    assign dispatch[c]   = dec_cmd_valid_o && dec_ctx == 1'(c);
+    assign ctx_ready[c]    = ctx_state_q[c] == CTX_READY;
+    assign ctx_urgent[c]   = ctx_class_q[c] == CLASS_URGENT;
+    assign ctx_decoding[c] = ctx_state_q[c] == CTX_DECODE;
+    assign dispatch[c]     = dec_offer && dec_ctx == 1'(c);
   end
 
   // Urgent first, then bind order
@@ -294,21 +296,36 @@ module erw_jobq_table
     end
   end
 
-  // The command is offered only while the decoder is ready, so it completes
-  // in the cycle it is offered and the choice can follow a late urgent load.
-  assign dec_cmd_valid_o = |ctx_ready && dec_cmd_ready_i;
+  // A context leaves CTX_READY when its command is offered, so an offered job
+  // is never preempted. The offer waits until no decode is in progress, which
+  // keeps the urgent choice open for as long as the decoder is busy.
+  logic               dec_offer;
+  logic               dec_valid_q;
+  dec_cmd_t           dec_cmd_q;
 
-  always_comb begin
-    dec_cmd_o            = '0;
-    dec_cmd_o.ctx        = dec_ctx;
-    dec_cmd_o.slot       = ctx_slot_q[dec_ctx];
-    dec_cmd_o.code       = job_code_q[ctx_slot_q[dec_ctx]];
-    dec_cmd_o.hdr        = job_hdr_q[ctx_slot_q[dec_ctx]];
-    dec_cmd_o.nc2        = job_nc2_q[ctx_slot_q[dec_ctx]];
-    dec_cmd_o.cap        = job_cap_q[ctx_slot_q[dec_ctx]];
-    dec_cmd_o.et_disable = job_et_disable_q[ctx_slot_q[dec_ctx]];
-    dec_cmd_o.offset     = cfg_i.offset;
+  assign dec_offer = !dec_valid_q && |ctx_ready && !(|ctx_decoding);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dec_valid_q <= 1'b0;
+      dec_cmd_q   <= '0;
+    end else if (dec_offer) begin
+      dec_valid_q          <= 1'b1;
+      dec_cmd_q.ctx        <= dec_ctx;
+      dec_cmd_q.slot       <= ctx_slot_q[dec_ctx];
+      dec_cmd_q.code       <= job_code_q[ctx_slot_q[dec_ctx]];
+      dec_cmd_q.hdr        <= job_hdr_q[ctx_slot_q[dec_ctx]];
+      dec_cmd_q.nc2        <= job_nc2_q[ctx_slot_q[dec_ctx]];
+      dec_cmd_q.cap        <= job_cap_q[ctx_slot_q[dec_ctx]];
+      dec_cmd_q.et_disable <= job_et_disable_q[ctx_slot_q[dec_ctx]];
+      dec_cmd_q.offset     <= cfg_i.offset;
+    end else if (dec_cmd_ready_i) begin
+      dec_valid_q <= 1'b0;
+    end
   end
+
+  assign dec_cmd_valid_o = dec_valid_q;
+  assign dec_cmd_o       = dec_cmd_q;
 
   // ===========================================================================
   // Output dispatch
@@ -541,7 +558,7 @@ module erw_jobq_table
         end
       end
 
-      if (dec_cmd_valid_o) begin
+      if (dec_offer) begin
         ctx_state_q[dec_ctx] <= CTX_DECODE;
       end
 
@@ -632,6 +649,9 @@ module erw_jobq_table
   `ERW_ASSERT_HANDSHAKE(a_head_stable, frm_head_valid_i, frm_act_valid_o, {frm_slot_i, frm_seq_i})
   `ERW_ASSERT_HANDSHAKE(a_out_cmd_stable, out_cmd_valid_o, out_cmd_ready_i, out_cmd_o)
   `ERW_ASSERT_HANDSHAKE(a_dec_cmd_stable, dec_cmd_valid_o, dec_cmd_ready_i, dec_cmd_o)
+  `ERW_ASSERT(a_dec_offer_alone, $rose(dec_cmd_valid_o) |-> $past(!(|ctx_decoding)))
+  `ERW_ASSERT(a_dec_offered_decoding,
+              dec_cmd_valid_o |-> ctx_state_q[dec_cmd_o.ctx] == CTX_DECODE)
   `ERW_ASSERT(a_dec_done_slot, dec_done_valid_i |-> dec_done_i.slot == ctx_slot_q[dec_done_i.ctx])
   `ERW_ASSERT(a_out_done_slot, out_done_valid_i |-> out_done_i.slot == ctx_slot_q[out_done_i.ctx])
   `ERW_ASSERT(a_act_on_head, frm_act_valid_o |-> frm_head_valid_i)

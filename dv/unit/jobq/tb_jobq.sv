@@ -628,11 +628,21 @@ module tb;
 
   assign urgent_ready = ctx_urgent & ctx_loaded & ~ctx_started;
 
+  // The choice is made in the cycle before the command is offered
+  logic [1:0] urgent_ready_prev;
+
+  always @(posedge clk_i) urgent_ready_prev <= urgent_ready;
+
   a_urgent_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   dec_cmd_valid && dec_cmd_ready && urgent_ready[!dec_cmd.ctx] |->
-                   urgent_ready[dec_cmd.ctx])
+                   $rose(dec_cmd_valid) && urgent_ready_prev[!dec_cmd.ctx] |->
+                   urgent_ready_prev[dec_cmd.ctx])
   else $error("urgent job passed");
+
+  a_dec_valid_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   dec_cmd_valid && !dec_cmd_ready |=> dec_cmd_valid)
+  else $error("decode command withdrawn");
 
   a_urgent_kept :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -966,9 +976,9 @@ module tb;
   task automatic test_preempt();
     begin_test("preemption and urgent first");
     do_reset();
-    set_dec(1'b0);
+    dec_time = 300;
     enable();
-    // Both contexts loaded with normal jobs, then an urgent frame
+    // One normal job decoding, one loaded, then an urgent frame
     put_desc(1, 1, 0, 1);
     put_desc(1, 2, 0, 2);
     send_frame(1, 0);
@@ -980,11 +990,11 @@ module tb;
     cycles(60);
     check(cpl_log.size() == 1, "one normal job preempted");
     expect_cpl(2, ST_PREEMPTED);
-    set_dec(1'b1);
     wait_cpl(3);
     expect_cpl(1, ST_OK);
     expect_cpl(3, ST_OK);
-    check(dec_log.size() == 2 && dec_log[0] == 3, "urgent job decoded first");
+    check(dec_log.size() == 2 && dec_log[1] == 3, "urgent job decoded next");
+    dec_time = 20;
     wait_idle();
 
     // A lower-class frame is dropped while an urgent job awaits its frame
