@@ -69,6 +69,7 @@ include dv/unit/cnu/cnu.mk
 include dv/unit/qmem/qmem.mk
 include dv/unit/csr/csr.mk
 include dv/unit/jobq/jobq.mk
+include dv/unit/harq/harq.mk
 include dv/unit/sched/sched.mk
 include dv/formal/interlock/interlock.mk
 include dv/formal/cnu_fill/fill.mk
@@ -82,7 +83,8 @@ test-llrin:
 formal-streams:
 	$(MAKE) -C dv/unit/llrin formal BUILD=$(abspath $(BUILD))/unit/llrin
 
-UNIT_TESTS = cnu-smoke test-cnu test-qmem test-csr test-jobq unit-sched test-llrin sim-cnu-fill
+UNIT_TESTS = cnu-smoke test-cnu test-qmem test-csr test-jobq test-harq unit-sched test-llrin \
+             sim-cnu-fill
 
 # =============================================================================
 # Top-level tests: hand-written cases and cases made by the model
@@ -112,7 +114,7 @@ test-top-sim-%: $(STIM_DIR)/%/.done
 test: venv
 	@dv/suite.sh $(BUILD)/suite/test $(JOBS) $(UNIT_TESTS) $(TOP_TESTS)
 
-FORMAL_TARGETS = formal-jobq formal-interlock formal-streams formal-cnu-fill
+FORMAL_TARGETS = formal-jobq formal-harq formal-interlock formal-streams formal-cnu-fill
 
 formal:
 	@dv/suite.sh $(BUILD)/suite/formal $(JOBS) $(FORMAL_TARGETS)
@@ -130,6 +132,7 @@ mutant-cnu: test-cnu-sim
 mutant-qmem: test-qmem-sim-default
 mutant-csr: test-csr-sim-default
 mutant-jobq: test-jobq-sim
+mutant-harq: test-harq-sim
 mutant-sched: unit-sched-sim
 mutant-llrin:
 	$(MAKE) -C dv/unit/llrin sim BUILD=$(abspath $(BUILD))/unit/llrin SEED=$(SEED)

@@ -74,6 +74,19 @@ package erw_pkg;
   localparam int LAT_W       = 32;
 
   // ===========================================================================
+  // HARQ processes
+  // ===========================================================================
+
+  // A row holds eight GF(4) symbols (one bank word) or one GF(32) symbol
+  localparam int NUM_PROC      = 8;
+  localparam int PROC_W        = 3;
+  localparam int HARQ_ROW_W    = 256;
+  localparam int HARQ_ROWS     = 1024;
+  localparam int HARQ_ROW_AW   = 10;
+  localparam int HARQ_MACROS   = 4;
+  localparam int HARQ_MACRO_AW = 8;
+
+  // ===========================================================================
   // Number formats
   // ===========================================================================
 

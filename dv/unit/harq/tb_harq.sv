@@ -1,0 +1,453 @@
+// =============================================================================
+// tb_harq.sv : HARQ process unit test
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module tb;
+  import erw_pkg::*;
+
+  logic clk_i = 1'b0;
+  logic rst_ni = 1'b0;
+
+  always #1 clk_i = !clk_i;
+
+  // ===========================================================================
+  // Design under test
+  // ===========================================================================
+
+  logic                                   w_valid;
+  logic                                   w_ready;
+  logic [PROC_W-1:0]                      w_proc;
+  logic                                   w_q32;
+  logic [HARQ_ROW_AW-1:0]                 w_row;
+  logic [LANES-1:0]                       w_lane_en;
+  logic [LANES-1:0]                       w_add;
+  logic [HARQ_ROW_W-1:0]                  w_data;
+  logic                                   c_valid;
+  logic [HARQ_ROW_AW-1:0]                 c_row;
+  logic [LANES-1:0]                       c_lane_en;
+  logic [HARQ_ROW_W-1:0]                  c_data;
+  logic                                   ld_start;
+  logic [PROC_W-1:0]                      ld_proc;
+  logic [HARQ_ROW_AW:0]                   ld_rows;
+  logic                                   ld_busy;
+  logic                                   ld_done;
+  logic                                   hl_valid;
+  logic [HARQ_ROW_AW-1:0]                 hl_row;
+  logic [HARQ_MACROS-1:0]                 hl_row_en;
+  logic [HARQ_MACROS-1:0][HARQ_ROW_W-1:0] hl_data;
+  logic                                   frm_end;
+  logic [PROC_W-1:0]                      frm_proc;
+  logic                                   frm_ok;
+  logic                                   frm_q32;
+  logic [POS_W-1:0]                       frm_n;
+  logic [NUM_PROC-1:0]                    clear;
+  logic [NUM_PROC-1:0]                    proc_valid;
+  logic [NUM_PROC-1:0]                    proc_q32;
+  logic [NUM_PROC-1:0][POS_W-1:0]         proc_n;
+
+  erw_harq u_dut (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .w_valid_i   (w_valid),
+    .w_ready_o   (w_ready),
+    .w_proc_i    (w_proc),
+    .w_q32_i     (w_q32),
+    .w_row_i     (w_row),
+    .w_lane_en_i (w_lane_en),
+    .w_add_i     (w_add),
+    .w_data_i    (w_data),
+    .c_valid_o   (c_valid),
+    .c_row_o     (c_row),
+    .c_lane_en_o (c_lane_en),
+    .c_data_o    (c_data),
+    .ld_start_i  (ld_start),
+    .ld_proc_i   (ld_proc),
+    .ld_rows_i   (ld_rows),
+    .ld_busy_o   (ld_busy),
+    .ld_done_o   (ld_done),
+    .hl_valid_o  (hl_valid),
+    .hl_row_o    (hl_row),
+    .hl_row_en_o (hl_row_en),
+    .hl_data_o   (hl_data),
+    .frm_end_i   (frm_end),
+    .frm_proc_i  (frm_proc),
+    .frm_ok_i    (frm_ok),
+    .frm_q32_i   (frm_q32),
+    .frm_n_i     (frm_n),
+    .clear_i     (clear),
+    .valid_o     (proc_valid),
+    .q32_o       (proc_q32),
+    .n_o         (proc_n)
+  );
+
+  // ===========================================================================
+  // Reference model
+  // ===========================================================================
+
+  typedef int unsigned cost_vec_t[];
+
+  logic [HARQ_ROW_W-1:0] model_mem[NUM_PROC][HARQ_ROWS];
+  logic [HARQ_ROW_W-1:0] expect_q[$];
+  logic [HARQ_ROW_AW-1:0] expect_row_q[$];
+
+  int errors = 0;
+  int checks = 0;
+
+  // Symbol of q entries at bit offset base: byte 0 is z, byte e the cost of z xor e
+  function automatic cost_vec_t sym_costs(input logic [HARQ_ROW_W-1:0] row, input int base,
+                                          input int q);
+    cost_vec_t cost;
+    int z;
+    cost = new[q];
+    z = int'(row[base+:8]) & (q - 1);
+    cost[z] = 0;
+    for (int e = 1; e < q; e++) cost[z^e] = row[base+8*e+:8];
+    return cost;
+  endfunction
+
+  function automatic void put_sym(inout logic [HARQ_ROW_W-1:0] row, input int base,
+                                  input cost_vec_t cost);
+    int q;
+    int z;
+    q = cost.size();
+    z = -1;
+    for (int a = 0; a < q; a++) begin
+      if (cost[a] == 0 && z < 0) z = a;
+    end
+    row[base+:8] = 8'(z);
+    for (int e = 1; e < q; e++) row[base+8*e+:8] = 8'(cost[z^e]);
+  endfunction
+
+  // Both vectors normalized, summed, normalized again and saturated at 255
+  function automatic cost_vec_t combine(input cost_vec_t a, input cost_vec_t b);
+    cost_vec_t sum;
+    int unsigned lowest;
+    sum = new[a.size()];
+    lowest = 'hFFFF;
+    for (int i = 0; i < a.size(); i++) begin
+      sum[i] = a[i] + b[i];
+      if (sum[i] < lowest) lowest = sum[i];
+    end
+    for (int i = 0; i < a.size(); i++) begin
+      sum[i] = sum[i] - lowest;
+      if (sum[i] > 255) sum[i] = 255;
+    end
+    return sum;
+  endfunction
+
+  function automatic logic [HARQ_ROW_W-1:0] model_write(input int proc, input bit q32,
+                                                       input int row, input logic [7:0] lane_en,
+                                                       input logic [7:0] add,
+                                                       input logic [HARQ_ROW_W-1:0] data);
+    logic [HARQ_ROW_W-1:0] result;
+    result = model_mem[proc][row];
+    if (q32) begin
+      if (lane_en[0]) begin
+        if (add[0]) put_sym(result, 0, combine(sym_costs(result, 0, 32), sym_costs(data, 0, 32)));
+        else result = data;
+      end
+    end else begin
+      for (int l = 0; l < LANES; l++) begin
+        if (lane_en[l]) begin
+          if (add[l]) begin
+            put_sym(result, 32 * l,
+                    combine(sym_costs(result, 32 * l, 4), sym_costs(data, 32 * l, 4)));
+          end else begin
+            result[32*l+:32] = data[32*l+:32];
+          end
+        end
+      end
+    end
+    model_mem[proc][row] = result;
+    return result;
+  endfunction
+
+  // ===========================================================================
+  // Stimulus helpers
+  // ===========================================================================
+
+  // A normalized symbol; big selects costs near the top of the range
+  function automatic logic [HARQ_ROW_W-1:0] rand_row(input bit q32, input bit big);
+    logic [HARQ_ROW_W-1:0] row;
+    cost_vec_t cost;
+    int q;
+    row = '0;
+    q = q32 ? 32 : 4;
+    for (int l = 0; l < (q32 ? 1 : LANES); l++) begin
+      cost = new[q];
+      for (int a = 0; a < q; a++) begin
+        cost[a] = big ? 150 + $urandom_range(105) : $urandom_range(255);
+      end
+      cost[$urandom_range(q - 1)] = 0;
+      put_sym(row, 32 * l, combine(cost, zero_vec(q)));
+    end
+    return row;
+  endfunction
+
+  function automatic cost_vec_t zero_vec(input int q);
+    cost_vec_t v;
+    v = new[q];
+    foreach (v[i]) v[i] = 0;
+    return v;
+  endfunction
+
+  task automatic write_row(input int proc, input bit q32, input int row,
+                           input logic [7:0] lane_en, input logic [7:0] add,
+                           input logic [HARQ_ROW_W-1:0] data);
+    @(negedge clk_i);
+    w_valid   = 1'b1;
+    w_proc    = PROC_W'(proc);
+    w_q32     = q32;
+    w_row     = HARQ_ROW_AW'(row);
+    w_lane_en = lane_en;
+    w_add     = add;
+    w_data    = data;
+    @(posedge clk_i);
+    while (!w_ready) @(posedge clk_i);
+    expect_q.push_back(model_write(proc, q32, row, lane_en, add, data));
+    expect_row_q.push_back(HARQ_ROW_AW'(row));
+    @(negedge clk_i);
+    w_valid = 1'b0;
+  endtask
+
+  // Context output in write order
+  always @(posedge clk_i) begin
+    if (rst_ni && c_valid) begin
+      checks++;
+      if (expect_q.size() == 0) begin
+        errors++;
+        $display("[%0t] context row without a write", $time);
+      end else begin
+        logic [HARQ_ROW_W-1:0] exp_data;
+        logic [HARQ_ROW_AW-1:0] exp_row;
+        exp_data = expect_q.pop_front();
+        exp_row  = expect_row_q.pop_front();
+        if (c_data !== exp_data || c_row !== exp_row) begin
+          errors++;
+          $display("[%0t] row %0d: got %h, expected %h", $time, c_row, c_data, exp_data);
+        end
+      end
+    end
+  end
+
+  task automatic drain();
+    repeat (10) @(posedge clk_i);
+  endtask
+
+  int load_cycles;
+
+  task automatic load_check(input int proc, input int rows);
+    int seen;
+    int start;
+    @(negedge clk_i);
+    ld_start = 1'b1;
+    ld_proc  = PROC_W'(proc);
+    ld_rows  = (HARQ_ROW_AW + 1)'(rows);
+    start    = 0;
+    seen     = 0;
+    @(negedge clk_i);
+    ld_start = 1'b0;
+    load_cycles = 1;
+    while (1) begin
+      if (hl_valid) begin
+        for (int m = 0; m < HARQ_MACROS; m++) begin
+          if (hl_row_en[m]) begin
+            checks++;
+            seen++;
+            if (hl_data[m] !== model_mem[proc][int'(hl_row) + m]) begin
+              errors++;
+              $display("[%0t] load process %0d row %0d: got %h, expected %h", $time, proc,
+                       int'(hl_row) + m, hl_data[m], model_mem[proc][int'(hl_row) + m]);
+            end
+          end
+        end
+      end
+      if (ld_done) break;
+      @(negedge clk_i);
+      load_cycles++;
+    end
+    if (seen != rows) begin
+      errors++;
+      $display("load of %0d rows delivered %0d", rows, seen);
+    end
+  endtask
+
+  // ===========================================================================
+  // Tests
+  // ===========================================================================
+
+  task automatic fill(input int proc, input bit q32, input int rows, input bit big);
+    for (int r = 0; r < rows; r++) begin
+      write_row(proc, q32, r, q32 ? 8'h01 : 8'hFF, 8'h00, rand_row(q32, big));
+    end
+  endtask
+
+  task automatic test_combine(input bit q32, input bit big, input int proc, input int rows,
+                              input int writes);
+    fill(proc, q32, rows, big);
+    for (int i = 0; i < writes; i++) begin
+      logic [7:0] lane_en;
+      logic [7:0] add;
+      lane_en = q32 ? 8'h01 : 8'($urandom_range(1, 255));
+      add     = 8'($urandom_range(255));
+      if (q32) add[7:1] = '0;
+      write_row(proc, q32, $urandom_range(rows - 1), lane_en, add, rand_row(q32, big));
+    end
+    drain();
+    load_check(proc, rows);
+  endtask
+
+  // Back-to-back rows with a repeat of the row in flight
+  task automatic test_stream(input int proc);
+    fill(proc, 1'b0, 64, 1'b0);
+    fork
+      begin
+        for (int i = 0; i < 200; i++) begin
+          int row;
+          row = (i % 5 == 4) ? (i - 1) % 64 : i % 64;
+          write_row(proc, 1'b0, row, 8'($urandom_range(1, 255)), 8'hFF, rand_row(1'b0, 1'b1));
+        end
+      end
+    join
+    drain();
+    load_check(proc, 64);
+  endtask
+
+  // Repeated large costs never wrap
+  task automatic test_saturation(input int proc);
+    logic [HARQ_ROW_W-1:0] row;
+    cost_vec_t cost;
+    row = '0;
+    for (int l = 0; l < LANES; l++) begin
+      cost = new[4];
+      cost = '{0, 200, 250, 255};
+      put_sym(row, 32 * l, cost);
+    end
+    write_row(proc, 1'b0, 0, 8'hFF, 8'h00, row);
+    for (int i = 0; i < 6; i++) write_row(proc, 1'b0, 0, 8'hFF, 8'hFF, row);
+
+    // Stored (0, 90, 200, 250) plus received (150, 160, 230, 240) after
+    // normalization gives (0, 100, 255, 255)
+    put_sym(row, 0, '{0, 90, 200, 250});
+    write_row(proc, 1'b0, 1, 8'hFF, 8'h00, row);
+    put_sym(row, 0, '{0, 10, 80, 90});
+    write_row(proc, 1'b0, 1, 8'h01, 8'h01, row);
+    drain();
+    load_check(proc, 2);
+    checks += 2;
+    if (model_mem[proc][0][31:0] != {8'd255, 8'd255, 8'd255, 8'd0}) begin
+      errors++;
+      $display("saturated symbol %h", model_mem[proc][0][31:0]);
+    end
+    if (model_mem[proc][1][31:0] != {8'd255, 8'd255, 8'd100, 8'd0}) begin
+      errors++;
+      $display("combined symbol %h", model_mem[proc][1][31:0]);
+    end
+  endtask
+
+  task automatic test_state();
+    @(negedge clk_i);
+    if (proc_valid != '0) begin
+      errors++;
+      $display("processes valid after reset");
+    end
+    frm_end  = 1'b1;
+    frm_proc = 3;
+    frm_ok   = 1'b1;
+    frm_q32  = 1'b0;
+    frm_n    = 12'd3888;
+    @(negedge clk_i);
+    frm_proc = 5;
+    frm_q32  = 1'b1;
+    frm_n    = 12'd928;
+    @(negedge clk_i);
+    frm_end = 1'b0;
+    checks++;
+    if (proc_valid != 8'b0010_1000 || proc_n[3] != 12'd3888 || !proc_q32[5]) begin
+      errors++;
+      $display("state after two frames: valid %b", proc_valid);
+    end
+
+    // Length error on process 3, clear of process 5
+    frm_end  = 1'b1;
+    frm_proc = 3;
+    frm_ok   = 1'b0;
+    @(negedge clk_i);
+    frm_end = 1'b0;
+    clear   = 8'b0010_0000;
+    @(negedge clk_i);
+    clear = '0;
+    checks++;
+    if (proc_valid != '0) begin
+      errors++;
+      $display("state after length error and clear: valid %b", proc_valid);
+    end
+  endtask
+
+  // ===========================================================================
+  // Main
+  // ===========================================================================
+
+  initial begin
+    w_valid   = 1'b0;
+    w_proc    = '0;
+    w_q32     = 1'b0;
+    w_row     = '0;
+    w_lane_en = '0;
+    w_add     = '0;
+    w_data    = '0;
+    ld_start  = 1'b0;
+    ld_proc   = '0;
+    ld_rows   = '0;
+    frm_end   = 1'b0;
+    frm_proc  = '0;
+    frm_ok    = 1'b0;
+    frm_q32   = 1'b0;
+    frm_n     = '0;
+    clear     = '0;
+    repeat (3) @(posedge clk_i);
+    rst_ni = 1'b1;
+    repeat (2) @(posedge clk_i);
+
+    test_state();
+    test_combine(1'b0, 1'b0, 0, 40, 300);
+    test_combine(1'b0, 1'b1, 1, 40, 300);
+    test_combine(1'b1, 1'b0, 2, 40, 200);
+    test_combine(1'b1, 1'b1, 7, 40, 200);
+    test_saturation(4);
+    test_stream(6);
+
+    // Team GF(4) code: 3,888 symbols in 486 rows at 1,024 bits per cycle
+    fill(5, 1'b0, 486, 1'b0);
+    drain();
+    load_check(5, 486);
+    $display("load of 486 rows: %0d cycles", load_cycles);
+    if (load_cycles > 122 + 8) begin
+      errors++;
+      $display("load slower than 1,024 bits per cycle");
+    end
+
+    drain();
+    if (expect_q.size() != 0) begin
+      errors++;
+      $display("%0d context rows missing", expect_q.size());
+    end
+    $display("%0d checks, %0d errors", checks, errors);
+    if (errors == 0) begin
+      $display("1 passed, 0 failed");
+    end else begin
+      $display("0 passed, 1 failed");
+      $error("HARQ unit test failed");
+    end
+    $finish;
+  end
+
+  initial begin
+    #4000000;
+    $error("watchdog");
+    $finish;
+  end
+
+endmodule
