@@ -276,6 +276,9 @@ module erw_jobq_table
   logic [NUM_CTX-1:0] ctx_urgent;
   logic [NUM_CTX-1:0] ctx_decoding;
   logic               dec_ctx;
+  logic               dec_offer;
+  logic               dec_valid_q;
+  dec_cmd_t           dec_cmd_q;
 
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_dec
     assign ctx_ready[c]    = ctx_state_q[c] == CTX_READY;
@@ -299,10 +302,6 @@ module erw_jobq_table
   // A context leaves CTX_READY when its command is offered, so an offered job
   // is never preempted. The offer waits until no decode is in progress, which
   // keeps the urgent choice open for as long as the decoder is busy.
-  logic               dec_offer;
-  logic               dec_valid_q;
-  dec_cmd_t           dec_cmd_q;
-
   assign dec_offer = !dec_valid_q && |ctx_ready && !(|ctx_decoding);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

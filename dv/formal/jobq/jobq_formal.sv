@@ -377,7 +377,12 @@ module jobq_formal
   logic                 dec_fire;
 
   assign accept   = frm_act_valid && frm_act.act == FRM_ACCEPT;
-  assign dec_fire = dec_cmd_valid && dec_cmd_ready_i;
+  logic                 start_ctx;
+
+  // A decode counts as started when its command is offered, because an
+  // offered context is never preempted and its command is held until taken
+  assign dec_fire  = u_dut.u_table.dec_offer;
+  assign start_ctx = u_dut.u_table.dec_ctx;
 
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_urgent
     assign urgent_ready[c] = urgent_q[c] && loaded_q[c] && !started_q[c];
@@ -396,9 +401,9 @@ module jobq_formal
         loaded_q[frm_done_i.ctx]  <= !frm_done_i.len_err;
       end
       if (dec_fire) begin
-        started_q[dec_cmd.ctx] <= 1'b1;
-        if (urgent_ready[!dec_cmd.ctx]) begin
-          passed_q[!dec_cmd.ctx] <= 1'b1;
+        started_q[start_ctx] <= 1'b1;
+        if (urgent_ready[!start_ctx]) begin
+          passed_q[!start_ctx] <= 1'b1;
         end
       end
       if (accept) begin
@@ -416,9 +421,9 @@ module jobq_formal
     if (!init_q) begin
       // At most one decode, of an earlier urgent job, starts ahead of a ready
       // urgent job, and a ready urgent job is never preempted
-      if (dec_fire && urgent_ready[!dec_cmd.ctx]) begin
-        assert (urgent_ready[dec_cmd.ctx]);
-        assert (!passed_q[!dec_cmd.ctx]);
+      if (dec_fire && urgent_ready[!start_ctx]) begin
+        assert (urgent_ready[start_ctx]);
+        assert (!passed_q[!start_ctx]);
       end
       if (accept) begin
         assert (!urgent_ready[frm_act.ctx]);
@@ -436,7 +441,7 @@ module jobq_formal
     if (!init_q) begin
       cover (record);
       cover (u_dut.u_table.decide && u_dut.u_table.head_preempt);
-      cover (dec_fire && urgent_q[dec_cmd.ctx]);
+      cover (dec_fire && urgent_q[start_ctx]);
     end
   end
 `endif
