@@ -18,11 +18,15 @@ FLIST_min     = rtl/erw_top_min.f
 
 VERILATOR_LINT = --lint-only -Wall --top-module erw_top
 
-.PHONY: all ci lint elab test formal coverage mutants venv clean
+.PHONY: all ci signoff lint elab test formal coverage mutants venv clean
 
 all: lint elab test
 
-ci: lint elab test formal mutants coverage
+# CI gates on these while features of the release are still being built;
+# formal and coverage run before each landing (signoff)
+ci: lint elab test mutants
+
+signoff: formal coverage
 
 # =============================================================================
 # Lint
