@@ -47,6 +47,7 @@ SKIP_FILES = {"erw_pkg.sv", "erw_ram_sp.sv", "erw_rf_1r1w.sv", "erw_rst_sync.sv"
 
 # Unit of each file and the make target that runs its own tests
 UNIT_OF = [
+    ("erw_cnu32", "cnu32"), ("erw_harq", "harq"), ("erw_enc", "enc"),
     ("erw_cnu", "cnu"), ("erw_c2v", "cnu"), ("erw_qmem", "qmem"),
     ("erw_app_array", "qmem"), ("erw_sched", "sched"), ("erw_csr", "csr"),
     ("erw_codetab", "csr"), ("erw_jobq", "jobq"), ("erw_llrin", "llrin"),
@@ -61,10 +62,12 @@ def unit_of(name):
     return "top"
 
 
-def candidates():
+def candidates(prefixes=()):
     rows = []
     for path in sorted((ROOT / "rtl").glob("*.sv")):
         if path.name in SKIP_FILES:
+            continue
+        if prefixes and not path.name.startswith(tuple(prefixes)):
             continue
         skip_depth = 0
         in_property = False
@@ -112,7 +115,8 @@ def shuffled(lines, count):
 def draw(args):
     rows = read_table()
     used = {(r["file"], r["old"]) for r in rows}
-    pool = [c for c in candidates() if (c[0], c[1]) not in used]
+    prefixes = args.files.split(",") if args.files else ()
+    pool = [c for c in candidates(prefixes) if (c[0], c[1]) not in used]
     keyed = {f"{i}": c for i, c in enumerate(pool)}
     picked = []
     for cls in ("control", "data"):
@@ -250,6 +254,8 @@ def main():
     sub = parser.add_subparsers(dest="cmd", required=True)
     p_draw = sub.add_parser("draw")
     p_draw.add_argument("--count", type=int, default=30)
+    # Later draws for new units name the file prefixes they draw from
+    p_draw.add_argument("--files", default="")
     p_run = sub.add_parser("run")
     p_run.add_argument("--units", default="")
     p_run.add_argument("--jobs", type=int, default=1)
