@@ -20,6 +20,8 @@
 #define ERW_REG_IRQ_ENABLE    0x0018u
 #define ERW_REG_ERR_INFO      0x001Cu
 #define ERW_REG_FATAL_INFO    0x0020u
+#define ERW_REG_HARQ_STATUS   0x0024u
+#define ERW_REG_HARQ_CLEAR    0x0028u
 #define ERW_REG_CNT_FRAMES    0x0080u
 #define ERW_REG_CNT_ITERS     0x0084u
 #define ERW_REG_CNT_FAILS     0x0088u
@@ -86,6 +88,14 @@
 #define ERW_FATAL_INFO_RING_MASK  0x00000006u
 #define ERW_FATAL_INFO_RESP_SHIFT 4u
 #define ERW_FATAL_INFO_RESP_MASK  0x00000030u
+
+/* HARQ_STATUS and HARQ_CLEAR, one bit per decode slot */
+#define ERW_NUM_HARQ_PROC         8u
+#define ERW_HARQ_VALID_SHIFT      0u
+#define ERW_HARQ_VALID_MASK       0x000000FFu
+#define ERW_HARQ_READY_SHIFT      8u
+#define ERW_HARQ_READY_MASK       0x0000FF00u
+#define ERW_HARQ_CLEAR_MASK       0x000000FFu
 
 #define ERW_RING_BASE_MASK        0xFFFFFFF0u
 #define ERW_RING_PTR_MASK         0x0000FFFFu

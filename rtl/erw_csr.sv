@@ -243,6 +243,7 @@ module erw_csr
   logic [RING_PTR_W-1:0]    sw_ptr_q        [NUM_RING_REGS];
   logic [NUM_RING_REGS-1:0] ring_reset_q;
   logic                     fatal_clear_q;
+  logic [NUM_PROC-1:0]      harq_clear_q;
 
   logic [AXIL_ADDR_W-1:0]   wr_addr;
   logic [1:0]               wr_ring;
@@ -258,6 +259,7 @@ module erw_csr
   logic                     we_ring_base;
   logic                     we_ring_size;
   logic                     we_ring_ptr;
+  logic                     we_harq_clear;
   logic                     clr_frames;
   logic                     clr_iters;
   logic                     clr_fails;
@@ -281,6 +283,7 @@ module erw_csr
     we_ring_base  = 1'b0;
     we_ring_size  = 1'b0;
     we_ring_ptr   = 1'b0;
+    we_harq_clear = 1'b0;
     clr_frames    = 1'b0;
     clr_iters     = 1'b0;
     clr_fails     = 1'b0;
@@ -314,6 +317,11 @@ module erw_csr
         REG_FRAME_TIMEOUT: we_timeout = 1'b1;
         REG_IRQ_STATUS:    we_irq_status = 1'b1;
         REG_IRQ_ENABLE:    we_irq_enable = 1'b1;
+        // A process under a live job cannot be cleared
+        REG_HARQ_CLEAR: begin
+          wr_err        = HAS_HARQ && |(w_data_q[NUM_PROC-1:0] & stat_i.slot_live);
+          we_harq_clear = HAS_HARQ && !wr_err;
+        end
         REG_CNT_FRAMES:    clr_frames = 1'b1;
         REG_CNT_ITERS:     clr_iters = 1'b1;
         REG_CNT_FAILS:     clr_fails = 1'b1;
@@ -337,6 +345,7 @@ module erw_csr
       irq_enable_q    <= '0;
       ring_reset_q    <= '0;
       fatal_clear_q   <= 1'b0;
+      harq_clear_q    <= '0;
       for (int r = 0; r < NUM_RING_REGS; r++) begin
         ring_base_q[r] <= '0;
         ring_size_q[r] <= '0;
@@ -345,6 +354,7 @@ module erw_csr
     end else begin
       ring_reset_q  <= '0;
       fatal_clear_q <= wr_reg_go && we_irq_status && w_data_q[IRQ_FATAL];
+      harq_clear_q  <= (wr_reg_go && we_harq_clear) ? w_data_q[NUM_PROC-1:0] : '0;
 
       if (wr_reg_go) begin
         if (we_ctrl) begin
@@ -384,6 +394,7 @@ module erw_csr
     cfg_o.cpl_head      = sw_ptr_q[CPL_RING];
     cfg_o.ring_reset    = ring_reset_q;
     cfg_o.fatal_clear   = fatal_clear_q;
+    cfg_o.harq_clear    = harq_clear_q;
     for (int r = 0; r < NUM_RING_REGS; r++) begin
       cfg_o.ring_base[r] = {ring_base_q[r], 4'b0000};
       cfg_o.ring_size[r] = ring_size_q[r];
@@ -523,6 +534,8 @@ module erw_csr
         REG_IRQ_ENABLE:    rd_data = AXIL_DATA_W'(irq_enable_q);
         REG_ERR_INFO:      rd_data = AXIL_DATA_W'(stat_i.err_info);
         REG_FATAL_INFO:    rd_data = AXIL_DATA_W'(stat_i.fatal_info[FATAL_INFO_W-1:0] & FATAL_INFO_MASK);
+        REG_HARQ_STATUS:   rd_data = HAS_HARQ ? AXIL_DATA_W'({stat_i.harq_ready, stat_i.harq_valid}) : '0;
+        REG_HARQ_CLEAR:    rd_data = '0;
         REG_CNT_FRAMES:    rd_data = cnt_frames_q;
         REG_CNT_ITERS:     rd_data = cnt_iters_q;
         REG_CNT_FAILS:     rd_data = cnt_fails_q;

@@ -322,6 +322,7 @@ module erw_jobq
     stat_o.ctx_busy   = ctx_busy;
     stat_o.err_info   = err_info_late_q;
     stat_o.fatal_info = fatal_info_q;
+    stat_o.slot_live  = ~slot_free[NUM_PROC-1:0];
   end
 
   // ===========================================================================

@@ -607,7 +607,7 @@ module erw_jobq_table
   // Settings of the other units and descriptor fields without a use here
   logic unused_table;
   assign unused_table = ^{cfg_i.enable, cfg_i.ring_base, cfg_i.ring_size, cfg_i.desc_tail,
-                          cfg_i.cpl_head, cfg_i.ring_reset, cfg_i.fatal_clear,
+                          cfg_i.cpl_head, cfg_i.ring_reset, cfg_i.fatal_clear, cfg_i.harq_clear,
                           new_desc_i.rsvd0, new_desc_i.rsvd1, new_desc_i.rsvd2,
                           new_desc_i.encode, new_desc_i.harq_combine};
 

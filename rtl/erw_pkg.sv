@@ -303,6 +303,8 @@ package erw_pkg;
   localparam logic [AXIL_ADDR_W-1:0] REG_IRQ_ENABLE    = 16'h0018;
   localparam logic [AXIL_ADDR_W-1:0] REG_ERR_INFO      = 16'h001C;
   localparam logic [AXIL_ADDR_W-1:0] REG_FATAL_INFO    = 16'h0020;
+  localparam logic [AXIL_ADDR_W-1:0] REG_HARQ_STATUS   = 16'h0024;
+  localparam logic [AXIL_ADDR_W-1:0] REG_HARQ_CLEAR    = 16'h0028;
   localparam logic [AXIL_ADDR_W-1:0] REG_RING_BASE     = 16'h0040;
   localparam int                     RING_STRIDE       = 'h0010;
   localparam logic [AXIL_ADDR_W-1:0] REG_CNT_FRAMES    = 16'h0080;
@@ -333,6 +335,7 @@ package erw_pkg;
     logic [RING_PTR_W-1:0]                  cpl_head;
     logic [NUM_RINGS:0]                     ring_reset;
     logic                                   fatal_clear;
+    logic [NUM_PROC-1:0]                    harq_clear;
   } csr_cfg_t;
 
   typedef struct packed {
@@ -343,6 +346,9 @@ package erw_pkg;
     logic [NUM_CTX-1:0]                     ctx_busy;
     logic [15:0]                            err_info;
     logic [7:0]                             fatal_info;
+    logic [NUM_PROC-1:0]                    slot_live;
+    logic [NUM_PROC-1:0]                    harq_valid;
+    logic [NUM_PROC-1:0]                    harq_ready;
   } jobq_stat_t;
 
   typedef struct packed {

@@ -145,6 +145,8 @@ module tb;
 
   int ring_reset_seen[NUM_RINGS+1];
   int fatal_clear_seen = 0;
+  logic [NUM_PROC-1:0] harq_cleared = '0;
+  int harq_clear_pulses = 0;
   int refused_seen = 0;
   int irq_set_clear_hits = 0;
   int cnt_clear_hits = 0;
@@ -156,6 +158,10 @@ module tb;
         if (cfg.ring_reset[r]) ring_reset_seen[r]++;
       end
       if (cfg.fatal_clear) fatal_clear_seen++;
+      if (cfg.harq_clear != '0) begin
+        harq_cleared |= cfg.harq_clear;
+        harq_clear_pulses++;
+      end
       if (ct_refused) refused_seen++;
       if (u_csr.wr_reg_go && u_csr.we_irq_status && u_csr.evt_q.cpl) irq_set_clear_hits++;
       if (u_csr.wr_reg_go && u_csr.clr_frames && u_csr.decoded) cnt_clear_hits++;
@@ -480,8 +486,36 @@ module tb;
     @(posedge clk);
   endtask
 
+  // HARQ process state and clear, refused while the slot holds a job
+  task automatic test_harq();
+    logic [31:0] status;
+    status = HAS_HARQ ? 32'h0000_A53C : 32'h0;
+    stat <= '0;
+    stat.idle <= 1'b1;
+    stat.harq_valid <= 8'h3C;
+    stat.harq_ready <= 8'hA5;
+    stat.slot_live <= 8'h81;
+    @(posedge clk);
+    rd(REG_HARQ_STATUS, status, OKAY, "HARQ_STATUS");
+    rd(REG_HARQ_CLEAR, 32'h0, OKAY, "HARQ_CLEAR reads 0");
+    wr(REG_HARQ_STATUS, 32'h0, SLVERR, "HARQ_STATUS read-only");
+
+    harq_cleared = '0;
+    harq_clear_pulses = 0;
+    wr(REG_HARQ_CLEAR, 32'h0000_0101, HAS_HARQ ? SLVERR : OKAY, "HARQ_CLEAR of a live slot");
+    repeat (3) @(posedge clk);
+    check(harq_clear_pulses == 0, "no clear from a refused write");
+    wr(REG_HARQ_CLEAR, 32'hFFFF_FF7E, OKAY, "HARQ_CLEAR of idle slots");
+    repeat (3) @(posedge clk);
+    check(harq_cleared == (HAS_HARQ ? 8'h7E : 8'h00), "clear pulse on the written processes");
+    check(harq_clear_pulses == (HAS_HARQ ? 1 : 0), "one clear pulse");
+    stat <= '0;
+    stat.idle <= 1'b1;
+    @(posedge clk);
+  endtask
+
   task automatic test_slverr();
-    logic [15:0] unmapped[$] = '{16'h0024, 16'h003C, 16'h0080 + 16'h18, 16'h00FC, 16'h1000,
+    logic [15:0] unmapped[$] = '{16'h002C, 16'h003C, 16'h0080 + 16'h18, 16'h00FC, 16'h1000,
                                  16'h3FFC, 16'h8000, 16'hC004, 16'hFFFC};
     logic [15:0] ro[$] = '{REG_ID, REG_STATUS, REG_ERR_INFO, REG_FATAL_INFO};
     foreach (unmapped[i]) begin
@@ -920,7 +954,7 @@ module tb;
     blk_model[10][1][3] = blk_word(1, 1, 9);
     rd(hdr_addr(10), hdr_word(0, 40, 7, 2), OKAY, "window AW before W data");
     rd(blk_addr(10, 1, 3), 32'(blk_word(1, 1, 9)), OKAY, "window W before AW data");
-    axil_write_ord(16'h0024, 32'h1, resp, 2, 0);
+    axil_write_ord(16'h002C, 32'h1, resp, 2, 0);
     check_eq(32'(resp), 32'(SLVERR), "unmapped W before AW");
 
     // One write outstanding: a second address waits for the response
@@ -1064,6 +1098,8 @@ module tb;
     report("status");
     test_slverr();
     report("slverr");
+    test_harq();
+    report("harq");
     test_counters();
     report("counters");
     test_irq();
