@@ -10,19 +10,19 @@ module erw_harq
   input  logic                                      clk_i,
   input  logic                                      rst_ni,
 
-  input  logic                                      w_valid_i,
-  output logic                                      w_ready_o,
+  input  logic [1:0]                                w_valid_i,
+  output logic [1:0]                                w_ready_o,
   input  logic [PROC_W-1:0]                         w_proc_i,
   input  logic                                      w_q32_i,
-  input  logic [HARQ_ROW_AW-1:0]                    w_row_i,
-  input  logic [LANES-1:0]                          w_lane_en_i,
-  input  logic [LANES-1:0]                          w_add_i,
-  input  logic [HARQ_ROW_W-1:0]                     w_data_i,
+  input  logic [1:0][HARQ_ROW_AW-1:0]               w_row_i,
+  input  logic [1:0][LANES-1:0]                     w_lane_en_i,
+  input  logic [1:0][LANES-1:0]                     w_add_i,
+  input  logic [1:0][HARQ_ROW_W-1:0]                w_data_i,
 
-  output logic                                      c_valid_o,
-  output logic [HARQ_ROW_AW-1:0]                    c_row_o,
-  output logic [LANES-1:0]                          c_lane_en_o,
-  output logic [HARQ_ROW_W-1:0]                     c_data_o,
+  output logic [1:0]                                c_valid_o,
+  output logic [1:0][HARQ_ROW_AW-1:0]               c_row_o,
+  output logic [1:0][LANES-1:0]                     c_lane_en_o,
+  output logic [1:0][HARQ_ROW_W-1:0]                c_data_o,
 
   input  logic                                      ld_start_i,
   input  logic [PROC_W-1:0]                         ld_proc_i,
@@ -46,7 +46,8 @@ module erw_harq
 );
 
   // Read in cycle 0, stored row back in cycle 1, four combine stages, write
-  // in cycle WR_LAT. A row in flight is not read again before its write.
+  // in cycle WR_LAT. A row in flight is not read again before its write, and
+  // port 1 never passes port 0, so rows are written in port order.
   localparam int WR_LAT = 5;
   localparam int MSEL_W = $clog2(HARQ_MACROS);
 
@@ -60,52 +61,68 @@ module erw_harq
   } wr_op_t;
 
   // ===========================================================================
-  // Write pipeline
+  // Write pipelines
   // ===========================================================================
 
-  wr_op_t [WR_LAT:1]     op_q;
-  logic [HARQ_ROW_W-1:0] recv_q;
-  logic                  accept;
-  logic                  row_busy;
-  logic                  macro_busy;
-  wr_op_t                wr_op;
+  wr_op_t [1:0][WR_LAT:1]     op_q;
+  logic [1:0][HARQ_ROW_W-1:0] recv_q;
+  logic [1:0]                 accept;
+  logic [1:0]                 row_busy;
+  logic [1:0]                 macro_busy;
+  wr_op_t [1:0]               wr_op;
+  logic                       pair_clash;
 
-  assign wr_op = op_q[WR_LAT];
+  assign wr_op[0] = op_q[0][WR_LAT];
+  assign wr_op[1] = op_q[1][WR_LAT];
 
   // The combine stages carry their own copy of the mode and add mask
   logic unused_op;
-  assign unused_op = ^{wr_op.q32, wr_op.add};
+  assign unused_op = ^{wr_op[0].q32, wr_op[0].add, wr_op[1].q32, wr_op[1].add};
 
   always_comb begin
-    row_busy = 1'b0;
-    for (int k = 1; k < WR_LAT; k++) begin
-      if (op_q[k].valid && op_q[k].row == w_row_i) row_busy = 1'b1;
+    for (int k = 0; k < 2; k++) begin
+      row_busy[k]   = 1'b0;
+      macro_busy[k] = 1'b0;
+      for (int j = 0; j < 2; j++) begin
+        for (int d = 1; d < WR_LAT; d++) begin
+          if (op_q[j][d].valid && op_q[j][d].row == w_row_i[k]) row_busy[k] = 1'b1;
+        end
+        if (wr_op[j].valid && wr_op[j].row[MSEL_W-1:0] == w_row_i[k][MSEL_W-1:0]) begin
+          macro_busy[k] = 1'b1;
+        end
+      end
     end
   end
 
-  assign macro_busy = wr_op.valid && wr_op.row[MSEL_W-1:0] == w_row_i[MSEL_W-1:0];
-  assign w_ready_o  = !row_busy && !macro_busy;
-  assign accept     = w_valid_i && w_ready_o;
+  assign pair_clash   = w_row_i[1][MSEL_W-1:0] == w_row_i[0][MSEL_W-1:0];
+  assign w_ready_o[0] = !row_busy[0] && !macro_busy[0];
+  assign w_ready_o[1] = !row_busy[1] && !macro_busy[1] && (!w_valid_i[0] || accept[0]) &&
+                        !(w_valid_i[0] && pair_clash);
+  assign accept       = w_valid_i & w_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       op_q <= '0;
     end else begin
-      op_q[1].valid   <= accept;
-      op_q[1].proc    <= w_proc_i;
-      op_q[1].q32     <= w_q32_i;
-      op_q[1].row     <= w_row_i;
-      op_q[1].lane_en <= w_lane_en_i;
-      op_q[1].add     <= w_add_i;
-      for (int k = 2; k <= WR_LAT; k++) begin
-        op_q[k] <= op_q[k-1];
+      for (int k = 0; k < 2; k++) begin
+        op_q[k][1].valid   <= accept[k];
+        op_q[k][1].proc    <= w_proc_i;
+        op_q[k][1].q32     <= w_q32_i;
+        op_q[k][1].row     <= w_row_i[k];
+        op_q[k][1].lane_en <= w_lane_en_i[k];
+        op_q[k][1].add     <= w_add_i[k];
+        for (int d = 2; d <= WR_LAT; d++) begin
+          op_q[k][d] <= op_q[k][d-1];
+        end
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (accept) begin
-      recv_q <= w_data_i;
+    for (int k = 0; k < 2; k++) begin
+      if (accept[k]) begin
+        recv_q[k] <= w_data_i[k];
+      end
     end
   end
 
@@ -113,32 +130,42 @@ module erw_harq
   // Process macros
   // ===========================================================================
 
-  logic                                               ld_read;
-  logic [HARQ_MACRO_AW-1:0]                           ld_group_q;
-  logic [PROC_W-1:0]                                  ld_proc_q;
+  logic                                                 ld_read;
+  logic [HARQ_MACRO_AW-1:0]                             ld_group_q;
+  logic [PROC_W-1:0]                                    ld_proc_q;
   logic [NUM_PROC-1:0][HARQ_MACROS-1:0][HARQ_ROW_W-1:0] rdata;
-  logic [HARQ_ROW_W-1:0]                              comb_row;
-  logic                                               comb_valid;
+  logic [1:0][HARQ_ROW_W-1:0]                           comb_row;
+  logic [1:0]                                           comb_valid;
 
   for (genvar p = 0; p < NUM_PROC; p++) begin : g_proc
     for (genvar m = 0; m < HARQ_MACROS; m++) begin : g_macro
-      logic                     wr_hit;
-      logic                     rd_hit;
+      logic [1:0]               wr_hit;
+      logic [1:0]               rd_hit;
       logic                     ld_hit;
       logic                     en;
       logic [HARQ_MACRO_AW-1:0] addr;
+      logic [HARQ_ROW_W-1:0]    wdata;
 
-      assign wr_hit = comb_valid && wr_op.proc == PROC_W'(p) &&
-                      wr_op.row[MSEL_W-1:0] == MSEL_W'(m);
-      assign rd_hit = accept && w_proc_i == PROC_W'(p) && w_row_i[MSEL_W-1:0] == MSEL_W'(m);
+      for (genvar k = 0; k < 2; k++) begin : g_port
+        assign wr_hit[k] = comb_valid[k] && wr_op[k].proc == PROC_W'(p) &&
+                           wr_op[k].row[MSEL_W-1:0] == MSEL_W'(m);
+        assign rd_hit[k] = accept[k] && w_proc_i == PROC_W'(p) &&
+                           w_row_i[k][MSEL_W-1:0] == MSEL_W'(m);
+      end
+
       assign ld_hit = ld_read && ld_proc_q == PROC_W'(p);
-      assign en     = wr_hit || rd_hit || ld_hit;
+      assign en     = |wr_hit || |rd_hit || ld_hit;
+      assign wdata  = wr_hit[1] ? comb_row[1] : comb_row[0];
 
       always_comb begin
-        if (wr_hit) begin
-          addr = wr_op.row[HARQ_ROW_AW-1:MSEL_W];
-        end else if (rd_hit) begin
-          addr = w_row_i[HARQ_ROW_AW-1:MSEL_W];
+        if (wr_hit[0]) begin
+          addr = wr_op[0].row[HARQ_ROW_AW-1:MSEL_W];
+        end else if (wr_hit[1]) begin
+          addr = wr_op[1].row[HARQ_ROW_AW-1:MSEL_W];
+        end else if (rd_hit[0]) begin
+          addr = w_row_i[0][HARQ_ROW_AW-1:MSEL_W];
+        end else if (rd_hit[1]) begin
+          addr = w_row_i[1][HARQ_ROW_AW-1:MSEL_W];
         end else begin
           addr = ld_group_q;
         end
@@ -150,9 +177,9 @@ module erw_harq
       ) u_ram (
         .clk_i   (clk_i),
         .en_i    (en),
-        .we_i    (wr_hit),
+        .we_i    (|wr_hit),
         .addr_i  (addr),
-        .wdata_i (comb_row),
+        .wdata_i (wdata),
         .rdata_o (rdata[p][m])
       );
 
@@ -164,42 +191,46 @@ module erw_harq
   // Combine
   // ===========================================================================
 
-  logic [HARQ_ROW_W-1:0] stored;
-  logic [HARQ_ROW_W-1:0] recv_merged;
-  logic [LANES-1:0]      add_merged;
+  for (genvar k = 0; k < 2; k++) begin : g_comb
+    logic [HARQ_ROW_W-1:0] stored;
+    logic [HARQ_ROW_W-1:0] recv_merged;
+    logic [LANES-1:0]      add_merged;
+    wr_op_t                op;
 
-  assign stored = rdata[op_q[1].proc][op_q[1].row[MSEL_W-1:0]];
+    assign op     = op_q[k][1];
+    assign stored = rdata[op.proc][op.row[MSEL_W-1:0]];
 
-  // Lanes outside the write keep the stored symbol
-  always_comb begin
-    recv_merged = recv_q;
-    add_merged  = op_q[1].add & op_q[1].lane_en;
-    if (op_q[1].q32) begin
-      if (!op_q[1].lane_en[0]) recv_merged = stored;
-      add_merged = {{(LANES - 1) {1'b0}}, add_merged[0]};
-    end else begin
-      for (int l = 0; l < LANES; l++) begin
-        if (!op_q[1].lane_en[l]) recv_merged[l*SYM4_W+:SYM4_W] = stored[l*SYM4_W+:SYM4_W];
+    // Lanes outside the write keep the stored symbol
+    always_comb begin
+      recv_merged = recv_q[k];
+      add_merged  = op.add & op.lane_en;
+      if (op.q32) begin
+        if (!op.lane_en[0]) recv_merged = stored;
+        add_merged = {{(LANES - 1) {1'b0}}, add_merged[0]};
+      end else begin
+        for (int l = 0; l < LANES; l++) begin
+          if (!op.lane_en[l]) recv_merged[l*SYM4_W+:SYM4_W] = stored[l*SYM4_W+:SYM4_W];
+        end
       end
     end
+
+    erw_harq_comb u_comb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .valid_i  (op.valid),
+      .q32_i    (op.q32),
+      .add_i    (add_merged),
+      .stored_i (stored),
+      .recv_i   (recv_merged),
+      .valid_o  (comb_valid[k]),
+      .row_o    (comb_row[k])
+    );
+
+    assign c_valid_o[k]   = comb_valid[k];
+    assign c_row_o[k]     = wr_op[k].row;
+    assign c_lane_en_o[k] = wr_op[k].lane_en;
+    assign c_data_o[k]    = comb_row[k];
   end
-
-  erw_harq_comb u_comb (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .valid_i  (op_q[1].valid),
-    .q32_i    (op_q[1].q32),
-    .add_i    (add_merged),
-    .stored_i (stored),
-    .recv_i   (recv_merged),
-    .valid_o  (comb_valid),
-    .row_o    (comb_row)
-  );
-
-  assign c_valid_o   = comb_valid;
-  assign c_row_o     = wr_op.row;
-  assign c_lane_en_o = wr_op.lane_en;
-  assign c_data_o    = comb_row;
 
   // ===========================================================================
   // Context load
@@ -295,11 +326,15 @@ module erw_harq
   // Assertions
   // ===========================================================================
 
-  `ERW_ASSERT(a_write_row_range, accept && w_q32_i |-> w_lane_en_i[LANES-1:1] == '0)
-  `ERW_ASSERT(a_load_other_proc, ld_read && accept |-> w_proc_i != ld_proc_q)
+  for (genvar k = 0; k < 2; k++) begin : g_port_assert
+    `ERW_ASSERT(a_write_lanes, accept[k] && w_q32_i |-> w_lane_en_i[k][LANES-1:1] == '0)
+    `ERW_ASSERT(a_load_other_proc, ld_read && accept[k] |-> w_proc_i != ld_proc_q)
+    `ERW_ASSERT(a_comb_in_order, comb_valid[k] == wr_op[k].valid)
+    `ERW_ASSERT_HANDSHAKE(a_w_hold, w_valid_i[k], w_ready_o[k],
+                          {w_proc_i, w_q32_i, w_row_i[k], w_lane_en_i[k], w_add_i[k], w_data_i[k]})
+  end
+
   `ERW_ASSERT(a_start_idle, ld_start_i |-> !ld_busy_q)
-  `ERW_ASSERT(a_comb_in_order, comb_valid == wr_op.valid)
-  `ERW_ASSERT_HANDSHAKE(a_w_hold, w_valid_i, w_ready_o,
-                        {w_proc_i, w_q32_i, w_row_i, w_lane_en_i, w_add_i, w_data_i})
+  `ERW_ASSERT(a_ports_apart, &accept |-> w_row_i[0][MSEL_W-1:0] != w_row_i[1][MSEL_W-1:0])
 
 endmodule

@@ -16,18 +16,18 @@ module tb;
   // Design under test
   // ===========================================================================
 
-  logic                                   w_valid;
-  logic                                   w_ready;
+  logic [1:0]                             w_valid;
+  logic [1:0]                             w_ready;
   logic [PROC_W-1:0]                      w_proc;
   logic                                   w_q32;
-  logic [HARQ_ROW_AW-1:0]                 w_row;
-  logic [LANES-1:0]                       w_lane_en;
-  logic [LANES-1:0]                       w_add;
-  logic [HARQ_ROW_W-1:0]                  w_data;
-  logic                                   c_valid;
-  logic [HARQ_ROW_AW-1:0]                 c_row;
-  logic [LANES-1:0]                       c_lane_en;
-  logic [HARQ_ROW_W-1:0]                  c_data;
+  logic [1:0][HARQ_ROW_AW-1:0]            w_row;
+  logic [1:0][LANES-1:0]                  w_lane_en;
+  logic [1:0][LANES-1:0]                  w_add;
+  logic [1:0][HARQ_ROW_W-1:0]             w_data;
+  logic [1:0]                             c_valid;
+  logic [1:0][HARQ_ROW_AW-1:0]            c_row;
+  logic [1:0][LANES-1:0]                  c_lane_en;
+  logic [1:0][HARQ_ROW_W-1:0]             c_data;
   logic                                   ld_start;
   logic [PROC_W-1:0]                      ld_proc;
   logic [HARQ_ROW_AW:0]                   ld_rows;
@@ -89,8 +89,8 @@ module tb;
   typedef int unsigned cost_vec_t[];
 
   logic [HARQ_ROW_W-1:0] model_mem[NUM_PROC][HARQ_ROWS];
-  logic [HARQ_ROW_W-1:0] expect_q[$];
-  logic [HARQ_ROW_AW-1:0] expect_row_q[$];
+  logic [HARQ_ROW_W-1:0] expect_q[2][$];
+  logic [HARQ_ROW_AW-1:0] expect_row_q[2][$];
 
   int errors = 0;
   int checks = 0;
@@ -197,36 +197,73 @@ module tb;
                            input logic [7:0] lane_en, input logic [7:0] add,
                            input logic [HARQ_ROW_W-1:0] data);
     @(negedge clk_i);
-    w_valid   = 1'b1;
-    w_proc    = PROC_W'(proc);
-    w_q32     = q32;
-    w_row     = HARQ_ROW_AW'(row);
-    w_lane_en = lane_en;
-    w_add     = add;
-    w_data    = data;
+    w_valid[0]   = 1'b1;
+    w_proc       = PROC_W'(proc);
+    w_q32        = q32;
+    w_row[0]     = HARQ_ROW_AW'(row);
+    w_lane_en[0] = lane_en;
+    w_add[0]     = add;
+    w_data[0]    = data;
     @(posedge clk_i);
-    while (!w_ready) @(posedge clk_i);
-    expect_q.push_back(model_write(proc, q32, row, lane_en, add, data));
-    expect_row_q.push_back(HARQ_ROW_AW'(row));
+    while (!w_ready[0]) @(posedge clk_i);
+    expect_q[0].push_back(model_write(proc, q32, row, lane_en, add, data));
+    expect_row_q[0].push_back(HARQ_ROW_AW'(row));
     @(negedge clk_i);
-    w_valid = 1'b0;
+    w_valid[0] = 1'b0;
   endtask
 
-  // Context output in write order
+  // Two rows offered together, called at a falling edge. Port 0 is taken
+  // first when both go at once.
+  task automatic write_pair(input int proc, input int row0, input int row1, input bit q32);
+    logic [1:0] pending;
+    int rows[2];
+    logic [7:0] lane_en[2];
+    logic [7:0] add[2];
+    rows = '{row0, row1};
+    w_proc = PROC_W'(proc);
+    w_q32  = q32;
+    for (int k = 0; k < 2; k++) begin
+      lane_en[k]   = q32 ? 8'h01 : 8'($urandom_range(1, 255));
+      add[k]       = q32 ? 8'($urandom_range(1)) : 8'($urandom_range(255));
+      w_valid[k]   = 1'b1;
+      w_row[k]     = HARQ_ROW_AW'(rows[k]);
+      w_lane_en[k] = lane_en[k];
+      w_add[k]     = add[k];
+      w_data[k]    = rand_row(q32, 1'b1);
+    end
+    pending = 2'b11;
+    while (pending != '0) begin
+      @(posedge clk_i);
+      for (int k = 0; k < 2; k++) begin
+        if (pending[k] && w_ready[k]) begin
+          expect_q[k].push_back(model_write(proc, q32, rows[k], lane_en[k], add[k], w_data[k]));
+          expect_row_q[k].push_back(HARQ_ROW_AW'(rows[k]));
+          pending[k] = 1'b0;
+        end
+      end
+      @(negedge clk_i);
+      w_valid = pending;
+    end
+  endtask
+
+  // Context output in write order on each port
   always @(posedge clk_i) begin
-    if (rst_ni && c_valid) begin
-      checks++;
-      if (expect_q.size() == 0) begin
-        errors++;
-        $display("[%0t] context row without a write", $time);
-      end else begin
-        logic [HARQ_ROW_W-1:0] exp_data;
-        logic [HARQ_ROW_AW-1:0] exp_row;
-        exp_data = expect_q.pop_front();
-        exp_row  = expect_row_q.pop_front();
-        if (c_data !== exp_data || c_row !== exp_row) begin
+    for (int k = 0; k < 2; k++) begin
+      if (rst_ni && c_valid[k]) begin
+        checks++;
+        if (expect_q[k].size() == 0) begin
           errors++;
-          $display("[%0t] row %0d: got %h, expected %h", $time, c_row, c_data, exp_data);
+          $display("[%0t] context row without a write on port %0d", $time, k);
+        end else begin
+          logic [HARQ_ROW_W-1:0] exp_data;
+          logic [HARQ_ROW_AW-1:0] exp_row;
+          exp_data = expect_q[k].pop_front();
+          exp_row  = expect_row_q[k].pop_front();
+          if (c_data[k] !== exp_data || c_row[k] !== exp_row) begin
+            errors++;
+            $display("[%0t] port %0d row %0d: got %h, expected %h", $time, k, c_row[k],
+                     c_data[k], exp_data);
+          end
         end
       end
     end
@@ -315,6 +352,29 @@ module tb;
     load_check(proc, 64);
   endtask
 
+  // Both ports busy, rows from a small window so that they collide
+  int pair_cycles;
+
+  task automatic test_dual(input int proc, input bit q32);
+    int start;
+    fill(proc, q32, 32, 1'b0);
+    drain();
+    @(negedge clk_i);
+    start = $time;
+    for (int i = 0; i < 150; i++) begin
+      int row0;
+      row0 = (2 * i) % 32;
+      if (i % 7 == 6) begin
+        write_pair(proc, $urandom_range(31), $urandom_range(31), q32);
+      end else begin
+        write_pair(proc, row0, row0 + 1, q32);
+      end
+    end
+    pair_cycles = ($time - start) / 2;
+    drain();
+    load_check(proc, 32);
+  endtask
+
   // Repeated large costs never wrap
   task automatic test_saturation(input int proc);
     logic [HARQ_ROW_W-1:0] row;
@@ -391,7 +451,7 @@ module tb;
   // ===========================================================================
 
   initial begin
-    w_valid   = 1'b0;
+    w_valid   = '0;
     w_proc    = '0;
     w_q32     = 1'b0;
     w_row     = '0;
@@ -418,6 +478,9 @@ module tb;
     test_combine(1'b1, 1'b1, 7, 40, 200);
     test_saturation(4);
     test_stream(6);
+    test_dual(3, 1'b0);
+    $display("150 row pairs on two ports: %0d cycles", pair_cycles);
+    test_dual(2, 1'b1);
 
     // Team GF(4) code: 3,888 symbols in 486 rows at 1,024 bits per cycle
     fill(5, 1'b0, 486, 1'b0);
@@ -430,9 +493,9 @@ module tb;
     end
 
     drain();
-    if (expect_q.size() != 0) begin
+    if (expect_q[0].size() != 0 || expect_q[1].size() != 0) begin
       errors++;
-      $display("%0d context rows missing", expect_q.size());
+      $display("context rows missing");
     end
     $display("%0d checks, %0d errors", checks, errors);
     if (errors == 0) begin
