@@ -46,8 +46,9 @@ module erw_harq
 );
 
   // Read in cycle 0, stored row back in cycle 1, four combine stages, write
-  // in cycle WR_LAT. A row in flight is not read again before its write, and
-  // port 1 never passes port 0, so rows are written in port order.
+  // in cycle WR_LAT. A row in flight is read again only for other lanes, and
+  // its later write takes those lanes from the newest write of the row. Port 1
+  // never passes port 0, so rows are written in port order.
   localparam int WR_LAT = 5;
   localparam int MSEL_W = $clog2(HARQ_MACROS);
 
@@ -85,7 +86,10 @@ module erw_harq
       macro_busy[k] = 1'b0;
       for (int j = 0; j < 2; j++) begin
         for (int d = 1; d < WR_LAT; d++) begin
-          if (op_q[j][d].valid && op_q[j][d].row == w_row_i[k]) row_busy[k] = 1'b1;
+          if (op_q[j][d].valid && op_q[j][d].row == w_row_i[k] &&
+              (w_q32_i || (op_q[j][d].lane_en & w_lane_en_i[k]) != '0)) begin
+            row_busy[k] = 1'b1;
+          end
         end
         if (wr_op[j].valid && wr_op[j].row[MSEL_W-1:0] == w_row_i[k][MSEL_W-1:0]) begin
           macro_busy[k] = 1'b1;
@@ -127,6 +131,55 @@ module erw_harq
   end
 
   // ===========================================================================
+  // Recent writes
+  // ===========================================================================
+
+  logic [1:0][HARQ_ROW_W-1:0]               comb_row;
+  logic [1:0]                               comb_valid;
+  logic [WR_LAT-1:0][1:0]                   hist_valid_q;
+  logic [WR_LAT-1:0][1:0][HARQ_ROW_AW-1:0]  hist_row_q;
+  logic [WR_LAT-1:0][1:0][HARQ_ROW_W-1:0]   hist_data_q;
+  logic [1:0][HARQ_ROW_W-1:0]               wr_data;
+
+  // Lanes outside a GF(4) write come from the newest earlier write of the row
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      logic [HARQ_ROW_W-1:0] newest;
+      logic                  found;
+      newest = comb_row[k];
+      found  = 1'b0;
+      for (int d = 0; d < WR_LAT; d++) begin
+        for (int j = 1; j >= 0; j--) begin
+          if (!found && hist_valid_q[d][j] && hist_row_q[d][j] == wr_op[k].row) begin
+            newest = hist_data_q[d][j];
+            found  = 1'b1;
+          end
+        end
+      end
+      wr_data[k] = comb_row[k];
+      if (!wr_op[k].q32) begin
+        for (int l = 0; l < LANES; l++) begin
+          if (!wr_op[k].lane_en[l]) wr_data[k][l*SYM4_W+:SYM4_W] = newest[l*SYM4_W+:SYM4_W];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hist_valid_q <= '0;
+      hist_row_q   <= '0;
+    end else begin
+      hist_valid_q <= {hist_valid_q[WR_LAT-2:0], comb_valid};
+      hist_row_q   <= {hist_row_q[WR_LAT-2:0], wr_op[1].row, wr_op[0].row};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    hist_data_q <= {hist_data_q[WR_LAT-2:0], wr_data[1], wr_data[0]};
+  end
+
+  // ===========================================================================
   // Process macros
   // ===========================================================================
 
@@ -134,8 +187,6 @@ module erw_harq
   logic [HARQ_MACRO_AW-1:0]                             ld_group_q;
   logic [PROC_W-1:0]                                    ld_proc_q;
   logic [NUM_PROC-1:0][HARQ_MACROS-1:0][HARQ_ROW_W-1:0] rdata;
-  logic [1:0][HARQ_ROW_W-1:0]                           comb_row;
-  logic [1:0]                                           comb_valid;
 
   for (genvar p = 0; p < NUM_PROC; p++) begin : g_proc
     for (genvar m = 0; m < HARQ_MACROS; m++) begin : g_macro
@@ -155,7 +206,7 @@ module erw_harq
 
       assign ld_hit = ld_read && ld_proc_q == PROC_W'(p);
       assign en     = |wr_hit || |rd_hit || ld_hit;
-      assign wdata  = wr_hit[1] ? comb_row[1] : comb_row[0];
+      assign wdata  = wr_hit[1] ? wr_data[1] : wr_data[0];
 
       always_comb begin
         if (wr_hit[0]) begin
@@ -229,7 +280,7 @@ module erw_harq
     assign c_valid_o[k]   = comb_valid[k];
     assign c_row_o[k]     = wr_op[k].row;
     assign c_lane_en_o[k] = wr_op[k].lane_en;
-    assign c_data_o[k]    = comb_row[k];
+    assign c_data_o[k]    = wr_data[k];
   end
 
   // ===========================================================================

@@ -77,14 +77,16 @@ package erw_pkg;
   // HARQ processes
   // ===========================================================================
 
-  // A row holds eight GF(4) symbols (one bank word) or one GF(32) symbol
+  // A row holds eight GF(4) symbols (one bank word) or one GF(32) symbol.
+  // Eight macros per process leave room for a read and a write of every row
+  // that both intake ports touch in a cycle.
   localparam int NUM_PROC      = 8;
   localparam int PROC_W        = 3;
   localparam int HARQ_ROW_W    = 256;
   localparam int HARQ_ROWS     = 1024;
   localparam int HARQ_ROW_AW   = 10;
-  localparam int HARQ_MACROS   = 4;
-  localparam int HARQ_MACRO_AW = 8;
+  localparam int HARQ_MACROS   = 8;
+  localparam int HARQ_MACRO_AW = 7;
 
   // ===========================================================================
   // Number formats

@@ -214,7 +214,8 @@ module tb;
 
   // Two rows offered together, called at a falling edge. Port 0 is taken
   // first when both go at once.
-  task automatic write_pair(input int proc, input int row0, input int row1, input bit q32);
+  task automatic write_pair(input int proc, input int row0, input int row1, input bit q32,
+                            input int lanes0 = -1, input int lanes1 = -1);
     logic [1:0] pending;
     int rows[2];
     logic [7:0] lane_en[2];
@@ -224,6 +225,8 @@ module tb;
     w_q32  = q32;
     for (int k = 0; k < 2; k++) begin
       lane_en[k]   = q32 ? 8'h01 : 8'($urandom_range(1, 255));
+      if (!q32 && k == 0 && lanes0 >= 0) lane_en[k] = 8'(lanes0);
+      if (!q32 && k == 1 && lanes1 >= 0) lane_en[k] = 8'(lanes1);
       add[k]       = q32 ? 8'($urandom_range(1)) : 8'($urandom_range(255));
       w_valid[k]   = 1'b1;
       w_row[k]     = HARQ_ROW_AW'(rows[k]);
@@ -375,6 +378,24 @@ module tb;
     load_check(proc, 32);
   endtask
 
+  // Chunks of eight symbols that start at lane 5 split every word over two
+  // cycles, which must not slow the stream
+  int split_cycles;
+
+  task automatic test_split(input int proc);
+    int start;
+    fill(proc, 1'b0, 64, 1'b0);
+    drain();
+    @(negedge clk_i);
+    start = $time;
+    for (int i = 0; i < 60; i++) begin
+      write_pair(proc, i, i + 1, 1'b0, 8'hE0, 8'h1F);
+    end
+    split_cycles = ($time - start) / 2;
+    drain();
+    load_check(proc, 64);
+  endtask
+
   // Repeated large costs never wrap
   task automatic test_saturation(input int proc);
     logic [HARQ_ROW_W-1:0] row;
@@ -481,6 +502,12 @@ module tb;
     test_dual(3, 1'b0);
     $display("150 row pairs on two ports: %0d cycles", pair_cycles);
     test_dual(2, 1'b1);
+    test_split(1);
+    $display("60 split row pairs: %0d cycles", split_cycles);
+    if (split_cycles > 64) begin
+      errors++;
+      $display("split words stall the stream");
+    end
 
     // Team GF(4) code: 3,888 symbols in 486 rows at 1,024 bits per cycle
     fill(5, 1'b0, 486, 1'b0);
