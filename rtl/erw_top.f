@@ -16,6 +16,10 @@ rtl/erw_llrin.sv
 rtl/erw_qmem.sv
 rtl/erw_c2v.sv
 rtl/erw_cnu.sv
+rtl/erw_cnu32_v2c.sv
+rtl/erw_cnu32_cfg.sv
+rtl/erw_cnu32_upd.sv
+rtl/erw_cnu32.sv
 rtl/erw_sched.sv
 rtl/erw_out.sv
 rtl/erw_top.sv

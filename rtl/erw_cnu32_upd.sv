@@ -1,0 +1,180 @@
+// =============================================================================
+// erw_cnu32_upd.sv : GF(32) output select and APP update
+// =============================================================================
+
+`include "erw_assert.svh"
+
+module erw_cnu32_upd
+  import erw_pkg::*;
+(
+  input logic clk_i,
+  input logic rst_ni,
+
+  input logic                                       valid_i,
+  input logic [BEAT_W-1:0]                          beat_i,
+  input logic [COLS_PER_BEAT-1:0]                   col_en_i,
+  input logic [COLS_PER_BEAT-1:0][GF32_W-1:0]       zin_i,
+  input logic [COLS_PER_BEAT-1:0][Q32-1:0][COST_W-1:0] v8_i,
+
+  // Record of the check, offset already applied to the select values
+  input c2v_row_t [ROWS32-1:0]                      row_i,
+  input logic [ROWS32-1:0][2:0][C2V_W-1:0]          clamp_i,
+  input logic [COLS_PER_BEAT-1:0][GF32_W-1:0]       zp_i,
+  input logic [GF32_W-1:0]                          beta_i,
+
+  output cnu_app32_t                                app_o,
+  output logic                                      changed_o
+);
+
+  // ===========================================================================
+  // Local formats
+  // ===========================================================================
+
+  localparam int COLS   = COLS_PER_BEAT;
+  localparam int NORM_W = COST_W + 1;
+
+  typedef logic [NORM_W-1:0] norm_t;
+  typedef logic [GF32_W-1:0] elem_t;
+
+  typedef struct packed {
+    norm_t value;
+    elem_t arg;
+  } arg_min_t;
+
+  // Lower elements sit in lo, so ties keep the lowest index
+  function automatic arg_min_t arg_min(input arg_min_t lo, input arg_min_t hi);
+    return (hi.value < lo.value) ? hi : lo;
+  endfunction
+
+  // ===========================================================================
+  // Stage 1: output select, normal domain, APP sum, first minimum level
+  // ===========================================================================
+
+  norm_t    [COLS-1:0][Q32-1:0]   app_sum;
+  arg_min_t [COLS-1:0][Q32/2-1:0] level1;
+
+  always_comb begin
+    for (int k = 0; k < COLS; k++) begin
+      logic [Q32-1:0][C2V_W-1:0] dv;
+      logic [COL_W-1:0]          col;
+      logic                      deviates;
+      elem_t                     base;
+      col   = {beat_i, LANE_W'(k)};
+      dv[0] = '0;
+      for (int e = 1; e < Q32; e++) begin
+        deviates = (row_i[e-1].dev0_valid && row_i[e-1].dev0_col == col) ||
+                   (row_i[e-1].dev1_valid && row_i[e-1].dev1_col == col);
+        if (!deviates) begin
+          dv[e] = clamp_i[e-1][0];
+        end else if (row_i[e-1].idx1 == col) begin
+          dv[e] = clamp_i[e-1][2];
+        end else begin
+          dv[e] = clamp_i[e-1][1];
+        end
+      end
+      base = beta_i ^ zp_i[k];
+      for (int a = 0; a < Q32; a++) begin
+        app_sum[k][a] = norm_t'(v8_i[k][a]) + norm_t'(dv[elem_t'(a)^base]);
+      end
+      for (int i = 0; i < Q32 / 2; i++) begin
+        level1[k][i] = arg_min('{app_sum[k][2*i], elem_t'(2 * i)},
+                               '{app_sum[k][2*i+1], elem_t'(2 * i + 1)});
+      end
+    end
+  end
+
+  norm_t    [COLS-1:0][Q32-1:0]    app_sum1_q;
+  arg_min_t [COLS-1:0][Q32/2-1:0]  level1_q;
+  logic     [COLS-1:0]             col_en1_q;
+  logic     [COLS-1:0][GF32_W-1:0] zin1_q;
+  logic     [BEAT_W-1:0]           beat1_q;
+  logic                            valid1_q;
+
+  always_ff @(posedge clk_i) begin
+    app_sum1_q <= app_sum;
+    level1_q   <= level1;
+    col_en1_q  <= col_en_i;
+    zin1_q     <= zin_i;
+    beat1_q    <= beat_i;
+  end
+
+  // ===========================================================================
+  // Stage 2: minimum levels two to four
+  // ===========================================================================
+
+  arg_min_t [COLS-1:0][1:0] level4;
+
+  always_comb begin
+    for (int k = 0; k < COLS; k++) begin
+      arg_min_t [7:0] level2;
+      arg_min_t [3:0] level3;
+      for (int i = 0; i < 8; i++) level2[i] = arg_min(level1_q[k][2*i], level1_q[k][2*i+1]);
+      for (int i = 0; i < 4; i++) level3[i] = arg_min(level2[2*i], level2[2*i+1]);
+      for (int i = 0; i < 2; i++) level4[k][i] = arg_min(level3[2*i], level3[2*i+1]);
+    end
+  end
+
+  norm_t    [COLS-1:0][Q32-1:0]    app_sum2_q;
+  arg_min_t [COLS-1:0][1:0]        level4_q;
+  logic     [COLS-1:0]             col_en2_q;
+  logic     [COLS-1:0][GF32_W-1:0] zin2_q;
+  logic     [BEAT_W-1:0]           beat2_q;
+  logic                            valid2_q;
+
+  always_ff @(posedge clk_i) begin
+    app_sum2_q <= app_sum1_q;
+    level4_q   <= level4;
+    col_en2_q  <= col_en1_q;
+    zin2_q     <= zin1_q;
+    beat2_q    <= beat1_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid1_q <= 1'b0;
+      valid2_q <= 1'b0;
+    end else begin
+      valid1_q <= valid_i;
+      valid2_q <= valid1_q;
+    end
+  end
+
+  // ===========================================================================
+  // Stage 3: hard decision, APP deltas, changed flag
+  // ===========================================================================
+
+  cnu_app32_t app_new;
+  logic       changed;
+
+  always_comb begin
+    changed = 1'b0;
+    app_new = '0;
+    for (int k = 0; k < COLS; k++) begin
+      arg_min_t best;
+      norm_t    diff;
+      best = arg_min(level4_q[k][0], level4_q[k][1]);
+      diff = '0;
+      if (col_en2_q[k]) begin
+        app_new[k][COST_W-1:0] = cost_t'(best.arg);
+        for (int e = 1; e < Q32; e++) begin
+          diff = app_sum2_q[k][best.arg^elem_t'(e)] - best.value;
+          app_new[k][COST_W*e+:COST_W] = (diff > norm_t'(COST_MAX)) ? COST_MAX : diff[COST_W-1:0];
+        end
+        if (best.arg != zin2_q[k]) changed = 1'b1;
+      end
+    end
+  end
+
+  // The flag collects over the beats of a check and is complete on beat 3
+  logic changed_q;
+
+  always_ff @(posedge clk_i) begin
+    if (valid2_q) begin
+      changed_q <= changed || (beat2_q != '0 && changed_q);
+    end
+    app_o <= app_new;
+  end
+
+  assign changed_o = changed_q;
+
+endmodule
