@@ -70,6 +70,7 @@ clean:
 
 include dv/unit/cnu_smoke/cnu_smoke.mk
 include dv/unit/cnu/cnu.mk
+include dv/unit/cnu32/cnu32.mk
 include dv/unit/qmem/qmem.mk
 include dv/unit/csr/csr.mk
 include dv/unit/jobq/jobq.mk
@@ -86,7 +87,7 @@ test-llrin:
 formal-streams:
 	$(MAKE) -C dv/unit/llrin formal BUILD=$(abspath $(BUILD))/unit/llrin
 
-UNIT_TESTS = cnu-smoke test-cnu test-qmem test-csr test-jobq unit-sched test-llrin sim-cnu-fill
+UNIT_TESTS = cnu-smoke test-cnu test-cnu32 test-qmem test-csr test-jobq unit-sched test-llrin sim-cnu-fill
 
 # =============================================================================
 # Top-level tests: hand-written cases and cases made by the model
@@ -168,6 +169,7 @@ coverage-run: $(STIM_DIR)/default/.done
 UNIT            ?= erw_cnu
 SYNTH_EXTRA_erw_qmem = rtl/erw_app_array.sv
 SYNTH_EXTRA_erw_c2v  = rtl/erw_rf_1r1w.sv
+SYNTH_EXTRA_erw_cnu32 = rtl/erw_rf_1r1w.sv
 
 .PHONY: synth-unit
 
