@@ -132,6 +132,7 @@ lint-build:
 	$(VERILATOR) --lint-only -Wno-fatal -Wno-lint -Wno-style -f $(FLIST_default) --top-module erw_top
 
 mutant-cnu: test-cnu-sim
+mutant-cnu32: test-cnu32-sim
 mutant-qmem: test-qmem-sim-default
 mutant-csr: test-csr-sim-default
 mutant-jobq: test-jobq-sim
