@@ -10,25 +10,25 @@ module erw_cnu32_cfg
   input logic clk_i,
   input logic rst_ni,
 
-  input logic                                     valid_i,
-  input logic [BEAT_W-1:0]                        beat_i,
-  input logic                                     bank_i,
-  input logic [COLS_PER_BEAT-1:0]                 col_en_i,
-  input logic                                     nc2_i,
-  input logic [OFFSET_W-1:0]                      offset_i,
+  input logic                                            valid_i,
+  input logic [BEAT_W-1:0]                               beat_i,
+  input logic                                            bank_i,
+  input logic [COLS_PER_BEAT-1:0]                        col_en_i,
+  input logic                                            nc2_i,
+  input logic [OFFSET_W-1:0]                             offset_i,
   input logic [COLS_PER_BEAT-1:0][ROWS32-1:0][C2V_W-1:0] delta_i,
 
   // First configuration cycle of a check
-  output logic                                    copy_o,
-  output logic                                    copy_bank_o,
+  output logic                                           copy_o,
+  output logic                                           copy_bank_o,
 
   // One group of eight delta rows per cycle, rows 8 * group_o + slot + 1
-  output logic                                    group_valid_o,
-  output logic                                    group_bank_o,
-  output logic [BEAT_W-1:0]                       group_o,
-  output logic [COLS_PER_BEAT-1:0]                row_we_o,
-  output c2v_row_t [COLS_PER_BEAT-1:0]            row_o,
-  output logic [COLS_PER_BEAT-1:0][2:0][C2V_W-1:0] clamp_o
+  output logic                                           group_valid_o,
+  output logic                                           group_bank_o,
+  output logic [BEAT_W-1:0]                              group_o,
+  output logic [COLS_PER_BEAT-1:0]                       row_we_o,
+  output c2v_row_t [COLS_PER_BEAT-1:0]                   row_o,
+  output logic [COLS_PER_BEAT-1:0][2:0][C2V_W-1:0]       clamp_o
 );
 
   // ===========================================================================
