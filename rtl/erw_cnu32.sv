@@ -172,14 +172,14 @@ module erw_cnu32
   // Row minima and configuration
   // ===========================================================================
 
-  logic                                   copy;
-  logic                                   copy_bank;
-  logic                                   group_valid;
-  logic                                   group_bank;
-  logic [BEAT_W-1:0]                      group;
-  logic [COLS-1:0]                        row_we;
-  c2v_row_t [COLS-1:0]                    group_row;
-  logic [COLS-1:0][2:0][C2V_W-1:0]        group_clamp;
+  logic                            copy;
+  logic                            copy_bank;
+  logic                            group_valid;
+  logic                            group_bank;
+  logic [BEAT_W-1:0]               group;
+  logic [COLS-1:0]                 row_we;
+  c2v_row_t [COLS-1:0]             group_row;
+  logic [COLS-1:0][2:0][C2V_W-1:0] group_clamp;
 
   erw_cnu32_cfg u_cfg (
     .clk_i        (clk_i),
@@ -207,12 +207,11 @@ module erw_cnu32
 
   // Collected one stage after the row minima, so that the last beat lands
   // in the cycle its configuration starts and is copied then.
-  zcol_t                        zp_q;
+  zcol_t                           zp_q;
   logic [MAX_COLS-1:0][GF32_W-1:0] zp_acc_q;
-  logic [GF32_W-1:0]            beta_acc_q;
-  logic [GF32_W-1:0]            synd_acc_q;
-
-  logic [GF32_W-1:0] beat_beta;
+  logic [GF32_W-1:0]               beta_acc_q;
+  logic [GF32_W-1:0]               synd_acc_q;
+  logic [GF32_W-1:0]               beat_beta;
 
   always_comb begin
     beat_beta = '0;

@@ -72,6 +72,8 @@ module tb_cnu32;
   int                 failed;
   int                 shown;
   int                 back_to_back;
+  int                 dropped;
+  int                 reset_at;
   int                 issue_cycle[BEATS32*MaxCheck];
 
   initial begin
@@ -185,6 +187,7 @@ module tb_cnu32;
           $display("out_valid_o not low in reset");
           failed++;
         end
+        check_ok = 1'b1;
       end else if (out_valid === 1'b1) begin
         if (out_beats >= BEATS32 * issued) begin
           $display("output without input at cycle %0d", cycle);
@@ -235,6 +238,8 @@ module tb_cnu32;
     failed       = 0;
     shown        = 0;
     back_to_back = 0;
+    dropped      = 0;
+    reset_at     = count / 2;
     rst_ni       = 1'b0;
     drive_idle();
     repeat (4) @(negedge clk_i);
@@ -243,7 +248,7 @@ module tb_cnu32;
 
     // Checks go back to back, or after a gap of one to nine idle cycles
     while (issued < count) begin
-      if ($urandom_range(99) < gap_pct) begin
+      if (issued != reset_at + 1 && $urandom_range(99) < gap_pct) begin
         repeat ($urandom_range(9, 1)) begin
           drive_idle();
           @(negedge clk_i);
@@ -255,8 +260,21 @@ module tb_cnu32;
         {ctl, app_in, c2v_in} = in_mem[BEATS32*issued+b];
         issue_cycle[BEATS32*issued+b] = cycle;
         @(negedge clk_i);
+        if (issued == reset_at && b == 1) break;
       end
       issued++;
+
+      // Reset in the middle of a check. Every check still in the pipeline is
+      // lost, and the next one starts in the first cycle after the reset.
+      if (issued - 1 == reset_at) begin
+        drive_idle();
+        rst_ni = 1'b0;
+        dropped += issued - out_check;
+        out_check = issued;
+        out_beats = BEATS32 * issued;
+        repeat (3) @(negedge clk_i);
+        rst_ni = 1'b1;
+      end
     end
     drive_idle();
     repeat (CNU32_LAT + 4) @(negedge clk_i);
@@ -265,8 +283,11 @@ module tb_cnu32;
       $display("%0d checks missing", count - out_check);
       failed += count - out_check;
     end
-    $display("%0d checks passed, %0d failed, %0d back to back", passed, failed, back_to_back);
+    $display("%0d checks passed, %0d failed, %0d back to back, %0d dropped by a reset",
+             passed, failed, back_to_back, dropped);
     if (back_to_back == 0) $fatal(1, "no back-to-back checks");
+    if (passed + dropped != count) $fatal(1, "%0d checks not accounted for",
+                                          count - passed - dropped);
     if (failed != 0) $fatal(1, "GF(32) check-node unit mismatches");
     $finish;
   end
