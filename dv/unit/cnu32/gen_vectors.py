@@ -208,8 +208,9 @@ def decode_checks(rng, count):
         nc = rng.choice([1, 2])
         offset = rng.choice([0, 1, 2, 4])
 
+        # Sample so that second-iteration checks, with regenerated old C2V, are kept too
         def keep(columns, perm, old, nc, offset, result):
-            if len(found) >= count:
+            if len(found) >= count or rng.random() < 0.6:
                 return
             app = {}
             c2v = {}
@@ -217,7 +218,8 @@ def decode_checks(rng, count):
                 app[p] = (z, to_deltas(z, u))
                 c2v[p] = vec
             fill_junk(rng, app, c2v)
-            found.append(Check(columns, nc, offset, app, c2v, "decoded"))
+            kind = "decoded_later" if any(any(vec) for vec in old) else "decoded_first"
+            found.append(Check(columns, nc, offset, app, c2v, kind))
 
         decode(code, recover(code, frame, 0, 0, 0), nc, 2, True, offset, trace=keep)
     return found[:count]
