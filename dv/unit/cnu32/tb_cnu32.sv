@@ -119,11 +119,17 @@ module tb_cnu32;
       ok = 1'b0;
     end
 
-    // APP of the beat's present columns
+    // APP of the beat's columns, zero where absent
     for (int k = 0; k < COLS_PER_BEAT; k++) begin
       int p;
       p = COLS_PER_BEAT * beat + k;
-      if (!col_en[p]) continue;
+      if (!col_en[p]) begin
+        if (app_out[k] !== '0) begin
+          report(index, $sformatf("absent column %0d app %h, expected zero", p, app_out[k]));
+          ok = 1'b0;
+        end
+        continue;
+      end
       if (app_out[k] !== app_all[SYM32_W*p+:SYM32_W]) begin
         report(index, $sformatf("column %0d app %h, expected %h", p, app_out[k],
                                 app_all[SYM32_W*p+:SYM32_W]));
