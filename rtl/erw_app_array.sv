@@ -18,6 +18,7 @@ module erw_app_array
   // ---------------------------------------------------------------------------
   // Decode write, one slot vector into words w and w2 of every bank
   // ---------------------------------------------------------------------------
+  input  logic                                      wr_q32_i,
   input  logic [MAX_COLS-1:0][WORD_W-1:0]           wr_word_i,
   input  logic [MAX_COLS-1:0][WORD_W-1:0]           wr_word2_i,
   input  logic [MAX_COLS-1:0][LANES-1:0]            wr_en_i,
@@ -28,6 +29,7 @@ module erw_app_array
   // Word writes and reads
   // ---------------------------------------------------------------------------
   input  logic [1:0]                                ld_valid_i,
+  input  logic                                      ld_q32_i,
   input  logic [1:0][COL_W-1:0]                     ld_bank_i,
   input  logic [1:0][WORD_W-1:0]                    ld_word_i,
   input  logic [1:0][LANES-1:0]                     ld_lane_en_i,
@@ -44,9 +46,82 @@ module erw_app_array
   output logic [MAX_Z-1:0][GF_W-1:0]                hd_o
 );
 
-  // Writes use constant indexes only, so synthesis builds flops and no memory.
-  // Only the GF(4) part of a slot is kept until the GF(32) datapath exists.
-  logic [APP_SLOT_W-1:0] mem_q[MAX_COLS][BANK_WORDS][LANES];
+  // A bank is ROWS rows of eight 32-bit cells. Row r is GF(4) word r and,
+  // with GF(32) built, also chunk r / WORDS32 of GF(32) word r mod WORDS32,
+  // so byte 0 of every symbol (its hard decision) sits where both fields
+  // expect it.
+  localparam int WORDS32 = MAX_Z32 / LANES;
+  localparam int WORD32_W = $clog2(WORDS32);
+  localparam int CHUNKS  = SYM_W / APP_SLOT_W;
+  localparam int ROWS    = HAS_GF32 ? CHUNKS * WORDS32 : BANK_WORDS;
+  localparam int GROUPS  = ROWS / WORDS32;
+
+  // Writes use constant indexes only, so synthesis builds flops and no memory
+  logic [APP_SLOT_W-1:0] mem_q[MAX_COLS][ROWS][LANES];
+
+  // ===========================================================================
+  // Row hits and cell data of every write source
+  // ===========================================================================
+
+  logic [1:0][ROWS-1:0]                             ld_row;
+  logic [1:0][LANES-1:0][GROUPS-1:0][APP_SLOT_W-1:0] ld_cell;
+  logic [MAX_COLS-1:0][ROWS-1:0]                    wr_row;
+  logic [MAX_COLS-1:0][ROWS-1:0]                    wr_row2;
+  logic [MAX_COLS-1:0][LANES-1:0][GROUPS-1:0][APP_SLOT_W-1:0] wr_cell;
+
+  if (HAS_GF32) begin : g_write32
+    always_comb begin
+      for (int row = 0; row < ROWS; row++) begin
+        for (int port = 0; port < 2; port++) begin
+          ld_row[port][row] = ld_q32_i ? (ld_word_i[port] == WORD_W'(row % WORDS32))
+                                       : (ld_word_i[port] == WORD_W'(row));
+        end
+        for (int bank = 0; bank < MAX_COLS; bank++) begin
+          wr_row[bank][row]  = wr_q32_i ? (wr_word_i[bank] == WORD_W'(row % WORDS32))
+                                        : (wr_word_i[bank] == WORD_W'(row));
+          wr_row2[bank][row] = wr_q32_i ? (wr_word2_i[bank] == WORD_W'(row % WORDS32))
+                                        : (wr_word2_i[bank] == WORD_W'(row));
+        end
+      end
+      for (int group = 0; group < GROUPS; group++) begin
+        for (int slot = 0; slot < LANES; slot++) begin
+          for (int port = 0; port < 2; port++) begin
+            ld_cell[port][slot][group] =
+                ld_data_i[port][slot][APP_SLOT_W*(ld_q32_i ? group : 0)+:APP_SLOT_W];
+          end
+          for (int bank = 0; bank < MAX_COLS; bank++) begin
+            wr_cell[bank][slot][group] =
+                wr_data_i[bank][slot][APP_SLOT_W*(wr_q32_i ? group : 0)+:APP_SLOT_W];
+          end
+        end
+      end
+    end
+  end else begin : g_write4
+    always_comb begin
+      for (int row = 0; row < ROWS; row++) begin
+        for (int port = 0; port < 2; port++) begin
+          ld_row[port][row] = ld_word_i[port] == WORD_W'(row);
+        end
+        for (int bank = 0; bank < MAX_COLS; bank++) begin
+          wr_row[bank][row]  = wr_word_i[bank] == WORD_W'(row);
+          wr_row2[bank][row] = wr_word2_i[bank] == WORD_W'(row);
+        end
+      end
+      for (int group = 0; group < GROUPS; group++) begin
+        for (int slot = 0; slot < LANES; slot++) begin
+          for (int port = 0; port < 2; port++) begin
+            ld_cell[port][slot][group] = ld_data_i[port][slot][APP_SLOT_W-1:0];
+          end
+          for (int bank = 0; bank < MAX_COLS; bank++) begin
+            wr_cell[bank][slot][group] = wr_data_i[bank][slot][APP_SLOT_W-1:0];
+          end
+        end
+      end
+    end
+
+    logic unused_q32;
+    assign unused_q32 = ^{ld_q32_i, wr_q32_i};
+  end
 
   // ===========================================================================
   // Writes
@@ -56,17 +131,17 @@ module erw_app_array
   // word writes never share a symbol
   always_ff @(posedge clk_i) begin
     for (int bank = 0; bank < MAX_COLS; bank++) begin
-      for (int word = 0; word < BANK_WORDS; word++) begin
+      for (int row = 0; row < ROWS; row++) begin
         for (int slot = 0; slot < LANES; slot++) begin
           if (ld_valid_i[1] && ld_lane_en_i[1][slot] && ld_bank_i[1] == COL_W'(bank)
-              && ld_word_i[1] == WORD_W'(word)) begin
-            mem_q[bank][word][slot] <= ld_data_i[1][slot][APP_SLOT_W-1:0];
+              && ld_row[1][row]) begin
+            mem_q[bank][row][slot] <= ld_cell[1][slot][row/WORDS32];
           end else if (ld_valid_i[0] && ld_lane_en_i[0][slot] && ld_bank_i[0] == COL_W'(bank)
-                       && ld_word_i[0] == WORD_W'(word)) begin
-            mem_q[bank][word][slot] <= ld_data_i[0][slot][APP_SLOT_W-1:0];
-          end else if ((wr_en_i[bank][slot] && wr_word_i[bank] == WORD_W'(word))
-                       || (wr_en2_i[bank][slot] && wr_word2_i[bank] == WORD_W'(word))) begin
-            mem_q[bank][word][slot] <= wr_data_i[bank][slot][APP_SLOT_W-1:0];
+                       && ld_row[0][row]) begin
+            mem_q[bank][row][slot] <= ld_cell[0][slot][row/WORDS32];
+          end else if ((wr_en_i[bank][slot] && wr_row[bank][row])
+                       || (wr_en2_i[bank][slot] && wr_row2[bank][row])) begin
+            mem_q[bank][row][slot] <= wr_cell[bank][slot][row/WORDS32];
           end
         end
       end
@@ -77,25 +152,47 @@ module erw_app_array
   // Reads
   // ===========================================================================
 
-  // Addresses past the last word read as zero, so simulation and netlist
-  // agree on them
+  // Chunk 0 of a slot is the GF(4) word read. Addresses past the last row
+  // read as zero, so simulation and netlist agree on them.
   always_comb begin
     for (int bank = 0; bank < MAX_COLS; bank++) begin
       for (int slot = 0; slot < LANES; slot++) begin
-        rd_data_o[bank][slot]  = (rd_word_i[bank] < WORD_W'(BANK_WORDS))
-                                 ? SYM_W'(mem_q[bank][rd_word_i[bank]][slot]) : '0;
-        rd_data2_o[bank][slot] = (rd_word2_i[bank] < WORD_W'(BANK_WORDS))
-                                 ? SYM_W'(mem_q[bank][rd_word2_i[bank]][slot]) : '0;
+        rd_data_o[bank][slot]  = '0;
+        rd_data2_o[bank][slot] = '0;
+        if (int'(rd_word_i[bank]) < ROWS) begin
+          rd_data_o[bank][slot][APP_SLOT_W-1:0] = mem_q[bank][rd_word_i[bank]][slot];
+        end
+        if (int'(rd_word2_i[bank]) < ROWS) begin
+          rd_data2_o[bank][slot][APP_SLOT_W-1:0] = mem_q[bank][rd_word2_i[bank]][slot];
+        end
       end
     end
     for (int port = 0; port < 2; port++) begin
       for (int slot = 0; slot < LANES; slot++) begin
-        lr_data_o[port][slot] = (lr_word_i[port] < WORD_W'(BANK_WORDS))
-                                ? SYM_W'(mem_q[lr_bank_i[port]][lr_word_i[port]][slot]) : '0;
+        lr_data_o[port][slot] = '0;
+        if (int'(lr_word_i[port]) < ROWS) begin
+          lr_data_o[port][slot][APP_SLOT_W-1:0] = mem_q[lr_bank_i[port]][lr_word_i[port]][slot];
+        end
       end
     end
     for (int sym = 0; sym < MAX_Z; sym++) begin
       hd_o[sym] = mem_q[hd_bank_i][sym/LANES][sym%LANES][GF_W-1:0];
+    end
+
+    // Upper chunks of GF(32) words, defined only for GF(32) reads
+    for (int chunk = 1; chunk < CHUNKS; chunk++) begin
+      for (int slot = 0; slot < LANES; slot++) begin
+        for (int bank = 0; bank < MAX_COLS; bank++) begin
+          rd_data_o[bank][slot][APP_SLOT_W*chunk+:APP_SLOT_W] =
+              mem_q[bank][WORDS32*chunk+int'(rd_word_i[bank][WORD32_W-1:0])][slot];
+          rd_data2_o[bank][slot][APP_SLOT_W*chunk+:APP_SLOT_W] =
+              mem_q[bank][WORDS32*chunk+int'(rd_word2_i[bank][WORD32_W-1:0])][slot];
+        end
+        for (int port = 0; port < 2; port++) begin
+          lr_data_o[port][slot][APP_SLOT_W*chunk+:APP_SLOT_W] =
+              mem_q[lr_bank_i[port]][WORDS32*chunk+int'(lr_word_i[port][WORD32_W-1:0])][slot];
+        end
+      end
     end
   end
 

@@ -16,8 +16,12 @@ module erw_qmem
   input  dec_wb_t                                    wb_i,
   input  cnu_app4_t [LANES-1:0]                      wb_app_i,
 
+  output cnu_app32_t [LANES-1:0]                     rd_app32_o,
+  input  cnu_app32_t [LANES-1:0]                     wb_app32_i,
+
   input  logic [1:0]                                 ld_valid_i,
   input  logic                                       ld_ctx_i,
+  input  logic                                       ld_q32_i,
   input  logic [1:0][COL_W-1:0]                      ld_bank_i,
   input  logic [1:0][WORD_W-1:0]                     ld_word_i,
   input  logic [1:0][LANES-1:0]                      ld_lane_en_i,
@@ -94,19 +98,32 @@ module erw_qmem
   // Decode read, stage 0: register the addresses
   // ===========================================================================
 
-  logic                                 iss_valid_q;
+  // A GF(32) beat reads the same per-bank addresses, so stage 0 and the
+  // array are shared and only the beat and the wider coefficient are added
+  localparam int COEF_W = HAS_GF32 ? GF_W : GF4_W;
+
+  logic                                 iss_q32;
+  logic                                 wb_q32;
+  logic                                 iss_rd4_q;
+  logic                                 iss_rd32_q;
   logic                                 iss_ctx_q;
+  logic [BEAT_W-1:0]                    iss_beat_q;
   logic [MAX_COLS-1:0][WORD_W-1:0]      iss_word_q;
   logic [MAX_COLS-1:0][WORD_W-1:0]      iss_word2_q;
   logic [MAX_COLS-1:0][LANE_W-1:0]      iss_rot_q;
-  logic [MAX_COLS-1:0][GF4_W-1:0]       iss_coef_q;
+  logic [MAX_COLS-1:0][COEF_W-1:0]      iss_coef_q;
+
+  assign iss_q32 = HAS_GF32 && iss_i.q32;
+  assign wb_q32  = HAS_GF32 && wb_i.q32;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      iss_valid_q <= 1'b0;
+      iss_rd4_q   <= 1'b0;
+      iss_rd32_q  <= 1'b0;
       iss_ctx_q   <= 1'b0;
     end else begin
-      iss_valid_q <= iss_i.valid;
+      iss_rd4_q   <= iss_i.valid && !iss_q32;
+      iss_rd32_q  <= iss_i.valid && iss_q32;
       if (iss_i.valid) begin
         iss_ctx_q <= iss_i.ctx;
       end
@@ -115,11 +132,12 @@ module erw_qmem
 
   always_ff @(posedge clk_i) begin
     if (iss_i.valid) begin
+      iss_beat_q <= iss_i.beat;
       for (int col = 0; col < MAX_COLS; col++) begin
         iss_word_q[col]  <= iss_i.addr.word[col];
         iss_word2_q[col] <= next_word(iss_i.addr.word[col], iss_i.addr.last_word);
         iss_rot_q[col]   <= iss_i.addr.rot[col];
-        iss_coef_q[col]  <= iss_i.addr.coef[col][GF4_W-1:0];
+        iss_coef_q[col]  <= iss_i.addr.coef[col][COEF_W-1:0];
       end
     end
   end
@@ -152,12 +170,14 @@ module erw_qmem
       .rd_word2_i   (iss_word2_q),
       .rd_data_o    (arr_rd_data[ctx]),
       .rd_data2_o   (arr_rd_data2[ctx]),
+      .wr_q32_i     (wb_q32),
       .wr_word_i    (wb_word),
       .wr_word2_i   (wb_word2),
       .wr_en_i      (wb_sel ? wb_en : '0),
       .wr_en2_i     (wb_sel ? wb_en2 : '0),
       .wr_data_i    (wb_data),
       .ld_valid_i   (ld_sel ? ld_valid_i : 2'b00),
+      .ld_q32_i     (HAS_GF32 && ld_q32_i),
       .ld_bank_i    (ld_bank_i),
       .ld_word_i    (ld_word_i),
       .ld_lane_en_i (ld_lane_en_i),
@@ -174,6 +194,12 @@ module erw_qmem
   // Decode read, stage 1: array read
   // ===========================================================================
 
+  logic [MAX_COLS-1:0][LANES-1:0][SYM_W-1:0]    rd_sel;
+  logic [MAX_COLS-1:0][LANES-1:0][SYM_W-1:0]    rd_sel2;
+
+  assign rd_sel  = arr_rd_data[iss_ctx_q];
+  assign rd_sel2 = arr_rd_data2[iss_ctx_q];
+
   // Only the GF(4) part of each slot is kept
   logic                                          app_valid_q;
   logic [MAX_COLS-1:0][LANES-1:0][SYM4_W-1:0]    app_lo_q;
@@ -185,20 +211,20 @@ module erw_qmem
     if (!rst_ni) begin
       app_valid_q <= 1'b0;
     end else begin
-      app_valid_q <= iss_valid_q;
+      app_valid_q <= iss_rd4_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (iss_valid_q) begin
+    if (iss_rd4_q) begin
       for (int col = 0; col < MAX_COLS; col++) begin
         for (int slot = 0; slot < LANES; slot++) begin
-          app_lo_q[col][slot] <= arr_rd_data[iss_ctx_q][col][slot][SYM4_W-1:0];
-          app_hi_q[col][slot] <= arr_rd_data2[iss_ctx_q][col][slot][SYM4_W-1:0];
+          app_lo_q[col][slot] <= rd_sel[col][slot][SYM4_W-1:0];
+          app_hi_q[col][slot] <= rd_sel2[col][slot][SYM4_W-1:0];
         end
+        app_coef_q[col] <= iss_coef_q[col][GF4_W-1:0];
       end
-      app_rot_q  <= iss_rot_q;
-      app_coef_q <= iss_coef_q;
+      app_rot_q <= iss_rot_q;
     end
   end
 
@@ -234,21 +260,60 @@ module erw_qmem
   assign rd_app_o = rd_app_q;
 
   // ===========================================================================
+  // GF(32) read pipeline and write data
+  // ===========================================================================
+
+  logic [MAX_COLS-1:0][LANES-1:0][SYM_W-1:0] wb_data32;
+
+  if (HAS_GF32) begin : g_gf32
+    erw_qmem_gf32 u_gf32 (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .rd_valid_i (iss_rd32_q),
+      .rd_beat_i  (iss_beat_q),
+      .rd_rot_i   (iss_rot_q),
+      .rd_coef_i  (iss_coef_q),
+      .rd_data_i  (rd_sel),
+      .rd_data2_i (rd_sel2),
+      .rd_app32_o (rd_app32_o),
+      .wb_i       (wb_i),
+      .wb_app32_i (wb_app32_i),
+      .wr_data_o  (wb_data32)
+    );
+  end else begin : g_no_gf32
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+      for (genvar col = 0; col < COLS_PER_BEAT; col++) begin : g_col
+        assign rd_app32_o[lane][col] = '0;
+      end
+    end
+    for (genvar col = 0; col < MAX_COLS; col++) begin : g_data
+      assign wb_data32[col] = '0;
+    end
+
+    logic unused_gf32;
+    assign unused_gf32 = ^{wb_app32_i, iss_rd32_q, iss_beat_q, wb_data32};
+  end
+
+  // ===========================================================================
   // Decode write
   // ===========================================================================
 
   // Inverse of the read: slot i of both words takes lane i-rot, word w keeps
-  // the slots at or above rot and w2 the ones below
+  // the slots at or above rot and w2 the ones below. A GF(32) beat writes the
+  // eight banks of its columns.
   always_comb begin
     for (int col = 0; col < MAX_COLS; col++) begin
+      logic in_beat;
+      in_beat       = !wb_q32 || (col / COLS_PER_BEAT == int'(wb_i.beat));
       wb_word[col]  = wb_i.addr.word[col];
       wb_word2[col] = next_word(wb_i.addr.word[col], wb_i.addr.last_word);
       for (int slot = 0; slot < LANES; slot++) begin
-        wb_en[col][slot]   = wb_i.valid && wb_i.addr.col_en[col]
+        wb_en[col][slot]   = wb_i.valid && wb_i.addr.col_en[col] && in_beat
                            && (LANE_W'(slot) >= wb_i.addr.rot[col]);
-        wb_en2[col][slot]  = wb_i.valid && wb_i.addr.col_en[col]
+        wb_en2[col][slot]  = wb_i.valid && wb_i.addr.col_en[col] && in_beat
                            && (LANE_W'(slot) < wb_i.addr.rot[col]);
-        wb_data[col][slot] = SYM_W'(unpermute4(wb_app_i[LANE_W'(slot)-wb_i.addr.rot[col]][col],
+        wb_data[col][slot] = wb_q32 ? wb_data32[col][slot]
+                           : SYM_W'(unpermute4(wb_app_i[LANE_W'(slot)-wb_i.addr.rot[col]][col],
                                                wb_i.addr.coef[col][GF4_W-1:0]));
       end
     end
@@ -295,15 +360,18 @@ module erw_qmem
   `ERW_ASSERT_KNOWN(a_ld_valid_known, 1'b1, ld_valid_i)
   `ERW_ASSERT_KNOWN(a_lr_valid_known, 1'b1, lr_valid_i)
   `ERW_ASSERT_KNOWN(a_dr_valid_known, 1'b1, dr_valid_i)
-  `ERW_ASSERT_KNOWN(a_iss_known, iss_i.valid, {iss_i.ctx, iss_i.addr.col_en, iss_i.addr.last_word})
-  `ERW_ASSERT_KNOWN(a_wb_known, wb_i.valid, {wb_i.ctx, wb_i.addr.col_en, wb_i.addr.last_word})
-  `ERW_ASSERT_KNOWN(a_ld_known, |ld_valid_i, {ld_ctx_i, ld_bank_i, ld_word_i, ld_lane_en_i})
+  `ERW_ASSERT_KNOWN(a_iss_known, iss_i.valid, {iss_i.ctx, iss_i.q32, iss_i.addr.col_en, iss_i.addr.last_word})
+  `ERW_ASSERT_KNOWN(a_wb_known, wb_i.valid, {wb_i.ctx, wb_i.q32, wb_i.addr.col_en, wb_i.addr.last_word})
+  `ERW_ASSERT_KNOWN(a_ld_known, |ld_valid_i, {ld_ctx_i, ld_q32_i, ld_bank_i, ld_word_i, ld_lane_en_i})
   `ERW_ASSERT_KNOWN(a_lr_known, |lr_valid_i, {lr_ctx_i, lr_bank_i, lr_word_i})
   `ERW_ASSERT_KNOWN(a_dr_known, dr_valid_i, {dr_ctx_i, dr_bank_i})
 
   // Addresses inside the bank
   `ERW_ASSERT(a_iss_last_word, iss_i.valid |-> iss_i.addr.last_word < WORD_W'(BANK_WORDS))
   `ERW_ASSERT(a_wb_last_word, wb_i.valid |-> wb_i.addr.last_word < WORD_W'(BANK_WORDS))
+  `ERW_ASSERT(a_iss_last_word32, iss_i.valid && iss_i.q32 |-> iss_i.addr.last_word < WORD_W'(MAX_Z32 / LANES))
+  `ERW_ASSERT(a_wb_last_word32, wb_i.valid && wb_i.q32 |-> wb_i.addr.last_word < WORD_W'(MAX_Z32 / LANES))
+  `ERW_ASSERT(a_q32_built, (iss_i.valid && iss_i.q32) || (wb_i.valid && wb_i.q32) |-> HAS_GF32)
 
   // Per-column and per-port checks, with helper nets kept out of synthesis
 `ifndef SYNTHESIS
@@ -323,10 +391,13 @@ module erw_qmem
     `ERW_ASSERT(a_iss_word, iss_present |-> iss_i.addr.word[col] <= iss_i.addr.last_word)
     `ERW_ASSERT(a_wb_word, wb_present |-> wb_i.addr.word[col] <= wb_i.addr.last_word)
     `ERW_ASSERT(a_iss_coef4, iss_present && !iss_i.q32 |-> iss_i.addr.coef[col] inside {[1 : 3]})
+    `ERW_ASSERT(a_iss_coef32, iss_present && iss_i.q32 |-> iss_i.addr.coef[col] != '0)
+    `ERW_ASSERT(a_wb_coef32, wb_present && wb_i.q32 |-> wb_i.addr.coef[col] != '0)
   end
 
   for (genvar port = 0; port < 2; port++) begin : g_port_check
     `ERW_ASSERT(a_ld_word, ld_valid_i[port] |-> ld_word_i[port] < WORD_W'(BANK_WORDS))
+    `ERW_ASSERT(a_ld_word32, ld_valid_i[port] && ld_q32_i |-> ld_word_i[port] < WORD_W'(MAX_Z32 / LANES))
     `ERW_ASSERT(a_lr_word, lr_valid_i[port] |-> lr_word_i[port] < WORD_W'(BANK_WORDS))
   end
 

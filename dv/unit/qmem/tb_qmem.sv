@@ -13,6 +13,11 @@ module tb;
   localparam int Z_SET[NUM_Z] = '{8, 144, 160};
   localparam int MAX_GROUPS_Z = MAX_Z / LANES;
   localparam int PRINT_LIMIT = 20;
+  localparam int NUM_Z32 = 3;
+  localparam int Z32_SET[NUM_Z32] = '{8, 16, 32};
+  localparam int COLS32 = COLS_PER_BEAT;
+  localparam int GROUPS32 = MAX_Z32 / LANES;
+  localparam int RD_LAT_MAX = APP_RD_LAT32;
 
   // GF(4) tables of the testbench, written out apart from the package
   localparam logic [1:0] MUL4[4][4] = '{
@@ -34,9 +39,12 @@ module tb;
   cnu_app4_t [LANES-1:0]             rd_app;
   dec_wb_t                           wb;
   cnu_app4_t [LANES-1:0]             wb_app;
+  cnu_app32_t [LANES-1:0]            rd_app32;
+  cnu_app32_t [LANES-1:0]            wb_app32;
 
   logic [1:0]                        ld_valid;
   logic                              ld_ctx;
+  logic                              ld_q32;
   logic [1:0][COL_W-1:0]             ld_bank;
   logic [1:0][WORD_W-1:0]            ld_word;
   logic [1:0][LANES-1:0]             ld_lane_en;
@@ -60,8 +68,11 @@ module tb;
     .rd_app_o     (rd_app),
     .wb_i         (wb),
     .wb_app_i     (wb_app),
+    .rd_app32_o   (rd_app32),
+    .wb_app32_i   (wb_app32),
     .ld_valid_i   (ld_valid),
     .ld_ctx_i     (ld_ctx),
+    .ld_q32_i     (ld_q32),
     .ld_bank_i    (ld_bank),
     .ld_word_i    (ld_word),
     .ld_lane_en_i (ld_lane_en),
@@ -133,6 +144,51 @@ module tb;
     return stored;
   endfunction
 
+  // GF(32) views through the cost vector, with the package field functions
+  function automatic logic [SYM32_W-1:0] ref_view32(input sym_slot_t stored,
+                                                    input logic [GF32_W-1:0] h);
+    logic [31:0][7:0]  cost;
+    logic [31:0][7:0]  perm;
+    logic [4:0]        z;
+    logic [4:0]        z_perm;
+    logic [31:0][7:0]  view;
+    z = stored[4:0];
+    cost[z] = 8'd0;
+    for (int e = 1; e < 32; e++) begin
+      cost[z^5'(e)] = stored[8*e+:8];
+    end
+    for (int a = 0; a < 32; a++) begin
+      perm[a] = cost[gf32_mul(gf32_inv(h), 5'(a))];
+    end
+    z_perm = gf32_mul(h, z);
+    view = '0;
+    view[0] = {3'd0, z_perm};
+    for (int e = 1; e < 32; e++) begin
+      view[e] = perm[z_perm^5'(e)];
+    end
+    return view;
+  endfunction
+
+  function automatic sym_slot_t ref_store32(input logic [SYM32_W-1:0] view,
+                                            input logic [GF32_W-1:0] h);
+    logic [31:0][7:0]  perm;
+    logic [4:0]        z;
+    logic [4:0]        z_perm;
+    logic [31:0][7:0]  stored;
+    z_perm = view[4:0];
+    perm[z_perm] = 8'd0;
+    for (int e = 1; e < 32; e++) begin
+      perm[z_perm^5'(e)] = view[8*e+:8];
+    end
+    z = gf32_mul(gf32_inv(h), z_perm);
+    stored = '0;
+    stored[0] = {3'd0, z};
+    for (int e = 1; e < 32; e++) begin
+      stored[e] = perm[gf32_mul(h, z^5'(e))];
+    end
+    return SYM_W'(stored);
+  endfunction
+
   function automatic int sym_pos(input int z, input int r0, input int lane, input int shift);
     return (r0 + lane + shift) % z;
   endfunction
@@ -150,14 +206,26 @@ module tb;
     return addr;
   endfunction
 
-  // The array keeps the GF(4) part of a slot only
+  // A GF(4) slot is 32 bits, and the rest of a slot read at q = 4 is not
+  // defined
+  bit q32_mode;
+
   function automatic sym_slot_t rand_slot();
     sym_slot_t slot;
     slot = '0;
-    for (int i = 0; i < APP_SLOT_W / 32; i++) begin
+    for (int i = 0; i < (q32_mode ? SYM_W : APP_SLOT_W) / 32; i++) begin
       slot[32*i+:32] = $urandom();
     end
     return slot;
+  endfunction
+
+  function automatic bit slot_match(input sym_slot_t got, input sym_slot_t exp);
+    if (q32_mode) return got === exp;
+    return got[APP_SLOT_W-1:0] === exp[APP_SLOT_W-1:0];
+  endfunction
+
+  function automatic int drain_syms();
+    return q32_mode ? MAX_Z32 : MAX_Z;
   endfunction
 
   // ===========================================================================
@@ -169,6 +237,10 @@ module tb;
   int prints;
   int wrap_reads;
   int wrap_writes;
+  int wrap_reads32;
+  int wrap_writes32;
+  bit coef_rd_cov[32];
+  bit coef_wb_cov[32];
 
   task automatic result(input bit ok, input string what);
     if (ok) begin
@@ -200,9 +272,18 @@ module tb;
   int                               wb_r0;
   int                               wb_shift[MAX_COLS];
   logic [1:0]                       wb_coef[MAX_COLS];
+  logic [GF32_W-1:0]                rd_coef32[MAX_COLS];
+  logic [GF32_W-1:0]                wb_coef32[MAX_COLS];
   logic [MAX_COLS-1:0]              wb_col_en;
   logic                             wb_ctx;
   cnu_app4_t [LANES-1:0]            wb_vals;
+
+  // GF(32) beats
+  bit                               rd32_req;
+  int                               rd32_beat;
+  bit                               wb32_req;
+  int                               wb32_beat;
+  cnu_app32_t [LANES-1:0]           wb32_vals;
 
   // Load, load read and drain
   logic [1:0]                       ld_req;
@@ -227,6 +308,11 @@ module tb;
   sym4_t                            rd_pend_exp[3][LANES][MAX_COLS];
   string                            rd_pend_tag[3];
 
+  bit                               rd32_pend[APP_RD_LAT32];
+  logic [COLS32-1:0]                rd32_pend_en[APP_RD_LAT32];
+  logic [SYM32_W-1:0]               rd32_pend_exp[APP_RD_LAT32][LANES][COLS32];
+  string                            rd32_pend_tag[APP_RD_LAT32];
+
   logic [1:0]                       lr_pend;
   logic [1:0][LANES-1:0][SYM_W-1:0] lr_pend_exp;
 
@@ -236,6 +322,8 @@ module tb;
   task automatic clear_req();
     rd_req = 1'b0;
     wb_req = 1'b0;
+    rd32_req = 1'b0;
+    wb32_req = 1'b0;
     ld_req = '0;
     lr_req = '0;
     dr_req = 1'b0;
@@ -272,14 +360,39 @@ module tb;
       result(ok, {"decode read ", rd_pend_tag[2]});
     end
 
+    if (rd32_pend[APP_RD_LAT32-1]) begin
+      ok = 1'b1;
+      for (int lane = 0; lane < LANES; lane++) begin
+        for (int col = 0; col < COLS32; col++) begin
+          if (rd32_pend_en[APP_RD_LAT32-1][col]
+              && rd_app32[lane][col] !== rd32_pend_exp[APP_RD_LAT32-1][lane][col]) begin
+            ok = 1'b0;
+            if (prints < PRINT_LIMIT) begin
+              $display("  lane %0d col %0d got %h expected %h", lane, col, rd_app32[lane][col],
+                       rd32_pend_exp[APP_RD_LAT32-1][lane][col]);
+            end
+          end
+        end
+      end
+      result(ok, {"GF(32) decode read ", rd32_pend_tag[APP_RD_LAT32-1]});
+    end
+
     for (int port = 0; port < 2; port++) begin
       if (lr_pend[port]) begin
-        result(lr_data[port] === lr_pend_exp[port], $sformatf("load read port %0d", port));
+        ok = 1'b1;
+        for (int slot = 0; slot < LANES; slot++) begin
+          ok &= slot_match(lr_data[port][slot], lr_pend_exp[port][slot]);
+        end
+        result(ok, $sformatf("load read port %0d", port));
       end
     end
 
     if (dr_pend) begin
-      result(dr_hd === dr_pend_exp, "drain");
+      ok = 1'b1;
+      for (int sym = 0; sym < drain_syms(); sym++) begin
+        ok &= dr_hd[sym] === dr_pend_exp[sym];
+      end
+      result(ok, "drain");
     end
   endtask
 
@@ -294,6 +407,13 @@ module tb;
     rd_pend_exp[1] = rd_pend_exp[0];
     rd_pend_tag[1] = rd_pend_tag[0];
     rd_pend[0]     = rd_req;
+    for (int stage = APP_RD_LAT32 - 1; stage > 0; stage--) begin
+      rd32_pend[stage]     = rd32_pend[stage-1];
+      rd32_pend_en[stage]  = rd32_pend_en[stage-1];
+      rd32_pend_exp[stage] = rd32_pend_exp[stage-1];
+      rd32_pend_tag[stage] = rd32_pend_tag[stage-1];
+    end
+    rd32_pend[0] = rd32_req;
 
     // Decode read
     iss = '0;
@@ -329,6 +449,45 @@ module tb;
                                  rd_shift[0]);
     end
 
+    // GF(32) beat read: every column's address, the beat's eight columns
+    if (rd32_req) begin
+      iss.valid = 1'b1;
+      iss.q32   = 1'b1;
+      iss.beat  = BEAT_W'(rd32_beat);
+      iss.ctx   = rd_ctx;
+      iss.addr.col_en = rd_col_en;
+      iss.addr.last_word = WORD_W'(rd_z / LANES - 1);
+      for (int col = 0; col < MAX_COLS; col++) begin
+        int pos0;
+        pos0 = sym_pos(rd_z, rd_r0, 0, rd_shift[col]);
+        if (rd_col_en[col]) begin
+          iss.addr.word[col] = WORD_W'(pos0 / LANES);
+          iss.addr.rot[col]  = LANE_W'(pos0 % LANES);
+          iss.addr.coef[col] = rd_coef32[col];
+        end
+      end
+      for (int k = 0; k < COLS32; k++) begin
+        int col;
+        int pos0;
+        col = rd32_beat * COLS32 + k;
+        pos0 = sym_pos(rd_z, rd_r0, 0, rd_shift[col]);
+        rd32_pend_en[0][k] = rd_col_en[col];
+        if (rd_col_en[col]) begin
+          coef_rd_cov[rd_coef32[col]] = 1'b1;
+          if (pos0 % LANES != 0 && pos0 / LANES == rd_z / LANES - 1) begin
+            wrap_reads32++;
+          end
+        end
+        for (int lane = 0; lane < LANES; lane++) begin
+          rd32_pend_exp[0][lane][k] =
+            ref_view32(ref_mem[rd_ctx][col][sym_pos(rd_z, rd_r0, lane, rd_shift[col])],
+                       rd_coef32[col]);
+        end
+      end
+      rd32_pend_tag[0] = $sformatf("ctx %0d z %0d r0 %0d beat %0d shift0 %0d", rd_ctx, rd_z,
+                                   rd_r0, rd32_beat, rd_shift[rd32_beat*COLS32]);
+    end
+
     // Decode write
     wb = '0;
     wb.valid = wb_req;
@@ -336,6 +495,30 @@ module tb;
     wb.addr = junk_addr();
     wb.group = GROUP_W'($urandom());
     wb_app = wb_vals;
+    wb_app32 = wb32_vals;
+    if (wb32_req) begin
+      wb.valid = 1'b1;
+      wb.q32   = 1'b1;
+      wb.beat  = BEAT_W'(wb32_beat);
+      wb.ctx   = wb_ctx;
+      wb.addr.col_en = wb_col_en;
+      wb.addr.last_word = WORD_W'(wb_z / LANES - 1);
+      for (int col = 0; col < MAX_COLS; col++) begin
+        int pos0;
+        pos0 = sym_pos(wb_z, wb_r0, 0, wb_shift[col]);
+        if (wb_col_en[col]) begin
+          wb.addr.word[col] = WORD_W'(pos0 / LANES);
+          wb.addr.rot[col]  = LANE_W'(pos0 % LANES);
+          wb.addr.coef[col] = wb_coef32[col];
+          if (col / COLS32 == wb32_beat) begin
+            coef_wb_cov[wb_coef32[col]] = 1'b1;
+            if (pos0 % LANES != 0 && pos0 / LANES == wb_z / LANES - 1) begin
+              wrap_writes32++;
+            end
+          end
+        end
+      end
+    end
     if (wb_req) begin
       wb.ctx = wb_ctx;
       wb.addr.col_en = wb_col_en;
@@ -357,6 +540,7 @@ module tb;
     // Word writes and reads
     ld_valid = ld_req;
     ld_ctx   = ld_req_ctx;
+    ld_q32   = q32_mode;
     lr_valid = lr_req;
     lr_ctx   = lr_req_ctx;
     for (int port = 0; port < 2; port++) begin
@@ -397,6 +581,18 @@ module tb;
         end
       end
     end
+    if (wb32_req) begin
+      for (int k = 0; k < COLS32; k++) begin
+        int col;
+        col = wb32_beat * COLS32 + k;
+        if (wb_col_en[col]) begin
+          for (int lane = 0; lane < LANES; lane++) begin
+            ref_mem[wb_ctx][col][sym_pos(wb_z, wb_r0, lane, wb_shift[col])] =
+              ref_store32(wb32_vals[lane][k], wb_coef32[col]);
+          end
+        end
+      end
+    end
     for (int port = 0; port < 2; port++) begin
       if (ld_req[port]) begin
         for (int slot = 0; slot < LANES; slot++) begin
@@ -419,6 +615,16 @@ module tb;
     end
   endtask
 
+  task automatic rand_coefs32(output logic [GF32_W-1:0] coef[MAX_COLS]);
+    for (int col = 0; col < MAX_COLS; col++) begin
+      coef[col] = GF32_W'($urandom_range(1, 31));
+    end
+  endtask
+
+  function automatic int words();
+    return q32_mode ? GROUPS32 : BANK_WORDS;
+  endfunction
+
   function automatic logic [MAX_COLS-1:0] rand_col_en();
     logic [MAX_COLS-1:0] col_en;
     for (int col = 0; col < MAX_COLS; col++) begin
@@ -426,6 +632,16 @@ module tb;
     end
     return col_en;
   endfunction
+
+  task automatic rand_wb32_vals();
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int col = 0; col < COLS32; col++) begin
+        for (int i = 0; i < SYM32_W / 32; i++) begin
+          wb32_vals[lane][col][32*i+:32] = $urandom();
+        end
+      end
+    end
+  endtask
 
   task automatic rand_wb_vals();
     for (int lane = 0; lane < LANES; lane++) begin
@@ -447,7 +663,7 @@ module tb;
       for (int port = 0; port < 2; port++) begin
         ld_req[port]      = ($urandom_range(0, 9) < 7);
         ld_req_bank[port] = $urandom_range(0, MAX_COLS - 1);
-        ld_req_word[port] = $urandom_range(0, BANK_WORDS - 1);
+        ld_req_word[port] = $urandom_range(0, words() - 1);
         ld_req_en[port]   = ($urandom_range(0, 3) == 0) ? '1 : LANES'($urandom());
         for (int slot = 0; slot < LANES; slot++) begin
           ld_req_data[port][slot] = rand_slot();
@@ -458,7 +674,7 @@ module tb;
           lr_req_word[port] = ld_req_word[port];
         end else begin
           lr_req_bank[port] = $urandom_range(0, MAX_COLS - 1);
-          lr_req_word[port] = $urandom_range(0, BANK_WORDS - 1);
+          lr_req_word[port] = $urandom_range(0, words() - 1);
         end
       end
       if (ld_req_bank[0] == ld_req_bank[1] && ld_req_word[0] == ld_req_word[1]) begin
@@ -479,7 +695,7 @@ module tb;
   task automatic fill_all();
     for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
       for (int bank = 0; bank < MAX_COLS; bank++) begin
-        for (int word = 0; word < BANK_WORDS; word += 2) begin
+        for (int word = 0; word < words(); word += 2) begin
           ld_req     = 2'b11;
           ld_req_ctx = 1'(ctx);
           for (int port = 0; port < 2; port++) begin
@@ -499,7 +715,7 @@ module tb;
   // Read every word of one context while draining every bank of the other
   task automatic check_all(input logic ctx);
     for (int bank = 0; bank < MAX_COLS; bank++) begin
-      for (int word = 0; word < BANK_WORDS; word += 2) begin
+      for (int word = 0; word < words(); word += 2) begin
         lr_req     = 2'b11;
         lr_req_ctx = ctx;
         for (int port = 0; port < 2; port++) begin
@@ -639,6 +855,146 @@ module tb;
     result(cov_ok, $sformatf("shift coverage z %0d", z));
   endtask
 
+  // GF(32) beats of every shift and group on one context. Each group is
+  // read and written as four beats, and a read and a write of one cycle use
+  // disjoint columns. An echo read returns the previous cycle's beat write.
+  task automatic sweep32(input int z, input logic ctx);
+    int  groups;
+    int  total;
+    int  rd_step;
+    int  wb_step;
+    int  mode;
+    bit  last_wb;
+    bit  rd_cov[MAX_Z32][GROUPS32][BEATS32];
+    bit  wb_cov[MAX_Z32][GROUPS32][BEATS32];
+    bit  cov_ok;
+    bit  echo_check;
+    int  echo_beat;
+    cnu_app32_t [LANES-1:0] echo_vals;
+
+    groups  = z / LANES;
+    total   = z * groups * BEATS32;
+    rd_step = 0;
+    wb_step = 0;
+    last_wb = 1'b0;
+    echo_check = 1'b0;
+    echo_beat = 0;
+    for (int sh = 0; sh < MAX_Z32; sh++) begin
+      for (int g = 0; g < GROUPS32; g++) begin
+        for (int b = 0; b < BEATS32; b++) begin
+          rd_cov[sh][g][b] = 1'b0;
+          wb_cov[sh][g][b] = 1'b0;
+        end
+      end
+    end
+
+    while (rd_step < total || wb_step < total) begin
+      mode = $urandom_range(0, 9);
+      if (rd_step >= total) begin
+        mode = 1;
+      end else if (wb_step >= total && mode != 0) begin
+        mode = 0;
+      end
+
+      if (mode == 9 && last_wb) begin
+        rd32_req  = 1'b1;
+        rd32_beat = wb32_beat;
+        rd_ctx    = ctx;
+        rd_z      = wb_z;
+        rd_r0     = wb_r0;
+        rd_shift  = wb_shift;
+        rd_coef32 = wb_coef32;
+        rd_col_en = wb_col_en;
+        echo_vals = wb32_vals;
+        echo_beat = wb32_beat;
+        echo_check = 1'b1;
+      end else begin
+        if (mode == 0 || mode >= 4) begin
+          int step;
+          step      = rd_step / BEATS32;
+          rd32_req  = 1'b1;
+          rd32_beat = rd_step % BEATS32;
+          rd_ctx    = ctx;
+          rd_z      = z;
+          rd_r0     = (step % groups) * LANES;
+          for (int col = 0; col < MAX_COLS; col++) begin
+            rd_shift[col] = (step / groups + col) % z;
+          end
+          rand_coefs32(rd_coef32);
+          rd_col_en = rand_col_en();
+          for (int k = 0; k < COLS32; k++) begin
+            int col;
+            col = rd32_beat * COLS32 + k;
+            if (rd_col_en[col]) begin
+              rd_cov[rd_shift[col]][step%groups][rd32_beat] = 1'b1;
+            end
+          end
+          rd_step++;
+        end
+        if (mode >= 1 && mode <= 8 && wb_step < total) begin
+          int step;
+          step      = wb_step / BEATS32;
+          wb32_req  = 1'b1;
+          wb32_beat = wb_step % BEATS32;
+          wb_ctx    = ctx;
+          wb_z      = z;
+          wb_r0     = ((step + groups / 2) % groups) * LANES;
+          for (int col = 0; col < MAX_COLS; col++) begin
+            wb_shift[col] = (step / groups + 5 * col + 1) % z;
+          end
+          rand_coefs32(wb_coef32);
+          wb_col_en = rand_col_en();
+          if (rd32_req && rd32_beat == wb32_beat) begin
+            wb_col_en &= ~rd_col_en;
+          end
+          rand_wb32_vals();
+          for (int k = 0; k < COLS32; k++) begin
+            int col;
+            col = wb32_beat * COLS32 + k;
+            if (wb_col_en[col]) begin
+              wb_cov[wb_shift[col]][(step+groups/2)%groups][wb32_beat] = 1'b1;
+            end
+          end
+          wb_step++;
+        end
+      end
+      last_wb = wb32_req;
+
+      rand_side_traffic(~ctx);
+      cycle();
+
+      // The reference must return an echoed beat unchanged but for the
+      // spare bits of byte 0
+      if (echo_check) begin
+        bit ok;
+        ok = 1'b1;
+        for (int lane = 0; lane < LANES; lane++) begin
+          for (int k = 0; k < COLS32; k++) begin
+            if (rd32_pend_en[0][k]
+                && rd32_pend_exp[0][lane][k] !== {echo_vals[lane][k][SYM32_W-1:8], 3'd0,
+                                                  echo_vals[lane][k][4:0]}) begin
+              ok = 1'b0;
+            end
+          end
+        end
+        result(ok, "GF(32) reference echo");
+        echo_check = 1'b0;
+      end
+    end
+
+    cov_ok = 1'b1;
+    for (int sh = 0; sh < z; sh++) begin
+      for (int g = 0; g < groups; g++) begin
+        for (int b = 0; b < BEATS32; b++) begin
+          if (!rd_cov[sh][g][b] || !wb_cov[sh][g][b]) begin
+            cov_ok = 1'b0;
+          end
+        end
+      end
+    end
+    result(cov_ok, $sformatf("GF(32) shift coverage z %0d", z));
+  endtask
+
   // ===========================================================================
   // Test
   // ===========================================================================
@@ -652,6 +1008,19 @@ module tb;
     for (int i = 0; i < 3; i++) begin
       rd_pend[i] = 1'b0;
     end
+    for (int i = 0; i < APP_RD_LAT32; i++) begin
+      rd32_pend[i] = 1'b0;
+    end
+    q32_mode      = 1'b0;
+    wrap_reads32  = 0;
+    wrap_writes32 = 0;
+    for (int h = 0; h < 32; h++) begin
+      coef_rd_cov[h] = 1'b0;
+      coef_wb_cov[h] = 1'b0;
+    end
+    wb32_vals = '0;
+    rd32_beat = 0;
+    wb32_beat = 0;
     lr_pend = '0;
     dr_pend = 1'b0;
     clear_req();
@@ -689,6 +1058,39 @@ module tb;
     if (wrap_reads == 0 || wrap_writes == 0) begin
       failed++;
       $display("FAIL: no wrapping access");
+    end
+
+    // GF(32) after GF(4), then GF(4) again on the same arrays
+    if (HAS_GF32) begin
+      q32_mode = 1'b1;
+      for (int zi = 0; zi < NUM_Z32; zi++) begin
+        for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+          fill_all();
+          sweep32(Z32_SET[zi], 1'(ctx));
+          repeat (4) cycle();
+          check_all(1'b0);
+          check_all(1'b1);
+          repeat (2) cycle();
+        end
+      end
+      for (int h = 1; h < 32; h++) begin
+        if (!coef_rd_cov[h] || !coef_wb_cov[h]) begin
+          failed++;
+          $display("FAIL: GF(32) coefficient %0d not covered", h);
+        end
+      end
+      $display("GF(32) wrapping reads %0d, wrapping writes %0d", wrap_reads32, wrap_writes32);
+      if (wrap_reads32 == 0 || wrap_writes32 == 0) begin
+        failed++;
+        $display("FAIL: no GF(32) wrapping access");
+      end
+
+      q32_mode = 1'b0;
+      fill_all();
+      sweep(Z_SET[0], 1'b1);
+      repeat (3) cycle();
+      check_all(1'b0);
+      check_all(1'b1);
     end
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
