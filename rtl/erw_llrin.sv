@@ -27,6 +27,7 @@ module erw_llrin
 
   output logic [1:0]                        ld_valid_o,
   output logic                              ld_ctx_o,
+  output logic                              ld_q32_o,
   output logic [1:0][COL_W-1:0]             ld_bank_o,
   output logic [1:0][WORD_W-1:0]            ld_word_o,
   output logic [1:0][LANES-1:0]             ld_lane_en_o,
@@ -44,6 +45,10 @@ module erw_llrin
   localparam int RING_W     = $clog2(RING_DEPTH);
   localparam int CNT_W      = RING_W + 1;
   localparam int LEN_W      = 5;
+
+  // At q = 32 the same ring flops hold four 256-bit symbols
+  localparam int RING32_DEPTH = RING_DEPTH * SYM4_W / SYM32_W;
+  localparam int RING32_W     = $clog2(RING32_DEPTH);
 
   typedef enum logic [2:0] {
     ST_HEAD,
@@ -67,6 +72,68 @@ module erw_llrin
     return r;
   endfunction
 
+  function automatic logic [SYM32_W-1:0] sym_norm32(input logic [SYM32_W-1:0] cost);
+    logic [Q32-1:0][COST_W-1:0] level;
+    logic [Q32-1:0][COST_W-1:0] r;
+    level = cost;
+    for (int width = Q32 / 2; width >= 1; width = width / 2) begin
+      for (int j = 0; j < width; j++) begin
+        level[j] = (level[2*j] < level[2*j+1]) ? level[2*j] : level[2*j+1];
+      end
+    end
+    for (int a = 0; a < Q32; a++) begin
+      r[a] = cost[COST_W*a+:COST_W] - level[0];
+    end
+    return r;
+  endfunction
+
+  // ===========================================================================
+  // Input skid buffer
+  // ===========================================================================
+
+  // The port ready is a flop. A beat that arrives while the intake cannot
+  // take it waits in the skid register, and ready falls for the next cycle.
+  logic                     in_valid;
+  logic                     in_ready;
+  logic [LLR_DATA_W-1:0]    in_data;
+  logic [TUSER_W-1:0]       in_user;
+  logic                     in_last;
+  logic                     tready_q;
+  logic                     skid_valid_q;
+  logic                     skid_valid_d;
+  logic [LLR_DATA_W-1:0]    skid_data_q;
+  logic [TUSER_W-1:0]       skid_user_q;
+  logic                     skid_last_q;
+  logic                     port_beat;
+
+  assign port_beat = s_axis_tvalid_i && tready_q;
+  assign in_valid  = skid_valid_q || port_beat;
+  assign in_data   = skid_valid_q ? skid_data_q : s_axis_tdata_i;
+  assign in_user   = skid_valid_q ? skid_user_q : s_axis_tuser_i;
+  assign in_last   = skid_valid_q ? skid_last_q : s_axis_tlast_i;
+
+  assign skid_valid_d = skid_valid_q ? !in_ready : (port_beat && !in_ready);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skid_valid_q <= 1'b0;
+      tready_q     <= 1'b0;
+    end else begin
+      skid_valid_q <= skid_valid_d;
+      tready_q     <= !skid_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!skid_valid_q && port_beat) begin
+      skid_data_q <= s_axis_tdata_i;
+      skid_user_q <= s_axis_tuser_i;
+      skid_last_q <= s_axis_tlast_i;
+    end
+  end
+
+  assign s_axis_tready_o = tready_q;
+
   // ===========================================================================
   // Frame control
   // ===========================================================================
@@ -77,6 +144,8 @@ module erw_llrin
   logic [SLOT_W-1:0] slot_q;
   logic [SEQ_W-1:0]  seq_q;
   logic              ctx_q;
+  logic              q32_q;
+  logic [E_W-1:0]    beat_syms;
   logic [E_W-1:0]    in_rem_q;
   logic              in_open_q;
   logic              done_valid_q;
@@ -99,22 +168,24 @@ module erw_llrin
   sym4_t [BEAT_SYMS-1:0] hold_sym_q;
   logic                  hold_push;
 
+  assign beat_syms = q32_q ? E_W'(SYMS_PER_BEAT32) : E_W'(BEAT_SYMS);
+
   assign act_take      = (state_q == ST_HEAD) && head_valid_q && frm_act_valid_i;
-  assign beat          = s_axis_tvalid_i && s_axis_tready_o;
-  assign beat_last_exp = in_rem_q <= E_W'(BEAT_SYMS);
-  assign len_early     = beat && (state_q == ST_RUN) && s_axis_tlast_i && !beat_last_exp;
-  assign len_missing   = beat && (state_q == ST_RUN) && !s_axis_tlast_i && beat_last_exp;
+  assign beat          = in_valid && in_ready;
+  assign beat_last_exp = in_rem_q <= beat_syms;
+  assign len_early     = beat && (state_q == ST_RUN) && in_last && !beat_last_exp;
+  assign len_missing   = beat && (state_q == ST_RUN) && !in_last && beat_last_exp;
   assign hold_load     = beat && (state_q == ST_RUN) && !len_early && !len_missing;
   assign run_done      = (state_q == ST_RUN) && !in_open_q && !walk_busy && pipe_empty;
   assign end_done      = (state_q == ST_END) && !walk_busy && pipe_empty;
-  assign drop_done     = (state_q == ST_DROP) && beat && s_axis_tlast_i;
+  assign drop_done     = (state_q == ST_DROP) && beat && in_last;
 
   always_comb begin
     unique case (state_q)
-      ST_RUN:   s_axis_tready_o = in_open_q && (!hold_valid_q || hold_push);
-      ST_DRAIN: s_axis_tready_o = 1'b1;
-      ST_DROP:  s_axis_tready_o = 1'b1;
-      default:  s_axis_tready_o = 1'b0;
+      ST_RUN:   in_ready = in_open_q && (!hold_valid_q || hold_push);
+      ST_DRAIN: in_ready = 1'b1;
+      ST_DROP:  in_ready = 1'b1;
+      default:  in_ready = 1'b0;
     endcase
   end
 
@@ -136,7 +207,7 @@ module erw_llrin
         end
       end
       ST_DRAIN: begin
-        if (beat && s_axis_tlast_i) begin
+        if (beat && in_last) begin
           state_d = ST_END;
         end
       end
@@ -163,20 +234,22 @@ module erw_llrin
       slot_q       <= '0;
       seq_q        <= '0;
       ctx_q        <= 1'b0;
+      q32_q        <= 1'b0;
       in_rem_q     <= '0;
     end else begin
       state_q      <= state_d;
-      head_valid_q <= (state_q == ST_HEAD) && s_axis_tvalid_i && !act_take;
+      head_valid_q <= (state_q == ST_HEAD) && in_valid && !act_take;
       if (state_q == ST_HEAD && !head_valid_q) begin
-        slot_q <= s_axis_tuser_i[SLOT_W-1:0];
-        seq_q  <= s_axis_tuser_i[SLOT_W+:SEQ_W];
+        slot_q <= in_user[SLOT_W-1:0];
+        seq_q  <= in_user[SLOT_W+:SEQ_W];
       end
       if (act_take) begin
         ctx_q     <= frm_act_i.ctx;
+        q32_q     <= HAS_GF32 && frm_act_i.hdr.q32;
         in_rem_q  <= frm_act_i.e;
         in_open_q <= frm_act_i.act == FRM_ACCEPT;
       end else if (hold_load) begin
-        in_rem_q  <= beat_last_exp ? '0 : in_rem_q - E_W'(BEAT_SYMS);
+        in_rem_q  <= beat_last_exp ? '0 : in_rem_q - beat_syms;
         in_open_q <= !beat_last_exp;
       end else if (len_early || len_missing) begin
         in_open_q <= 1'b0;
@@ -193,7 +266,7 @@ module erw_llrin
   assign frm_head_valid_o = head_valid_q;
   assign frm_slot_o       = slot_q;
   assign frm_seq_o        = seq_q;
-  assign frm_last_o       = beat && s_axis_tlast_i && (state_q == ST_RUN || state_q == ST_DRAIN);
+  assign frm_last_o       = beat && in_last && (state_q == ST_RUN || state_q == ST_DRAIN);
   assign frm_done_valid_o = done_valid_q;
   assign frm_done_o       = done_q;
 
@@ -203,10 +276,33 @@ module erw_llrin
 
   logic [CNT_W-1:0] count_q;
   logic [LEN_W-1:0] pop_len;
+  logic             fits32;
+  sym4_t [BEAT_SYMS-1:0] hold_next;
 
-  assign hold_push = hold_valid_q &&
+  assign fits32    = (CNT_W + 1)'(count_q) - (CNT_W + 1)'(pop_len) + (CNT_W + 1)'(hold_cnt_q) <=
+                     (CNT_W + 1)'(RING32_DEPTH);
+  assign hold_push = hold_valid_q && (!q32_q || fits32) &&
                      ((CNT_W + 1)'(count_q) - (CNT_W + 1)'(pop_len) + (CNT_W + 1)'(hold_cnt_q) <=
                       (CNT_W + 1)'(RING_DEPTH));
+
+  if (HAS_GF32) begin : g_norm32
+    always_comb begin
+      for (int i = 0; i < BEAT_SYMS; i++) begin
+        hold_next[i] = sym_norm(in_data[i*SYM4_W+:SYM4_W]);
+      end
+      if (q32_q) begin
+        for (int i = 0; i < SYMS_PER_BEAT32; i++) begin
+          hold_next[i*SYM32_W/SYM4_W+:SYM32_W/SYM4_W] = sym_norm32(in_data[i*SYM32_W+:SYM32_W]);
+        end
+      end
+    end
+  end else begin : g_norm4
+    always_comb begin
+      for (int i = 0; i < BEAT_SYMS; i++) begin
+        hold_next[i] = sym_norm(in_data[i*SYM4_W+:SYM4_W]);
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -222,10 +318,8 @@ module erw_llrin
 
   always_ff @(posedge clk_i) begin
     if (hold_load) begin
-      hold_cnt_q <= beat_last_exp ? LEN_W'(in_rem_q) : LEN_W'(BEAT_SYMS);
-      for (int i = 0; i < BEAT_SYMS; i++) begin
-        hold_sym_q[i] <= sym_norm(s_axis_tdata_i[i*SYM4_W+:SYM4_W]);
-      end
+      hold_cnt_q <= beat_last_exp ? LEN_W'(in_rem_q) : LEN_W'(beat_syms);
+      hold_sym_q <= hold_next;
     end
   end
 
@@ -267,12 +361,25 @@ module erw_llrin
     end
   end
 
+  // A GF(32) entry spans eight GF(4) entries of the same flops
+  localparam int SPAN32 = SYM32_W / SYM4_W;
+
   always_ff @(posedge clk_i) begin
-    for (int j = 0; j < RING_DEPTH; j++) begin
-      logic [RING_W-1:0] offset;
-      offset = RING_W'(j) - ring_tail_q;
-      if (hold_push && LEN_W'(offset) < hold_cnt_q) begin
-        ring_q[j] <= hold_sym_q[offset[RING_W-2:0]];
+    if (HAS_GF32 && q32_q) begin
+      for (int j = 0; j < RING32_DEPTH; j++) begin
+        logic [RING32_W-1:0] offset;
+        offset = RING32_W'(j) - ring_tail_q[RING32_W-1:0];
+        if (hold_push && LEN_W'(offset) < hold_cnt_q) begin
+          ring_q[j*SPAN32+:SPAN32] <= hold_sym_q[offset[0]*SPAN32+:SPAN32];
+        end
+      end
+    end else begin
+      for (int j = 0; j < RING_DEPTH; j++) begin
+        logic [RING_W-1:0] offset;
+        offset = RING_W'(j) - ring_tail_q;
+        if (hold_push && LEN_W'(offset) < hold_cnt_q) begin
+          ring_q[j] <= hold_sym_q[offset[RING_W-2:0]];
+        end
       end
     end
   end
@@ -283,6 +390,17 @@ module erw_llrin
   always_comb begin
     for (int s = 0; s < 2 * LANES; s++) begin
       window[s] = ring_q[window_base+RING_W'(s)];
+    end
+  end
+
+  // The two GF(32) symbols at the head
+  logic [SYMS_PER_BEAT32-1:0][SYM32_W-1:0] window32;
+
+  always_comb begin
+    for (int i = 0; i < SYMS_PER_BEAT32; i++) begin
+      logic [RING32_W-1:0] entry;
+      entry       = ring_head_q[RING32_W-1:0] + RING32_W'(i);
+      window32[i] = ring_q[int'(entry)*SPAN32+:SPAN32];
     end
   end
 
@@ -309,10 +427,23 @@ module erw_llrin
     .word_o    (walk_word)
   );
 
+  logic                             upd4_empty;
+  logic [1:0]                       upd4_valid;
+  logic [1:0][COL_W-1:0]            upd4_bank;
+  logic [1:0][WORD_W-1:0]           upd4_word;
+  logic [1:0][LANES-1:0]            upd4_lane_en;
+  logic [1:0][LANES-1:0][SYM_W-1:0] upd4_data;
+  logic                             upd32_empty;
+  logic [1:0]                       upd32_valid;
+  logic [1:0][COL_W-1:0]            upd32_bank;
+  logic [1:0][WORD_W-1:0]           upd32_word;
+  logic [1:0][LANES-1:0]            upd32_lane_en;
+  logic [1:0][LANES-1:0][SYM_W-1:0] upd32_data;
+
   erw_llrin_upd u_upd (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
-    .issue_i      (walk_issue),
+    .issue_i      (walk_issue && !q32_q),
     .new_i        (walk_new),
     .add_i        (walk_add),
     .sure_i       (walk_sure),
@@ -322,13 +453,56 @@ module erw_llrin
     .word_i       (walk_word),
     .sym_i        (window),
     .lr_data_i    (lr_data_i),
-    .empty_o      (pipe_empty),
-    .ld_valid_o   (ld_valid_o),
-    .ld_bank_o    (ld_bank_o),
-    .ld_word_o    (ld_word_o),
-    .ld_lane_en_o (ld_lane_en_o),
-    .ld_data_o    (ld_data_o)
+    .empty_o      (upd4_empty),
+    .ld_valid_o   (upd4_valid),
+    .ld_bank_o    (upd4_bank),
+    .ld_word_o    (upd4_word),
+    .ld_lane_en_o (upd4_lane_en),
+    .ld_data_o    (upd4_data)
   );
+
+  if (HAS_GF32) begin : g_upd32
+    erw_llrin_upd32 u_upd32 (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .issue_i      (walk_issue && q32_q),
+      .new_i        (walk_new),
+      .add_i        (walk_add),
+      .sure_i       (walk_sure),
+      .lane_i       (walk_lane),
+      .len_i        (walk_len),
+      .bank_i       (walk_bank),
+      .word_i       (walk_word),
+      .sym_i        (window32),
+      .lr_data_i    (lr_data_i),
+      .empty_o      (upd32_empty),
+      .ld_valid_o   (upd32_valid),
+      .ld_bank_o    (upd32_bank),
+      .ld_word_o    (upd32_word),
+      .ld_lane_en_o (upd32_lane_en),
+      .ld_data_o    (upd32_data)
+    );
+  end else begin : g_no_upd32
+    assign upd32_empty   = 1'b1;
+    assign upd32_valid   = '0;
+    assign upd32_bank    = '0;
+    assign upd32_word    = '0;
+    assign upd32_lane_en = '0;
+    assign upd32_data    = '0;
+
+    logic unused_window32;
+    assign unused_window32 = ^window32;
+  end
+
+  // Only one of the two pipelines runs in a frame, and a frame starts only
+  // after the previous one has drained
+  assign pipe_empty   = upd4_empty && upd32_empty;
+  assign ld_valid_o   = upd4_valid | upd32_valid;
+  assign ld_bank_o    = q32_q ? upd32_bank : upd4_bank;
+  assign ld_word_o    = q32_q ? upd32_word : upd4_word;
+  assign ld_lane_en_o = q32_q ? upd32_lane_en : upd4_lane_en;
+  assign ld_data_o    = q32_q ? upd32_data : upd4_data;
+  assign ld_q32_o     = q32_q;
 
   assign ld_ctx_o   = ctx_q;
   assign lr_ctx_o   = ctx_q;
@@ -349,6 +523,8 @@ module erw_llrin
                    (CNT_W + 1)'(count_q) + (CNT_W + 1)'(hold_cnt_q) > (CNT_W + 1)'(RING_DEPTH),
                    count_q == '0)
   `ERW_ASSERT(a_llr_ring_bound, count_q <= CNT_W'(RING_DEPTH))
+  `ERW_ASSERT(a_llr_ring_bound32, q32_q |-> count_q <= CNT_W'(RING32_DEPTH))
+  `ERW_ASSERT(a_llr_skid_room, port_beat |-> !skid_valid_q)
   `ERW_ASSERT(a_llr_ring_order, ring_tail_q == ring_head_q + count_q[RING_W-1:0])
   `ERW_ASSERT(a_llr_ring_pop, CNT_W'(pop_len) <= count_q)
   `ERW_ASSERT(a_llr_write_in_frame,

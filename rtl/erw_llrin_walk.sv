@@ -30,9 +30,10 @@ module erw_llrin_walk
   localparam int PW        = POS_W + 1;
   localparam int LEN_W     = 5;
   localparam int BEAT_SYMS = SYMS_PER_BEAT4;
-  // Writes land three cycles after issue. One more cycle of history covers a
-  // memory that shows a write to reads only a cycle later.
-  localparam int HIST      = 4;
+  // GF(4) writes land three cycles after issue and GF(32) writes four. One
+  // more cycle of history covers a memory that shows a write to reads only a
+  // cycle later.
+  localparam int HIST      = 5;
 
   typedef enum logic [1:0] {
     RG_PUNCT,
@@ -75,9 +76,10 @@ module erw_llrin_walk
   logic [PW-1:0]     rem_p_q;
   logic [COL_W-2:0]  quo_n_q;
   logic [COL_W-2:0]  quo_p_q;
+  logic              q32_q;
   logic              unused_act;
 
-  assign unused_act = ^{act_i.act, act_i.ctx, act_i.hdr.q32};
+  assign unused_act = ^{act_i.act, act_i.ctx};
 
   // ===========================================================================
   // Walk state
@@ -149,7 +151,7 @@ module erw_llrin_walk
   assign take_new    = data_region && (data_left_q != '0);
 
   always_comb begin
-    len = LEN_W'(BEAT_SYMS) - LEN_W'(lane_q);
+    len = q32_q ? LEN_W'(SYMS_PER_BEAT32) : LEN_W'(BEAT_SYMS) - LEN_W'(lane_q);
     len = clip(len, E_W'(region_left_q));
     if (circle_q) begin
       len = clip(len, E_W'(circle_left_q));
@@ -163,10 +165,11 @@ module erw_llrin_walk
   assign word_en[0] = 1'b1;
   assign word_en[1] = end_lane > LEN_W'(LANES);
 
-  // Stored words still in the update pipeline
+  // Stored words still in the update pipeline, which is one stage longer at
+  // q = 32
   always_comb begin
     hazard = 1'b0;
-    for (int k = 0; k < HIST; k++) begin
+    for (int k = 0; k < (q32_q ? HIST : HIST - 1); k++) begin
       for (int i = 0; i < 2; i++) begin
         for (int j = 0; j < 2; j++) begin
           if (hist_en_q[k][j] && word_en[i] && hist_bank_q[k][j] == bank_o[i] &&
@@ -324,6 +327,7 @@ module erw_llrin_walk
   // by Z in five restoring steps for their bank, word and lane
   always_ff @(posedge clk_i) begin
     if (start_i) begin
+      q32_q       <= HAS_GF32 && act_i.hdr.q32;
       z_q         <= act_i.hdr.z;
       nb_q        <= act_i.hdr.nb;
       mb_q        <= act_i.hdr.mb;

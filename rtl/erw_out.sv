@@ -28,10 +28,10 @@ module erw_out
   output logic                        m_axis_tlast_o
 );
 
-  localparam int BEAT_SYMS = OUT_DATA_W / GF4_W;
-  localparam int ACC_SYMS  = BEAT_SYMS + MAX_Z;
-  localparam int ACC_W     = ACC_SYMS * GF4_W;
-  localparam int ACNT_W    = $clog2(ACC_SYMS + 1);
+  // The accumulator counts bits, because a GF(32) beat ends inside a symbol
+  localparam int BANK_W    = MAX_Z * GF4_W;
+  localparam int ACC_W     = OUT_DATA_W + BANK_W;
+  localparam int ACNT_W    = $clog2(ACC_W + 1);
   localparam int K_W       = POS_W + 1;
   localparam int FIFO_D    = 4;
   localparam int FPTR_W    = $clog2(FIFO_D);
@@ -55,6 +55,7 @@ module erw_out
 
   state_e            state_q;
   logic              ctx_q;
+  logic              q32_q;
   logic [SLOT_W-1:0] slot_q;
   logic [SEQ_W-1:0]  seq_q;
   logic [Z_W-1:0]    z_q;
@@ -103,6 +104,7 @@ module erw_out
 
   always_ff @(posedge clk_i) begin
     if (cmd_take) begin
+      q32_q       <= HAS_GF32 && out_cmd_i.hdr.q32;
       z_q         <= out_cmd_i.hdr.z;
       info_cols_q <= out_cmd_i.hdr.nb - 6'(out_cmd_i.hdr.mb);
       s_q         <= K_W'(out_cmd_i.s);
@@ -122,7 +124,7 @@ module erw_out
   logic [ACNT_W-1:0] acc_base;
   logic [ACC_W-1:0]  acc_q;
   logic              rd_pend_q;
-  logic [Z_W-1:0]    rd_len_q;
+  logic [ACNT_W-1:0] rd_bits_q;
   logic [Z_W-1:0]    rd_len;
   logic [MAX_Z-1:0]  rd_mask_q;
   logic              all_read;
@@ -135,8 +137,8 @@ module erw_out
 
   // A read lands next cycle; keep room for a whole bank behind at most one beat
   assign rd_issue = (state_q == OS_RUN) && (k_read_q != '0) &&
-                    ((acc_cnt_d <= ACNT_W'(BEAT_SYMS)) ||
-                     ((acc_cnt_d <= ACNT_W'(2 * BEAT_SYMS)) &&
+                    ((acc_cnt_d <= ACNT_W'(OUT_DATA_W)) ||
+                     ((acc_cnt_d <= ACNT_W'(2 * OUT_DATA_W)) &&
                       (FCNT_W'(fifo_cnt_q) + FCNT_W'(emit) < FCNT_W'(FIFO_D))));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -154,7 +156,7 @@ module erw_out
     end else if (rd_issue) begin
       k_read_q <= k_read_q - K_W'(rd_len);
       bank_q   <= bank_q + COL_W'(1);
-      rd_len_q <= rd_len;
+      rd_bits_q <= q32_q ? ACNT_W'(rd_len) * ACNT_W'(GF32_W) : ACNT_W'(rd_len) * ACNT_W'(GF4_W);
       for (int i = 0; i < MAX_Z; i++) begin
         rd_mask_q[i] <= Z_W'(i) < rd_len;
       end
@@ -169,28 +171,50 @@ module erw_out
   // Symbol accumulator
   // ===========================================================================
 
-  // GF(4) decisions only: q = 32 jobs are refused before they reach the output
-  logic [MAX_Z*GF4_W-1:0] bank_bits;
-  logic [ACC_W-1:0]       acc_shifted;
+  // Decisions of one bank packed LSB first, log2(q) bits each
+  logic [BANK_W-1:0] bank_bits;
+  logic [ACC_W-1:0]  acc_shifted;
 
-  always_comb begin
-    for (int i = 0; i < MAX_Z; i++) begin
-      bank_bits[i*GF4_W+:GF4_W] = rd_mask_q[i] ? dr_hd_i[i][GF4_W-1:0] : '0;
+  if (HAS_GF32) begin : g_pack32
+    always_comb begin
+      for (int i = 0; i < MAX_Z; i++) begin
+        bank_bits[i*GF4_W+:GF4_W] = rd_mask_q[i] ? dr_hd_i[i][GF4_W-1:0] : '0;
+      end
+      if (q32_q) begin
+        bank_bits = '0;
+        for (int i = 0; i < MAX_Z32; i++) begin
+          bank_bits[i*GF32_W+:GF32_W] = rd_mask_q[i] ? dr_hd_i[i] : '0;
+        end
+      end
+    end
+  end else begin : g_pack4
+    always_comb begin
+      for (int i = 0; i < MAX_Z; i++) begin
+        bank_bits[i*GF4_W+:GF4_W] = rd_mask_q[i] ? dr_hd_i[i][GF4_W-1:0] : '0;
+      end
+    end
+
+    logic unused_hd;
+    always_comb begin
+      unused_hd = 1'b0;
+      for (int i = 0; i < MAX_Z; i++) begin
+        unused_hd ^= ^dr_hd_i[i][GF_W-1:GF4_W];
+      end
     end
   end
 
   assign emit = (state_q == OS_RUN) && (FCNT_W'(fifo_cnt_q) < FCNT_W'(FIFO_D)) &&
-                ((acc_cnt_q >= ACNT_W'(BEAT_SYMS)) || (all_read && acc_cnt_q != '0));
-  assign emit_last = all_read && (acc_cnt_q <= ACNT_W'(BEAT_SYMS));
+                ((acc_cnt_q >= ACNT_W'(OUT_DATA_W)) || (all_read && acc_cnt_q != '0));
+  assign emit_last = all_read && (acc_cnt_q <= ACNT_W'(OUT_DATA_W));
 
   always_comb begin
     acc_base    = acc_cnt_q;
     acc_shifted = acc_q;
     if (emit) begin
       acc_shifted = acc_q >> OUT_DATA_W;
-      acc_base    = emit_last ? '0 : acc_cnt_q - ACNT_W'(BEAT_SYMS);
+      acc_base    = emit_last ? '0 : acc_cnt_q - ACNT_W'(OUT_DATA_W);
     end
-    acc_cnt_d = acc_base + (rd_pend_q ? ACNT_W'(rd_len_q) : '0);
+    acc_cnt_d = acc_base + (rd_pend_q ? rd_bits_q : '0);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -208,7 +232,7 @@ module erw_out
     if (state_q == OS_SETUP) begin
       acc_q <= '0;
     end else if (rd_pend_q) begin
-      acc_q <= acc_shifted | (ACC_W'(bank_bits) << (GF4_W * acc_base));
+      acc_q <= acc_shifted | (ACC_W'(bank_bits) << acc_base);
     end else begin
       acc_q <= acc_shifted;
     end
@@ -259,7 +283,8 @@ module erw_out
   `ERW_ASSERT_HANDSHAKE(a_out_hold, m_axis_tvalid_o, m_axis_tready_i,
                         {m_axis_tdata_o, m_axis_tuser_o, m_axis_tlast_o})
   `ERW_ASSERT_FIFO(a_out_fifo, emit, pop, fifo_cnt_q == FCNT_W'(FIFO_D), fifo_cnt_q == '0)
-  `ERW_ASSERT(a_out_acc_room, acc_cnt_d <= ACNT_W'(ACC_SYMS))
+  `ERW_ASSERT(a_out_acc_room, acc_cnt_d <= ACNT_W'(ACC_W))
+  `ERW_ASSERT(a_out_z32, state_q == OS_RUN && q32_q |-> z_q <= Z_W'(MAX_Z32))
   `ERW_ASSERT(a_out_cmd_idle, out_done_valid_o |-> state_q == OS_IDLE)
 
 endmodule

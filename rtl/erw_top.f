@@ -12,7 +12,9 @@ rtl/erw_jobq_cpl.sv
 rtl/erw_jobq.sv
 rtl/erw_llrin_walk.sv
 rtl/erw_llrin_upd.sv
+rtl/erw_llrin_upd32.sv
 rtl/erw_llrin.sv
+rtl/erw_qmem_gf32.sv
 rtl/erw_qmem.sv
 rtl/erw_c2v.sv
 rtl/erw_cnu.sv

@@ -25,6 +25,7 @@ module fv_llrin
   frm_done_t                         done;
   logic [1:0]                        ld_valid;
   logic                              ld_ctx;
+  logic                              ld_q32;
   logic [1:0][COL_W-1:0]             ld_bank;
   logic [1:0][WORD_W-1:0]            ld_word;
   logic [1:0][LANES-1:0]             ld_lane_en;
@@ -52,6 +53,7 @@ module fv_llrin
     .frm_done_o       (done),
     .ld_valid_o       (ld_valid),
     .ld_ctx_o         (ld_ctx),
+    .ld_q32_o         (ld_q32),
     .ld_bank_o        (ld_bank),
     .ld_word_o        (ld_word),
     .ld_lane_en_o     (ld_lane_en),
@@ -83,11 +85,21 @@ module fv_llrin
   // Symbol accounting
   // ===========================================================================
 
-  localparam logic [5:0] RING_DEPTH = 6'd32;
-  localparam logic [4:0] BEAT_SYMS  = 5'd16;
+  localparam logic [5:0] RING_DEPTH   = 6'd32;
+  localparam logic [5:0] RING32_DEPTH = 6'd4;
+  localparam logic [4:0] BEAT_SYMS    = 5'd16;
+  localparam logic [4:0] BEAT32_SYMS  = 5'd2;
 
+  logic [5:0] ring_depth;
+  logic [4:0] beat_syms;
+
+  assign ring_depth = u_llrin.q32_q ? RING32_DEPTH : RING_DEPTH;
+  assign beat_syms  = u_llrin.q32_q ? BEAT32_SYMS : BEAT_SYMS;
+
+  // Beats on the port and beats taken by the intake behind the skid register.
   // Symbols of the frame taken into the held beat and handed to the walker.
   // The intake states are compared by encoding (ST_HEAD 0, ST_RUN 1).
+  logic            port_beat;
   logic            beat;
   logic            take;
   logic [4:0]      take_cnt;
@@ -97,9 +109,10 @@ module fv_llrin
   logic [E_W-1:0]  held;
   logic            in_frame;
 
-  assign beat     = s_axis_tvalid_i && tready;
+  assign port_beat = s_axis_tvalid_i && tready;
+  assign beat     = u_llrin.beat;
   assign take     = u_llrin.hold_load;
-  assign take_cnt = u_llrin.beat_last_exp ? 5'(u_llrin.in_rem_q) : BEAT_SYMS;
+  assign take_cnt = u_llrin.beat_last_exp ? 5'(u_llrin.in_rem_q) : beat_syms;
   assign held     = E_W'(u_llrin.count_q) +
                     (u_llrin.hold_valid_q ? E_W'(u_llrin.hold_cnt_q) : '0);
   assign in_frame = u_llrin.state_q == 3'd1;
@@ -124,6 +137,13 @@ module fv_llrin
       p_reset_quiet : assert (!tready && !head_valid && !done_valid && ld_valid == '0 &&
                               lr_valid == '0);
     end else begin
+      // The port ready is a register, and a port beat never overwrites the
+      // skid register
+      p_ready_flop : assert (tready == u_llrin.tready_q);
+      p_skid_free : assert (!port_beat || !u_llrin.skid_valid_q);
+      p_skid_ready : assert (!u_llrin.skid_valid_q || !tready);
+      p_skid_kept : assert (!u_llrin.skid_valid_q || u_llrin.in_valid);
+
       // A beat is taken only while the intake can keep it, and is never overwritten
       p_take_room : assert (!take || !u_llrin.hold_valid_q || u_llrin.hold_push);
       p_beat_used : assert (!(beat && in_frame) || take || u_llrin.len_early ||
@@ -132,12 +152,12 @@ module fv_llrin
 
       // Every symbol taken is handed on exactly once and in order
       p_conserve : assert (!in_frame || taken_q == used_q + held);
-      p_ring_room : assert (u_llrin.count_q <= RING_DEPTH);
+      p_ring_room : assert (u_llrin.count_q <= ring_depth);
       p_ring_order : assert (u_llrin.ring_tail_q == u_llrin.ring_head_q + u_llrin.count_q[4:0]);
       p_pop_held : assert (6'(u_llrin.pop_len) <= u_llrin.count_q);
       p_push_room : assert (!u_llrin.hold_push || 7'(u_llrin.count_q) - 7'(u_llrin.pop_len) +
-                            7'(u_llrin.hold_cnt_q) <= 7'(RING_DEPTH));
-      p_hold_count : assert (!u_llrin.hold_valid_q || u_llrin.hold_cnt_q <= BEAT_SYMS);
+                            7'(u_llrin.hold_cnt_q) <= 7'(ring_depth));
+      p_hold_count : assert (!u_llrin.hold_valid_q || u_llrin.hold_cnt_q <= beat_syms);
 
       // A frame that ends cleanly took and handed on exactly E symbols
       p_frame_total : assert (!u_llrin.run_done || (taken_q == e_q && used_q == e_q));

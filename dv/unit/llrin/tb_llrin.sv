@@ -45,6 +45,9 @@ module tb;
   frm_done_t                         done;
   logic [1:0]                        dut_ld_valid;
   logic                              dut_ld_ctx;
+  logic                              dut_ld_q32;
+  logic                              tb_ld_q32 = 1'b0;
+  logic                              ld_q32;
   logic [1:0][COL_W-1:0]             dut_ld_bank;
   logic [1:0][WORD_W-1:0]            dut_ld_word;
   logic [1:0][LANES-1:0]             dut_ld_lane_en;
@@ -103,6 +106,7 @@ module tb;
     .frm_done_o       (done),
     .ld_valid_o       (dut_ld_valid),
     .ld_ctx_o         (dut_ld_ctx),
+    .ld_q32_o         (dut_ld_q32),
     .ld_bank_o        (dut_ld_bank),
     .ld_word_o        (dut_ld_word),
     .ld_lane_en_o     (dut_ld_lane_en),
@@ -140,10 +144,24 @@ module tb;
   // The testbench loads whole contexts for the output cases through the same port
   assign ld_valid   = tb_ld_sel ? tb_ld_valid : dut_ld_valid;
   assign ld_ctx     = tb_ld_sel ? tb_ld_ctx : dut_ld_ctx;
+  assign ld_q32     = tb_ld_sel ? tb_ld_q32 : dut_ld_q32;
   assign ld_bank    = tb_ld_sel ? tb_ld_bank : dut_ld_bank;
   assign ld_word    = tb_ld_sel ? tb_ld_word : dut_ld_word;
   assign ld_lane_en = tb_ld_sel ? '1 : dut_ld_lane_en;
   assign ld_data    = tb_ld_sel ? tb_ld_data : dut_ld_data;
+
+  // Mode of the frame or readout in progress
+  bit q32_p = 1'b0;
+
+  function automatic bit lr_match(input logic [LANES-1:0][SYM_W-1:0] got,
+                                  input logic [LANES-1:0][SYM_W-1:0] want);
+    bit ok = 1'b1;
+    for (int l = 0; l < LANES; l++) begin
+      if (q32_p) ok &= got[l] === want[l];
+      else ok &= got[l][SYM4_W-1:0] === want[l][SYM4_W-1:0];
+    end
+    return ok;
+  endfunction
 
 `ifdef TB_QMEM
   // Real APP memory; the model runs beside it and checks every read
@@ -151,6 +169,8 @@ module tb;
   dec_wb_t               wb = '0;
   cnu_app4_t [LANES-1:0] app_rd;
   cnu_app4_t [LANES-1:0] wb_app = '0;
+  cnu_app32_t [LANES-1:0] app_rd32;
+  cnu_app32_t [LANES-1:0] wb_app32 = '0;
   logic [1:0]            lr_valid_q;
   logic                  dr_valid_q;
 
@@ -161,8 +181,11 @@ module tb;
     .rd_app_o     (app_rd),
     .wb_i         (wb),
     .wb_app_i     (wb_app),
+    .rd_app32_o   (app_rd32),
+    .wb_app32_i   (wb_app32),
     .ld_valid_i   (ld_valid),
     .ld_ctx_i     (ld_ctx),
+    .ld_q32_i     (ld_q32),
     .ld_bank_i    (ld_bank),
     .ld_word_i    (ld_word),
     .ld_lane_en_i (ld_lane_en),
@@ -182,12 +205,12 @@ module tb;
     lr_valid_q <= lr_valid;
     dr_valid_q <= dr_valid;
     for (int p = 0; p < 2; p++) begin
-      if (rst_n && lr_valid_q[p] && lr_data[p] !== model_lr_data[p]) begin
+      if (rst_n && lr_valid_q[p] && !lr_match(lr_data[p], model_lr_data[p])) begin
         $display("ERROR: memory read port %0d returned other data than the model", p);
         errors_mon++;
       end
     end
-    if (rst_n && dr_valid_q && dr_hd !== model_dr_hd) begin
+    if (rst_n && dr_valid_q && !dr_match(dr_hd, model_dr_hd)) begin
       $display("ERROR: memory drain returned other decisions than the model");
       errors_mon++;
     end
@@ -197,8 +220,15 @@ module tb;
   assign dr_hd   = model_dr_hd;
 `endif
 
+  function automatic bit dr_match(input logic [MAX_Z-1:0][GF_W-1:0] got,
+                                  input logic [MAX_Z-1:0][GF_W-1:0] want);
+    return q32_p ? got[MAX_Z32-1:0] === want[MAX_Z32-1:0] : got === want;
+  endfunction
+
   // Load writes land at the clock edge; reads return the word one cycle later
-  logic [SYM4_W-1:0] mem[NUM_CTX][NBANK][NWORD][LANES];
+  localparam int NWORD32 = MAX_Z32 / LANES;
+  logic [SYM4_W-1:0]  mem[NUM_CTX][NBANK][NWORD][LANES];
+  logic [SYM32_W-1:0] mem32[NUM_CTX][NBANK][NWORD32][LANES];
   int                writes_seen;
   bit                no_write_window;
 
@@ -206,13 +236,16 @@ module tb;
     for (int p = 0; p < 2; p++) begin
       for (int l = 0; l < LANES; l++) begin
         model_lr_data[p][l] <= '0;
-        if (lr_valid[p]) begin
+        if (lr_valid[p] && q32_p) begin
+          model_lr_data[p][l] <= SYM_W'(mem32[lr_ctx][lr_bank[p]][lr_word[p]%NWORD32][l]);
+        end else if (lr_valid[p]) begin
           model_lr_data[p][l] <= SYM_W'(mem[lr_ctx][lr_bank[p]][lr_word[p]][l]);
         end
       end
     end
     for (int i = 0; i < MAX_Z; i++) begin
-      model_dr_hd[i] <= mem[dr_ctx][dr_bank][i/LANES][i%LANES][GF_W-1:0];
+      model_dr_hd[i] <= q32_p ? mem32[dr_ctx][dr_bank][(i/LANES)%NWORD32][i%LANES][GF_W-1:0]
+                              : mem[dr_ctx][dr_bank][i/LANES][i%LANES][GF_W-1:0];
     end
     if (rst_n) begin
       for (int p = 0; p < 2; p++) begin
@@ -222,7 +255,14 @@ module tb;
             $display("ERROR: write while no frame is being loaded");
             errors_mon++;
           end
-          if (int'(ld_word[p]) >= NWORD) begin
+          if (ld_q32 !== q32_p) begin
+            $display("ERROR: load write of the wrong field size");
+            errors_mon++;
+          end else if (q32_p && int'(ld_word[p]) < NWORD32) begin
+            for (int l = 0; l < LANES; l++) begin
+              if (ld_lane_en[p][l]) mem32[ld_ctx][ld_bank[p]][ld_word[p]][l] <= ld_data[p][l];
+            end
+          end else if (int'(ld_word[p]) >= (q32_p ? NWORD32 : NWORD)) begin
             $display("ERROR: word %0d out of range", ld_word[p]);
             errors_mon++;
           end else begin
@@ -347,7 +387,7 @@ module tb;
         act_valid   = 1'b1;
         act.act     = drop_p ? FRM_DROP : FRM_ACCEPT;
         act.ctx     = ctx_p;
-        act.hdr.q32 = 1'b0;
+        act.hdr.q32 = q32_p;
         act.hdr.z   = Z_W'(z_p);
         act.hdr.nb  = 6'(nb_p);
         act.hdr.mb  = ROW_W'(mb_p);
@@ -386,6 +426,8 @@ module tb;
   int first_beat_cycle;
   int last_beat_cycle;
 
+  logic [SYM32_W-1:0] frame32[E_MAX];
+
   task automatic send_beats(int beats, int last_at);
     for (int i = 0; i < beats; i++) begin
       if (gap_pct != 0) begin
@@ -393,6 +435,11 @@ module tb;
       end
       for (int j = 0; j < SYMS_PER_BEAT4; j++) begin
         s_tdata[j*SYM4_W+:SYM4_W] = (16 * i + j < e_p) ? frame[16*i+j] : $urandom();
+      end
+      if (q32_p) begin
+        for (int j = 0; j < SYMS_PER_BEAT32; j++) begin
+          if (2 * i + j < e_p) s_tdata[j*SYM32_W+:SYM32_W] = frame32[2*i+j];
+        end
       end
       s_tuser  = {seq_p, slot_p};
       s_tlast  = (i == last_at);
@@ -500,6 +547,72 @@ module tb;
   endtask
 
   // ===========================================================================
+  // GF(32) frames against vectors from the rate recovery model
+  // ===========================================================================
+
+  localparam logic [SYM32_W-1:0] SENTINEL32 = {8{SENTINEL}};
+
+  logic [SYM32_W-1:0] expect32[MAX_N32];
+
+  function automatic int mem32_check();
+    int bad = 0;
+    for (int c = 0; c < NUM_CTX; c++)
+      for (int b = 0; b < NBANK; b++)
+        for (int w = 0; w < NWORD32; w++)
+          for (int l = 0; l < LANES; l++) begin
+            int n = b * z_p + 8 * w + l;
+            logic [SYM32_W-1:0] want;
+            want = (c == int'(ctx_p) && b < nb_p && 8 * w < z_p) ? expect32[n] : SENTINEL32;
+            if (mem32[c][b][w][l] !== want) begin
+              if (bad < 4)
+                $display("  mismatch ctx %0d n %0d: got %h want %h", c, n, mem32[c][b][w][l], want);
+              bad++;
+            end
+          end
+    return bad;
+  endfunction
+
+  // One frame of the vector file: parameters, E frame vectors, N expected
+  // stored symbols
+  task automatic run_frame32(int fd);
+    int bad = 0;
+    int d0 = dones;
+    int beats;
+    void'($fscanf(fd, "%d %d %d %d %d %d %d", z_p, nb_p, mb_p, s_p, p_p, k0_p, e_p));
+    n_p  = nb_p * z_p;
+    km_p = (nb_p - mb_p) * z_p;
+    l_p  = n_p - s_p - p_p;
+    for (int f = 0; f < e_p; f++) void'($fscanf(fd, "%h", frame32[f]));
+    for (int n = 0; n < n_p; n++) void'($fscanf(fd, "%h", expect32[n]));
+    beats  = (e_p + 1) / 2;
+    drop_p = 0;
+    ctx_p  = 1'($urandom());
+    slot_p = SLOT_W'($urandom());
+    seq_p  = SEQ_W'($urandom());
+    for (int c = 0; c < NUM_CTX; c++)
+      for (int b = 0; b < NBANK; b++)
+        for (int w = 0; w < NWORD32; w++)
+          for (int l = 0; l < LANES; l++) mem32[c][b][w][l] = SENTINEL32;
+    send_beats(beats, beats - 1);
+    wait_done(200000);
+    @(posedge clk);
+    if (dones != d0 + 1 || done_seen.len_err || done_seen.dropped) begin
+      $display("  no clean frame done");
+      bad++;
+    end
+    bad += mem32_check();
+    if (bad != 0 || head_errors != 0 || errors_mon != 0) begin
+      $display("FAIL GF(32) frame: Z %0d nb %0d mb %0d S %0d P %0d k0 %0d E %0d L %0d", z_p, nb_p,
+               mb_p, s_p, p_p, k0_p, e_p, l_p);
+      failed++;
+      head_errors = 0;
+      errors_mon  = 0;
+    end else begin
+      passed++;
+    end
+  endtask
+
+  // ===========================================================================
   // Output cases
   // ===========================================================================
 
@@ -510,13 +623,19 @@ module tb;
     @(negedge clk);
     tb_ld_sel = 1'b1;
     tb_ld_ctx = ctx_p;
+    tb_ld_q32 = q32_p;
     for (int b = 0; b < NBANK; b++) begin
-      for (int w = 0; w < NWORD; w += 2) begin
+      for (int w = 0; w < (q32_p ? NWORD32 : NWORD); w += 2) begin
         for (int p = 0; p < 2; p++) begin
           tb_ld_valid[p] = 1'b1;
           tb_ld_bank[p]  = COL_W'(b);
           tb_ld_word[p]  = WORD_W'(w + p);
-          for (int l = 0; l < LANES; l++) tb_ld_data[p][l] = SYM_W'($urandom());
+          for (int l = 0; l < LANES; l++) begin
+            tb_ld_data[p][l] = SYM_W'($urandom());
+            if (q32_p) begin
+              for (int i = 0; i < SYM_W / 32; i++) tb_ld_data[p][l][32*i+:32] = $urandom();
+            end
+          end
         end
         @(negedge clk);
       end
@@ -532,7 +651,8 @@ module tb;
   // Packs the decisions of ctx for the command in cmd and checks the packet
   task automatic run_out(string name, output int cycles);
     int k = (nb_p - mb_p) * z_p - s_p;
-    int beats = (2 * k + OUT_DATA_W - 1) / OUT_DATA_W;
+    int bits = q32_p ? GF32_W : GF4_W;
+    int beats = (bits * k + OUT_DATA_W - 1) / OUT_DATA_W;
     int got = 0;
     int bad = 0;
     int t0;
@@ -547,7 +667,7 @@ module tb;
     cmd.ctx   = ctx_p;
     cmd.slot  = slot_p;
     cmd.seq   = seq_p;
-    cmd.hdr   = '{q32: 1'b0, z: Z_W'(z_p), nb: 6'(nb_p), mb: ROW_W'(mb_p)};
+    cmd.hdr   = '{q32: q32_p, z: Z_W'(z_p), nb: 6'(nb_p), mb: ROW_W'(mb_p)};
     cmd.s     = 16'(s_p);
     do @(posedge clk); while (!cmd_ready);
     t0 = cycle;
@@ -568,9 +688,16 @@ module tb;
       held    = m_tdata;
       if (m_tvalid && m_tready) begin
         cycles = cycle - t0 + 1;
-        for (int i = 0; i < OUT_DATA_W / 2; i++) begin
-          int n = got * (OUT_DATA_W / 2) + i;
-          want[2*i+:2] = (n < k) ? mem[ctx_p][n/z_p][(n%z_p)/8][n%8][1:0] : 2'b00;
+        for (int bit_index = 0; bit_index < OUT_DATA_W; bit_index++) begin
+          int pos = got * OUT_DATA_W + bit_index;
+          int n = pos / bits;
+          logic [GF_W-1:0] hd;
+          hd = '0;
+          if (n < k) begin
+            hd = q32_p ? mem32[ctx_p][n/z_p][(n%z_p)/8][n%8][GF_W-1:0]
+                       : GF_W'(mem[ctx_p][n/z_p][(n%z_p)/8][n%8][1:0]);
+          end
+          want[bit_index] = hd[pos%bits];
         end
         if (m_tdata !== want || m_tuser !== {seq_p, slot_p} || m_tlast !== (got == beats - 1)) begin
           if (bad < 3) $display("  beat %0d: data/user/last mismatch", got);
@@ -695,6 +822,45 @@ module tb;
       ctx_p = 1'($urandom()); slot_p = SLOT_W'($urandom()); seq_p = SEQ_W'($urandom());
       ready_pct = ($urandom_range(2) == 0) ? 100 : $urandom_range(10, 90);
       run_out("random output", cycles);
+    end
+
+    // GF(32) intake from the model's vectors, then GF(32) output packing
+    if (HAS_GF32) begin
+      string vec_file;
+      int    fd;
+      int    frames32;
+      if (!$value$plusargs("vectors32=%s", vec_file)) vec_file = "";
+      fd = (vec_file == "") ? 0 : $fopen(vec_file, "r");
+      if (fd == 0) begin
+        $display("FAIL: no GF(32) vector file (+vectors32=PATH)");
+        failed++;
+      end else begin
+        q32_p = 1'b1;
+        act_delay_max = 4;
+        void'($fscanf(fd, "%d", frames32));
+        for (int i = 0; i < frames32; i++) begin
+          gap_pct = (i % 2 == 0) ? 0 : $urandom_range(50);
+          run_frame32(fd);
+        end
+        $fclose(fd);
+        $display("GF(32) frames: %0d", frames32);
+        for (int i = 0; i < 60; i++) begin
+          do begin
+            z_p  = 8 * $urandom_range(1, 4);
+            nb_p = $urandom_range(2, 32);
+          end while (z_p * nb_p > MAX_N32);
+          mb_p = $urandom_range(1, (nb_p - 1 < 6) ? nb_p - 1 : 6);
+          km_p = (nb_p - mb_p) * z_p;
+          if (i == 0) begin
+            z_p = 32; nb_p = 29; mb_p = 4; km_p = 800;
+          end
+          s_p = (i == 0) ? 91 : ($urandom_range(2) == 0) ? 0 : $urandom_range(km_p - 1);
+          ctx_p = 1'($urandom()); slot_p = SLOT_W'($urandom()); seq_p = SEQ_W'($urandom());
+          ready_pct = ($urandom_range(2) == 0) ? 100 : $urandom_range(10, 90);
+          run_out("GF(32) output", cycles);
+        end
+        q32_p = 1'b0;
+      end
     end
 
     $display("%0d passed, %0d failed", passed, failed);
