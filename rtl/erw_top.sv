@@ -150,6 +150,7 @@ module erw_top
 
   logic [1:0]                         ld_valid;
   logic                               ld_ctx;
+  logic                               ld_q32;
   logic [1:0][COL_W-1:0]              ld_bank;
   logic [1:0][WORD_W-1:0]             ld_word;
   logic [1:0][LANES-1:0]              ld_lane_en;
@@ -171,6 +172,8 @@ module erw_top
   cnu_app4_t [LANES-1:0]         app_rd;
   cnu_c2v4_t [LANES-1:0]         c2v_rd;
   cnu_app4_t [LANES-1:0]         app_new;
+  cnu_app32_t [LANES-1:0]        app_rd32;
+  cnu_app32_t [LANES-1:0]        app_new32;
   c2v_rec4_t [LANES-1:0]         rec_new;
   logic [LANES-1:0]              cnu_valid;
   logic [LANES-1:0]              cnu_sat;
@@ -321,6 +324,7 @@ module erw_top
     .frm_done_o       (frm_done),
     .ld_valid_o       (ld_valid),
     .ld_ctx_o         (ld_ctx),
+    .ld_q32_o         (ld_q32),
     .ld_bank_o        (ld_bank),
     .ld_word_o        (ld_word),
     .ld_lane_en_o     (ld_lane_en),
@@ -364,8 +368,11 @@ module erw_top
     .rd_app_o     (app_rd),
     .wb_i         (wb),
     .wb_app_i     (app_new),
+    .rd_app32_o   (app_rd32),
+    .wb_app32_i   (app_new32),
     .ld_valid_i   (ld_valid),
     .ld_ctx_i     (ld_ctx),
+    .ld_q32_i     (ld_q32),
     .ld_bank_i    (ld_bank),
     .ld_word_i    (ld_word),
     .ld_lane_en_i (ld_lane_en),
@@ -380,6 +387,16 @@ module erw_top
     .dr_bank_i    (dr_bank),
     .dr_hd_o      (dr_hd)
   );
+
+  // GF(32) CNU buses, open until the GF(32) check-node units are placed
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_app32
+    for (genvar col = 0; col < COLS_PER_BEAT; col++) begin : g_col
+      assign app_new32[lane][col] = '0;
+    end
+  end
+
+  logic unused_app_rd32;
+  assign unused_app_rd32 = ^app_rd32;
 
   erw_c2v u_c2v (
     .clk_i    (clk_i),
