@@ -16,7 +16,9 @@ QMEM_BUILD  = $(BUILD)/unit/qmem
 QMEM_DEFINES_default :=
 QMEM_DEFINES_min     := +define+ERW_MIN_BUILD
 
-# The testbench loops stay rolled, which keeps the C++ build near a minute
+# The testbench loops stay rolled. The default build holds 2 x 256 Kbit of
+# APP cells, and its C++ build took about four minutes and 180 MB with two
+# jobs on a shared machine (the run itself under a minute).
 QMEM_VL_FLAGS = --binary --timing --assert --x-initial unique -Wno-fatal --unroll-count 1 \
                 -j $(QMEM_JOBS)
 QMEM_VL_RUN   = +verilator+rand+reset+2 +verilator+seed+$(SEED)
