@@ -169,10 +169,11 @@ module erw_llrin_walk
   // q = 32
   always_comb begin
     hazard = 1'b0;
-    for (int k = 0; k < (q32_q ? HIST : HIST - 1); k++) begin
+    for (int k = 0; k < HIST; k++) begin
       for (int i = 0; i < 2; i++) begin
         for (int j = 0; j < 2; j++) begin
-          if (hist_en_q[k][j] && word_en[i] && hist_bank_q[k][j] == bank_o[i] &&
+          if ((k < HIST - 1 || q32_q) && hist_en_q[k][j] && word_en[i] &&
+              hist_bank_q[k][j] == bank_o[i] &&
               hist_word_q[k][j] == word_o[i]) begin
             hazard = 1'b1;
           end

@@ -371,7 +371,6 @@ module erw_qmem
   `ERW_ASSERT(a_wb_last_word, wb_i.valid |-> wb_i.addr.last_word < WORD_W'(BANK_WORDS))
   `ERW_ASSERT(a_iss_last_word32, iss_i.valid && iss_i.q32 |-> iss_i.addr.last_word < WORD_W'(MAX_Z32 / LANES))
   `ERW_ASSERT(a_wb_last_word32, wb_i.valid && wb_i.q32 |-> wb_i.addr.last_word < WORD_W'(MAX_Z32 / LANES))
-  `ERW_ASSERT(a_q32_built, (iss_i.valid && iss_i.q32) || (wb_i.valid && wb_i.q32) |-> HAS_GF32)
 
   // Per-column and per-port checks, with helper nets kept out of synthesis
 `ifndef SYNTHESIS

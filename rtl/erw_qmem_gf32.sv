@@ -162,10 +162,10 @@ module erw_qmem_gf32
 
   cnu_app32_t [LANES-1:0] rd_app32_q;
 
-  always_ff @(posedge clk_i) begin
-    if (s2_valid_q) begin
-      for (int col = 0; col < COLS; col++) begin
-        for (int lane = 0; lane < LANES; lane++) begin
+  for (genvar col = 0; col < COLS; col++) begin : g_perm
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+      always_ff @(posedge clk_i) begin
+        if (s2_valid_q) begin
           rd_app32_q[lane][col] <= permute32(s2_data_q[col][lane], s2_coef_q[col]);
         end
       end

@@ -429,6 +429,7 @@ module tb;
   logic [SYM32_W-1:0] frame32[E_MAX];
 
   task automatic send_beats(int beats, int last_at);
+    @(negedge clk);
     for (int i = 0; i < beats; i++) begin
       if (gap_pct != 0) begin
         while ($urandom_range(99) < gap_pct) @(negedge clk);
@@ -444,7 +445,14 @@ module tb;
       s_tuser  = {seq_p, slot_p};
       s_tlast  = (i == last_at);
       s_tvalid = 1'b1;
-      do @(posedge clk); while (!s_tready);
+      // Ready is sampled before the edge that takes the beat
+      forever begin
+        bit ready_now;
+        ready_now = s_tready;
+        @(posedge clk);
+        if (ready_now) break;
+        @(negedge clk);
+      end
       if (i == 0) first_beat_cycle = cycle;
       last_beat_cycle = cycle;
       @(negedge clk);
