@@ -71,6 +71,7 @@ def candidates(prefixes=()):
             continue
         skip_depth = 0
         in_property = False
+        macro_depth = 0
         for text in path.read_text().splitlines():
             code = text.split("//")[0]
             stripped = code.strip()
@@ -90,7 +91,14 @@ def candidates(prefixes=()):
             if in_property:
                 in_property = ";" not in code
                 continue
-            if "`ERW_" in code or stripped.startswith(("import", "localparam", "parameter")):
+            # An assertion macro can span lines until its parentheses close
+            if macro_depth:
+                macro_depth = max(0, macro_depth + code.count("(") - code.count(")"))
+                continue
+            if "`ERW_" in code:
+                macro_depth = max(0, code.count("(") - code.count(")"))
+                continue
+            if stripped.startswith(("import", "localparam", "parameter")):
                 continue
             for old, new in OPERATORS:
                 if old in code:
