@@ -438,9 +438,11 @@ context that holds a loaded job of a lower class that has not started
 decoding (preemption). The frame is then written straight into that context,
 and with HARQ built also into its HARQ process. When both contexts are free,
 context 0 is taken. When several contexts could be preempted, the one holding
-the lowest class is taken, and among equals the one bound later. Decodes
-start in the order their contexts were bound, except that an urgent job goes
-first.
+the lowest class is taken, and among equals the one bound later. A decode
+starts when its context is handed to the decoder, which happens only while no
+other decode is in progress, and a context is never preempted after that.
+Decodes start in the order their contexts were bound, except that an urgent
+job goes first.
 
 Without HARQ, a frame that finds no context waits at the stream head, and a
 preempted job completes with status ``PREEMPTED``. While a fetched urgent job
@@ -462,8 +464,7 @@ A context that is free is given out in this order:
 1. To an urgent job whose frame is being written into its process only. From
    the frame's first beat the job reserves the next context that comes free.
    A context taken this way stays reserved until the frame ends and is then
-   loaded. When several urgent jobs hold a reservation, the one whose frame
-   started first is served.
+   loaded.
 2. To the first ready job, unless a frame starts in the same cycle whose class
    is higher than that job's. A frame of the same or a lower class then finds
    no context.
