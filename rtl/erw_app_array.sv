@@ -35,6 +35,15 @@ module erw_app_array
   input  logic [1:0][LANES-1:0]                     ld_lane_en_i,
   input  logic [1:0][LANES-1:0][SYM_W-1:0]          ld_data_i,
 
+  // ---------------------------------------------------------------------------
+  // Load of eight HARQ process rows
+  // ---------------------------------------------------------------------------
+  input  logic                                      hl_valid_i,
+  input  logic                                      hl_q32_i,
+  input  logic [HARQ_GROUP_W-1:0]                   hl_group_i,
+  input  logic [HARQ_MACROS-1:0]                    hl_row_en_i,
+  input  logic [HARQ_MACROS-1:0][HARQ_ROW_W-1:0]    hl_data_i,
+
   input  logic [1:0][COL_W-1:0]                     lr_bank_i,
   input  logic [1:0][WORD_W-1:0]                    lr_word_i,
   output logic [1:0][LANES-1:0][SYM_W-1:0]          lr_data_o,
@@ -124,6 +133,52 @@ module erw_app_array
   end
 
   // ===========================================================================
+  // Process load hits
+  // ===========================================================================
+
+  // Every cell has one fixed row of the process, so a load group selects its
+  // cells by one compare and no data is steered
+  logic [MAX_COLS-1:0][ROWS-1:0][LANES-1:0]                  hl_hit;
+  logic [MAX_COLS-1:0][ROWS-1:0][LANES-1:0][APP_SLOT_W-1:0]  hl_cell;
+
+  if (HAS_HARQ) begin : g_load
+    always_comb begin
+      for (int bank = 0; bank < MAX_COLS; bank++) begin
+        for (int row = 0; row < ROWS; row++) begin
+          for (int slot = 0; slot < LANES; slot++) begin
+            int word_row;
+            hl_hit[bank][row][slot]  = 1'b0;
+            hl_cell[bank][row][slot] = '0;
+            word_row = bank * BANK_WORDS + row;
+            if (HAS_GF32 && hl_q32_i) begin
+              hl_hit[bank][row][slot]  = hl_valid_i && hl_row_en_i[slot] &&
+                  hl_group_i == HARQ_GROUP_W'(bank * WORDS32 + row % WORDS32);
+              hl_cell[bank][row][slot] = hl_data_i[slot][APP_SLOT_W*(row/WORDS32)+:APP_SLOT_W];
+            end else if (row < BANK_WORDS) begin
+              hl_hit[bank][row][slot]  = hl_valid_i && hl_row_en_i[word_row%HARQ_MACROS] &&
+                  hl_group_i == HARQ_GROUP_W'(word_row / HARQ_MACROS);
+              hl_cell[bank][row][slot] =
+                  hl_data_i[word_row%HARQ_MACROS][APP_SLOT_W*slot+:APP_SLOT_W];
+            end
+          end
+        end
+      end
+    end
+  end else begin : g_no_load
+    always_comb begin
+      for (int bank = 0; bank < MAX_COLS; bank++) begin
+        for (int row = 0; row < ROWS; row++) begin
+          hl_hit[bank][row]  = '0;
+          hl_cell[bank][row] = '0;
+        end
+      end
+    end
+
+    logic unused_load;
+    assign unused_load = ^{hl_valid_i, hl_q32_i, hl_group_i, hl_row_en_i, hl_data_i};
+  end
+
+  // ===========================================================================
   // Writes
   // ===========================================================================
 
@@ -139,6 +194,8 @@ module erw_app_array
           end else if (ld_valid_i[0] && ld_lane_en_i[0][slot] && ld_bank_i[0] == COL_W'(bank)
                        && ld_row[0][row]) begin
             mem_q[bank][row][slot] <= ld_cell[0][slot][row/WORDS32];
+          end else if (hl_hit[bank][row][slot]) begin
+            mem_q[bank][row][slot] <= hl_cell[bank][row][slot];
           end else if ((wr_en_i[bank][slot] && wr_row[bank][row])
                        || (wr_en2_i[bank][slot] && wr_row2[bank][row])) begin
             mem_q[bank][row][slot] <= wr_cell[bank][slot][row/WORDS32];

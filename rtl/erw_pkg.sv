@@ -87,6 +87,22 @@ package erw_pkg;
   localparam int HARQ_ROW_AW   = 10;
   localparam int HARQ_MACROS   = 8;
   localparam int HARQ_MACRO_AW = 7;
+  localparam int HARQ_GROUP_W  = HARQ_ROW_AW - 3;
+
+  // Process rows follow the APP banks at a fixed stride, so a load group of
+  // eight rows lands on cells known at elaboration: a GF(4) word takes row
+  // bank * BANK_WORDS + word, a GF(32) symbol row bank * MAX_Z32 + word * 8 + lane
+  function automatic logic [HARQ_ROW_AW-1:0] harq_row4(input logic [COL_W-1:0]  bank,
+                                                      input logic [WORD_W-1:0] word);
+    return HARQ_ROW_AW'(bank) * HARQ_ROW_AW'(BANK_WORDS) + HARQ_ROW_AW'(word);
+  endfunction
+
+  function automatic logic [HARQ_ROW_AW-1:0] harq_row32(input logic [COL_W-1:0]  bank,
+                                                       input logic [WORD_W-1:0] word,
+                                                       input logic [LANE_W-1:0] lane);
+    return HARQ_ROW_AW'(bank) * HARQ_ROW_AW'(MAX_Z32) + HARQ_ROW_AW'(word) * HARQ_ROW_AW'(LANES) +
+           HARQ_ROW_AW'(lane);
+  endfunction
 
   // ===========================================================================
   // Number formats
@@ -376,6 +392,8 @@ package erw_pkg;
   typedef struct packed {
     frm_act_e          act;
     logic              ctx;
+    logic              ctx_off;
+    logic              combine;
     code_hdr_t         hdr;
     logic [E_W-1:0]    e;
     logic [15:0]       k0;

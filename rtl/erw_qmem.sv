@@ -27,6 +27,13 @@ module erw_qmem
   input  logic [1:0][LANES-1:0]                      ld_lane_en_i,
   input  logic [1:0][LANES-1:0][SYM_W-1:0]           ld_data_i,
 
+  input  logic                                       hl_valid_i,
+  input  logic                                       hl_ctx_i,
+  input  logic                                       hl_q32_i,
+  input  logic [HARQ_GROUP_W-1:0]                    hl_group_i,
+  input  logic [HARQ_MACROS-1:0]                     hl_row_en_i,
+  input  logic [HARQ_MACROS-1:0][HARQ_ROW_W-1:0]     hl_data_i,
+
   input  logic [1:0]                                 lr_valid_i,
   input  logic                                       lr_ctx_i,
   input  logic [1:0][COL_W-1:0]                      lr_bank_i,
@@ -182,6 +189,11 @@ module erw_qmem
       .ld_word_i    (ld_word_i),
       .ld_lane_en_i (ld_lane_en_i),
       .ld_data_i    (ld_data_i),
+      .hl_valid_i   (hl_valid_i && hl_ctx_i == 1'(ctx)),
+      .hl_q32_i     (HAS_GF32 && hl_q32_i),
+      .hl_group_i   (hl_group_i),
+      .hl_row_en_i  (hl_row_en_i),
+      .hl_data_i    (hl_data_i),
       .lr_bank_i    (lr_bank_i),
       .lr_word_i    (lr_word_i),
       .lr_data_o    (arr_lr_data[ctx]),
@@ -353,6 +365,9 @@ module erw_qmem
   `ERW_ASSERT(a_ctx_wb_dr, wb_i.valid && dr_valid_i |-> wb_i.ctx != dr_ctx_i)
   `ERW_ASSERT(a_ctx_ld_dr, |ld_valid_i && dr_valid_i |-> ld_ctx_i != dr_ctx_i)
   `ERW_ASSERT(a_ctx_lr_dr, |lr_valid_i && dr_valid_i |-> lr_ctx_i != dr_ctx_i)
+  `ERW_ASSERT(a_ctx_hl_iss, hl_valid_i && iss_i.valid |-> hl_ctx_i != iss_i.ctx)
+  `ERW_ASSERT(a_ctx_hl_wb, hl_valid_i && wb_i.valid |-> hl_ctx_i != wb_i.ctx)
+  `ERW_ASSERT(a_ctx_hl_ld, hl_valid_i && |ld_valid_i |-> hl_ctx_i != ld_ctx_i)
 
   // Control known
   `ERW_ASSERT_KNOWN(a_iss_valid_known, 1'b1, iss_i.valid)
