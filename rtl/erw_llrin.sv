@@ -37,7 +37,19 @@ module erw_llrin
   output logic                              lr_ctx_o,
   output logic [1:0][COL_W-1:0]             lr_bank_o,
   output logic [1:0][WORD_W-1:0]            lr_word_o,
-  input  logic [1:0][LANES-1:0][SYM_W-1:0]  lr_data_i
+  input  logic [1:0][LANES-1:0][SYM_W-1:0]  lr_data_i,
+
+  output logic [1:0]                        hw_valid_o,
+  input  logic [1:0]                        hw_ready_i,
+  output logic [PROC_W-1:0]                 hw_proc_o,
+  output logic                              hw_q32_o,
+  output logic [1:0][HARQ_ROW_AW-1:0]       hw_row_o,
+  output logic [1:0][LANES-1:0]             hw_lane_en_o,
+  output logic [1:0][LANES-1:0]             hw_add_o,
+  output logic [1:0][HARQ_ROW_W-1:0]        hw_data_o,
+  input  logic [1:0]                        hc_valid_i,
+  input  logic [1:0][LANES-1:0]             hc_lane_en_i,
+  input  logic [1:0][HARQ_ROW_W-1:0]        hc_data_i
 );
 
   localparam int BEAT_SYMS  = SYMS_PER_BEAT4;
@@ -145,6 +157,8 @@ module erw_llrin
   logic [SEQ_W-1:0]  seq_q;
   logic              ctx_q;
   logic              q32_q;
+  logic              combine_q;
+  logic              ctx_off_q;
   logic [E_W-1:0]    beat_syms;
   logic [E_W-1:0]    in_rem_q;
   logic              in_open_q;
@@ -235,6 +249,8 @@ module erw_llrin
       seq_q        <= '0;
       ctx_q        <= 1'b0;
       q32_q        <= 1'b0;
+      combine_q    <= 1'b0;
+      ctx_off_q    <= 1'b0;
       in_rem_q     <= '0;
     end else begin
       state_q      <= state_d;
@@ -246,6 +262,8 @@ module erw_llrin
       if (act_take) begin
         ctx_q     <= frm_act_i.ctx;
         q32_q     <= HAS_GF32 && frm_act_i.hdr.q32;
+        combine_q <= HAS_HARQ && frm_act_i.combine;
+        ctx_off_q <= HAS_HARQ && frm_act_i.ctx_off;
         in_rem_q  <= frm_act_i.e;
         in_open_q <= frm_act_i.act == FRM_ACCEPT;
       end else if (hold_load) begin
@@ -342,6 +360,8 @@ module erw_llrin
   logic [1:0]        walk_word_en;
   logic [1:0][COL_W-1:0]  walk_bank;
   logic [1:0][WORD_W-1:0] walk_word;
+  logic              walk_stall;
+  logic              harq_bypass;
 
   assign pop_len = (walk_issue && walk_new) ? walk_len : '0;
 
@@ -414,6 +434,7 @@ module erw_llrin
     .start_i   (act_take && frm_act_i.act == FRM_ACCEPT),
     .act_i     (frm_act_i),
     .abort_i   (state_q == ST_DRAIN || state_q == ST_END),
+    .stall_i   (walk_stall),
     .avail_i   (count_q),
     .busy_o    (walk_busy),
     .issue_o   (walk_issue),
@@ -445,7 +466,7 @@ module erw_llrin
     .rst_ni       (rst_ni),
     .issue_i      (walk_issue && !q32_q),
     .new_i        (walk_new),
-    .add_i        (walk_add),
+    .add_i        (walk_add && harq_bypass),
     .sure_i       (walk_sure),
     .lane_i       (walk_lane),
     .len_i        (walk_len),
@@ -467,7 +488,7 @@ module erw_llrin
       .rst_ni       (rst_ni),
       .issue_i      (walk_issue && q32_q),
       .new_i        (walk_new),
-      .add_i        (walk_add),
+      .add_i        (walk_add && harq_bypass),
       .sure_i       (walk_sure),
       .lane_i       (walk_lane),
       .len_i        (walk_len),
@@ -496,17 +517,91 @@ module erw_llrin
 
   // Only one of the two pipelines runs in a frame, and a frame starts only
   // after the previous one has drained
-  assign pipe_empty   = upd4_empty && upd32_empty;
-  assign ld_valid_o   = upd4_valid | upd32_valid;
-  assign ld_bank_o    = q32_q ? upd32_bank : upd4_bank;
-  assign ld_word_o    = q32_q ? upd32_word : upd4_word;
-  assign ld_lane_en_o = q32_q ? upd32_lane_en : upd4_lane_en;
-  assign ld_data_o    = q32_q ? upd32_data : upd4_data;
-  assign ld_q32_o     = q32_q;
+  logic [1:0]                       up_valid;
+  logic [1:0][COL_W-1:0]            up_bank;
+  logic [1:0][WORD_W-1:0]           up_word;
+  logic [1:0][LANES-1:0]            up_lane_en;
+  logic [1:0][LANES-1:0][SYM_W-1:0] up_data;
+  logic                             harq_empty;
+
+  assign up_valid   = upd4_valid | upd32_valid;
+  assign up_bank    = q32_q ? upd32_bank : upd4_bank;
+  assign up_word    = q32_q ? upd32_word : upd4_word;
+  assign up_lane_en = q32_q ? upd32_lane_en : upd4_lane_en;
+  assign up_data    = q32_q ? upd32_data : upd4_data;
+  assign pipe_empty = upd4_empty && upd32_empty && harq_empty;
+  assign ld_q32_o   = q32_q;
+
+  // ===========================================================================
+  // HARQ process tap
+  // ===========================================================================
+
+  if (HAS_HARQ) begin : g_harq
+    logic harq_full;
+
+    // Repeats add in the process instead of reading the context back, so a
+    // frame without a context can be taken. A first visit adds only when
+    // combining, and a shortened position is always written as it is.
+    erw_llrin_harq u_harq (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .q32_i        (q32_q),
+      .bypass_i     (harq_bypass),
+      .ctx_off_i    (ctx_off_q),
+      .proc_i       (slot_q[PROC_W-1:0]),
+      .issue_i      (walk_issue),
+      .issue_add_i  (walk_add || (combine_q && !walk_sure)),
+      .full_o       (harq_full),
+      .empty_o      (harq_empty),
+      .up_valid_i   (up_valid),
+      .up_bank_i    (up_bank),
+      .up_word_i    (up_word),
+      .up_lane_en_i (up_lane_en),
+      .up_data_i    (up_data),
+      .ld_valid_o   (ld_valid_o),
+      .ld_bank_o    (ld_bank_o),
+      .ld_word_o    (ld_word_o),
+      .ld_lane_en_o (ld_lane_en_o),
+      .ld_data_o    (ld_data_o),
+      .w_valid_o    (hw_valid_o),
+      .w_ready_i    (hw_ready_i),
+      .w_proc_o     (hw_proc_o),
+      .w_q32_o      (hw_q32_o),
+      .w_row_o      (hw_row_o),
+      .w_lane_en_o  (hw_lane_en_o),
+      .w_add_o      (hw_add_o),
+      .w_data_o     (hw_data_o),
+      .c_valid_i    (hc_valid_i),
+      .c_lane_en_i  (hc_lane_en_i),
+      .c_data_i     (hc_data_i)
+    );
+
+    assign harq_bypass = slot_q[SLOT_W-1];
+    assign walk_stall  = harq_full;
+  end else begin : g_no_harq
+    assign harq_empty   = 1'b1;
+    assign harq_bypass  = 1'b1;
+    assign walk_stall   = 1'b0;
+    assign ld_valid_o   = up_valid;
+    assign ld_bank_o    = up_bank;
+    assign ld_word_o    = up_word;
+    assign ld_lane_en_o = up_lane_en;
+    assign ld_data_o    = up_data;
+    assign hw_valid_o   = '0;
+    assign hw_proc_o    = '0;
+    assign hw_q32_o     = 1'b0;
+    assign hw_row_o     = '0;
+    assign hw_lane_en_o = '0;
+    assign hw_add_o     = '0;
+    assign hw_data_o    = '0;
+
+    logic unused_harq;
+    assign unused_harq = ^{hw_ready_i, hc_valid_i, hc_lane_en_i, hc_data_i, combine_q, ctx_off_q};
+  end
 
   assign ld_ctx_o   = ctx_q;
   assign lr_ctx_o   = ctx_q;
-  assign lr_valid_o = (walk_issue && walk_add) ? walk_word_en : 2'b00;
+  assign lr_valid_o = (walk_issue && walk_add && harq_bypass) ? walk_word_en : 2'b00;
   assign lr_bank_o  = walk_bank;
   assign lr_word_o  = walk_word;
 

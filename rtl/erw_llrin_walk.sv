@@ -13,6 +13,7 @@ module erw_llrin_walk
   input  logic                        start_i,
   input  frm_act_t                    act_i,
   input  logic                        abort_i,
+  input  logic                        stall_i,
   input  logic [5:0]                  avail_i,
   output logic                        busy_o,
 
@@ -79,7 +80,7 @@ module erw_llrin_walk
   logic              q32_q;
   logic              unused_act;
 
-  assign unused_act = ^{act_i.act, act_i.ctx};
+  assign unused_act = ^{act_i.act, act_i.ctx, act_i.combine, act_i.ctx_off};
 
   // ===========================================================================
   // Walk state
@@ -182,7 +183,7 @@ module erw_llrin_walk
     end
   end
 
-  assign issue = (state_q == WK_RUN) && !abort_i &&
+  assign issue = (state_q == WK_RUN) && !abort_i && !stall_i &&
                  (!take_new || avail_i >= 6'(len)) && (circle_q || !hazard);
 
   assign busy_o    = state_q != WK_IDLE;

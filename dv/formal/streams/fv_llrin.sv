@@ -13,7 +13,11 @@ module fv_llrin
   input  logic                              s_axis_tlast_i,
   input  logic                              frm_act_valid_i,
   input  frm_act_t                          frm_act_i,
-  input  logic [1:0][LANES-1:0][SYM_W-1:0]  lr_data_i
+  input  logic [1:0][LANES-1:0][SYM_W-1:0]  lr_data_i,
+  input  logic [1:0]                        hw_ready_i,
+  input  logic [1:0]                        hc_valid_i,
+  input  logic [1:0][LANES-1:0]             hc_lane_en_i,
+  input  logic [1:0][HARQ_ROW_W-1:0]        hc_data_i
 );
 
   logic                              tready;
@@ -62,7 +66,18 @@ module fv_llrin
     .lr_ctx_o         (lr_ctx),
     .lr_bank_o        (lr_bank),
     .lr_word_o        (lr_word),
-    .lr_data_i        (lr_data_i)
+    .lr_data_i        (lr_data_i),
+    .hw_valid_o       (),
+    .hw_ready_i       (hw_ready_i),
+    .hw_proc_o        (),
+    .hw_q32_o         (),
+    .hw_row_o         (),
+    .hw_lane_en_o     (),
+    .hw_add_o         (),
+    .hw_data_o        (),
+    .hc_valid_i       (hc_valid_i),
+    .hc_lane_en_i     (hc_lane_en_i),
+    .hc_data_i        (hc_data_i)
   );
 
   // ===========================================================================

@@ -115,8 +115,75 @@ module tb;
     .lr_ctx_o         (lr_ctx),
     .lr_bank_o        (lr_bank),
     .lr_word_o        (lr_word),
-    .lr_data_i        (lr_data)
+    .lr_data_i        (lr_data),
+    .hw_valid_o       (hw_valid),
+    .hw_ready_i       (hw_ready),
+    .hw_proc_o        (hw_proc),
+    .hw_q32_o         (hw_q32),
+    .hw_row_o         (hw_row),
+    .hw_lane_en_o     (hw_lane_en),
+    .hw_add_o         (hw_add),
+    .hw_data_o        (hw_data),
+    .hc_valid_i       (hc_valid),
+    .hc_lane_en_i     (hc_lane_en),
+    .hc_data_i        (hc_data)
   );
+
+  // Frames of this test never combine, so the process buffers pass every
+  // row through to the context a few cycles later
+  logic [1:0]                     hw_valid;
+  logic [1:0]                     hw_ready;
+  logic [PROC_W-1:0]              hw_proc;
+  logic                           hw_q32;
+  logic [1:0][HARQ_ROW_AW-1:0]    hw_row;
+  logic [1:0][LANES-1:0]          hw_lane_en;
+  logic [1:0][LANES-1:0]          hw_add;
+  logic [1:0][HARQ_ROW_W-1:0]     hw_data;
+  logic [1:0]                     hc_valid;
+  logic [1:0][LANES-1:0]          hc_lane_en;
+  logic [1:0][HARQ_ROW_W-1:0]     hc_data;
+
+  if (HAS_HARQ) begin : g_harq
+    erw_harq u_harq (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .w_valid_i   (hw_valid),
+      .w_ready_o   (hw_ready),
+      .w_proc_i    (hw_proc),
+      .w_q32_i     (hw_q32),
+      .w_row_i     (hw_row),
+      .w_lane_en_i (hw_lane_en),
+      .w_add_i     (hw_add),
+      .w_data_i    (hw_data),
+      .c_valid_o   (hc_valid),
+      .c_row_o     (),
+      .c_lane_en_o (hc_lane_en),
+      .c_data_o    (hc_data),
+      .ld_start_i  (1'b0),
+      .ld_proc_i   ('0),
+      .ld_rows_i   ('0),
+      .ld_busy_o   (),
+      .ld_done_o   (),
+      .hl_valid_o  (),
+      .hl_row_o    (),
+      .hl_row_en_o (),
+      .hl_data_o   (),
+      .frm_end_i   (1'b0),
+      .frm_proc_i  ('0),
+      .frm_ok_i    (1'b0),
+      .frm_q32_i   (1'b0),
+      .frm_n_i     ('0),
+      .clear_i     ('0),
+      .valid_o     (),
+      .q32_o       (),
+      .n_o         ()
+    );
+  end else begin : g_no_harq
+    assign hw_ready   = '0;
+    assign hc_valid   = '0;
+    assign hc_lane_en = '0;
+    assign hc_data    = '0;
+  end
 
   erw_out u_out (
     .clk_i            (clk),
@@ -190,6 +257,12 @@ module tb;
     .ld_word_i    (ld_word),
     .ld_lane_en_i (ld_lane_en),
     .ld_data_i    (ld_data),
+    .hl_valid_i   (1'b0),
+    .hl_ctx_i     (1'b0),
+    .hl_q32_i     (1'b0),
+    .hl_group_i   ('0),
+    .hl_row_en_i  ('0),
+    .hl_data_i    ('0),
     .lr_valid_i   (lr_valid),
     .lr_ctx_i     (lr_ctx),
     .lr_bank_i    (lr_bank),

@@ -1,0 +1,319 @@
+// =============================================================================
+// erw_llrin_harq.sv : intake writes through the HARQ process
+// =============================================================================
+
+`include "erw_assert.svh"
+
+module erw_llrin_harq
+  import erw_pkg::*;
+(
+  input  logic                              clk_i,
+  input  logic                              rst_ni,
+
+  input  logic                              q32_i,
+  input  logic                              bypass_i,
+  input  logic                              ctx_off_i,
+  input  logic [PROC_W-1:0]                 proc_i,
+
+  input  logic                              issue_i,
+  input  logic                              issue_add_i,
+  output logic                              full_o,
+  output logic                              empty_o,
+
+  input  logic [1:0]                        up_valid_i,
+  input  logic [1:0][COL_W-1:0]             up_bank_i,
+  input  logic [1:0][WORD_W-1:0]            up_word_i,
+  input  logic [1:0][LANES-1:0]             up_lane_en_i,
+  input  logic [1:0][LANES-1:0][SYM_W-1:0]  up_data_i,
+
+  output logic [1:0]                        ld_valid_o,
+  output logic [1:0][COL_W-1:0]             ld_bank_o,
+  output logic [1:0][WORD_W-1:0]            ld_word_o,
+  output logic [1:0][LANES-1:0]             ld_lane_en_o,
+  output logic [1:0][LANES-1:0][SYM_W-1:0]  ld_data_o,
+
+  output logic [1:0]                        w_valid_o,
+  input  logic [1:0]                        w_ready_i,
+  output logic [PROC_W-1:0]                 w_proc_o,
+  output logic                              w_q32_o,
+  output logic [1:0][HARQ_ROW_AW-1:0]       w_row_o,
+  output logic [1:0][LANES-1:0]             w_lane_en_o,
+  output logic [1:0][LANES-1:0]             w_add_o,
+  output logic [1:0][HARQ_ROW_W-1:0]        w_data_o,
+
+  input  logic [1:0]                        c_valid_i,
+  input  logic [1:0][LANES-1:0]             c_lane_en_i,
+  input  logic [1:0][HARQ_ROW_W-1:0]        c_data_i
+);
+
+  // Issue to write port is three cycles at q = 4 and four at q = 32. The
+  // walker is held while the queue could not take every issue in flight.
+  localparam int DEPTH   = 6;
+  localparam int PTR_W   = $clog2(DEPTH);
+  localparam int CNT_W   = PTR_W + 1;
+  localparam int FLIGHT  = 4;
+  localparam int WR_LAT  = 5;
+
+  typedef struct packed {
+    logic                        add;
+    logic [1:0][HARQ_ROW_AW-1:0] row;
+    logic [1:0][LANES-1:0]       lane_en;
+    logic [1:0][COL_W-1:0]       bank;
+    logic [1:0][WORD_W-1:0]      word;
+    logic [1:0][LANES-1:0]       ctx_en;
+    logic [1:0][HARQ_ROW_W-1:0]  data;
+  } entry_t;
+
+  typedef struct packed {
+    logic              valid;
+    logic [COL_W-1:0]  bank;
+    logic [WORD_W-1:0] word;
+    logic [LANES-1:0]  ctx_en;
+  } side_t;
+
+  // ===========================================================================
+  // Issues in flight
+  // ===========================================================================
+
+  logic [FLIGHT-1:0] issue_q;
+  logic [FLIGHT-1:0] add_q;
+  logic              up_add;
+  logic [CNT_W:0]    flight;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_q <= '0;
+      add_q   <= '0;
+    end else begin
+      issue_q <= {issue_q[FLIGHT-2:0], issue_i};
+      add_q   <= {add_q[FLIGHT-2:0], issue_add_i};
+    end
+  end
+
+  assign up_add = q32_i ? add_q[3] : add_q[2];
+
+  always_comb begin
+    flight = '0;
+    for (int i = 0; i < FLIGHT; i++) begin
+      flight = flight + (CNT_W + 1)'(issue_q[i]);
+    end
+  end
+
+  // ===========================================================================
+  // Row addresses
+  // ===========================================================================
+
+  entry_t            push_entry;
+  logic [1:0]        push_valid;
+  logic [LANE_W-1:0] first_lane;
+  logic              second_in_word;
+
+  always_comb begin
+    first_lane = '0;
+    for (int l = LANES - 1; l >= 0; l--) begin
+      if (up_lane_en_i[0][l]) first_lane = LANE_W'(l);
+    end
+    second_in_word = first_lane != LANE_W'(LANES - 1) && up_lane_en_i[0][first_lane+1'b1];
+  end
+
+  always_comb begin
+    push_entry     = '0;
+    push_valid     = '0;
+    push_entry.add = up_add;
+    if (q32_i) begin
+      push_valid[0]   = up_valid_i[0];
+      push_entry.row[0]     = harq_row32(up_bank_i[0], up_word_i[0], first_lane);
+      push_entry.lane_en[0] = LANES'(1);
+      push_entry.bank[0]    = up_bank_i[0];
+      push_entry.word[0]    = up_word_i[0];
+      push_entry.ctx_en[0]  = LANES'(1) << first_lane;
+      push_entry.data[0]    = HARQ_ROW_W'(up_data_i[0][first_lane]);
+      push_entry.lane_en[1] = LANES'(1);
+      if (second_in_word) begin
+        push_valid[1]  = up_valid_i[0];
+        push_entry.row[1]    = harq_row32(up_bank_i[0], up_word_i[0], first_lane + 1'b1);
+        push_entry.bank[1]   = up_bank_i[0];
+        push_entry.word[1]   = up_word_i[0];
+        push_entry.ctx_en[1] = LANES'(1) << (first_lane + 1'b1);
+        push_entry.data[1]   = HARQ_ROW_W'(up_data_i[0][first_lane+1'b1]);
+      end else begin
+        push_valid[1]  = up_valid_i[1];
+        push_entry.row[1]    = harq_row32(up_bank_i[1], up_word_i[1], LANE_W'(0));
+        push_entry.bank[1]   = up_bank_i[1];
+        push_entry.word[1]   = up_word_i[1];
+        push_entry.ctx_en[1] = LANES'(1);
+        push_entry.data[1]   = HARQ_ROW_W'(up_data_i[1][0]);
+      end
+    end else begin
+      for (int k = 0; k < 2; k++) begin
+        push_valid[k]   = up_valid_i[k];
+        push_entry.row[k]     = harq_row4(up_bank_i[k], up_word_i[k]);
+        push_entry.lane_en[k] = up_lane_en_i[k];
+        push_entry.bank[k]    = up_bank_i[k];
+        push_entry.word[k]    = up_word_i[k];
+        push_entry.ctx_en[k]  = up_lane_en_i[k];
+        for (int l = 0; l < LANES; l++) begin
+          push_entry.data[k][l*SYM4_W+:SYM4_W] = up_data_i[k][l][SYM4_W-1:0];
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Write queue
+  // ===========================================================================
+
+  entry_t [DEPTH-1:0]    queue_q;
+  logic [DEPTH-1:0][1:0] queue_valid_q;
+  logic [PTR_W-1:0]   head_q;
+  logic [PTR_W-1:0]   tail_q;
+  logic [CNT_W-1:0]   count_q;
+  logic               push;
+  logic               pop;
+  logic [1:0]         accept;
+  entry_t             head;
+  logic [1:0]         head_valid;
+
+  assign head       = queue_q[head_q];
+  assign head_valid = queue_valid_q[head_q];
+  assign push   = !bypass_i && |up_valid_i;
+  assign accept = w_valid_o & w_ready_i;
+  assign pop    = count_q != '0 && (head_valid & ~accept) == '0;
+
+  function automatic logic [PTR_W-1:0] ptr_next(input logic [PTR_W-1:0] ptr);
+    return (ptr == PTR_W'(DEPTH - 1)) ? '0 : ptr + 1'b1;
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q  <= '0;
+      tail_q  <= '0;
+      count_q <= '0;
+      queue_valid_q <= '0;
+    end else begin
+      if (push) begin
+        tail_q <= ptr_next(tail_q);
+      end
+      if (pop) begin
+        head_q <= ptr_next(head_q);
+      end
+      count_q <= count_q + CNT_W'(push) - CNT_W'(pop);
+      for (int i = 0; i < DEPTH; i++) begin
+        if (push && tail_q == PTR_W'(i)) begin
+          queue_valid_q[i] <= push_valid;
+        end else if (pop && head_q == PTR_W'(i)) begin
+          queue_valid_q[i] <= '0;
+        end else if (count_q != '0 && head_q == PTR_W'(i)) begin
+          queue_valid_q[i] <= queue_valid_q[i] & ~accept;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < DEPTH; i++) begin
+      if (push && tail_q == PTR_W'(i)) begin
+        queue_q[i].add     <= push_entry.add;
+        queue_q[i].row     <= push_entry.row;
+        queue_q[i].lane_en <= push_entry.lane_en;
+        queue_q[i].bank    <= push_entry.bank;
+        queue_q[i].word    <= push_entry.word;
+        queue_q[i].ctx_en  <= push_entry.ctx_en;
+        queue_q[i].data    <= push_entry.data;
+      end
+    end
+  end
+
+  assign full_o = (CNT_W + 1)'(count_q) + flight + 1'b1 > (CNT_W + 1)'(DEPTH);
+
+  assign w_valid_o   = count_q != '0 ? head_valid : 2'b00;
+  assign w_proc_o    = proc_i;
+  assign w_q32_o     = q32_i;
+  assign w_row_o     = head.row;
+  assign w_lane_en_o = head.lane_en;
+  assign w_add_o     = {{LANES{head.add}}, {LANES{head.add}}};
+  assign w_data_o    = head.data;
+
+  // ===========================================================================
+  // Rows inside the process pipeline
+  // ===========================================================================
+
+  side_t [1:0][WR_LAT:1] side_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      side_q <= '0;
+    end else begin
+      for (int k = 0; k < 2; k++) begin
+        side_q[k][1].valid  <= accept[k];
+        side_q[k][1].bank   <= head.bank[k];
+        side_q[k][1].word   <= head.word[k];
+        side_q[k][1].ctx_en <= head.ctx_en[k];
+        for (int d = 2; d <= WR_LAT; d++) begin
+          side_q[k][d] <= side_q[k][d-1];
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Context writes
+  // ===========================================================================
+
+  logic [1:0]                       ctx_valid_q;
+  logic [1:0][COL_W-1:0]            ctx_bank_q;
+  logic [1:0][WORD_W-1:0]           ctx_word_q;
+  logic [1:0][LANES-1:0]            ctx_en_q;
+  logic [1:0][LANES-1:0][SYM_W-1:0] ctx_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctx_valid_q <= '0;
+    end else begin
+      ctx_valid_q <= c_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < 2; k++) begin
+      if (c_valid_i[k]) begin
+        ctx_bank_q[k] <= side_q[k][WR_LAT].bank;
+        ctx_word_q[k] <= side_q[k][WR_LAT].word;
+        ctx_en_q[k]   <= side_q[k][WR_LAT].ctx_en;
+        for (int l = 0; l < LANES; l++) begin
+          ctx_data_q[k][l] <= q32_i ? SYM_W'(c_data_i[k]) : SYM_W'(c_data_i[k][l*SYM4_W+:SYM4_W]);
+        end
+      end
+    end
+  end
+
+  assign ld_valid_o   = bypass_i ? up_valid_i : ctx_off_i ? 2'b00 : ctx_valid_q;
+  assign ld_bank_o    = bypass_i ? up_bank_i : ctx_bank_q;
+  assign ld_word_o    = bypass_i ? up_word_i : ctx_word_q;
+  assign ld_lane_en_o = bypass_i ? up_lane_en_i : ctx_en_q;
+  assign ld_data_o    = bypass_i ? up_data_i : ctx_data_q;
+
+  always_comb begin
+    empty_o = count_q == '0 && ctx_valid_q == '0;
+    for (int k = 0; k < 2; k++) begin
+      for (int d = 1; d <= WR_LAT; d++) begin
+        if (side_q[k][d].valid) empty_o = 1'b0;
+      end
+    end
+  end
+
+  logic unused_lane_en;
+  assign unused_lane_en = ^c_lane_en_i;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `ERW_ASSERT(a_harq_no_overflow, push |-> count_q < CNT_W'(DEPTH) || pop)
+  `ERW_ASSERT(a_harq_first_port, push |-> up_valid_i[0])
+  `ERW_ASSERT(a_harq_side_order, c_valid_i[0] == side_q[0][WR_LAT].valid)
+  `ERW_ASSERT(a_harq_side_order1, c_valid_i[1] == side_q[1][WR_LAT].valid)
+  `ERW_ASSERT(a_harq_q32_second, q32_i && up_valid_i[1] |-> up_lane_en_i[1] == LANES'(1))
+  `ERW_ASSERT(a_harq_bypass_quiet, bypass_i |-> count_q == '0 && w_valid_o == '0)
+
+endmodule
