@@ -71,7 +71,22 @@ module erw_jobq
   input  logic                          out_cmd_ready_i,
   output out_cmd_t                      out_cmd_o,
   input  logic                          out_done_valid_i,
-  input  out_done_t                     out_done_i
+  input  out_done_t                     out_done_i,
+
+  input  logic [NUM_PROC-1:0]           harq_valid_i,
+  input  logic [NUM_PROC-1:0]           harq_q32_i,
+  input  logic [NUM_PROC-1:0][POS_W-1:0] harq_n_i,
+  output logic                          hl_start_o,
+  output logic [PROC_W-1:0]             hl_proc_o,
+  output logic [HARQ_ROW_AW:0]          hl_rows_o,
+  output logic                          hl_ctx_o,
+  output logic                          hl_q32_o,
+  input  logic                          hl_done_i,
+  output logic                          harq_end_o,
+  output logic [PROC_W-1:0]             harq_end_proc_o,
+  output logic                          harq_end_ok_o,
+  output logic                          harq_end_q32_o,
+  output logic [POS_W-1:0]              harq_end_n_o
 );
 
   localparam logic [1:0] RespOkay = 2'b00;
@@ -161,6 +176,8 @@ module erw_jobq
     .chk_bad_o     (chk_bad)
   );
 
+  logic [NUM_PROC-1:0] harq_ready;
+
   erw_jobq_table u_table (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
@@ -199,7 +216,22 @@ module erw_jobq
     .push_o           (push),
     .push_ready_i     (push_ready),
     .free_valid_i     (free_valid),
-    .free_slot_i      (free_slot)
+    .free_slot_i      (free_slot),
+    .harq_valid_i     (harq_valid_i),
+    .harq_q32_i       (harq_q32_i),
+    .harq_n_i         (harq_n_i),
+    .harq_ready_o     (harq_ready),
+    .hl_start_o       (hl_start_o),
+    .hl_proc_o        (hl_proc_o),
+    .hl_rows_o        (hl_rows_o),
+    .hl_ctx_o         (hl_ctx_o),
+    .hl_q32_o         (hl_q32_o),
+    .hl_done_i        (hl_done_i),
+    .harq_end_o       (harq_end_o),
+    .harq_end_proc_o  (harq_end_proc_o),
+    .harq_end_ok_o    (harq_end_ok_o),
+    .harq_end_q32_o   (harq_end_q32_o),
+    .harq_end_n_o     (harq_end_n_o)
   );
 
   erw_jobq_cpl u_cpl (
@@ -323,6 +355,8 @@ module erw_jobq
     stat_o.err_info   = err_info_late_q;
     stat_o.fatal_info = fatal_info_q;
     stat_o.slot_live  = ~slot_free[NUM_PROC-1:0];
+    stat_o.harq_valid = HAS_HARQ ? harq_valid_i : '0;
+    stat_o.harq_ready = HAS_HARQ ? harq_ready : '0;
   end
 
   // ===========================================================================

@@ -50,7 +50,23 @@ module erw_jobq_table
   output cpl_t                        push_o,
   input  logic                        push_ready_i,
   input  logic                        free_valid_i,
-  input  logic [SLOT_W-1:0]           free_slot_i
+  input  logic [SLOT_W-1:0]           free_slot_i,
+
+  input  logic [NUM_PROC-1:0]         harq_valid_i,
+  input  logic [NUM_PROC-1:0]         harq_q32_i,
+  input  logic [NUM_PROC-1:0][POS_W-1:0] harq_n_i,
+  output logic [NUM_PROC-1:0]         harq_ready_o,
+  output logic                        hl_start_o,
+  output logic [PROC_W-1:0]           hl_proc_o,
+  output logic [HARQ_ROW_AW:0]        hl_rows_o,
+  output logic                        hl_ctx_o,
+  output logic                        hl_q32_o,
+  input  logic                        hl_done_i,
+  output logic                        harq_end_o,
+  output logic [PROC_W-1:0]           harq_end_proc_o,
+  output logic                        harq_end_ok_o,
+  output logic                        harq_end_q32_o,
+  output logic [POS_W-1:0]            harq_end_n_o
 );
 
   // A job holds its slot from entry until its record is written or dropped
@@ -59,17 +75,22 @@ module erw_jobq_table
     JOB_CHECK,
     JOB_WAIT,
     JOB_BOUND,
-    JOB_DONE
+    JOB_DONE,
+    JOB_PROC,
+    JOB_READY,
+    JOB_FAILED
   } job_state_e;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     CTX_FREE,
     CTX_LOAD,
     CTX_READY,
     CTX_DECODE,
     CTX_DECODED,
     CTX_OUTPUT,
-    CTX_FINISH
+    CTX_FINISH,
+    CTX_RESERVE,
+    CTX_FILL
   } ctx_state_e;
 
   typedef enum logic [1:0] {
@@ -97,6 +118,10 @@ module erw_jobq_table
   logic [NUM_SLOTS-1:0][15:0]                 job_s_q;
   logic [NUM_SLOTS-1:0][15:0]                 job_p_q;
   logic [NUM_SLOTS-1:0][TIMEOUT_W-1:0]        job_wait_q;
+  logic [NUM_SLOTS-1:0]                       job_combine_q;
+  logic [NUM_SLOTS-1:0][POS_W-1:0]            job_n_q;
+  logic [NUM_SLOTS-1:0]                       job_harq_reset_q;
+  logic [NUM_PROC-1:0][LAT_W-1:0]             job_last_q;
 
   // ===========================================================================
   // Contexts
@@ -109,6 +134,12 @@ module erw_jobq_table
   logic [NUM_CTX-1:0][ITER_W-1:0]             ctx_iters_q;
   logic [NUM_CTX-1:0][LAT_W-1:0]              ctx_lat_q;
   logic [NUM_CTX-1:0]                         ctx_lat_run_q;
+  logic                                       recv_proc_q;
+  logic [SLOT_W-1:0]                          recv_slot_q;
+  logic                                       recv_resv_q;
+  logic [LAT_W-1:0]                           now_q;
+  logic                                       load_busy_q;
+  logic                                       load_ctx_q;
   logic                                       bind_older_q;
   logic                                       out_older_q;
   logic                                       recv_ctx_q;
@@ -142,6 +173,10 @@ module erw_jobq_table
   logic                 head_push;
   logic                 head_drop_count;
   logic                 decide;
+  logic                 head_harq;
+  logic                 head_proc_only;
+  logic                 head_combine;
+  logic                 head_harq_reset;
 
   assign head_state   = job_state_q[frm_slot_i];
   assign head_class   = job_class_q[frm_slot_i];
@@ -155,31 +190,100 @@ module erw_jobq_table
                                !job_bad_q[s];
   end
 
+  // ===========================================================================
+  // Contexts claimed by HARQ jobs
+  // ===========================================================================
+
+  // A free context goes first to a reserving urgent frame, then to the first
+  // ready job unless a frame of a higher class starts. A ready urgent job
+  // without one preempts a loaded job of a lower class.
+  logic               sel_valid;
+  logic [PROC_W-1:0]  sel_proc;
+  class_e             sel_class;
+  logic [NUM_CTX-1:0] ctx_loaded;
+  logic [NUM_CTX-1:0] ready_victims;
+  logic               head_start;
+  logic               claim_resv;
+  logic               claim_ready;
+  logic               claim_preempt;
+  logic               claim_ctx;
+  logic [NUM_CTX-1:0] claim_mask;
+  logic               ready_victim;
+
+  function automatic logic pick_victim(input logic [NUM_CTX-1:0] cand,
+                                       input class_e [NUM_CTX-1:0] cls,
+                                       input logic older);
+    if (&cand) begin
+      if (cls[0] != cls[1]) return cls[1] > cls[0];
+      return !older;
+    end
+    return !cand[0];
+  endfunction
+
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_ctx_free
+    assign ctx_free[c]      = ctx_state_q[c] == CTX_FREE;
+    assign ctx_loaded[c]    = ctx_state_q[c] == CTX_READY && !dispatch[c];
+    assign ready_victims[c] = ctx_loaded[c] && ctx_class_q[c] != CLASS_URGENT;
+  end
+
+  assign head_start   = frm_head_valid_i && !frm_act_valid_o && head_matched && !head_bad;
+  assign ready_victim = pick_victim(ready_victims, ctx_class_q, bind_older_q);
+
+  if (HAS_HARQ) begin : g_claim
+    assign claim_resv    = recv_proc_q && !recv_resv_q && |ctx_free &&
+                           job_class_q[recv_slot_q] == CLASS_URGENT &&
+                           !(frm_done_valid_i && !frm_done_i.dropped);
+    assign claim_ready   = !claim_resv && sel_valid && |ctx_free &&
+                           !(head_start && head_class < sel_class);
+    assign claim_preempt = !claim_resv && sel_valid && !(|ctx_free) && sel_class == CLASS_URGENT &&
+                           |ready_victims;
+  end else begin : g_no_claim
+    assign claim_resv    = 1'b0;
+    assign claim_ready   = 1'b0;
+    assign claim_preempt = 1'b0;
+
+    logic unused_claim;
+    assign unused_claim = ^{recv_proc_q, recv_resv_q, recv_slot_q, sel_valid, sel_proc, sel_class,
+                            ready_victim, head_start};
+  end
+
+  assign claim_ctx  = claim_preempt ? ready_victim : !ctx_free[0];
+  assign claim_mask = (claim_resv || claim_ready || claim_preempt) ? NUM_CTX'(1) << claim_ctx :
+                                                                     '0;
+
   // A context handed to the decoder in this cycle cannot be preempted
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_ctx_avail
-    assign ctx_free[c]    = ctx_state_q[c] == CTX_FREE;
-    assign preemptable[c] = ctx_state_q[c] == CTX_READY && ctx_class_q[c] > head_class &&
-                            !dispatch[c];
+    assign preemptable[c] = ctx_loaded[c] && ctx_class_q[c] > head_class && !claim_mask[c];
   end
 
-  assign any_free    = |ctx_free;
+  assign any_free    = |(ctx_free & ~claim_mask);
   assign any_preempt = |preemptable;
-  assign free_ctx    = !ctx_free[0];
+  assign free_ctx    = !(ctx_free[0] && !claim_mask[0]);
+  assign victim_ctx  = pick_victim(preemptable, ctx_class_q, bind_older_q);
 
-  // Victim: the lower class, then the later bound
-  always_comb begin
-    victim_ctx = !preemptable[0];
-    if (&preemptable) begin
-      if (ctx_class_q[0] != ctx_class_q[1]) begin
-        victim_ctx = ctx_class_q[1] > ctx_class_q[0];
-      end else begin
-        victim_ctx = !bind_older_q;
-      end
-    end
-  end
-
-  assign ctx_wait = frm_head_valid_i && head_matched && !head_bad && !any_free && !any_preempt &&
+  assign ctx_wait = (!HAS_HARQ || frm_slot_i[SLOT_W-1]) && frm_head_valid_i && head_matched &&
+                    !head_bad && !any_free && !any_preempt &&
                     !(head_class != CLASS_URGENT && |urgent_waiting);
+
+  // A combining frame starts from its process only when the process holds
+  // the same code size, otherwise from zero vectors with harq_reset set
+  if (HAS_HARQ) begin : g_head_harq
+    logic [PROC_W-1:0] head_proc;
+
+    assign head_proc       = frm_slot_i[PROC_W-1:0];
+    assign head_harq       = !frm_slot_i[SLOT_W-1] && job_combine_q[frm_slot_i];
+    assign head_combine    = head_harq && harq_valid_i[head_proc] &&
+                             harq_q32_i[head_proc] == job_hdr_q[frm_slot_i].q32 &&
+                             harq_n_i[head_proc] == job_n_q[frm_slot_i];
+    assign head_harq_reset = head_harq && !head_combine;
+  end else begin : g_no_head_harq
+    assign head_harq       = 1'b0;
+    assign head_combine    = 1'b0;
+    assign head_harq_reset = 1'b0;
+
+    logic unused_harq;
+    assign unused_harq = ^{harq_valid_i, harq_q32_i, harq_n_i, job_combine_q, job_n_q, head_harq};
+  end
 
   assign head_expired = cfg_i.frame_timeout != '0 && head_wait_q >= cfg_i.frame_timeout;
 
@@ -190,6 +294,7 @@ module erw_jobq_table
     head_status     = ST_DESC_INVALID;
     head_push       = 1'b0;
     head_drop_count = 1'b0;
+    head_proc_only  = 1'b0;
     if (head_matched) begin
       if (head_bad) begin
         head_act  = HEAD_DROP;
@@ -201,7 +306,10 @@ module erw_jobq_table
         head_ctx     = victim_ctx;
         head_preempt = 1'b1;
         head_status  = ST_PREEMPTED;
-        head_push    = 1'b1;
+        head_push    = !HAS_HARQ;
+      end else if (HAS_HARQ && !frm_slot_i[SLOT_W-1]) begin
+        head_act       = HEAD_ACCEPT;
+        head_proc_only = 1'b1;
       end else if (head_class != CLASS_URGENT && |urgent_waiting) begin
         head_act    = HEAD_DROP;
         head_status = ST_PREEMPTED;
@@ -243,7 +351,9 @@ module erw_jobq_table
       frm_act_valid_q <= decide;
       if (decide) begin
         frm_act_q.act <= head_act == HEAD_ACCEPT ? FRM_ACCEPT : FRM_DROP;
-        frm_act_q.ctx <= head_ctx;
+        frm_act_q.ctx     <= head_ctx;
+        frm_act_q.combine <= head_combine;
+        frm_act_q.ctx_off <= head_proc_only;
         frm_act_q.hdr <= job_hdr_q[frm_slot_i];
         frm_act_q.e   <= job_e_q[frm_slot_i];
         frm_act_q.k0  <= job_k0_q[frm_slot_i];
@@ -387,7 +497,8 @@ module erw_jobq_table
 
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_expired
     assign wait_over[s]   = cfg_i.frame_timeout != '0 && job_wait_q[s] >= cfg_i.frame_timeout;
-    assign job_expired[s] = job_state_q[s] == JOB_WAIT && wait_over[s];
+    assign job_expired[s] = (job_state_q[s] == JOB_WAIT && wait_over[s]) ||
+                            job_state_q[s] == JOB_FAILED;
   end
 
   always_comb begin
@@ -427,8 +538,12 @@ module erw_jobq_table
       push_o.status  = ctx_status_q[push_ctx_sel];
       push_o.iters   = ctx_iters_q[push_ctx_sel];
       push_o.unsat   = ctx_status_q[push_ctx_sel] == ST_DECODE_FAIL;
+      push_o.harq_reset = job_harq_reset_q[push_slot];
       push_o.latency = ctx_status_q[push_ctx_sel] inside {ST_OK, ST_DECODE_FAIL} ?
                        ctx_lat_q[push_ctx_sel] : '0;
+    end else if (job_state_q[push_slot] == JOB_FAILED) begin
+      push_o.status     = ST_FRAME_LENGTH;
+      push_o.harq_reset = job_harq_reset_q[push_slot];
     end else begin
       push_o.status = job_bad_q[push_slot] ? ST_DESC_INVALID : ST_FRAME_MISSING;
     end
@@ -439,6 +554,65 @@ module erw_jobq_table
   // ===========================================================================
   // Job table update
   // ===========================================================================
+
+  // ===========================================================================
+  // HARQ jobs waiting for a context
+  // ===========================================================================
+
+  logic [NUM_PROC-1:0]   ready_now;
+  logic [NUM_PROC-1:0]   ready_set;
+  class_e [NUM_PROC-1:0] ready_class;
+  logic                  resv_ctx;
+  logic                  proc_end;
+  logic [SLOT_W-1:0]     head_victim_slot;
+  logic [SLOT_W-1:0]     claim_victim_slot;
+
+  assign resv_ctx          = ctx_state_q[1] == CTX_RESERVE;
+  assign proc_end          = frm_done_valid_i && !frm_done_i.dropped && recv_proc_q;
+  assign head_victim_slot  = ctx_slot_q[head_ctx];
+  assign claim_victim_slot = ctx_slot_q[claim_ctx];
+
+  always_comb begin
+    ready_set = '0;
+    if (HAS_HARQ) begin
+      if (proc_end && !frm_done_i.len_err && !recv_resv_q) begin
+        ready_set[recv_slot_q[PROC_W-1:0]] = 1'b1;
+      end
+      if (decide && head_preempt) begin
+        ready_set[head_victim_slot[PROC_W-1:0]] = 1'b1;
+      end
+      if (claim_preempt) begin
+        ready_set[claim_victim_slot[PROC_W-1:0]] = 1'b1;
+      end
+    end
+    for (int p = 0; p < NUM_PROC; p++) begin
+      ready_now[p]   = job_state_q[p] == JOB_READY;
+      ready_class[p] = job_class_q[p];
+    end
+  end
+
+  if (HAS_HARQ) begin : g_ready
+    erw_jobq_ready u_ready (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .ready_i     (ready_now),
+      .set_i       (ready_set),
+      .class_i     (ready_class),
+      .hold_i      (claim_ready || claim_preempt),
+      .sel_valid_o (sel_valid),
+      .sel_proc_o  (sel_proc),
+      .sel_class_o (sel_class)
+    );
+  end else begin : g_no_ready
+    assign sel_valid = 1'b0;
+    assign sel_proc  = '0;
+    assign sel_class = CLASS_URGENT;
+
+    logic unused_ready;
+    assign unused_ready = ^{ready_set, ready_class};
+  end
+
+  assign harq_ready_o = ready_now;
 
   // Frame-missing timers run only while the head frame is not held back for
   // a context, because only then could the block accept the missing frame.
@@ -463,6 +637,10 @@ module erw_jobq_table
       job_s_q          <= '0;
       job_p_q          <= '0;
       job_wait_q       <= '0;
+      job_combine_q    <= '0;
+      job_n_q          <= '0;
+      job_harq_reset_q <= '0;
+      job_last_q       <= '0;
     end else begin
       for (int s = 0; s < NUM_SLOTS; s++) begin
         if (job_state_q[s] == JOB_WAIT && wait_run && job_wait_q[s] != '1) begin
@@ -484,6 +662,8 @@ module erw_jobq_table
         job_k0_q[new_desc_i.slot]         <= new_desc_i.k0;
         job_s_q[new_desc_i.slot]          <= new_desc_i.s;
         job_p_q[new_desc_i.slot]          <= new_desc_i.p;
+        job_combine_q[new_desc_i.slot]    <= HAS_HARQ && new_desc_i.harq_combine;
+        job_n_q[new_desc_i.slot]          <= POS_W'(new_hdr_i.nb) * POS_W'(new_hdr_i.z);
       end
 
       if (chk_valid_i) begin
@@ -493,7 +673,32 @@ module erw_jobq_table
       end
 
       if (decide && head_act == HEAD_ACCEPT) begin
-        job_state_q[frm_slot_i] <= JOB_BOUND;
+        job_state_q[frm_slot_i]      <= head_proc_only ? JOB_PROC : JOB_BOUND;
+        job_harq_reset_q[frm_slot_i] <= head_harq_reset;
+      end
+
+      if (frm_last_i && !recv_slot_q[SLOT_W-1]) begin
+        job_last_q[recv_slot_q[PROC_W-1:0]] <= now_q;
+      end
+
+      if (proc_end) begin
+        if (frm_done_i.len_err) begin
+          job_state_q[recv_slot_q] <= JOB_FAILED;
+        end else begin
+          job_state_q[recv_slot_q] <= recv_resv_q ? JOB_BOUND : JOB_READY;
+        end
+      end
+
+      if (HAS_HARQ && decide && head_preempt) begin
+        job_state_q[head_victim_slot] <= JOB_READY;
+      end
+
+      if (claim_preempt) begin
+        job_state_q[claim_victim_slot] <= JOB_READY;
+      end
+
+      if (claim_ready || claim_preempt) begin
+        job_state_q[{1'b0, sel_proc}] <= JOB_BOUND;
       end
 
       if (push_valid_o) begin
@@ -522,31 +727,75 @@ module erw_jobq_table
       bind_older_q  <= 1'b0;
       out_older_q   <= 1'b0;
       recv_ctx_q    <= 1'b0;
+      recv_proc_q   <= 1'b0;
+      recv_slot_q   <= '0;
+      recv_resv_q   <= 1'b0;
+      now_q         <= '0;
     end else begin
+      now_q <= now_q + 1'b1;
+
       for (int c = 0; c < NUM_CTX; c++) begin
         if (ctx_lat_run_q[c] && ctx_lat_q[c] != '1) begin
           ctx_lat_q[c] <= ctx_lat_q[c] + 1'b1;
         end
       end
 
-      if (frm_last_i) begin
+      if (frm_last_i && !recv_proc_q) begin
         ctx_lat_q[recv_ctx_q]     <= '0;
         ctx_lat_run_q[recv_ctx_q] <= 1'b1;
       end
 
+      // Claims come first in the bind order of the cycle
+      if (claim_resv) begin
+        ctx_state_q[claim_ctx] <= CTX_RESERVE;
+        ctx_slot_q[claim_ctx]  <= recv_slot_q;
+        ctx_class_q[claim_ctx] <= CLASS_URGENT;
+        recv_resv_q            <= 1'b1;
+        bind_older_q           <= !claim_ctx;
+      end
+
+      if (claim_ready || claim_preempt) begin
+        ctx_state_q[claim_ctx]   <= CTX_FILL;
+        ctx_slot_q[claim_ctx]    <= {1'b0, sel_proc};
+        ctx_class_q[claim_ctx]   <= sel_class;
+        ctx_iters_q[claim_ctx]   <= '0;
+        ctx_lat_q[claim_ctx]     <= now_q - job_last_q[sel_proc];
+        ctx_lat_run_q[claim_ctx] <= 1'b1;
+        bind_older_q             <= !claim_ctx;
+      end
+
+      if (proc_end) begin
+        recv_proc_q <= 1'b0;
+        if (recv_resv_q) begin
+          ctx_state_q[resv_ctx] <= frm_done_i.len_err ? CTX_FREE : CTX_FILL;
+          if (!frm_done_i.len_err) begin
+            ctx_iters_q[resv_ctx]   <= '0;
+            ctx_lat_q[resv_ctx]     <= now_q - job_last_q[recv_slot_q[PROC_W-1:0]];
+            ctx_lat_run_q[resv_ctx] <= 1'b1;
+          end
+        end
+      end
+
       if (decide && head_act == HEAD_ACCEPT) begin
+        recv_proc_q <= head_proc_only;
+        recv_slot_q <= frm_slot_i;
+        recv_resv_q <= 1'b0;
+      end
+
+      if (decide && head_act == HEAD_ACCEPT && !head_proc_only) begin
         ctx_state_q[head_ctx]   <= CTX_LOAD;
         ctx_slot_q[head_ctx]    <= frm_slot_i;
         ctx_class_q[head_ctx]   <= head_class;
         ctx_iters_q[head_ctx]   <= '0;
         ctx_lat_q[head_ctx]     <= '0;
         ctx_lat_run_q[head_ctx] <= 1'b0;
-        bind_older_q            <= !head_ctx;
+                bind_older_q            <= !head_ctx;
         recv_ctx_q              <= head_ctx;
       end
 
       // Reports on dropped frames carry no context and are ignored
-      if (frm_done_valid_i && !frm_done_i.dropped && ctx_state_q[frm_done_i.ctx] == CTX_LOAD) begin
+      if (frm_done_valid_i && !frm_done_i.dropped && !recv_proc_q &&
+          ctx_state_q[frm_done_i.ctx] == CTX_LOAD) begin
         if (frm_done_i.len_err) begin
           ctx_state_q[frm_done_i.ctx]   <= CTX_FINISH;
           ctx_status_q[frm_done_i.ctx]  <= ST_FRAME_LENGTH;
@@ -555,6 +804,10 @@ module erw_jobq_table
         end else begin
           ctx_state_q[frm_done_i.ctx] <= CTX_READY;
         end
+      end
+
+      if (hl_done_i) begin
+        ctx_state_q[load_ctx_q] <= CTX_READY;
       end
 
       if (dec_offer) begin
@@ -585,6 +838,102 @@ module erw_jobq_table
   end
 
   // ===========================================================================
+  // Loads from the HARQ processes
+  // ===========================================================================
+
+  // One load at a time. A context claimed while another loads waits in
+  // CTX_FILL for its turn.
+  logic [NUM_CTX-1:0]   fill_wait;
+  logic                 load_go;
+  logic                 load_pick;
+  logic                 hl_start_q;
+  logic [PROC_W-1:0]    hl_proc_q;
+  logic [HARQ_ROW_AW:0] hl_rows_q;
+  logic                 hl_q32_q;
+  code_hdr_t            load_hdr;
+
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_fill
+    assign fill_wait[c] = ctx_state_q[c] == CTX_FILL && !(load_busy_q && load_ctx_q == 1'(c));
+  end
+
+  assign load_go   = HAS_HARQ && !load_busy_q && |fill_wait;
+  assign load_pick = !fill_wait[0];
+  assign load_hdr  = job_hdr_q[ctx_slot_q[load_pick]];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_busy_q <= 1'b0;
+      load_ctx_q  <= 1'b0;
+      hl_start_q  <= 1'b0;
+      hl_proc_q   <= '0;
+      hl_rows_q   <= '0;
+      hl_q32_q    <= 1'b0;
+    end else begin
+      hl_start_q <= load_go;
+      if (load_go) begin
+        load_busy_q <= 1'b1;
+        load_ctx_q  <= load_pick;
+        hl_proc_q   <= ctx_slot_q[load_pick][PROC_W-1:0];
+        hl_q32_q    <= HAS_GF32 && load_hdr.q32;
+        hl_rows_q   <= (HAS_GF32 && load_hdr.q32) ?
+                       (HARQ_ROW_AW + 1)'(load_hdr.nb) * (HARQ_ROW_AW + 1)'(MAX_Z32) :
+                       (HARQ_ROW_AW + 1)'(load_hdr.nb) * (HARQ_ROW_AW + 1)'(BANK_WORDS);
+      end else if (hl_done_i) begin
+        load_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  assign hl_start_o = hl_start_q;
+  assign hl_proc_o  = hl_proc_q;
+  assign hl_rows_o  = hl_rows_q;
+  assign hl_ctx_o   = load_ctx_q;
+  assign hl_q32_o   = hl_q32_q;
+
+  logic unused_load_hdr;
+  assign unused_load_hdr = ^{load_hdr.z, load_hdr.mb};
+
+  // ===========================================================================
+  // HARQ process state
+  // ===========================================================================
+
+  // A frame written into a context has also been written into its process
+  logic              harq_end_q;
+  logic [PROC_W-1:0] harq_end_proc_q;
+  logic              harq_end_ok_q;
+  logic              harq_end_q32_q;
+  logic [POS_W-1:0]  harq_end_n_q;
+  logic [SLOT_W-1:0] done_slot;
+
+  assign done_slot = recv_proc_q ? recv_slot_q : ctx_slot_q[frm_done_i.ctx];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      harq_end_q      <= 1'b0;
+      harq_end_proc_q <= '0;
+      harq_end_ok_q   <= 1'b0;
+      harq_end_q32_q  <= 1'b0;
+      harq_end_n_q    <= '0;
+    end else begin
+      harq_end_q <= HAS_HARQ && frm_done_valid_i && !frm_done_i.dropped &&
+                    (recv_proc_q || ctx_state_q[frm_done_i.ctx] == CTX_LOAD) &&
+                    !done_slot[SLOT_W-1];
+      if (frm_done_valid_i) begin
+        harq_end_proc_q <= done_slot[PROC_W-1:0];
+        harq_end_ok_q   <= !frm_done_i.len_err;
+        harq_end_q32_q  <= job_hdr_q[done_slot].q32;
+        harq_end_n_q    <= job_n_q[done_slot];
+      end
+    end
+  end
+
+  assign harq_end_o      = harq_end_q;
+  assign harq_end_proc_o = harq_end_proc_q;
+  assign harq_end_ok_o   = harq_end_ok_q;
+  assign harq_end_q32_o  = harq_end_q32_q;
+  assign harq_end_n_o    = harq_end_n_q;
+
+  // ===========================================================================
   // Status
   // ===========================================================================
 
@@ -609,7 +958,7 @@ module erw_jobq_table
   assign unused_table = ^{cfg_i.enable, cfg_i.ring_base, cfg_i.ring_size, cfg_i.desc_tail,
                           cfg_i.cpl_head, cfg_i.ring_reset, cfg_i.fatal_clear, cfg_i.harq_clear,
                           new_desc_i.rsvd0, new_desc_i.rsvd1, new_desc_i.rsvd2,
-                          new_desc_i.encode, new_desc_i.harq_combine};
+                          new_desc_i.encode};
 
   // ===========================================================================
   // Assertions
@@ -627,7 +976,12 @@ module erw_jobq_table
       for (int c = 0; c < NUM_CTX; c++) begin
         if (ctx_state_q[c] != CTX_FREE && ctx_slot_q[c] == SLOT_W'(s)) holders++;
       end
-      if (holders != int'(job_state_q[s] == JOB_BOUND)) job_one_place = 1'b0;
+      // A job writing its process only may hold a reserved context
+      if (job_state_q[s] == JOB_PROC) begin
+        if (holders > 1) job_one_place = 1'b0;
+      end else if (holders != int'(job_state_q[s] == JOB_BOUND)) begin
+        job_one_place = 1'b0;
+      end
     end
   end
 
@@ -640,9 +994,14 @@ module erw_jobq_table
   `ERW_ASSERT(a_chk_in_check, chk_valid_i |-> job_state_q[chk_slot_i] == JOB_CHECK)
   `ERW_ASSERT(a_free_done, free_valid_i |-> job_state_q[free_slot_i] == JOB_DONE)
   `ERW_ASSERT(a_push_ready, push_valid_o |-> push_ready_i)
-  `ERW_ASSERT(a_push_live, push_valid_o |-> job_state_q[push_slot] inside {JOB_WAIT, JOB_BOUND})
-  `ERW_ASSERT(a_frm_done_loading,
-              frm_done_valid_i && !frm_done_i.dropped |-> ctx_state_q[frm_done_i.ctx] == CTX_LOAD)
+  `ERW_ASSERT(a_push_live,
+              push_valid_o |-> job_state_q[push_slot] inside {JOB_WAIT, JOB_BOUND, JOB_FAILED})
+  `ERW_ASSERT(a_frm_done_loading, frm_done_valid_i && !frm_done_i.dropped && !recv_proc_q
+                                  |-> ctx_state_q[frm_done_i.ctx] == CTX_LOAD)
+  `ERW_ASSERT(a_one_reserve, !(ctx_state_q[0] == CTX_RESERVE && ctx_state_q[1] == CTX_RESERVE))
+  `ERW_ASSERT(a_reserve_proc, ctx_state_q[resv_ctx] == CTX_RESERVE |-> recv_proc_q && recv_resv_q)
+  `ERW_ASSERT(a_load_done_fill, hl_done_i |-> load_busy_q && ctx_state_q[load_ctx_q] == CTX_FILL)
+  `ERW_ASSERT(a_no_preempted_harq, HAS_HARQ && push_valid_o |-> push_o.status != ST_PREEMPTED)
   `ERW_ASSERT(a_dec_done_decoding, dec_done_valid_i |-> ctx_state_q[dec_done_i.ctx] == CTX_DECODE)
   `ERW_ASSERT(a_out_done_output, out_done_valid_i |-> ctx_state_q[out_done_i.ctx] == CTX_OUTPUT)
   `ERW_ASSERT_HANDSHAKE(a_head_stable, frm_head_valid_i, frm_act_valid_o, {frm_slot_i, frm_seq_i})

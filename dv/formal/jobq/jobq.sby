@@ -16,9 +16,9 @@ urgent: abc pdr
 cover: smtbmc bitwuzla
 
 [script]
-account: read_slang -DJOBQ_ACCOUNT -DJOBQ_TAG -I. erw_pkg.sv erw_jobq_fetch.sv erw_jobq_table.sv erw_jobq_cpl.sv erw_jobq.sv jobq_formal.sv --top jobq_formal
-cover: read_slang -DJOBQ_COVER -I. erw_pkg.sv erw_jobq_fetch.sv erw_jobq_table.sv erw_jobq_cpl.sv erw_jobq.sv jobq_formal.sv --top jobq_formal
-urgent: read_slang -DJOBQ_URGENT -I. erw_pkg.sv erw_jobq_fetch.sv erw_jobq_table.sv erw_jobq_cpl.sv erw_jobq.sv jobq_formal.sv --top jobq_formal
+account: read_slang -DJOBQ_ACCOUNT -DJOBQ_TAG -I. erw_pkg.sv erw_jobq_fetch.sv erw_jobq_ready.sv erw_jobq_table.sv erw_jobq_cpl.sv erw_jobq.sv jobq_formal.sv --top jobq_formal
+cover: read_slang -DJOBQ_COVER -I. erw_pkg.sv erw_jobq_fetch.sv erw_jobq_ready.sv erw_jobq_table.sv erw_jobq_cpl.sv erw_jobq.sv jobq_formal.sv --top jobq_formal
+urgent: read_slang -DJOBQ_URGENT -I. erw_pkg.sv erw_jobq_fetch.sv erw_jobq_ready.sv erw_jobq_table.sv erw_jobq_cpl.sv erw_jobq.sv jobq_formal.sv --top jobq_formal
 prep -flatten -top jobq_formal
 # Timer values and the descriptor check result are left free, which only
 # adds behaviour, so a proof with them free holds for the design
@@ -29,6 +29,7 @@ opt_clean
 ../../../rtl/erw_assert.svh
 ../../../rtl/erw_pkg.sv
 ../../../rtl/erw_jobq_fetch.sv
+../../../rtl/erw_jobq_ready.sv
 ../../../rtl/erw_jobq_table.sv
 ../../../rtl/erw_jobq_cpl.sv
 ../../../rtl/erw_jobq.sv

@@ -145,7 +145,21 @@ module jobq_formal
     .out_cmd_ready_i  (out_cmd_ready_i),
     .out_cmd_o        (out_cmd),
     .out_done_valid_i (out_done_valid_i),
-    .out_done_i       (out_done_i)
+    .out_done_i       (out_done_i),
+    .harq_valid_i     ('0),
+    .harq_q32_i       ('0),
+    .harq_n_i         ('0),
+    .hl_start_o       (),
+    .hl_proc_o        (),
+    .hl_rows_o        (),
+    .hl_ctx_o         (),
+    .hl_q32_o         (),
+    .hl_done_i        (1'b0),
+    .harq_end_o       (),
+    .harq_end_proc_o  (),
+    .harq_end_ok_o    (),
+    .harq_end_q32_o   (),
+    .harq_end_n_o     ()
   );
 
   // ===========================================================================

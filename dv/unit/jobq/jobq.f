@@ -1,6 +1,7 @@
 +incdir+rtl
 rtl/erw_pkg.sv
 rtl/erw_jobq_fetch.sv
+rtl/erw_jobq_ready.sv
 rtl/erw_jobq_table.sv
 rtl/erw_jobq_cpl.sv
 rtl/erw_jobq.sv

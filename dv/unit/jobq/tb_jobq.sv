@@ -138,7 +138,21 @@ module tb;
     .out_cmd_ready_i  (out_cmd_ready),
     .out_cmd_o        (out_cmd),
     .out_done_valid_i (out_done_valid),
-    .out_done_i       (out_done)
+    .out_done_i       (out_done),
+    .harq_valid_i     (proc_valid),
+    .harq_q32_i       (proc_q32),
+    .harq_n_i         (proc_n),
+    .hl_start_o       (hl_start),
+    .hl_proc_o        (hl_proc),
+    .hl_rows_o        (hl_rows),
+    .hl_ctx_o         (hl_ctx),
+    .hl_q32_o         (hl_q32),
+    .hl_done_i        (hl_done),
+    .harq_end_o       (harq_end),
+    .harq_end_proc_o  (harq_end_proc),
+    .harq_end_ok_o    (harq_end_ok),
+    .harq_end_q32_o   (harq_end_q32),
+    .harq_end_n_o     (harq_end_n)
   );
 
   // ===========================================================================
@@ -300,7 +314,8 @@ module tb;
   int     acts_accept = 0;
   int     acts_drop = 0;
   int     drops_seen = 0;
-  int     last_cycle[2];
+  int     last_cycle[NUM_SLOTS];
+  int     frm_slot_cur;
   frm_act_t act_log[$];
 
   always @(posedge clk_i or negedge rst_ni) begin
@@ -321,8 +336,10 @@ module tb;
       if (evt.drop) drops_seen++;
 
       case (frm_state)
+        // Like the intake, the next frame is offered only after the previous
+        // one has reported its end
         0: begin
-          if (frame_q.size() > 0) begin
+          if (frame_q.size() > 0 && done_delay.size() == 0 && !frm_done_valid) begin
             frm_head_valid <= 1'b1;
             frm_slot       <= SLOT_W'(frame_q[0].slot);
             frm_seq        <= SEQ_W'(frame_q[0].seq);
@@ -337,6 +354,7 @@ module tb;
             frm_head_valid <= 1'b0;
             frm_accepted = frm_act.act == FRM_ACCEPT;
             frm_ctx      = frm_act.ctx;
+            frm_slot_cur = f.slot;
             frm_len_err  = f.len_err;
             frm_count    = f.beats;
             if (frm_accepted) acts_accept++;
@@ -350,7 +368,7 @@ module tb;
           end else begin
             if (frm_accepted) begin
               frm_last <= 1'b1;
-              last_cycle[frm_ctx] = cycle;
+              last_cycle[frm_slot_cur] = cycle;
               done_delay.push_back(cycle + 4);
               done_ctx.push_back(frm_ctx);
               done_err.push_back(frm_len_err);
@@ -379,6 +397,62 @@ module tb;
     f.len_err = len_err;
     frame_q.push_back(f);
   endtask
+
+  // ===========================================================================
+  // HARQ process stand-in
+  // ===========================================================================
+
+  logic [NUM_PROC-1:0]            proc_valid;
+  logic [NUM_PROC-1:0]            proc_q32;
+  logic [NUM_PROC-1:0][POS_W-1:0] proc_n;
+  logic                           hl_start;
+  logic [PROC_W-1:0]              hl_proc;
+  logic [HARQ_ROW_AW:0]           hl_rows;
+  logic                           hl_ctx;
+  logic                           hl_q32;
+  logic                           hl_done;
+  logic                           harq_end;
+  logic [PROC_W-1:0]              harq_end_proc;
+  logic                           harq_end_ok;
+  logic                           harq_end_q32;
+  logic [POS_W-1:0]               harq_end_n;
+  int                             load_time = 12;
+  bit                             verbose = 1'b0;
+  int                             load_left;
+  int                             load_log[$];
+  int                             load_rows[$];
+  int                             load_ctx_log[$];
+  int                             load_cycle[$];
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      proc_valid <= '0;
+      proc_q32   <= '0;
+      proc_n     <= '0;
+      hl_done    <= 1'b0;
+      load_left  = 0;
+    end else begin
+      hl_done <= 1'b0;
+      if (harq_end) begin
+        proc_valid[harq_end_proc] <= harq_end_ok;
+        proc_q32[harq_end_proc]   <= harq_end_q32;
+        proc_n[harq_end_proc]     <= harq_end_n;
+      end
+      if (load_left > 0) begin
+        load_left--;
+        if (load_left == 0) hl_done <= 1'b1;
+      end
+      if (hl_start) begin
+        check(load_left == 0, "load started while another runs");
+        load_left = load_time;
+        load_log.push_back(int'(hl_proc));
+        load_ctx_log.push_back(int'(hl_ctx));
+        if (verbose) $display("[%0d] load proc %0d into context %0d", cycle, hl_proc, hl_ctx);
+        load_rows.push_back(int'(hl_rows));
+        load_cycle.push_back(cycle);
+      end
+    end
+  end
 
   // ===========================================================================
   // Decoder stand-in
@@ -419,6 +493,9 @@ module tb;
         dec_left <= dec_time;
         dec_cur  <= dec_cmd;
         dec_log.push_back(int'(dec_cmd.slot));
+        if (verbose) begin
+          $display("[%0d] decode slot %0d context %0d", cycle, dec_cmd.slot, dec_cmd.ctx);
+        end
         dec_cycle.push_back(cycle);
       end
     end
@@ -453,7 +530,7 @@ module tb;
           out_done_valid <= 1'b1;
           out_done.ctx   <= out_cur.ctx;
           out_done.slot  <= out_cur.slot;
-          lat_expect[out_cur.slot] = cycle - last_cycle[out_cur.ctx];
+          lat_expect[out_cur.slot] = cycle - last_cycle[out_cur.slot];
         end
       end else if (out_cmd_valid && out_cmd_ready) begin
         out_busy <= 1'b1;
@@ -495,7 +572,7 @@ module tb;
   task automatic put_desc(input int ring, input int slot, input int seq, input int tag,
                           input int code = 0, input int nc = 1, input int cap = 5,
                           input int e = 128, input int k0 = 0, input int s = 0, input int p = 0,
-                          input bit encode = 1'b0);
+                          input bit encode = 1'b0, input bit combine = 1'b0);
     desc_t d;
     logic [RING_PTR_W-1:0] tail;
     d = '0;
@@ -504,6 +581,7 @@ module tb;
     d.seq    = SEQ_W'(seq);
     d.code   = CODE_W'(code);
     d.encode = encode;
+    d.harq_combine = combine;
     d.nc     = 2'(nc);
     d.cap    = ITER_W'(cap);
     d.e      = E_W'(e);
@@ -599,6 +677,7 @@ module tb;
   else $error("record without an open job");
 
   // A ready urgent job is passed only by an earlier urgent job, never preempted
+  logic       frm_act_ctx_off;
   logic [1:0] ctx_urgent;
   logic [1:0] ctx_loading;
   logic [1:0] ctx_loaded;
@@ -607,17 +686,35 @@ module tb;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      frm_act_ctx_off <= 1'b0;
+    end else if (frm_act_valid) begin
+      frm_act_ctx_off <= frm_act.act == FRM_ACCEPT && frm_act.ctx_off;
+    end
+  end
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       ctx_urgent  <= '0;
       ctx_loading <= '0;
       ctx_loaded  <= '0;
       ctx_started <= '0;
     end else begin
-      if (frm_done_valid && ctx_loading[frm_done.ctx]) begin
+      if (hl_start) begin
+        ctx_urgent[hl_ctx]  <= slot_class[hl_proc] == CLASS_URGENT;
+        ctx_loading[hl_ctx] <= 1'b1;
+        ctx_loaded[hl_ctx]  <= 1'b0;
+        ctx_started[hl_ctx] <= 1'b0;
+      end
+      if (hl_done) begin
+        ctx_loading[hl_ctx] <= 1'b0;
+        ctx_loaded[hl_ctx]  <= 1'b1;
+      end
+      if (frm_done_valid && !frm_act_ctx_off && ctx_loading[frm_done.ctx]) begin
         ctx_loading[frm_done.ctx] <= 1'b0;
         ctx_loaded[frm_done.ctx]  <= !frm_done.len_err;
       end
       if (dec_cmd_valid && dec_cmd_ready) ctx_started[dec_cmd.ctx] <= 1'b1;
-      if (frm_act_valid && frm_act.act == FRM_ACCEPT) begin
+      if (frm_act_valid && frm_act.act == FRM_ACCEPT && !frm_act.ctx_off) begin
         ctx_urgent[frm_act.ctx]  <= slot_class[frm_slot] == CLASS_URGENT;
         ctx_loading[frm_act.ctx] <= 1'b1;
         ctx_loaded[frm_act.ctx]  <= 1'b0;
@@ -646,7 +743,8 @@ module tb;
 
   a_urgent_kept :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   frm_act_valid && frm_act.act == FRM_ACCEPT |-> !urgent_ready[frm_act.ctx])
+                   frm_act_valid && frm_act.act == FRM_ACCEPT && !frm_act.ctx_off |->
+                   !urgent_ready[frm_act.ctx])
   else $error("ready urgent job preempted");
 
   int lock_errors = 0;
@@ -694,6 +792,11 @@ module tb;
     out_log.delete();
     act_log.delete();
     entry_log.delete();
+    load_log.delete();
+    load_rows.delete();
+    load_ctx_log.delete();
+    load_cycle.delete();
+    load_time = 12;
     mem.delete();
     rd_err_next  = 1'b0;
     wr_err_next  = 1'b0;
@@ -904,7 +1007,12 @@ module tb;
     send_frame(2, 0);
     send_frame(3, 0);
     cycles(300);
-    check(cpl_log.size() == 0, "no job timed out while the head waited for a context");
+    if (HAS_HARQ) begin
+      // Frames never wait for a context here, so the missing frame times out
+      check(cpl_log.size() == 1 && find_cpl(4) == 0, "only the job without a frame timed out");
+    end else begin
+      check(cpl_log.size() == 0, "no job timed out while the head waited for a context");
+    end
     set_dec(1'b1);
     wait_cpl(4, 2000);
     expect_cpl(1, ST_OK);
@@ -988,12 +1096,23 @@ module tb;
     cycles(30);
     send_frame(3, 0);
     cycles(60);
-    check(cpl_log.size() == 1, "one normal job preempted");
-    expect_cpl(2, ST_PREEMPTED);
-    wait_cpl(3);
+    if (HAS_HARQ) begin
+      // The preempted job stays ready in its process and is loaded again
+      check(cpl_log.size() == 0, "preempted job kept");
+      check(stat.harq_ready == 8'b0000_0100, "preempted job ready in its process");
+      wait_cpl(3, 4000);
+      expect_cpl(2, ST_OK);
+      check(dec_log.size() == 3 && dec_log[2] == 2, "preempted job decoded last");
+      check(load_log.size() == 1 && load_log[0] == 2, "preempted job reloaded");
+      check(load_rows.size() == 1 && load_rows[0] == 8 * BANK_WORDS, "load covers the code");
+    end else begin
+      check(cpl_log.size() == 1, "one normal job preempted");
+      expect_cpl(2, ST_PREEMPTED);
+      wait_cpl(3);
+    end
     expect_cpl(1, ST_OK);
     expect_cpl(3, ST_OK);
-    check(dec_log.size() == 2 && dec_log[1] == 3, "urgent job decoded next");
+    check(dec_log.size() >= 2 && dec_log[1] == 3, "urgent job decoded next");
     dec_time = 20;
     wait_idle();
 
@@ -1008,14 +1127,27 @@ module tb;
     send_frame(5, 0);
     send_frame(6, 0);
     cycles(100);
-    expect_cpl(6, ST_PREEMPTED);
-    check(acts_drop == 1, "background frame dropped");
-    set_dec(1'b1);
+    if (HAS_HARQ) begin
+      check(acts_drop == 0, "background frame taken into its process");
+      check(stat.harq_ready == 8'b0100_0000, "background job ready");
+    end else begin
+      expect_cpl(6, ST_PREEMPTED);
+      check(acts_drop == 1, "background frame dropped");
+    end
     send_frame(7, 0);
-    wait_cpl(7);
+    cycles(60);
+    set_dec(1'b1);
+    wait_cpl(7, 4000);
     expect_cpl(4, ST_OK);
     expect_cpl(5, ST_OK);
     expect_cpl(7, ST_OK);
+    if (HAS_HARQ) begin
+      // Both frames went into their processes only; the urgent one reserved
+      // the first context that came free and goes before the ready job
+      expect_cpl(6, ST_OK);
+      check(find_cpl(7) < find_cpl(6), "urgent job before the background job");
+      check(load_log.size() == 3 && load_log[1] == 7 && load_log[2] == 6, "load order");
+    end
     wait_idle();
     end_test();
   endtask
@@ -1034,13 +1166,170 @@ module tb;
     put_desc(0, 3, 0, 3);
     send_frame(3, 0);
     wait_cpl(3, 3000);
-    expect_cpl(2, ST_PREEMPTED);
-    check(dec_log.size() == 2 && dec_log[1] == 3, "urgent job decoded right after job 1");
+    expect_cpl(2, HAS_HARQ ? ST_OK : ST_PREEMPTED);
+    check(dec_log.size() >= 2 && dec_log[1] == 3, "urgent job decoded right after job 1");
     if (dec_cycle.size() == 2) begin
       check(dec_cycle[1] - dec_cycle[0] <= 200 + 40, "urgent start within the decode in progress");
     end
     i_u = find_cpl(3);
     check(i_u >= 0, "urgent record");
+    wait_idle();
+    end_test();
+  endtask
+
+  // ===========================================================================
+  // HARQ builds
+  // ===========================================================================
+
+  task automatic test_harq_ready();
+    int i;
+    begin_test("HARQ frames without a context, ready order and reload");
+    do_reset();
+    enable();
+    set_dec(1'b0);
+    // Both contexts taken, then three frames go to their processes only
+    put_desc(1, 1, 0, 1, .combine(1'b1));
+    put_desc(1, 2, 0, 2);
+    send_frame(1, 0);
+    send_frame(2, 0);
+    cycles(60);
+    put_desc(1, 3, 0, 3, .combine(1'b1));
+    put_desc(2, 4, 0, 4);
+    put_desc(1, 5, 0, 5);
+    cycles(40);
+    send_frame(3, 0);
+    send_frame(4, 0);
+    send_frame(5, 0);
+    cycles(60);
+    check(acts_accept == 5 && acts_drop == 0, "every frame accepted");
+    check(stat.harq_ready == 8'b0011_1000, "three jobs ready in their processes");
+    check(load_log.size() == 0, "no load while both contexts are held");
+    cycles(200);
+    check(cpl_log.size() == 0, "no frame-missing record for a ready job");
+
+    // Normal class before background, then the order they became ready
+    set_dec(1'b1);
+    wait_cpl(5, 4000);
+    check(load_log.size() == 3, "three loads");
+    if (load_log.size() == 3) begin
+      check(load_log[0] == 3 && load_log[1] == 5 && load_log[2] == 4, $sformatf(
+            "load order %0d %0d %0d", load_log[0], load_log[1], load_log[2]));
+    end
+    check(dec_log.size() == 5 && dec_log[2] == 3 && dec_log[3] == 5 && dec_log[4] == 4,
+          "decode order follows the loads");
+    for (int t = 1; t <= 5; t++) expect_cpl(t, ST_OK);
+    i = find_cpl(3);
+    if (i >= 0) begin
+      check(cpl_log[i].latency == 32'(lat_expect[3]), $sformatf(
+            "latency of a reloaded job %0d, expected %0d", cpl_log[i].latency, lat_expect[3]));
+      check(cpl_log[i].harq_reset, "combine on an empty process restarts it");
+    end
+    i = find_cpl(1);
+    if (i >= 0) check(cpl_log[i].harq_reset, "harq_reset on an empty process");
+    i = find_cpl(2);
+    if (i >= 0) check(!cpl_log[i].harq_reset, "no harq_reset without combining");
+    wait_idle();
+
+    // A second combining frame on slot 1 finds its process valid
+    put_desc(1, 1, 1, 11, .combine(1'b1));
+    send_frame(1, 1);
+    wait_cpl(6);
+    i = find_cpl(11);
+    if (i >= 0) check(!cpl_log[i].harq_reset, "combine on a valid process of the same size");
+    check(stat.harq_valid[1] && stat.harq_valid[3], "processes valid after their frames");
+
+    // A length error leaves the process invalid and completes without a context
+    set_dec(1'b0);
+    put_desc(1, 6, 0, 12);
+    put_desc(1, 7, 0, 13);
+    send_frame(6, 0);
+    send_frame(7, 0);
+    cycles(40);
+    put_desc(0, 1, 2, 14, .combine(1'b1));
+    cycles(20);
+    send_frame(1, 2, 4, 1'b1);
+    wait_cpl(7);
+    expect_cpl(14, ST_FRAME_LENGTH);
+    i = find_cpl(14);
+    if (i >= 0) check(!cpl_log[i].harq_reset && cpl_log[i].latency == 0, "length error record");
+    cycles(4);
+    check(!stat.harq_valid[1], "process invalid after a length error");
+    set_dec(1'b1);
+    wait_idle();
+    end_test();
+  endtask
+
+  task automatic test_harq_reserve();
+    begin_test("urgent frame reserves the next free context");
+    do_reset();
+    dec_time = 120;
+    enable();
+    // Context 0 decodes a normal job, context 1 holds a loaded urgent job
+    put_desc(1, 1, 0, 1);
+    put_desc(0, 2, 0, 2);
+    send_frame(1, 0);
+    cycles(30);
+    send_frame(2, 0);
+    cycles(30);
+    // A ready normal job, then a long urgent frame into its process only
+    put_desc(1, 3, 0, 3);
+    put_desc(0, 4, 0, 4);
+    cycles(30);
+    send_frame(3, 0);
+    send_frame(4, 0, 300);
+    wait_cpl(1, 2000);
+    cycles(20);
+    check(load_log.size() == 0, "the free context waits for the urgent frame");
+    check(stat.ctx_busy == 2'b11, "context reserved");
+    wait_cpl(4, 4000);
+    // The context freed first stays with the urgent frame; the ready job takes
+    // the one freed next
+    check(load_log.size() == 2 && load_ctx_log.size() == 2, "two loads");
+    if (load_log.size() == 2 && load_ctx_log.size() == 2) begin
+      check(load_log[0] == 3 && load_ctx_log[0] == 1, "ready job loaded into the later context");
+      check(load_log[1] == 4 && load_ctx_log[1] == 0, "urgent job loaded into its reserved context");
+    end
+    check(dec_log.size() == 4, "four decodes");
+    for (int t = 1; t <= 4; t++) expect_cpl(t, ST_OK);
+    wait_idle();
+    end_test();
+  endtask
+
+  task automatic test_harq_preempt();
+    begin_test("ready urgent job preempts a loaded job, never a loading one");
+    do_reset();
+    dec_time = 200;
+    enable();
+    // Context 0 decodes job 1 and context 1 holds the urgent job 2
+    put_desc(1, 1, 0, 1);
+    put_desc(0, 2, 0, 2);
+    send_frame(1, 0);
+    cycles(20);
+    send_frame(2, 0);
+    cycles(20);
+    // Job 3 (normal) becomes ready and is loaded slowly once job 1 is out
+    put_desc(1, 3, 0, 3);
+    cycles(20);
+    send_frame(3, 0);
+    load_time = 150;
+    cycles(40);
+    check(stat.harq_ready == 8'b0000_1000, "job 3 ready");
+    wait_cpl(1, 2000);
+    // Urgent job 5 becomes ready while context 0 is loading
+    put_desc(0, 5, 0, 5);
+    cycles(20);
+    send_frame(5, 0);
+    cycles(40);
+    check(load_log.size() == 1, "loading context not preempted");
+    wait_cpl(4, 6000);
+    check(load_log.size() == 3, "three loads");
+    if (load_log.size() == 3) begin
+      check(load_log[0] == 3 && load_log[1] == 5 && load_log[2] == 3, "job 3 reloaded after job 5");
+      check(load_cycle[1] >= load_cycle[0] + 150, "preempted only after its load ended");
+    end
+    check(dec_log.size() == 4 && dec_log[2] == 5 && dec_log[3] == 3, "urgent job decoded first");
+    expect_cpl(3, ST_OK);
+    expect_cpl(5, ST_OK);
     wait_idle();
     end_test();
   endtask
@@ -1210,8 +1499,8 @@ module tb;
     end
     check(cpl_log.size() == expected, "every job completes once");
     for (int i = 0; i < cpl_log.size(); i++) begin
-      check(cpl_log[i].status inside {ST_OK, ST_PREEMPTED}, $sformatf(
-            "tag %0d status %0d", cpl_log[i].tag, cpl_log[i].status));
+      check(cpl_log[i].status == ST_OK || (!HAS_HARQ && cpl_log[i].status == ST_PREEMPTED),
+            $sformatf("tag %0d status %0d", cpl_log[i].tag, cpl_log[i].status));
       for (int j = i + 1; j < cpl_log.size(); j++) begin
         check(cpl_log[i].tag != cpl_log[j].tag, "no duplicate record");
       end
@@ -1233,6 +1522,7 @@ module tb;
     code_valid[2] = 1'b0;
     code_hdr[2]   = '{q32: 1'b0, z: 8'd16, nb: 6'd8, mb: 3'd2};
 
+    verbose = $test$plusargs("verbose");
     test_basic();
     test_priority();
     test_slot_busy();
@@ -1243,6 +1533,11 @@ module tb;
     test_frame_length();
     test_preempt();
     test_urgent_wait();
+    if (HAS_HARQ) begin
+      test_harq_ready();
+      test_harq_reserve();
+      test_harq_preempt();
+    end
     test_cpl_full();
     test_axi_error();
     test_ring_reset();
