@@ -7,13 +7,17 @@ rtl/erw_app_array.sv
 rtl/erw_csr.sv
 rtl/erw_codetab.sv
 rtl/erw_jobq_fetch.sv
+rtl/erw_jobq_ready.sv
 rtl/erw_jobq_table.sv
 rtl/erw_jobq_cpl.sv
 rtl/erw_jobq.sv
 rtl/erw_llrin_walk.sv
 rtl/erw_llrin_upd.sv
 rtl/erw_llrin_upd32.sv
+rtl/erw_llrin_harq.sv
 rtl/erw_llrin.sv
+rtl/erw_harq_comb.sv
+rtl/erw_harq.sv
 rtl/erw_qmem_gf32.sv
 rtl/erw_qmem.sv
 rtl/erw_c2v.sv

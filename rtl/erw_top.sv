@@ -179,6 +179,36 @@ module erw_top
   logic [LANES-1:0]              cnu_sat;
   logic [LANES-1:0]              cnu_changed;
 
+  logic [1:0]                     hw_valid;
+  logic [1:0]                     hw_ready;
+  logic [PROC_W-1:0]              hw_proc;
+  logic                           hw_q32;
+  logic [1:0][HARQ_ROW_AW-1:0]    hw_row;
+  logic [1:0][LANES-1:0]          hw_lane_en;
+  logic [1:0][LANES-1:0]          hw_add;
+  logic [1:0][HARQ_ROW_W-1:0]     hw_data;
+  logic [1:0]                     hc_valid;
+  logic [1:0][LANES-1:0]          hc_lane_en;
+  logic [1:0][HARQ_ROW_W-1:0]     hc_data;
+  logic [NUM_PROC-1:0]            harq_valid;
+  logic [NUM_PROC-1:0]            harq_q32;
+  logic [NUM_PROC-1:0][POS_W-1:0] harq_n;
+  logic                           harq_end;
+  logic [PROC_W-1:0]              harq_end_proc;
+  logic                           harq_end_ok;
+  logic                           harq_end_q32;
+  logic [POS_W-1:0]               harq_end_n;
+  logic                           hl_start;
+  logic [PROC_W-1:0]              hl_proc;
+  logic [HARQ_ROW_AW:0]           hl_rows;
+  logic                           hl_ctx;
+  logic                           hl_q32;
+  logic                           hl_done;
+  logic                           hl_valid;
+  logic [HARQ_ROW_AW-1:0]         hl_row;
+  logic [HARQ_MACROS-1:0]         hl_row_en;
+  logic [HARQ_MACROS-1:0][HARQ_ROW_W-1:0] hl_data;
+
   // ===========================================================================
   // Registers and code table
   // ===========================================================================
@@ -299,7 +329,21 @@ module erw_top
     .out_cmd_ready_i  (out_cmd_ready),
     .out_cmd_o        (out_cmd),
     .out_done_valid_i (out_done_valid),
-    .out_done_i       (out_done)
+    .out_done_i       (out_done),
+    .harq_valid_i     (harq_valid),
+    .harq_q32_i       (harq_q32),
+    .harq_n_i         (harq_n),
+    .hl_start_o       (hl_start),
+    .hl_proc_o        (hl_proc),
+    .hl_rows_o        (hl_rows),
+    .hl_ctx_o         (hl_ctx),
+    .hl_q32_o         (hl_q32),
+    .hl_done_i        (hl_done),
+    .harq_end_o       (harq_end),
+    .harq_end_proc_o  (harq_end_proc),
+    .harq_end_ok_o    (harq_end_ok),
+    .harq_end_q32_o   (harq_end_q32),
+    .harq_end_n_o     (harq_end_n)
   );
 
   // ===========================================================================
@@ -333,8 +377,88 @@ module erw_top
     .lr_ctx_o         (lr_ctx),
     .lr_bank_o        (lr_bank),
     .lr_word_o        (lr_word),
-    .lr_data_i        (lr_data)
+    .lr_data_i        (lr_data),
+    .hw_valid_o       (hw_valid),
+    .hw_ready_i       (hw_ready),
+    .hw_proc_o        (hw_proc),
+    .hw_q32_o         (hw_q32),
+    .hw_row_o         (hw_row),
+    .hw_lane_en_o     (hw_lane_en),
+    .hw_add_o         (hw_add),
+    .hw_data_o        (hw_data),
+    .hc_valid_i       (hc_valid),
+    .hc_lane_en_i     (hc_lane_en),
+    .hc_data_i        (hc_data)
   );
+
+  // ===========================================================================
+  // HARQ processes
+  // ===========================================================================
+
+  // Load groups are eight rows, so the row base has no low bits
+  logic unused_hl_row;
+  assign unused_hl_row = ^hl_row[2:0];
+
+  if (HAS_HARQ) begin : g_harq
+    logic [1:0][HARQ_ROW_AW-1:0] hc_row;
+    logic                        hl_busy;
+
+    erw_harq u_harq (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .w_valid_i   (hw_valid),
+      .w_ready_o   (hw_ready),
+      .w_proc_i    (hw_proc),
+      .w_q32_i     (hw_q32),
+      .w_row_i     (hw_row),
+      .w_lane_en_i (hw_lane_en),
+      .w_add_i     (hw_add),
+      .w_data_i    (hw_data),
+      .c_valid_o   (hc_valid),
+      .c_row_o     (hc_row),
+      .c_lane_en_o (hc_lane_en),
+      .c_data_o    (hc_data),
+      .ld_start_i  (hl_start),
+      .ld_proc_i   (hl_proc),
+      .ld_rows_i   (hl_rows),
+      .ld_busy_o   (hl_busy),
+      .ld_done_o   (hl_done),
+      .hl_valid_o  (hl_valid),
+      .hl_row_o    (hl_row),
+      .hl_row_en_o (hl_row_en),
+      .hl_data_o   (hl_data),
+      .frm_end_i   (harq_end),
+      .frm_proc_i  (harq_end_proc),
+      .frm_ok_i    (harq_end_ok),
+      .frm_q32_i   (harq_end_q32),
+      .frm_n_i     (harq_end_n),
+      .clear_i     (csr_cfg.harq_clear),
+      .valid_o     (harq_valid),
+      .q32_o       (harq_q32),
+      .n_o         (harq_n)
+    );
+
+    logic unused_load;
+    assign unused_load = ^{hc_row, hl_busy};
+  end else begin : g_no_harq
+    assign hw_ready   = '0;
+    assign hc_valid   = '0;
+    assign hc_lane_en = '0;
+    assign hc_data    = '0;
+    assign harq_valid = '0;
+    assign harq_q32   = '0;
+    assign harq_n     = '0;
+    assign hl_done    = 1'b0;
+    assign hl_valid   = 1'b0;
+    assign hl_row     = '0;
+    assign hl_row_en  = '0;
+    assign hl_data    = '0;
+
+    logic unused_harq;
+    assign unused_harq = ^{hw_valid, hw_proc, hw_q32, hw_row, hw_lane_en, hw_add, hw_data,
+                           harq_end, harq_end_proc, harq_end_ok, harq_end_q32, harq_end_n,
+                           hl_start, hl_proc, hl_rows};
+  end
 
   // ===========================================================================
   // Decode core
@@ -377,6 +501,12 @@ module erw_top
     .ld_word_i    (ld_word),
     .ld_lane_en_i (ld_lane_en),
     .ld_data_i    (ld_data),
+    .hl_valid_i   (hl_valid),
+    .hl_ctx_i     (hl_ctx),
+    .hl_q32_i     (hl_q32),
+    .hl_group_i   (hl_row[HARQ_ROW_AW-1:3]),
+    .hl_row_en_i  (hl_row_en),
+    .hl_data_i    (hl_data),
     .lr_valid_i   (lr_valid),
     .lr_ctx_i     (lr_ctx),
     .lr_bank_i    (lr_bank),
