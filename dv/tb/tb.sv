@@ -479,6 +479,10 @@ module tb;
   logic [31:0] tput_first[$];
   logic [31:0] tput_last[$];
   string       tput_label[$];
+  logic [31:0] diff_first[$];
+  logic [31:0] diff_last[$];
+  int          diff_divisor[$];
+  string       diff_label[$];
   int          drops_expected;
 
   task automatic end_of_test();
@@ -523,6 +527,20 @@ module tb;
                  real'(exps[last].pkt_cycle - exps[first].pkt_cycle) / real'(last - first));
       end
     end
+    foreach (diff_first[i]) begin
+      int first;
+      int last;
+      first = find_tag(diff_first[i]);
+      last  = find_tag(diff_last[i]);
+      if (first < 0 || last < 0 || !exps[first].pkt_seen || !exps[last].pkt_seen ||
+          exps[first].latency < 0 || exps[last].latency < 0) begin
+        fail($sformatf("measure_diff %s: no frame and packet for tags %0h and %0h", diff_label[i],
+                       diff_first[i], diff_last[i]));
+      end else begin
+        $display("MEASURE %s %0.1f", diff_label[i],
+                 real'(exps[last].latency - exps[first].latency) / real'(diff_divisor[i]));
+      end
+    end
     info($sformatf("%0d records, %0d packets, %0d frames sent, %0d descriptor reads", records_seen,
                    packets_seen, frames_sent, mem_reads));
     finish_test();
@@ -542,7 +560,9 @@ module tb;
 
     void'($sscanf(text, "%s", word));
     current_command = word;
-    if (!reset_done && word != "reset" && word != "only") apply_reset(IMPLICIT_RESET);
+    if (!reset_done && word != "reset" && word != "only" && word != "watchdog") begin
+      apply_reset(IMPLICIT_RESET);
+    end
 
     case (word)
       "reset": begin
@@ -647,6 +667,19 @@ module tb;
         end
       end
 
+      "wait_input": begin
+        if ($sscanf(text, "%s %d", word, n) != 2) bad_line(text);
+        else begin
+          count = beats_sent + n;
+          while (beats_sent < count) @(posedge clk);
+        end
+      end
+
+      "watchdog": begin
+        if ($sscanf(text, "%s %d", word, n) != 2 || n <= 0) bad_line(text);
+        else watchdog = cycle + longint'(n);
+      end
+
       "wait": begin
         if ($sscanf(text, "%s %d", word, n) != 2) bad_line(text);
         else repeat (n) @(posedge clk);
@@ -692,6 +725,16 @@ module tb;
           tput_label.push_back(label);
           tput_first.push_back(a);
           tput_last.push_back(b);
+        end
+      end
+
+      "measure_diff": begin
+        if ($sscanf(text, "%s %s %h %h %d", word, label, a, b, n) != 5 || n <= 0) bad_line(text);
+        else begin
+          diff_label.push_back(label);
+          diff_first.push_back(a);
+          diff_last.push_back(b);
+          diff_divisor.push_back(n);
         end
       end
 
