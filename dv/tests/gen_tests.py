@@ -29,6 +29,7 @@ CODE_DIR = os.path.join(HERE, "cases", "codes")
 
 REG_ID = 0x0000
 REG_CTRL = 0x0004
+REG_STATUS = 0x0008
 REG_OFFSET = 0x000C
 REG_CNT_FRAMES = 0x0080
 REG_CNT_ITERS = 0x0084
@@ -70,6 +71,7 @@ class Stim:
         self.jobs = 0
         self.final = []
         self.results = []
+        self.galois_words = 0
 
     def comment(self, text):
         self.lines.append("# " + text)
@@ -87,9 +89,11 @@ class Stim:
     # Setup
     # -------------------------------------------------------------------------
 
-    def setup(self, codes):
-        self.cmd("reset", 10)
-        self.rd(REG_ID, self.build.id_word)
+    def setup(self, codes, reset=10):
+        if reset:
+            self.cmd("reset", reset)
+            self.rd(REG_ID, self.build.id_word)
+        self.tail = [0, 0, 0]
         for entry, code in codes.items():
             self.program(entry, code)
         for ring in range(3):
@@ -107,6 +111,8 @@ class Stim:
         refused = code.refusal(self.build.has_gf32) is not None
         self.rd(0x4004 + 0x400 * entry, 4 if refused else 1, 0x7)
         self.codes[entry] = (code, not refused)
+        if not refused:
+            galois_sanity(code)
 
     def set_offset(self, offset):
         self.offset = offset
@@ -137,11 +143,21 @@ class Stim:
             self.cmd(f"{beat:064X}")
         self.jobs += 1
 
-    def job(self, desc, frame, ring=1, offset=None, note=""):
+    def job(self, desc, frame, ring=1, offset=None, note="", expect=True):
         code, valid = self.codes.get(desc.code, (None, False))
+        if not expect:
+            self.comment(f"job {desc.tag:08X} slot {desc.slot} code {desc.code} E {desc.e}, "
+                         f"no record expected: {note}")
+            self.post(desc, ring)
+            self.frame(desc, frame, code.q if code else 4)
+            return None
         result = run_job(desc, code, valid, frame, self.offset if offset is None else offset,
                          self.build)
         cpl = result.completion
+        if cpl.status == OK:
+            if not code.galois_check(result.decode.decisions):
+                raise AssertionError(f"job {desc.tag:08X} reported OK on a non-codeword")
+            self.galois_words += 1
         self.comment(f"job {desc.tag:08X} slot {desc.slot} code {desc.code} E {desc.e} k0 "
                      f"{desc.k0} S {desc.s} P {desc.p} nc {desc.nc} cap {desc.cap} et_disable "
                      f"{int(desc.et_disable)}: status {cpl.status} iters {cpl.iters} {note}")
@@ -169,7 +185,9 @@ class Stim:
                 total.add(result.decode.stats)
         self.comment(f"model: {total.checks} checks, equation (11) and select agree on "
                      f"{total.select_agree}, outputs from m2 {total.fill_m2}, stored hard "
-                     f"decision off the lowest zero {total.z_not_lowest}")
+                     f"decision off the lowest zero {total.z_not_lowest}, states filled by "
+                     f"two configurations {total.shared_state}")
+        self.comment(f"galois: {self.galois_words} words decoded as OK checked against H")
         self.cmd("wait_cpl", self.jobs)
         self.lines.extend(self.final)
         self.cmd("end")
@@ -180,6 +198,16 @@ class Stim:
 # =============================================================================
 # Frame helpers
 # =============================================================================
+
+def galois_sanity(code):
+    """galois must accept the zero word and refuse a word with one nonzero symbol."""
+    word = [0] * code.n
+    if not code.galois_check(word):
+        raise AssertionError("galois refuses the zero word")
+    word[code.n // 2] = 1
+    if code.galois_check(word):
+        raise AssertionError("galois accepts a word of weight one")
+
 
 def codeword(code, rng, s=0):
     info = [rng.randrange(code.q) for _ in range(code.km - s)] + [0] * s
@@ -411,22 +439,6 @@ def test_random(stim):
     stim.check_counters()
 
 
-def test_gf32(stim):
-    code = load_code("gf32_n928")
-    small = load_code("gf4_z16_mb2")
-    if not stim.build.has_gf32:
-        raise SystemExit("gf32 needs the default build")
-    stim.setup({0: code, 1: small})
-    rng = random.Random(41)
-    nrng = np.random.default_rng(41)
-    for i, (entry, snr, nc) in enumerate([(0, None, 1), (1, 7.0, 2), (0, 13.0, 2), (0, 12.0, 1)]):
-        c = code if entry == 0 else small
-        s = 91 if entry == 0 else 0
-        desc, frame, _ = awgn_job(c, entry, 0x32000001 + i, i, snr, nrng, rng, s=s, nc=nc,
-                                  cap=8)
-        stim.job(desc, frame, note=f"Es/N0 {snr} dB")
-
-
 def test_desc_invalid(stim):
     code = load_code("gf4_z16_mb2")
     bad = Code(4, 12, 4, 1, {(0, 0): (1, 1), (0, 3): (2, 2)})
@@ -457,6 +469,280 @@ def test_desc_invalid(stim):
     stim.check_counters()
 
 
+# =============================================================================
+# GF(32) tests
+# =============================================================================
+
+GF32_SHORTENED = 91
+GF32_WATCHDOG = 250000
+
+
+def default_only(test):
+    """Mark a test that needs the default build; the minimum build gets a stub."""
+    test.default_only = True
+    return test
+
+
+def gf32_team():
+    return load_code("gf32_n928")
+
+
+def es_n0(snr):
+    return "noiseless" if snr is None else f"Es/N0 {snr} dB"
+
+
+def team_job(code, entry, tag, slot, snr, seed, **fields):
+    fields.setdefault("s", GF32_SHORTENED)
+    rng = random.Random(seed)
+    nrng = np.random.default_rng(seed)
+    desc, frame, _ = awgn_job(code, entry, tag, slot, snr, nrng, rng, **fields)
+    return desc, frame
+
+
+@default_only
+def test_gf32_snr(stim):
+    code = gf32_team()
+    stim.setup({0: code})
+    outcomes = set()
+    for i, snr in enumerate([None, 13.0, 12.0, 11.5, 11.0, 10.5, 10.0]):
+        desc, frame = team_job(code, 0, 0x3A000001 + i, i, snr, 800 + i, nc=1 + i % 2, cap=10)
+        result = stim.job(desc, frame, note=es_n0(snr))
+        outcomes.add((result.completion.status, result.completion.iters > 2))
+    if len(outcomes) < 3:
+        raise AssertionError(f"Es/N0 points give too few outcomes: {sorted(outcomes)}")
+    stim.check_counters()
+
+
+@default_only
+def test_gf32_early_term(stim):
+    code = gf32_team()
+    stim.setup({0: code})
+    rng = random.Random(820)
+    word = codeword(code, rng, GF32_SHORTENED)
+    length = buffer_length(code, GF32_SHORTENED, 0)
+
+    desc = Descriptor(tag=0xE3200001, slot=0, seq=1, code=0, e=length, s=GF32_SHORTENED, nc=2,
+                      cap=10)
+    frame = make_frame(code, word, desc.e, 0, GF32_SHORTENED, 0, margin=60)
+    assert stim.job(desc, frame, note="noiseless").completion.iters == 1
+
+    one = lambda r: r.completion.iters == 1 and r.completion.status == OK  # noqa: E731
+    desc, frame, _ = find_frame(code, 0, one, range(821, 860), 17.0, stim.offset, stim.build,
+                                tag=0xE3200002, slot=1, s=GF32_SHORTENED, nc=1, cap=10)
+    stim.job(desc, frame, note="Es/N0 17 dB, channel decisions form a codeword")
+
+    desc = Descriptor(tag=0xE3200003, slot=2, seq=3, code=0, e=length, s=GF32_SHORTENED, nc=1,
+                      cap=3, et_disable=True)
+    frame = make_frame(code, word, desc.e, 0, GF32_SHORTENED, 0)
+    assert stim.job(desc, frame, note="noiseless, et off").completion.iters == 3
+
+    # A decode of several iterations after three early stops
+    desc, frame = team_job(code, 0, 0xE3200004, 3, 11.0, 861, nc=2, cap=10)
+    stim.job(desc, frame, note="Es/N0 11 dB")
+
+
+@default_only
+def test_gf32_cap(stim):
+    code = gf32_team()
+    stim.setup({0: code})
+    passed = lambda r: r.completion.status == OK and r.decode.check_pass  # noqa: E731
+    failed = lambda r: r.completion.status == DECODE_FAIL and r.decode.check_pass  # noqa: E731
+    stuck = lambda r: (r.completion.status == DECODE_FAIL  # noqa: E731
+                       and not r.decode.check_pass)
+    cases = [
+        (passed, range(600, 620), 12.0, dict(nc=1, cap=1), "check-only pass succeeds"),
+        (failed, range(604, 620), 12.0, dict(nc=1, cap=1), "check-only pass fails"),
+        (passed, range(601, 620), 11.0, dict(nc=2, cap=2), "check-only pass succeeds"),
+        (failed, range(600, 620), 10.5, dict(nc=2, cap=2), "check-only pass fails"),
+    ]
+    for i, (want, seeds, snr, fields, what) in enumerate(cases):
+        desc, frame, _ = find_frame(code, 0, want, seeds, snr, stim.offset, stim.build,
+                                    tag=0xCA320001 + i, slot=i, s=GF32_SHORTENED, **fields)
+        stim.job(desc, frame, note=f"Es/N0 {snr} dB, {what}")
+
+    # Two punctured block columns leave checks with two zero vectors, so the
+    # decisions stop moving and the cap is reached without the extra pass.
+    rng = random.Random(630)
+    desc = Descriptor(tag=0xCA320005, slot=4, seq=5, code=0, s=GF32_SHORTENED, p=64, nc=2,
+                      cap=5, e=buffer_length(code, GF32_SHORTENED, 64))
+    frame = make_frame(code, codeword(code, rng, GF32_SHORTENED), desc.e, 0, desc.s, desc.p)
+    result = stim.job(desc, frame, note="noiseless, 64 punctured, no decision changes at the cap")
+    assert stuck(result)
+    stim.check_counters()
+
+
+@default_only
+def test_gf32_punct_short(stim):
+    code = gf32_team()
+    small, _ = build_staircase(32, 8, 4, 2, 3201)
+    stim.setup({0: code, 1: small})
+
+    # Small code: six of the eight information symbols left after shortening are punctured
+    rng = random.Random(840)
+    desc = Descriptor(tag=0x95320001, slot=0, seq=1, code=1, s=8, p=6, nc=2, cap=10,
+                      e=buffer_length(small, 8, 6))
+    frame = make_frame(small, codeword(small, rng, 8), desc.e, 0, desc.s, desc.p)
+    result = stim.job(desc, frame, note="noiseless, mostly punctured, small code")
+    assert result.completion.status == OK
+
+    jobs = [
+        (dict(s=700), 11.0, "mostly shortened, K = 100"),
+        (dict(s=780, p=0, k0=7), 10.0, "mostly shortened, K = 20"),
+        (dict(p=32), 12.0, "one punctured block column"),
+        (dict(p=600), None, "mostly punctured"),
+        (dict(s=600, p=150, e=100, k0=20), None, "mostly shortened and punctured, 100 sent"),
+    ]
+    for i, (fields, snr, what) in enumerate(jobs):
+        desc, frame = team_job(code, 0, 0x95320002 + i, 1 + i, snr, 841 + i, nc=1 + i % 2,
+                               cap=10, **fields)
+        stim.job(desc, frame, note=f"{es_n0(snr)}, {what}")
+
+    # Repeats on a short buffer
+    desc, frame = team_job(code, 0, 0x95320007, 6, 8.0, 848, s=700, p=20, k0=50, e=436, nc=2,
+                           cap=10)
+    stim.job(desc, frame, note="Es/N0 8 dB, 208 symbols sent twice and 20 three times")
+    stim.check_counters()
+
+
+# GF(4) team code, GF(4) small code and the GF(32) team code
+SWITCH_CODES = {0: "gf32_n928", 1: "gf4_n3888", 2: "gf4_z16_mb2"}
+SWITCH_SNR = {0: 11.5, 1: 7.0, 2: 4.5}
+
+
+def switch_case(stim, entries, tag):
+    codes = {entry: load_code(name) for entry, name in SWITCH_CODES.items()}
+    stim.setup(codes)
+    several = lambda r: r.completion.status == OK and r.completion.iters >= 3  # noqa: E731
+    for i, entry in enumerate(entries):
+        code = codes[entry]
+        shortened = GF32_SHORTENED if code.q == 32 else 0
+        desc, frame, result = find_frame(code, entry, several, range(900 + 40 * i, 940 + 40 * i),
+                                         SWITCH_SNR[entry], stim.offset, stim.build,
+                                         tag=tag + i, slot=i, s=shortened, nc=1 + i % 2, cap=10)
+        stim.job(desc, frame, note=f"q {code.q}, Es/N0 {SWITCH_SNR[entry]} dB")
+    stim.check_counters()
+
+
+@default_only
+def test_gf32_switch_4_32_4(stim):
+    stim.comment("frames back to back, so both contexts are loaded and the next frame waits")
+    switch_case(stim, [1, 0, 2, 0, 1], 0x54320001)
+
+
+@default_only
+def test_gf32_switch_32_4_32(stim):
+    stim.comment("frames back to back, so both contexts are loaded and the next frame waits")
+    switch_case(stim, [0, 2, 0, 1, 0], 0x53240001)
+
+
+@default_only
+def test_gf32_reset(stim):
+    code = gf32_team()
+    small = load_code("gf4_z16_mb2")
+    codes = {0: code, 1: small}
+    stim.setup(codes)
+
+    # Long decode, abandoned by the reset
+    desc, frame = team_job(code, 0, 0x8E320001, 0, 10.0, 870, nc=2, cap=31, et_disable=True)
+    stim.job(desc, frame, note="abandoned by the reset", expect=False)
+    stim.cmd("wait_input", len(frame_beats(32, frame)))
+    stim.cmd("wait", 600)
+    stim.rd(REG_STATUS, 0, 0x2)
+    stim.comment("reset in the decode, a register read in the first cycle after it")
+    stim.setup(codes, reset=3)
+    desc, frame = team_job(code, 0, 0x8E320002, 0, 11.5, 871, nc=2, cap=10)
+    stim.job(desc, frame, note="first job after the reset")
+    small_rng = random.Random(872)
+    desc = Descriptor(tag=0x8E320003, slot=1, seq=3, code=1, e=small.n, nc=1, cap=6)
+    frame = make_frame(small, codeword(small, small_rng), desc.e, 0, 0, 0, 5.0,
+                       np.random.default_rng(872))
+    stim.job(desc, frame, note="GF(4) after the GF(32) job")
+    stim.cmd("wait_cpl", stim.jobs)
+
+    # Reset while a GF(32) frame is half received, then a write in the first cycle
+    desc, frame = team_job(code, 0, 0x8E320004, 2, 11.0, 873, nc=1, cap=10)
+    stim.job(desc, frame, note="abandoned in intake", expect=False)
+    stim.cmd("wait_input", 150)
+    stim.cmd("reset", 2)
+    stim.set_offset(3)
+    stim.rd(REG_OFFSET, 3)
+    stim.setup(codes, reset=0)
+    desc, frame = team_job(code, 0, 0x8E320005, 3, 11.5, 874, nc=1, cap=10)
+    stim.job(desc, frame, note="after the second reset")
+    stim.check_counters()
+
+
+@default_only
+def test_gf32_traffic(stim):
+    code = gf32_team()
+    small = load_code("gf4_z16_mb2")
+    stim.setup({0: code, 1: small})
+    stim.cmd("sink", 55)
+    stim.cmd("gaps", 65)
+    stim.cmd("mem_lat", 2, 12)
+    jobs = [
+        (0, 12.0, dict(nc=1)),
+        (0, 11.0, dict(nc=2)),
+        (1, 5.0, dict(nc=2, s=0)),
+        (0, 11.5, dict(nc=2, p=20, k0=300)),
+        (0, 10.5, dict(nc=1, cap=6)),
+        (0, 9.5, dict(nc=2, e=1000, k0=100)),
+        (1, 6.0, dict(nc=1, s=0)),
+        (0, 12.5, dict(nc=1, et_disable=True, cap=4)),
+    ]
+    for i, (entry, snr, fields) in enumerate(jobs):
+        fields.setdefault("cap", 10)
+        desc, frame = team_job(stim.codes[entry][0], entry, 0x7F320001 + i, i, snr, 880 + i,
+                               **fields)
+        stim.job(desc, frame, note=f"Es/N0 {snr} dB")
+    stim.check_counters()
+
+
+@default_only
+def test_gf32_nc_offset(stim):
+    code = gf32_team()
+    stim.setup({0: code})
+    frames = [team_job(code, 0, 0, 0, snr, seed, nc=1, cap=10)[1]
+              for snr, seed in [(11.5, 890), (11.0, 891)]]
+    outcomes = {}
+    for k, offset in enumerate([0, 1, 5]):
+        stim.set_offset(offset)
+        for nc in (1, 2):
+            desc = Descriptor(tag=0x0C320001 + 2 * k + nc - 1, slot=2 * k + nc - 1, seq=k,
+                              code=0, e=len(frames[nc - 1]), s=GF32_SHORTENED, nc=nc, cap=10)
+            result = stim.job(desc, frames[nc - 1], note=f"offset {offset}")
+            outcomes.setdefault(nc, set()).add((result.completion.iters, tuple(result.beats)))
+        stim.cmd("wait_cpl", stim.jobs)
+    if any(len(seen) < 2 for seen in outcomes.values()):
+        raise AssertionError("the offset does not change the decode of a frame")
+    stim.check_counters()
+
+
+@default_only
+def test_gf32_timing(stim):
+    code = gf32_team()
+    stim.setup({0: code})
+    desc, frame = team_job(code, 0, 0x71320001, 0, 12.0, 895, nc=1, cap=10, et_disable=True)
+    result = stim.job(desc, frame, note="10 iterations")
+    assert not result.decode.check_pass
+    stim.cmd("wait_cpl", stim.jobs)
+    longer = Descriptor(**{**desc.__dict__, "tag": 0x71320002, "slot": 1, "cap": 20})
+    result = stim.job(longer, frame, note="20 iterations")
+    assert not result.decode.check_pass
+    stim.cmd("wait_cpl", stim.jobs)
+    stim.cmd("measure", f"{desc.tag:08X}", "latency_gf32_cap10")
+    stim.cmd("measure_diff", "cycles_per_iteration_gf32", f"{desc.tag:08X}",
+             f"{longer.tag:08X}", 10)
+
+    tags = []
+    for i in range(6):
+        desc, frame = team_job(code, 0, 0x71320003 + i, 2 + i, 12.0, 896 + i, nc=2, cap=10,
+                               et_disable=True)
+        stim.job(desc, frame)
+        tags.append(desc.tag)
+    stim.cmd("measure_tput", "cycles_per_frame_gf32_cap10", f"{tags[0]:08X}", f"{tags[-1]:08X}")
+
+
 TESTS = {
     "smoke": test_smoke,
     "gf4_snr": test_gf4_snr,
@@ -470,25 +756,35 @@ TESTS = {
     "throughput": test_throughput,
     "random": test_random,
     "desc_invalid": test_desc_invalid,
-}
-
-# Written only on request, because the decoder datapath is GF(4) for now
-EXTRA_TESTS = {
-    "gf32": test_gf32,
+    "gf32_snr": test_gf32_snr,
+    "gf32_early_term": test_gf32_early_term,
+    "gf32_cap": test_gf32_cap,
+    "gf32_punct_short": test_gf32_punct_short,
+    "gf32_switch_4_32_4": test_gf32_switch_4_32_4,
+    "gf32_switch_32_4_32": test_gf32_switch_32_4_32,
+    "gf32_reset": test_gf32_reset,
+    "gf32_traffic": test_gf32_traffic,
+    "gf32_nc_offset": test_gf32_nc_offset,
+    "gf32_timing": test_gf32_timing,
 }
 
 
 def main():
     parser = argparse.ArgumentParser(description="write top-level test cases")
     parser.add_argument("--out", required=True)
-    parser.add_argument("--only", action="append", choices=sorted({**TESTS, **EXTRA_TESTS}))
+    parser.add_argument("--only", action="append", choices=sorted(TESTS))
     parser.add_argument("--build", choices=["default", "min"], default="default")
     args = parser.parse_args()
     build = MIN_BUILD if args.build == "min" else DEFAULT_BUILD
     os.makedirs(args.out, exist_ok=True)
     for name in args.only or TESTS:
         stim = Stim(name, build)
-        {**TESTS, **EXTRA_TESTS}[name](stim)
+        test = TESTS[name]
+        if getattr(test, "default_only", False):
+            stim.cmd("only", "default")
+            stim.cmd("watchdog", GF32_WATCHDOG)
+        if build.has_gf32 or not getattr(test, "default_only", False):
+            test(stim)
         path = os.path.join(args.out, name + ".stim")
         stim.end(path)
         print(f"{path}: {stim.jobs} jobs")
