@@ -110,6 +110,22 @@ test-top-sim-%: $(STIM_DIR)/%/.done
 	$(MAKE) --no-print-directory tb-list-sim TB=$* TB_STIMS="$(call TOP_STIMS,$*)"
 
 # =============================================================================
+# Top-level measurements, printed as MEASURE lines
+# =============================================================================
+
+MEASURE_CASES = latency throughput gf32_timing
+
+.PHONY: measure-top
+
+measure-top: $(STIM_DIR)/default/.done
+	$(MAKE) --no-print-directory tb-list TB=default \
+	  TB_STIMS="$(foreach c,$(MEASURE_CASES),$(STIM_DIR)/default/$(c).stim)"
+	@for name in $(MEASURE_CASES); do \
+	  grep "^MEASURE" $(BUILD)/tb/default/logs/$$name.log \
+	    || { echo "FAIL $$name: no MEASURE line"; exit 1; }; \
+	done
+
+# =============================================================================
 # Suites
 # =============================================================================
 
