@@ -318,7 +318,7 @@ module tb;
   // ===========================================================================
 
   task automatic axil_write(input logic [15:0] addr, input logic [31:0] data,
-                            output logic [1:0] resp);
+                            output logic [1:0] resp, input logic [3:0] strobe = 4'hF);
     int         aw_wait;
     int         w_wait;
     bit         aw_done;
@@ -349,7 +349,7 @@ module tb;
       if (!w_done && w_wait == 0) begin
         s_axil_wvalid <= 1'b1;
         s_axil_wdata  <= data;
-        s_axil_wstrb  <= 4'hF;
+        s_axil_wstrb  <= strobe;
       end
       @(posedge clk);
       if (s_axil_bvalid) fail($sformatf("AXI-Lite write response before address and data (%04h)", addr));
@@ -577,6 +577,17 @@ module tb;
           if (resp != c[1:0]) begin
             fail($sformatf("line %0d: write %04h = %08h answered %0d, expected %0d", line_no, a, b,
                            resp, c));
+          end
+        end
+      end
+
+      "wrs": begin
+        if ($sscanf(text, "%s %h %h %h %h", word, a, b, d, c) != 5) bad_line(text);
+        else begin
+          axil_write(16'(a), b, resp, d[3:0]);
+          if (resp != c[1:0]) begin
+            fail($sformatf("line %0d: write %04h = %08h strobes %01h answered %0d, expected %0d",
+                           line_no, a, b, d[3:0], resp, c));
           end
         end
       end

@@ -14,7 +14,7 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(HERE, ".."))
 
 from model.block import (DEFAULT_BUILD, DESC_INVALID, MIN_BUILD, OK, DECODE_FAIL,  # noqa: E402
-                         Descriptor, frame_beats, run_job)
+                         PREEMPTED, Completion, Descriptor, JobResult, frame_beats, run_job)
 from model.channel import COST_SCALE, make_frame  # noqa: E402
 from model.checknode import Stats  # noqa: E402
 from model.code import Code  # noqa: E402
@@ -31,6 +31,8 @@ REG_ID = 0x0000
 REG_CTRL = 0x0004
 REG_STATUS = 0x0008
 REG_OFFSET = 0x000C
+REG_FRAME_TIMEOUT = 0x0010
+REG_IRQ_ENABLE = 0x0018
 REG_CNT_FRAMES = 0x0080
 REG_CNT_ITERS = 0x0084
 REG_CNT_FAILS = 0x0088
@@ -72,6 +74,7 @@ class Stim:
         self.final = []
         self.results = []
         self.galois_words = 0
+        self.strobes = None
 
     def comment(self, text):
         self.lines.append("# " + text)
@@ -80,7 +83,11 @@ class Stim:
         self.lines.append(" ".join(str(f) for f in fields))
 
     def wr(self, addr, data, resp=0):
-        self.cmd("wr", f"{addr:04X}", f"{data:08X}", resp)
+        if self.strobes is None:
+            self.cmd("wr", f"{addr:04X}", f"{data:08X}", resp)
+        else:
+            self.cmd("wrs", f"{addr:04X}", f"{data:08X}", f"{self.strobes.randrange(16):X}",
+                     resp)
 
     def rd(self, addr, data, mask=0xFFFFFFFF, resp=0):
         self.cmd("rd", f"{addr:04X}", f"{data:08X}", f"{mask:08X}", resp)
@@ -143,14 +150,9 @@ class Stim:
             self.cmd(f"{beat:064X}")
         self.jobs += 1
 
-    def job(self, desc, frame, ring=1, offset=None, note="", expect=True):
+    def predict(self, desc, frame, offset=None, note=""):
+        """Model result of a job, with the decoded word checked by galois."""
         code, valid = self.codes.get(desc.code, (None, False))
-        if not expect:
-            self.comment(f"job {desc.tag:08X} slot {desc.slot} code {desc.code} E {desc.e}, "
-                         f"no record expected: {note}")
-            self.post(desc, ring)
-            self.frame(desc, frame, code.q if code else 4)
-            return None
         result = run_job(desc, code, valid, frame, self.offset if offset is None else offset,
                          self.build)
         cpl = result.completion
@@ -161,8 +163,36 @@ class Stim:
         self.comment(f"job {desc.tag:08X} slot {desc.slot} code {desc.code} E {desc.e} k0 "
                      f"{desc.k0} S {desc.s} P {desc.p} nc {desc.nc} cap {desc.cap} et_disable "
                      f"{int(desc.et_disable)}: status {cpl.status} iters {cpl.iters} {note}")
-        self.post(desc, ring)
+        return result
+
+    def send(self, desc, frame):
+        code, _ = self.codes.get(desc.code, (None, False))
         self.frame(desc, frame, code.q if code else 4)
+
+    def job(self, desc, frame, ring=1, offset=None, note="", expect=True):
+        if not expect:
+            self.comment(f"job {desc.tag:08X} slot {desc.slot} code {desc.code} E {desc.e}, "
+                         f"no record expected: {note}")
+            self.post(desc, ring)
+            self.send(desc, frame)
+            return None
+        result = self.predict(desc, frame, offset, note)
+        self.post(desc, ring)
+        self.send(desc, frame)
+        self.expect(result)
+        self.results.append(result)
+        return result
+
+    def expect_job(self, desc, frame, offset=None, note=""):
+        result = self.predict(desc, frame, offset, note)
+        self.expect(result)
+        self.results.append(result)
+        return result
+
+    def expect_status(self, desc, status, note=""):
+        """A job that ends without output, such as a preempted one."""
+        self.comment(f"job {desc.tag:08X} slot {desc.slot}: status {status} {note}")
+        result = JobResult(Completion(desc.tag, status, desc.slot, desc.seq), [])
         self.expect(result)
         self.results.append(result)
         return result
@@ -474,13 +504,18 @@ def test_desc_invalid(stim):
 # =============================================================================
 
 GF32_SHORTENED = 91
-GF32_WATCHDOG = 250000
+CASE_WATCHDOG = 250000
 
 
-def default_only(test):
-    """Mark a test that needs the default build; the minimum build gets a stub."""
-    test.default_only = True
-    return test
+def build_only(name):
+    """Mark a test for one build; the other build gets a stub that skips."""
+    def mark(test):
+        test.only_build = name
+        return test
+    return mark
+
+
+default_only = build_only("default")
 
 
 def gf32_team():
@@ -698,23 +733,37 @@ def test_gf32_traffic(stim):
     stim.check_counters()
 
 
+def offset_sensitive(code, nc, offsets, snr, seeds, build):
+    """First frame whose decode differs between at least two of the offsets."""
+    for seed in seeds:
+        frame = team_job(code, 0, 0, 0, snr, seed, nc=nc, cap=10)[1]
+        desc = Descriptor(tag=0, slot=0, seq=0, code=0, e=len(frame), s=GF32_SHORTENED, nc=nc,
+                          cap=10)
+        seen = set()
+        for offset in offsets:
+            result = run_job(desc, code, True, frame, offset, build)
+            seen.add((result.completion.iters, tuple(result.beats)))
+        if len(seen) > 1:
+            return frame
+    raise RuntimeError(f"no frame at {snr} dB decodes differently with offsets {offsets}")
+
+
 @default_only
 def test_gf32_nc_offset(stim):
     code = gf32_team()
     stim.setup({0: code})
-    frames = [team_job(code, 0, 0, 0, snr, seed, nc=1, cap=10)[1]
-              for snr, seed in [(11.5, 890), (11.0, 891)]]
-    outcomes = {}
-    for k, offset in enumerate([0, 1, 5]):
+    offsets = [0, 1, 5]
+    frames = {nc: offset_sensitive(code, nc, offsets, 11.0, range(890 + 10 * nc, 900 + 10 * nc),
+                                   stim.build)
+              for nc in (1, 2)}
+    stim.comment("each frame decodes differently with at least two of the offsets")
+    for k, offset in enumerate(offsets):
         stim.set_offset(offset)
         for nc in (1, 2):
             desc = Descriptor(tag=0x0C320001 + 2 * k + nc - 1, slot=2 * k + nc - 1, seq=k,
-                              code=0, e=len(frames[nc - 1]), s=GF32_SHORTENED, nc=nc, cap=10)
-            result = stim.job(desc, frames[nc - 1], note=f"offset {offset}")
-            outcomes.setdefault(nc, set()).add((result.completion.iters, tuple(result.beats)))
+                              code=0, e=len(frames[nc]), s=GF32_SHORTENED, nc=nc, cap=10)
+            stim.job(desc, frames[nc], note=f"offset {offset}")
         stim.cmd("wait_cpl", stim.jobs)
-    if any(len(seen) < 2 for seen in outcomes.values()):
-        raise AssertionError("the offset does not change the decode of a frame")
     stim.check_counters()
 
 
@@ -731,7 +780,7 @@ def test_gf32_timing(stim):
     assert not result.decode.check_pass
     stim.cmd("wait_cpl", stim.jobs)
     stim.cmd("measure", f"{desc.tag:08X}", "latency_gf32_cap10")
-    stim.cmd("measure_diff", "cycles_per_iteration_gf32", f"{desc.tag:08X}",
+    stim.cmd("measure_diff", "iter_gf32", f"{desc.tag:08X}",
              f"{longer.tag:08X}", 10)
 
     tags = []
@@ -740,7 +789,112 @@ def test_gf32_timing(stim):
                                et_disable=True)
         stim.job(desc, frame)
         tags.append(desc.tag)
-    stim.cmd("measure_tput", "cycles_per_frame_gf32_cap10", f"{tags[0]:08X}", f"{tags[-1]:08X}")
+    stim.cmd("measure_tput", "tput_gf32_cap10", f"{tags[0]:08X}", f"{tags[-1]:08X}")
+
+
+# =============================================================================
+# Register, ring and stream rules at the top level
+# =============================================================================
+
+def test_byte_strobes(stim):
+    code = load_code("gf4_z16_mb2")
+    stim.strobes = random.Random(61)
+    stim.offset = 3
+    stim.comment("every write carries random byte strobes, which the block must ignore")
+    stim.setup({0: code})
+    for addr, value in [(REG_OFFSET, 0x2A), (REG_FRAME_TIMEOUT, 0xABCDEF),
+                        (REG_IRQ_ENABLE, 0x3F), (REG_IRQ_ENABLE, 0)]:
+        stim.wr(addr, value)
+        stim.rd(addr, value)
+    stim.wr(REG_FRAME_TIMEOUT, 0x10000)
+    stim.set_offset(3)
+    rng = random.Random(62)
+    nrng = np.random.default_rng(62)
+    for i, snr in enumerate([None, 5.0, 4.5]):
+        desc, frame, _ = awgn_job(code, 0, 0xB5000001 + i, i, snr, nrng, rng, nc=1 + i % 2,
+                                  cap=8)
+        stim.job(desc, frame, note=es_n0(snr))
+    stim.check_counters()
+
+
+def test_ring_priority(stim):
+    code = load_code("gf4_z16_mb2")
+    stim.setup({0: code})
+    stim.wr(REG_FRAME_TIMEOUT, 4000)
+    stim.cmd("order")
+    rng = random.Random(63)
+    nrng = np.random.default_rng(63)
+    seq = 0
+    for slot, rings in enumerate([(0, 1, 2), (1, 2), (0, 2), (2, 1, 0)]):
+        stim.wr(REG_CTRL, 0)
+        stim.comment(f"rings {rings} rung in this order for slot {slot} while fetching is off")
+        jobs = []
+        for ring in rings:
+            seq += 1
+            desc, frame, _ = awgn_job(code, 0, 0x9A000000 + seq, slot, 5.0, nrng, rng, seq=seq,
+                                      nc=2, cap=6)
+            stim.post(desc, ring)
+            jobs.append((ring, desc, frame))
+
+        # A job fetched out of class order holds the slot, so the frame of the
+        # job that should have come first is dropped as older.
+        for ring, desc, frame in sorted(jobs, key=lambda job: job[0]):
+            stim.send(desc, frame)
+            stim.expect_job(desc, frame, note=f"ring {ring}")
+        stim.wr(REG_CTRL, 1)
+        stim.cmd("wait_cpl", stim.jobs)
+    stim.check_counters()
+
+
+@build_only("min")
+def test_preempt_no_harq(stim):
+    team = load_code("gf4_n3888")
+    small = load_code("gf4_z16_mb2")
+    stim.setup({0: team, 1: small})
+    rng = random.Random(64)
+    nrng = np.random.default_rng(64)
+    running, running_frame, _ = awgn_job(team, 0, 0x9E000001, 0, 8.0, nrng, rng, nc=1, cap=20,
+                                         et_disable=True)
+    loaded, loaded_frame, _ = awgn_job(small, 1, 0x9E000002, 1, 5.0, nrng, rng, nc=2, cap=6)
+    waiting, waiting_frame, _ = awgn_job(small, 1, 0x9E000003, 2, 5.0, nrng, rng, nc=2, cap=6)
+    urgent, urgent_frame, _ = awgn_job(small, 1, 0x9E000004, 3, 5.0, nrng, rng, nc=1, cap=6)
+
+    stim.comment("every descriptor is fetched before the first frame ends")
+    for desc, ring in [(running, 1), (loaded, 1), (waiting, 2), (urgent, 0)]:
+        stim.post(desc, ring)
+    stim.expect_job(running, running_frame, note="decoding when the urgent frame comes")
+    stim.expect_status(loaded, PREEMPTED, note="loaded in the second context, preempted")
+    stim.expect_status(waiting, PREEMPTED,
+                       note="finds no context while the urgent job awaits its frame, dropped")
+    stim.expect_job(urgent, urgent_frame, note="urgent, takes the second context")
+    for desc, frame in [(running, running_frame), (loaded, loaded_frame),
+                        (waiting, waiting_frame), (urgent, urgent_frame)]:
+        stim.send(desc, frame)
+    stim.cmd("expect_drop", 0)
+    stim.check_counters()
+
+
+def test_frames_one_slot(stim):
+    code = load_code("gf4_z16_mb2")
+    stim.setup({0: code})
+    rng = random.Random(65)
+    nrng = np.random.default_rng(65)
+    first, first_frame, _ = awgn_job(code, 0, 0x2F000001, 0, 5.0, nrng, rng, seq=1, nc=2, cap=6)
+    second, second_frame, _ = awgn_job(code, 0, 0x2F000002, 0, 4.5, nrng, rng, seq=2, nc=1,
+                                       cap=6)
+    stim.comment("two frames for slot 0 while only the first job is in the table")
+    stim.post(first, 1)
+    stim.send(first, first_frame)
+    stim.send(second, second_frame)
+    stim.expect_job(first, first_frame)
+    stim.cmd("wait_cpl", 1)
+    stim.cmd("wait", 300)
+    stim.cmd("check_cpl", 1)
+    stim.comment("the second frame waited at the stream head for its job")
+    stim.post(second, 1)
+    stim.expect_job(second, second_frame)
+    stim.cmd("expect_drop", 0)
+    stim.check_counters()
 
 
 TESTS = {
@@ -766,6 +920,10 @@ TESTS = {
     "gf32_traffic": test_gf32_traffic,
     "gf32_nc_offset": test_gf32_nc_offset,
     "gf32_timing": test_gf32_timing,
+    "byte_strobes": test_byte_strobes,
+    "ring_priority": test_ring_priority,
+    "preempt_no_harq": test_preempt_no_harq,
+    "frames_one_slot": test_frames_one_slot,
 }
 
 
@@ -780,12 +938,18 @@ def main():
     for name in args.only or TESTS:
         stim = Stim(name, build)
         test = TESTS[name]
-        if getattr(test, "default_only", False):
-            stim.cmd("only", "default")
-            stim.cmd("watchdog", GF32_WATCHDOG)
-        if build.has_gf32 or not getattr(test, "default_only", False):
-            test(stim)
         path = os.path.join(args.out, name + ".stim")
+        only = getattr(test, "only_build", None)
+        if only is not None:
+            stim.cmd("only", only)
+            if only != args.build:
+                stim.cmd("end")
+                with open(path, "w") as handle:
+                    handle.write("\n".join(stim.lines) + "\n")
+                print(f"{path}: {only} build only")
+                continue
+            stim.cmd("watchdog", CASE_WATCHDOG)
+        test(stim)
         stim.end(path)
         print(f"{path}: {stim.jobs} jobs")
 
