@@ -100,7 +100,7 @@ TOP_TESTS  = $(foreach b,$(BUILDS),test-top-$(b) test-top-sim-$(b))
 
 $(STIM_DIR)/%/.done: dv/tests/gen_tests.py $(wildcard dv/model/*.py) | venv
 	@mkdir -p $(STIM_DIR)/$*
-	$(VPY) dv/tests/gen_tests.py --out $(STIM_DIR)/$* --build $*
+	$(VPY) dv/tests/gen_tests.py --out $(STIM_DIR)/$* --build $* --jobs $(JOBS)
 	touch $@
 
 test-top-%: $(STIM_DIR)/%/.done

@@ -4,6 +4,7 @@
 # =============================================================================
 
 import argparse
+import multiprocessing
 import os
 import random
 import sys
@@ -927,31 +928,42 @@ TESTS = {
 }
 
 
+def write_case(name, build_name, out):
+    build = MIN_BUILD if build_name == "min" else DEFAULT_BUILD
+    stim = Stim(name, build)
+    test = TESTS[name]
+    path = os.path.join(out, name + ".stim")
+    only = getattr(test, "only_build", None)
+    if only is not None:
+        stim.cmd("only", only)
+        if only != build_name:
+            stim.cmd("end")
+            with open(path, "w") as handle:
+                handle.write("\n".join(stim.lines) + "\n")
+            return f"{path}: {only} build only"
+        stim.cmd("watchdog", CASE_WATCHDOG)
+    test(stim)
+    stim.end(path)
+    return f"{path}: {stim.jobs} jobs"
+
+
 def main():
     parser = argparse.ArgumentParser(description="write top-level test cases")
     parser.add_argument("--out", required=True)
     parser.add_argument("--only", action="append", choices=sorted(TESTS))
     parser.add_argument("--build", choices=["default", "min"], default="default")
+    parser.add_argument("--jobs", type=int, default=1)
     args = parser.parse_args()
-    build = MIN_BUILD if args.build == "min" else DEFAULT_BUILD
     os.makedirs(args.out, exist_ok=True)
-    for name in args.only or TESTS:
-        stim = Stim(name, build)
-        test = TESTS[name]
-        path = os.path.join(args.out, name + ".stim")
-        only = getattr(test, "only_build", None)
-        if only is not None:
-            stim.cmd("only", only)
-            if only != args.build:
-                stim.cmd("end")
-                with open(path, "w") as handle:
-                    handle.write("\n".join(stim.lines) + "\n")
-                print(f"{path}: {only} build only")
-                continue
-            stim.cmd("watchdog", CASE_WATCHDOG)
-        test(stim)
-        stim.end(path)
-        print(f"{path}: {stim.jobs} jobs")
+    names = args.only or list(TESTS)
+    work = [(name, args.build, args.out) for name in names]
+    if args.jobs > 1:
+        with multiprocessing.get_context("fork").Pool(args.jobs) as pool:
+            for line in pool.starmap(write_case, work, chunksize=1):
+                print(line)
+    else:
+        for item in work:
+            print(write_case(*item))
 
 
 if __name__ == "__main__":
