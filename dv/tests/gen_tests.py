@@ -505,7 +505,7 @@ def test_desc_invalid(stim):
 # =============================================================================
 
 GF32_SHORTENED = 91
-CASE_WATCHDOG = 250000
+CASE_WATCHDOG = 100000
 
 
 def build_only(name):
