@@ -39,7 +39,9 @@ covers it. A second review of the plan found the cases of section 2.
      - high
      - When q changes between decodes, hold the new job's first issue until
        the previous job's last write retires.
-     - not yet covered: the GF(32) datapath is not built
+     - top-level ``gf32_switch_4_32_4`` and ``gf32_switch_32_4_32``, both
+       contexts loaded and frames back to back (known failures until the
+       GF(32) datapath is built)
    * - 4
      - Without HARQ, an urgent frame waited for the decode in progress and then
        for a loaded normal job.
@@ -47,7 +49,7 @@ covers it. A second review of the plan found the cases of section 2.
      - Bind a context at frame start. An urgent job preempts a context whose
        job has not started, and the preempted job completes with
        ``PREEMPTED``. Urgent jobs decode first.
-     - unit ``jobq`` preemption and urgent cases; ``formal-jobq`` urgent order proof; no top-level urgent-wait test yet
+     - unit ``jobq`` preemption and urgent cases; ``formal-jobq`` urgent order proof; top-level ``preempt_no_harq`` (minimum build); no top-level urgent-wait test yet
    * - 5
      - A frame dropped for a late descriptor left its job waiting forever, so
        the slot stayed live and its ring blocked.
@@ -61,7 +63,7 @@ covers it. A second review of the plan found the cases of section 2.
      - medium
      - Carry the 8-bit V2C to the APP update. Only the check-node copy
        saturates to 6 bits.
-     - top-level ``punct_short``; unit ``cnu`` and ``cnu-smoke``
+     - top-level ``punct_short`` and ``gf32_punct_short``; unit ``cnu`` and ``cnu-smoke``
    * - 7
      - Repeats and retransmissions added raw costs and saturated at 255,
        erasing a symbol with large but informative costs.
