@@ -536,6 +536,21 @@ def team_job(code, entry, tag, slot, snr, seed, **fields):
 
 
 @default_only
+def test_gf32(stim):
+    code = gf32_team()
+    small = load_code("gf4_z16_mb2")
+    stim.setup({0: code, 1: small})
+    rng = random.Random(41)
+    nrng = np.random.default_rng(41)
+    for i, (entry, snr, nc) in enumerate([(0, None, 1), (1, 7.0, 2), (0, 13.0, 2), (0, 12.0, 1)]):
+        c = code if entry == 0 else small
+        s = GF32_SHORTENED if entry == 0 else 0
+        desc, frame, _ = awgn_job(c, entry, 0x32000001 + i, i, snr, nrng, rng, s=s, nc=nc,
+                                  cap=8)
+        stim.job(desc, frame, note=es_n0(snr))
+
+
+@default_only
 def test_gf32_snr(stim):
     code = gf32_team()
     stim.setup({0: code})
@@ -911,6 +926,7 @@ TESTS = {
     "throughput": test_throughput,
     "random": test_random,
     "desc_invalid": test_desc_invalid,
+    "gf32": test_gf32,
     "gf32_snr": test_gf32_snr,
     "gf32_early_term": test_gf32_early_term,
     "gf32_cap": test_gf32_cap,
