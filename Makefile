@@ -103,7 +103,7 @@ TOP_TESTS  = $(foreach b,$(BUILDS),test-top-$(b) test-top-sim-$(b))
 
 $(STIM_DIR)/%/.done: dv/tests/gen_tests.py $(wildcard dv/model/*.py) | venv
 	@mkdir -p $(STIM_DIR)/$*
-	$(VPY) dv/tests/gen_tests.py --out $(STIM_DIR)/$* --build $*
+	$(VPY) dv/tests/gen_tests.py --out $(STIM_DIR)/$* --build $* --jobs $(JOBS)
 	touch $@
 
 test-top-%: $(STIM_DIR)/%/.done
@@ -111,6 +111,22 @@ test-top-%: $(STIM_DIR)/%/.done
 
 test-top-sim-%: $(STIM_DIR)/%/.done
 	$(MAKE) --no-print-directory tb-list-sim TB=$* TB_STIMS="$(call TOP_STIMS,$*)"
+
+# =============================================================================
+# Top-level measurements, printed as MEASURE lines
+# =============================================================================
+
+MEASURE_CASES = latency throughput gf32_timing
+
+.PHONY: measure-top
+
+measure-top: $(STIM_DIR)/default/.done
+	$(MAKE) --no-print-directory tb-list TB=default \
+	  TB_STIMS="$(foreach c,$(MEASURE_CASES),$(STIM_DIR)/default/$(c).stim)"
+	@for name in $(MEASURE_CASES); do \
+	  grep "^MEASURE" $(BUILD)/tb/default/logs/$$name.log \
+	    || { echo "FAIL $$name: no MEASURE line"; exit 1; }; \
+	done
 
 # =============================================================================
 # Suites
