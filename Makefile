@@ -73,6 +73,7 @@ include dv/unit/sched/sched.mk
 include dv/formal/interlock/interlock.mk
 include dv/formal/cnu_fill/fill.mk
 include dv/tb/tb.mk
+include dv/fer/fer.mk
 
 .PHONY: test-llrin formal-streams
 
