@@ -95,7 +95,7 @@ TOP_TESTS  = $(foreach b,$(BUILDS),test-top-$(b) test-top-sim-$(b))
 
 .PRECIOUS: $(STIM_DIR)/%/.done
 
-$(STIM_DIR)/%/.done: dv/tests/gen_tests.py $(wildcard dv/model/*.py) | venv
+$(STIM_DIR)/%/.done: dv/tests/gen_tests.py dv/tests/gen_harq.py $(wildcard dv/model/*.py dv/fer/*.py) | venv
 	@mkdir -p $(STIM_DIR)/$*
 	$(VPY) dv/tests/gen_tests.py --out $(STIM_DIR)/$* --build $*
 	touch $@

@@ -20,6 +20,7 @@ from model.checknode import Stats  # noqa: E402
 from model.code import Code  # noqa: E402
 from model.construct import build_staircase  # noqa: E402
 from model.ratematch import buffer_length, frame_positions  # noqa: E402
+from gen_harq import HARQ_TESTS  # noqa: E402
 
 CODE_DIR = os.path.join(HERE, "cases", "codes")
 
@@ -470,6 +471,7 @@ TESTS = {
     "throughput": test_throughput,
     "random": test_random,
     "desc_invalid": test_desc_invalid,
+    **HARQ_TESTS,
 }
 
 # Written only on request, because the decoder datapath is GF(4) for now
