@@ -2,21 +2,27 @@
 # fer.mk : frame error rate study, run outside CI
 # =============================================================================
 
-FER_DIR      = $(BUILD)/fer
-FER_WORKERS ?= 6
-FER_FRAMES  ?= 10000
-FER_SEED    ?= 1
-FER_SNR_gf4  ?= 6.25 6.5 6.75
-FER_SNR_gf32 ?= 10.8 11.0 11.2
+FER_DIR          = $(BUILD)/fer
+FER_WORKERS     ?= 6
+FER_SEED        ?= 1
+FER_ERRORS      ?= 100
+FER_SNR_gf4     ?= 6.25 6.4 6.55
+FER_SNR_gf32    ?= 11.1 11.25 11.4
+FER_FRAMES_gf4  ?= 8000
+FER_FRAMES_gf32 ?= 6000
+FER_CHUNK_gf4   ?= 250
+FER_CHUNK_gf32  ?= 125
 
-.PHONY: fer fer-check
+.PHONY: fer fer-check fer-gf4 fer-gf32
 
 fer-check: venv
 	$(VPY) dv/fer/check.py
 
 fer: fer-check
+	$(MAKE) --no-print-directory fer-gf4 fer-gf32
+
+fer-gf4 fer-gf32: fer-%: venv
 	@mkdir -p $(FER_DIR)
-	$(VPY) dv/fer/run.py --code gf4 --snr $(FER_SNR_gf4) --frames $(FER_FRAMES) \
-	  --workers $(FER_WORKERS) --seed $(FER_SEED) --out $(FER_DIR)/gf4.json
-	$(VPY) dv/fer/run.py --code gf32 --snr $(FER_SNR_gf32) --frames $(FER_FRAMES) \
-	  --workers $(FER_WORKERS) --seed $(FER_SEED) --out $(FER_DIR)/gf32.json
+	$(VPY) dv/fer/run.py --code $* --snr $(FER_SNR_$*) --frames $(FER_FRAMES_$*) \
+	  --chunk $(FER_CHUNK_$*) --errors $(FER_ERRORS) --workers $(FER_WORKERS) \
+	  --seed $(FER_SEED) --out $(FER_DIR)/$*.json

@@ -27,8 +27,8 @@ CODE_DIR = os.path.join(HERE, "..", "tests", "cases", "codes")
 
 #   key      file          S    nc  fixed offset  float offset (nats)
 CODES = {
-    "gf4":  ("gf4_n3888",  0,   2,  1,            0.25),
-    "gf32": ("gf32_n928",  91,  2,  1,            0.25),
+    "gf4":  ("gf4_n3888",  0,   2,  3,            1.0),
+    "gf32": ("gf32_n928",  91,  2,  5,            1.25),
 }
 CAP = 10
 
@@ -100,7 +100,9 @@ def main():
     parser = argparse.ArgumentParser(description="fixed against floating frame error rate")
     parser.add_argument("--code", choices=sorted(CODES), required=True)
     parser.add_argument("--snr", type=float, nargs="+", required=True, help="Es/N0 in dB")
-    parser.add_argument("--frames", type=int, default=10000, help="frames per point")
+    parser.add_argument("--frames", type=int, default=10000, help="most frames per point")
+    parser.add_argument("--errors", type=int, default=100,
+                        help="frame errors of each decoder that end a point")
     parser.add_argument("--chunk", type=int, default=250)
     parser.add_argument("--workers", type=int, default=6)
     parser.add_argument("--seed", type=int, default=1)
@@ -116,21 +118,38 @@ def main():
         "fixed_offset": fixed_offset if args.fixed_offset is None else args.fixed_offset,
         "float_offset": float_offset if args.float_offset is None else args.float_offset,
     }
-    tasks = []
-    for point, snr in enumerate(args.snr):
-        for chunk, start in enumerate(range(0, args.frames, args.chunk)):
-            tasks.append((args.code, snr, args.seed, point, chunk,
-                          min(args.chunk, args.frames - start), settings))
-
     points = {}
     begin = time.time()
     with ProcessPoolExecutor(max_workers=args.workers) as pool:
-        for _, snr, frames, counts in pool.map(run_chunk, tasks):
-            entry = points.setdefault(snr, {"frames": 0, "fixed": {}, "float": {}})
-            entry["frames"] += frames
-            for label, values in counts.items():
-                for name, value in values.items():
-                    entry[label][name] = entry[label].get(name, 0) + value
+        for point, snr in enumerate(args.snr):
+            entry = {"frames": 0, "fixed": {}, "float": {}}
+            points[snr] = entry
+            chunk = 0
+
+            # A point stops after the first chunk that gives both decoders
+            # enough frame errors. Chunks past it are dropped, so the counts
+            # do not depend on the number of workers.
+            done = False
+            while not done and entry["frames"] < args.frames:
+                wave = []
+                planned = entry["frames"]
+                for _ in range(args.workers):
+                    size = min(args.chunk, args.frames - planned)
+                    if size <= 0:
+                        break
+                    wave.append((args.code, snr, args.seed, point, chunk, size, settings))
+                    planned += size
+                    chunk += 1
+                for _, _, frames, counts in pool.map(run_chunk, wave):
+                    if done:
+                        break
+                    entry["frames"] += frames
+                    for label, values in counts.items():
+                        for name, value in values.items():
+                            entry[label][name] = entry[label].get(name, 0) + value
+                    done = min(entry["fixed"]["errors"], entry["float"]["errors"]) >= args.errors
+            print(f"Es/N0 {snr} dB: {entry['frames']} frames, errors fixed "
+                  f"{entry['fixed']['errors']} float {entry['float']['errors']}", flush=True)
 
     print(f"code {args.code} nc {nc} cap {CAP} scale {settings['scale']} "
           f"offset fixed {settings['fixed_offset']} float {settings['float_offset']} "
