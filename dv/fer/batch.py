@@ -140,7 +140,7 @@ def recover(code, frames, k0, s, p, fmt):
 # =============================================================================
 
 def layer_update(layout, layer, app, decisions, old, nc, fmt):
-    """Update every check of one layer for all frames; returns the new C2V
+    """Update every check of one layer for all frames. Returns the new C2V
     messages, the satisfied-as-read flags (B,) and the changed flags (B,)."""
     q = layout.q
     batch = app.shape[0]

@@ -41,7 +41,8 @@ def transmitted(code, word, s):
 
 def run_encode_job(desc, code, valid, info, beats=None, build=DEFAULT_BUILD):
     """Record and packet of one encode job. `info` holds the K = Km - S
-    information symbols; `beats` overrides the frame's beat count."""
+    information symbols, and `beats` gives the frame's beat count when it
+    differs from the right one."""
     def done(status):
         return JobResult(Completion(desc.tag, status, desc.slot, desc.seq), [])
 

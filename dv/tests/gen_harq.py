@@ -12,8 +12,8 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(HERE, ".."))
 
 from fer import batch  # noqa: E402
-from model.block import (DECODE_FAIL, DESC_INVALID, FRAME_LENGTH, OK, PREEMPTED,  # noqa: E402
-                         Completion, Descriptor, JobResult, frame_beats, run_job)
+from model.block import (DECODE_FAIL, OK, PREEMPTED, Completion, Descriptor,  # noqa: E402
+                         JobResult, frame_beats, run_job)
 from model.channel import make_frame  # noqa: E402
 from model.code import Code  # noqa: E402
 from model.encode import info_beats, run_encode_job  # noqa: E402
@@ -22,7 +22,6 @@ from model.ratematch import buffer_length, frame_positions  # noqa: E402
 
 CODE_DIR = os.path.join(HERE, "cases", "codes")
 
-REG_CTRL = 0x0004
 REG_HARQ_STATUS = 0x0024
 REG_HARQ_CLEAR = 0x0028
 URGENT, NORMAL, BACKGROUND = range(3)
@@ -33,8 +32,8 @@ DEPTH = 11
 URGENT_MARGIN = 200
 LATENCY_LIMIT = 1200
 # Cycles allowed for a descriptor fetch, the readout and the record write
-# around a timed window; the windows below are meant to catch an order or a
-# wait that is wrong by hundreds of cycles.
+# around a timed window. The windows catch an order or a wait that is wrong
+# by hundreds of cycles, not a few cycles of drift.
 ALLOWANCE = 150
 
 
@@ -53,8 +52,8 @@ def codeword(code, rng, s=0):
 
 
 def only(stim, build):
-    """Mark a test for one build; True when this build skips it, so the model
-    need not run."""
+    """Mark a test for one build. True when this build skips it, so the
+    model need not run."""
     stim.cmd("only", build)
     return (build == "default") != stim.build.has_harq
 
@@ -103,8 +102,8 @@ def harq_job(stim, store, desc, frame, ring=NORMAL, note="", send_frame=True):
 
 
 def plain_job(stim, desc, frame, ring=NORMAL, note="", status=None):
-    """Decode job without HARQ; `status` forces an outcome the model cannot
-    see from one job alone, such as a preemption."""
+    """Decode job without HARQ. `status` forces an outcome that the model
+    cannot see from one job alone, such as a preemption."""
     code, valid = stim.codes[desc.code]
     if status is None:
         result = run_job(desc, code, valid, frame, stim.offset, stim.build)
@@ -178,8 +177,9 @@ def quick(code, desc, vectors, offset):
 # =============================================================================
 
 def transmissions(stim, store, code, entry, slot, plan, snr, seed, s=0, tag=0x4A000000):
-    """Send one packet in several transmissions; plan is [(k0, E)]. Every
-    prefix but the whole must fail and the whole must decode."""
+    """Send one packet in several transmissions, given as [(k0, E)]. Every
+    transmission alone and every prefix but the whole must fail, and the
+    whole must decode."""
     rng = random.Random(seed)
     word = codeword(code, rng, s)
     frames = []
@@ -322,9 +322,9 @@ def test_harq_length(stim):
     first_word = codeword(code, rng)
     word = codeword(code, rng)
 
-    def desc(seq, combine, entry=0):
+    def desc(seq, combining, entry=0):
         return Descriptor(tag=0x1E000000 + seq, slot=slot, seq=seq, code=entry,
-                          e=stim.codes[entry][0].n, nc=2, cap=8, harq_combine=combine)
+                          e=stim.codes[entry][0].n, nc=2, cap=8, harq_combine=combining)
 
     def run(job, frame, note):
         harq_job(stim, store, job, frame, note=note)
@@ -336,7 +336,7 @@ def test_harq_length(stim):
     short = make_frame(code, first_word, code.n, 0, 0, 0)[:code.n - 16]
     run(desc(2, True), short, "one beat short, process made invalid")
 
-    # The next combining frame starts afresh; combined with the first word it would differ
+    # The next combining frame starts afresh, and a combine with the first word would differ
     for seed in range(80, 120):
         frame = noisy_frame(code, word, 4.0, seed)
         fresh = alone(desc(0, True), code, frame, stim.offset)
@@ -434,7 +434,7 @@ def test_harq_reset_mid(stim):
     stim.cmd("wait_cpl", stim.jobs)
     harq_status(stim, store)
 
-    # Reset while the combining frame streams in; the job is abandoned
+    # Reset while the combining frame streams in, which abandons the job
     stim.comment("combining frame cut by a reset, no record")
     cut = Descriptor(tag=0x6E000002, slot=slot, seq=2, code=0, e=code.n, nc=2, cap=10,
                      harq_combine=True)
@@ -691,7 +691,7 @@ def test_enc_not_encodable(stim):
         encode_job(stim, desc, info_symbols(code, rng, s), note=what)
         stim.cmd("wait_cpl", stim.jobs)
 
-    # A frame one beat long for a code whose frame takes two beats
+    # An information frame one beat short
     team = load_code("gf4_n3888")
     stim.program(2, team)
     if stim.build.has_enc:
