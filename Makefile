@@ -70,6 +70,7 @@ clean:
 
 include dv/unit/cnu_smoke/cnu_smoke.mk
 include dv/unit/cnu/cnu.mk
+include dv/unit/cnu32/cnu32.mk
 include dv/unit/qmem/qmem.mk
 include dv/unit/csr/csr.mk
 include dv/unit/jobq/jobq.mk
@@ -87,7 +88,7 @@ test-llrin:
 formal-streams:
 	$(MAKE) -C dv/unit/llrin formal BUILD=$(abspath $(BUILD))/unit/llrin
 
-UNIT_TESTS = cnu-smoke test-cnu test-qmem test-csr test-jobq unit-sched test-llrin sim-cnu-fill
+UNIT_TESTS = cnu-smoke test-cnu test-cnu32 test-qmem test-csr test-jobq unit-sched test-llrin sim-cnu-fill
 
 # =============================================================================
 # Top-level tests: hand-written cases and cases made by the model
@@ -132,6 +133,7 @@ lint-build:
 	$(VERILATOR) --lint-only -Wno-fatal -Wno-lint -Wno-style -f $(FLIST_default) --top-module erw_top
 
 mutant-cnu: test-cnu-sim
+mutant-cnu32: test-cnu32-sim
 mutant-qmem: test-qmem-sim-default
 mutant-csr: test-csr-sim-default
 mutant-jobq: test-jobq-sim
@@ -169,6 +171,7 @@ coverage-run: $(STIM_DIR)/default/.done
 UNIT            ?= erw_cnu
 SYNTH_EXTRA_erw_qmem = rtl/erw_app_array.sv
 SYNTH_EXTRA_erw_c2v  = rtl/erw_rf_1r1w.sv
+SYNTH_EXTRA_erw_cnu32 = rtl/erw_rf_1r1w.sv
 
 .PHONY: synth-unit
 
