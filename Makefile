@@ -74,6 +74,7 @@ include dv/unit/cnu32/cnu32.mk
 include dv/unit/qmem/qmem.mk
 include dv/unit/csr/csr.mk
 include dv/unit/jobq/jobq.mk
+include dv/unit/harq/harq.mk
 include dv/unit/sched/sched.mk
 include dv/formal/interlock/interlock.mk
 include dv/formal/cnu_fill/fill.mk
@@ -88,7 +89,8 @@ test-llrin:
 formal-streams:
 	$(MAKE) -C dv/unit/llrin formal BUILD=$(abspath $(BUILD))/unit/llrin
 
-UNIT_TESTS = cnu-smoke test-cnu test-cnu32 test-qmem test-csr test-jobq unit-sched test-llrin sim-cnu-fill
+UNIT_TESTS = cnu-smoke test-cnu test-cnu32 test-qmem test-csr test-jobq test-harq unit-sched \
+             test-llrin sim-cnu-fill
 
 # =============================================================================
 # Top-level tests: hand-written cases and cases made by the model
@@ -102,7 +104,7 @@ TOP_TESTS  = $(foreach b,$(BUILDS),test-top-$(b) test-top-sim-$(b))
 
 $(STIM_DIR)/%/.done: dv/tests/gen_tests.py dv/tests/gen_harq.py $(wildcard dv/model/*.py dv/fer/*.py) | venv
 	@mkdir -p $(STIM_DIR)/$*
-	$(VPY) dv/tests/gen_tests.py --out $(STIM_DIR)/$* --build $*
+	$(VPY) dv/tests/gen_tests.py --out $(STIM_DIR)/$* --build $* --jobs $(JOBS)
 	touch $@
 
 test-top-%: $(STIM_DIR)/%/.done
@@ -112,13 +114,29 @@ test-top-sim-%: $(STIM_DIR)/%/.done
 	$(MAKE) --no-print-directory tb-list-sim TB=$* TB_STIMS="$(call TOP_STIMS,$*)"
 
 # =============================================================================
+# Top-level measurements, printed as MEASURE lines
+# =============================================================================
+
+MEASURE_CASES = latency throughput gf32_timing
+
+.PHONY: measure-top
+
+measure-top: $(STIM_DIR)/default/.done
+	$(MAKE) --no-print-directory tb-list TB=default \
+	  TB_STIMS="$(foreach c,$(MEASURE_CASES),$(STIM_DIR)/default/$(c).stim)"
+	@for name in $(MEASURE_CASES); do \
+	  grep "^MEASURE" $(BUILD)/tb/default/logs/$$name.log \
+	    || { echo "FAIL $$name: no MEASURE line"; exit 1; }; \
+	done
+
+# =============================================================================
 # Suites
 # =============================================================================
 
 test: venv
 	@dv/suite.sh $(BUILD)/suite/test $(JOBS) $(UNIT_TESTS) $(TOP_TESTS)
 
-FORMAL_TARGETS = formal-jobq formal-interlock formal-streams formal-cnu-fill
+FORMAL_TARGETS = formal-jobq formal-harq formal-interlock formal-streams formal-cnu-fill
 
 formal:
 	@dv/suite.sh $(BUILD)/suite/formal $(JOBS) $(FORMAL_TARGETS)
@@ -137,6 +155,7 @@ mutant-cnu32: test-cnu32-sim
 mutant-qmem: test-qmem-sim-default
 mutant-csr: test-csr-sim-default
 mutant-jobq: test-jobq-sim
+mutant-harq: test-harq-sim
 mutant-sched: unit-sched-sim
 mutant-llrin:
 	$(MAKE) -C dv/unit/llrin sim BUILD=$(abspath $(BUILD))/unit/llrin SEED=$(SEED)
