@@ -220,9 +220,12 @@ module erw_jobq_table
     return !cand[0];
   endfunction
 
+  // With HARQ built a preempted job returns to its process, so an encode
+  // slot, which has none, is never preempted
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_ctx_free
     assign ctx_free[c]      = ctx_state_q[c] == CTX_FREE;
-    assign ctx_loaded[c]    = ctx_state_q[c] == CTX_READY && !dispatch[c];
+    assign ctx_loaded[c]    = ctx_state_q[c] == CTX_READY && !dispatch[c] &&
+                              !(HAS_HARQ && ctx_slot_q[c][SLOT_W-1]);
     assign ready_victims[c] = ctx_loaded[c] && ctx_class_q[c] != CLASS_URGENT;
   end
 
@@ -261,9 +264,9 @@ module erw_jobq_table
   assign free_ctx    = !(ctx_free[0] && !claim_mask[0]);
   assign victim_ctx  = pick_victim(preemptable, ctx_class_q, bind_older_q);
 
-  assign ctx_wait = (!HAS_HARQ || frm_slot_i[SLOT_W-1]) && frm_head_valid_i && head_matched &&
-                    !head_bad && !any_free && !any_preempt &&
-                    !(head_class != CLASS_URGENT && |urgent_waiting);
+  assign ctx_wait = frm_head_valid_i && head_matched && !head_bad && !any_free && !any_preempt &&
+                    (HAS_HARQ ? frm_slot_i[SLOT_W-1] :
+                                !(head_class != CLASS_URGENT && |urgent_waiting));
 
   // A combining frame starts from its process only when the process holds
   // the same code size, otherwise from zero vectors with harq_reset set
@@ -310,7 +313,7 @@ module erw_jobq_table
       end else if (HAS_HARQ && !frm_slot_i[SLOT_W-1]) begin
         head_act       = HEAD_ACCEPT;
         head_proc_only = 1'b1;
-      end else if (head_class != CLASS_URGENT && |urgent_waiting) begin
+      end else if (!HAS_HARQ && head_class != CLASS_URGENT && |urgent_waiting) begin
         head_act    = HEAD_DROP;
         head_status = ST_PREEMPTED;
         head_push   = 1'b1;
@@ -766,6 +769,7 @@ module erw_jobq_table
 
       if (proc_end) begin
         recv_proc_q <= 1'b0;
+        recv_resv_q <= 1'b0;
         if (recv_resv_q) begin
           ctx_state_q[resv_ctx] <= frm_done_i.len_err ? CTX_FREE : CTX_FILL;
           if (!frm_done_i.len_err) begin
