@@ -1,5 +1,5 @@
 // =============================================================================
-// jobq_formal.sv : job queue proof harness, job accounting and urgent wait
+// jobq_formal.sv : job queue proof harness, accounting, HARQ and urgent wait
 // =============================================================================
 
 module jobq_formal
@@ -35,7 +35,9 @@ module jobq_formal
   input  dec_done_t                 dec_done_i,
   input  logic                      out_cmd_ready_i,
   input  logic                      out_done_valid_i,
-  input  out_done_t                 out_done_i
+  input  out_done_t                 out_done_i,
+  input  logic [NUM_PROC-1:0]       harq_valid_i,
+  input  logic                      hl_done_i
 );
 
   // ===========================================================================
@@ -85,6 +87,9 @@ module jobq_formal
   dec_cmd_t              dec_cmd;
   logic                  out_cmd_valid;
   out_cmd_t              out_cmd;
+  logic                  hl_start;
+  logic [PROC_W-1:0]     hl_proc;
+  logic                  hl_ctx;
 
   erw_jobq u_dut (
     .clk_i            (clk_i),
@@ -146,15 +151,15 @@ module jobq_formal
     .out_cmd_o        (out_cmd),
     .out_done_valid_i (out_done_valid_i),
     .out_done_i       (out_done_i),
-    .harq_valid_i     ('0),
+    .harq_valid_i     (harq_valid_i),
     .harq_q32_i       ('0),
     .harq_n_i         ('0),
-    .hl_start_o       (),
-    .hl_proc_o        (),
+    .hl_start_o       (hl_start),
+    .hl_proc_o        (hl_proc),
     .hl_rows_o        (),
-    .hl_ctx_o         (),
+    .hl_ctx_o         (hl_ctx),
     .hl_q32_o         (),
-    .hl_done_i        (1'b0),
+    .hl_done_i        (hl_done_i),
     .harq_end_o       (),
     .harq_end_proc_o  (),
     .harq_end_ok_o    (),
@@ -225,25 +230,55 @@ module jobq_formal
     assume (!m_axi_bvalid_i || (aw_done_q && w_done_q));
   end
 
-  // The frame head holds until it is answered; reports name a loading context
+  // The frame head holds until it is answered; reports name a loading context.
+  // As in the intake, one accepted frame is open at a time and the next head
+  // is offered only after its end is reported.
   logic                    head_wait_q;
   logic [SLOT_W-1:0]       head_slot_q;
   logic [SEQ_W-1:0]        head_seq_q;
   logic [NUM_CTX-1:0]      loading_q;
+  logic                    open_frame_q;
+  logic                    open_proc_q;
+  logic                    open_ctx_q;
+  logic                    loader_q;
 
   always_ff @(posedge clk_i) begin
     head_wait_q <= !init_q && frm_head_valid_i && !frm_act_valid;
     head_slot_q <= frm_slot_i;
     head_seq_q  <= frm_seq_i;
+    if (init_q) begin
+      open_frame_q <= 1'b0;
+      open_proc_q  <= 1'b0;
+      open_ctx_q   <= 1'b0;
+      loader_q     <= 1'b0;
+    end else begin
+      if (frm_done_valid_i) begin
+        open_frame_q <= 1'b0;
+      end
+      if (frm_act_valid && frm_act.act == FRM_ACCEPT) begin
+        open_frame_q <= 1'b1;
+        open_proc_q  <= frm_act.ctx_off;
+        open_ctx_q   <= frm_act.ctx;
+      end
+      if (hl_start) begin
+        loader_q <= 1'b1;
+      end else if (hl_done_i) begin
+        loader_q <= 1'b0;
+      end
+    end
   end
 
   always_comb begin
     if (head_wait_q) begin
       assume (frm_head_valid_i && frm_slot_i == head_slot_q && frm_seq_i == head_seq_q);
     end
+    assume (!frm_head_valid_i || !open_frame_q || head_wait_q);
+    assume (!frm_last_i || open_frame_q);
     if (frm_done_valid_i) begin
-      assume (!frm_done_i.dropped && loading_q[frm_done_i.ctx]);
+      assume (!frm_done_i.dropped && open_frame_q);
+      assume (open_proc_q || (frm_done_i.ctx == open_ctx_q && loading_q[frm_done_i.ctx]));
     end
+    assume (!hl_done_i || (loader_q && !hl_start));
   end
 
   // ===========================================================================
@@ -297,7 +332,18 @@ module jobq_formal
   logic [NUM_SLOTS-1:0] inv_ctx;
   logic [NUM_SLOTS-1:0] inv_cpl;
   logic [NUM_SLOTS-1:0] inv_open;
+  logic [NUM_SLOTS-1:0] inv_harq;
+  logic                 inv_load;
   logic                 inv;
+  logic                 hl_ctx_q;
+  logic                 act_open;
+  logic                 eff_open;
+  logic                 eff_proc;
+  logic                 eff_ctx;
+
+  always_ff @(posedge clk_i) begin
+    if (hl_start) hl_ctx_q <= hl_ctx;
+  end
 
   always_comb begin
     int in_pipe;
@@ -309,7 +355,44 @@ module jobq_formal
                 u_dut.u_cpl.fifo_wr_q == 2'(u_dut.u_cpl.fifo_rd_q + 2'(u_dut.u_cpl.fifo_count_q));
     inv_writer = u_dut.u_cpl.wr_state_q != 2'd3 && !u_dut.halted_q;
     inv_queue &= !u_dut.u_table.out_cmd_valid_q ||
-                 u_dut.u_table.ctx_state_q[u_dut.u_table.out_cmd_q.ctx] == 3'd4;
+                 u_dut.u_table.ctx_state_q[u_dut.u_table.out_cmd_q.ctx] == 4'd4;
+
+    // Frame, reservation and load bookkeeping agree with the environment. An
+    // accepted frame counts as open from its answer, one cycle before the
+    // environment sees it.
+    act_open = frm_act_valid && frm_act.act == FRM_ACCEPT;
+    eff_open = open_frame_q || act_open;
+    eff_proc = act_open ? frm_act.ctx_off : open_proc_q;
+    eff_ctx  = act_open ? frm_act.ctx : open_ctx_q;
+    inv_load = u_dut.u_table.recv_proc_q == (eff_open && eff_proc) &&
+               !(open_frame_q && act_open) && !(open_frame_q && head_wait_q) &&
+               (!eff_open || eff_proc || u_dut.u_table.ctx_state_q[eff_ctx] == 4'd1) &&
+               (!open_frame_q || open_proc_q || loading_q[open_ctx_q]) &&
+               (!u_dut.u_table.recv_resv_q || u_dut.u_table.recv_proc_q) &&
+               u_dut.u_table.load_busy_q == (loader_q || u_dut.u_table.hl_start_q) &&
+               !(loader_q && u_dut.u_table.hl_start_q) &&
+               (!u_dut.u_table.load_busy_q ||
+                u_dut.u_table.ctx_state_q[u_dut.u_table.load_ctx_q] == 4'd8) &&
+               (!loader_q || hl_ctx_q == u_dut.u_table.load_ctx_q);
+    for (int c = 0; c < NUM_CTX; c++) begin
+      // A reserved context belongs to the open urgent frame, a filling one to
+      // a bound job, and a loading one to the open frame
+      if (u_dut.u_table.ctx_state_q[c] == 4'd7) begin
+        inv_load &= u_dut.u_table.recv_resv_q &&
+                    u_dut.u_table.ctx_slot_q[c] == u_dut.u_table.recv_slot_q;
+      end
+      if (u_dut.u_table.ctx_state_q[c] == 4'd8) begin
+        inv_load &= u_dut.u_table.job_state_q[u_dut.u_table.ctx_slot_q[c]] == 3'd3;
+      end
+      if (u_dut.u_table.ctx_state_q[c] == 4'd1) begin
+        inv_load &= eff_open && !eff_proc && eff_ctx == 1'(c);
+      end
+      inv_load &= u_dut.u_table.ctx_state_q[c] <= 4'd8;
+      inv_load &= u_dut.u_table.ctx_status_q[c] != ST_PREEMPTED;
+    end
+    if (u_dut.u_table.recv_resv_q) begin
+      inv_load &= u_dut.u_table.ctx_state_q[0] == 4'd7 || u_dut.u_table.ctx_state_q[1] == 4'd7;
+    end
     if (u_dut.u_cpl.wr_state_q == 2'd2 ||
         (u_dut.u_cpl.wr_state_q == 2'd1 && !u_dut.u_cpl.w_valid_q)) begin
       inv_writer &= wr_rec_q.slot == u_dut.u_cpl.rec_q.slot;
@@ -325,7 +408,7 @@ module jobq_formal
       if (u_dut.u_fetch.s1_valid_q && u_dut.u_fetch.s1_slot_q == 4'(s)) in_pipe++;
       if (u_dut.u_fetch.s2_valid_q && u_dut.u_fetch.s2_slot_q == 4'(s)) in_pipe++;
       for (int c = 0; c < NUM_CTX; c++) begin
-        if (u_dut.u_table.ctx_state_q[c] != 3'd0 && u_dut.u_table.ctx_slot_q[c] == 4'(s)) begin
+        if (u_dut.u_table.ctx_state_q[c] != 4'd0 && u_dut.u_table.ctx_slot_q[c] == 4'(s)) begin
           in_ctx++;
         end
       end
@@ -340,14 +423,23 @@ module jobq_formal
         in_cpl++;
         inv_cpl[s] &= u_dut.u_cpl.rec_q.tag == u_dut.u_table.job_tag_q[s];
       end
-      inv_pipe[s] = state <= 3'd4 && in_pipe == int'(state == 3'd1);
-      inv_ctx[s]  = in_ctx == int'(state == 3'd3);
+      inv_pipe[s] = in_pipe == int'(state == 3'd1);
+      // A job writing its process only holds a context when it reserved one
+      if (state == 3'd5) begin
+        inv_ctx[s] = in_ctx == int'(u_dut.u_table.recv_resv_q);
+      end else begin
+        inv_ctx[s] = in_ctx == int'(state == 3'd3);
+      end
+      inv_harq[s] = (state == 3'd5) == (u_dut.u_table.recv_proc_q &&
+                                       u_dut.u_table.recv_slot_q == 4'(s)) &&
+                    (s < NUM_PROC || !(state inside {3'd5, 3'd6}));
       inv_cpl[s] &= in_cpl == int'(state == 3'd4);
       inv_open[s] = open_q[s] == (state != 3'd0) &&
                     (!open_q[s] || open_tag_q[s] == u_dut.u_table.job_tag_q[s]);
     end
 
-    inv = inv_queue && inv_writer && &inv_pipe && &inv_ctx && &inv_cpl && &inv_open;
+    inv = inv_queue && inv_writer && &inv_pipe && &inv_ctx && &inv_cpl && &inv_open && &inv_harq &&
+          inv_load;
   end
 
 `ifdef JOBQ_ACCOUNT
@@ -390,7 +482,7 @@ module jobq_formal
   logic                 accept;
   logic                 dec_fire;
 
-  assign accept   = frm_act_valid && frm_act.act == FRM_ACCEPT;
+  assign accept   = frm_act_valid && frm_act.act == FRM_ACCEPT && !frm_act.ctx_off;
   logic                 start_ctx;
 
   // A decode counts as started when its command is offered, because an
@@ -410,7 +502,7 @@ module jobq_formal
       loading_q <= '0;
       passed_q  <= '0;
     end else begin
-      if (frm_done_valid_i) begin
+      if (frm_done_valid_i && !open_proc_q) begin
         loading_q[frm_done_i.ctx] <= 1'b0;
         loaded_q[frm_done_i.ctx]  <= !frm_done_i.len_err;
       end
@@ -419,6 +511,15 @@ module jobq_formal
         if (urgent_ready[!start_ctx]) begin
           passed_q[!start_ctx] <= 1'b1;
         end
+      end
+      if (hl_start) begin
+        urgent_q[hl_ctx]  <= open_class_q[{1'b0, hl_proc}] == CLASS_URGENT;
+        loaded_q[hl_ctx]  <= 1'b0;
+        started_q[hl_ctx] <= 1'b0;
+        passed_q[hl_ctx]  <= 1'b0;
+      end
+      if (hl_done_i) begin
+        loaded_q[hl_ctx_q] <= 1'b1;
       end
       if (accept) begin
         urgent_q[frm_act.ctx]  <= open_class_q[frm_slot_i] == CLASS_URGENT;
@@ -442,6 +543,79 @@ module jobq_formal
       if (accept) begin
         assert (!urgent_ready[frm_act.ctx]);
       end
+      if (hl_start) begin
+        assert (!urgent_ready[hl_ctx]);
+      end
+
+      // A ready urgent job in its process takes the next free context: no
+      // starting frame and no other ready job is given one before it
+      if (u_dut.u_table.sel_valid && u_dut.u_table.sel_class == CLASS_URGENT) begin
+        assert (!(u_dut.u_table.decide && u_dut.u_table.head_act == 2'd1 &&
+                  !u_dut.u_table.head_proc_only && !u_dut.u_table.head_preempt));
+      end
+    end
+  end
+`endif
+
+  // ===========================================================================
+  // HARQ readiness and reload
+  // ===========================================================================
+
+  logic [NUM_PROC-1:0] ready_prev_q;
+  logic [NUM_PROC-1:0] ready_now;
+  logic                proc_done_q;
+  logic [SLOT_W-1:0]   proc_slot_q;
+  logic [NUM_PROC-1:0] filling;
+
+  always_comb begin
+    filling = '0;
+    for (int p = 0; p < NUM_PROC; p++) begin
+      ready_now[p] = u_dut.u_table.job_state_q[p] == 3'd6;
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (u_dut.u_table.ctx_state_q[c] == 4'd8 && u_dut.u_table.ctx_slot_q[c] == 4'(p)) begin
+          filling[p] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    ready_prev_q <= init_q ? '0 : ready_now;
+    proc_done_q  <= !init_q && frm_done_valid_i && open_proc_q && !frm_done_i.len_err;
+    proc_slot_q  <= u_dut.u_table.recv_slot_q;
+  end
+
+`ifdef JOBQ_ACCOUNT
+  always_ff @(posedge clk_i) begin
+    if (!init_q) begin
+      // PREEMPTED is never reported with HARQ built
+      if (u_dut.push_valid) begin
+        assert (u_dut.push.status != ST_PREEMPTED);
+      end
+
+      // A frame written into its process only leaves its job ready, or
+      // loading into the context it reserved
+      if (proc_done_q) begin
+        assert (ready_now[proc_slot_q[PROC_W-1:0]] ||
+                (u_dut.u_table.job_state_q[proc_slot_q] == 3'd3 &&
+                 filling[proc_slot_q[PROC_W-1:0]]));
+      end
+
+      // A ready job leaves only to be loaded into a context
+      for (int p = 0; p < NUM_PROC; p++) begin
+        if (ready_prev_q[p] && !ready_now[p]) begin
+          assert (u_dut.u_table.job_state_q[p] == 3'd3 && filling[p]);
+        end
+      end
+
+      // Ready jobs are served urgent class first
+      if (u_dut.u_table.claim_ready || u_dut.u_table.claim_preempt) begin
+        for (int p = 0; p < NUM_PROC; p++) begin
+          if (ready_prev_q[p] && ready_now[p]) begin
+            assert (u_dut.u_table.job_class_q[p] >= u_dut.u_table.sel_class);
+          end
+        end
+      end
     end
   end
 `endif
@@ -456,6 +630,9 @@ module jobq_formal
       cover (record);
       cover (u_dut.u_table.decide && u_dut.u_table.head_preempt);
       cover (dec_fire && urgent_q[start_ctx]);
+      cover (u_dut.u_table.claim_resv);
+      cover (u_dut.u_table.claim_preempt);
+      cover (hl_done_i && urgent_q[hl_ctx_q]);
     end
   end
 `endif
