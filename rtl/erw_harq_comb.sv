@@ -242,8 +242,11 @@ module erw_harq_comb
   // Assertions
   // ===========================================================================
 
-  `ERW_ASSERT(a_comb_min_zero, s3_valid_q |-> s3_q32_q ? s3_cost_q[s3_z32_q] == '0 :
-                                                        s3_cost_q[s3_z4_q[0]] == '0)
-  `ERW_ASSERT(a_comb_no_wrap, s2_valid_q |-> s2_sum_q[0] >= (s2_q32_q ? s2_min32_q : s2_min4_q[0]))
+  // Only a lane that adds has a defined sum, because the stored row of a lane
+  // written afresh can be any value the process memory held
+  `ERW_ASSERT(a_comb_min_zero, s3_valid_q && s3_add_q[0] |-> s3_q32_q ? s3_cost_q[s3_z32_q] == '0 :
+                                                                      s3_cost_q[s3_z4_q[0]] == '0)
+  `ERW_ASSERT(a_comb_no_wrap, s2_valid_q && s2_add_q[0] |->
+                              s2_sum_q[0] >= (s2_q32_q ? s2_min32_q : s2_min4_q[0]))
 
 endmodule
