@@ -12,7 +12,8 @@ each descriptor, takes the job's frame of LLR vectors from the input stream,
 recovers the mother-code word from the rate-matched frame, decodes it in one
 of two decode contexts with a layered trellis EMS decoder, streams the
 information hard decisions on the output stream and writes a completion
-record back to memory.
+record back to memory. An encode job takes information bits on the same input
+stream and returns the systematic codeword on the output stream.
 
 The block has one clock (``clk_i``) and one asynchronous active-low reset
 (``rst_ni``). The reset is released synchronously inside the block.
@@ -72,7 +73,7 @@ Every port is synchronous to ``clk_i``. The table lists the ports of
    * - Bit stream out
      - ``m_axis_tvalid_o``, ``m_axis_tready_i``, ``m_axis_tdata_o``, ``m_axis_tuser_o``, ``m_axis_tlast_o``
      - data 256, user 8
-     - one packet per decoded job
+     - one packet per decoded or encoded job
    * - Interrupt
      - ``irq_o``
      - 1
@@ -127,7 +128,28 @@ information symbols in index order, packed contiguously LSB first, log2(q)
 bits per symbol. It is cut into 256-bit beats, the last beat is padded with
 zeros and carries ``TLAST``. A GF(4) job with K = 3,456 takes 27 beats.
 
-4.4 Internal soft format
+4.4 Information bits
+--------------------
+
+The frame of an encode job holds the K = Km − S information symbols in index
+order, packed contiguously LSB first, w = log2(q) bits per symbol. Symbol i
+occupies bits [w·i, w·i + w) of the frame, and frame bit b is bit b mod 512
+of beat b div 512. A frame has ceil(K·w / 512) beats. The unused part of the
+last beat is ignored. The shortened positions are not sent and are encoded
+as zero. The team's GF(4) code at S = 0 takes 14 beats, and the team's GF(32)
+code at S = 91 takes 7.
+
+4.5 Codeword bits
+-----------------
+
+The output packet of an encode job holds the N − S transmitted symbols of
+the mother codeword in index order: the K information symbols as received,
+then the mb·Z parity symbols. The S shortened positions are left out, and
+puncturing does not apply. The packing is that of section 4.3, so the packet
+has ceil((N − S)·w / 256) beats. The team's GF(4) code at S = 0 gives 31
+beats, and the team's GF(32) code at S = 91 gives 17.
+
+4.6 Internal soft format
 ------------------------
 
 Every stored soft vector is normalized, so its smallest cost is zero. It is
@@ -198,6 +220,28 @@ runs, the commit gets SLVERR and has no effect. A write to ``CODE_CMD`` with
 bit 0 clear has no effect. When a code table write and the validation
 of a descriptor that names the same entry fall in the same cycle, the
 validation goes first and the write gets SLVERR.
+
+5.3 Encodable codes
+-------------------
+
+An entry is encodable when its parity part is a block staircase. Parity
+block column j (block column nb − mb + j) must hold blocks in block rows j
+and j + 1 and in no other row, except the last one (j = mb − 1), which holds
+a block in row mb − 1 only. Row 0 therefore meets parity column 0 alone, and
+row l > 0 meets parity columns l − 1 and l. The commit of section 5.2
+decides encodability along with validity, and an encode descriptor on an
+entry that is not encodable is invalid. A code that is not encodable can
+still be decoded.
+
+The encoder solves the parity one block row at a time. For block row l, with
+info syndrome u_l[r] = sum over the information blocks (s, h) of the row of
+h·c[j·Z + (r + s) mod Z], parity column l with block (s_l, h_l) in row l and,
+for l > 0, parity column l − 1 with block (s', h') in row l,
+
+  p_l[(r + s_l) mod Z] = h_l⁻¹ · (u_l[r] + h'·p_(l−1)[(r + s') mod Z])
+
+for every check r. The result is the unique codeword with the given
+information part.
 
 6. Rate matching
 ================
@@ -400,10 +444,16 @@ A descriptor is 16 bytes (one AXI beat), little-endian.
      - ``P``
      - punctured symbols
 
-Reserved bits are ignored. A descriptor is invalid when its code entry is not
-valid, its q is not supported by the build, nc is not 1 or 2, cap is 0, the
-slot does not suit the job kind, an encode job is requested without
-``HAS_ENC``, or E, S, P or k0 break the rules of section 6.
+Reserved bits are ignored. A decode descriptor is invalid when its code entry
+is not valid, its q is not supported by the build, nc is not 1 or 2, cap is
+0, the slot does not suit the job kind, or E, S, P or k0 break the rules of
+section 6.
+
+An encode descriptor uses ``tag``, ``slot``, ``seq``, ``code`` and ``S``, and
+ignores ``harq_combine``, ``et_disable``, ``nc``, ``cap``, ``E``, ``k0`` and
+``P``. It is invalid when its code entry is not valid, its q is not supported
+by the build, the entry is not encodable (section 5.3), the slot is below 8,
+S is above Km − 1, or the build has no ``HAS_ENC``.
 
 8.3 Frames
 ----------
@@ -510,7 +560,7 @@ The table gives every status code.
      - Meaning
    * - 0
      - ``OK``
-     - decoded, every check satisfied
+     - decoded with every check satisfied, or encoded
    * - 1
      - ``DECODE_FAIL``
      - decoded, some check unsatisfied
@@ -527,6 +577,53 @@ The table gives every status code.
      - ``PREEMPTED``
      - preempted in a build without HARQ
 
+8.7 Encode jobs
+---------------
+
+The block has one encoder, which holds one encode job at a time. A frame
+for a valid encode job is accepted when the encoder is free, and otherwise it
+waits at the stream head until the encoder has sent the packet of its
+current job. While it waits, the frame-missing timers do not run. An encode
+frame is never dropped for a waiting urgent job, and it never takes or
+preempts a decode context. HARQ processes are not used.
+
+The encoder takes the information symbols one block column at a time and
+adds each block of the column to the info syndrome of its block row. After
+the last information block column it solves the parity of section 5.3 one
+block row per cycle. The job is then ready for output, and its packet is
+sent as section 8.8 orders it. The encoder is free again after the last beat
+of the packet is accepted.
+
+The completion record of an encode job is written after its last output
+beat is accepted, with status ``OK``, ``iters`` 0, ``unsat`` 0,
+``harq_reset`` 0, and the latency defined for decode jobs. An encode frame
+with a length error completes with ``FRAME_LENGTH`` and sends no packet.
+
+8.8 Output stream order
+-----------------------
+
+The output stream carries one packet at a time and never interleaves beats
+of two jobs. A decode job is ready for output when its decode ends, and an
+encode job when its last parity block row is solved. Packets are sent in the
+order their jobs became ready. Jobs that became ready in the same cycle are
+sent in this order: context 0, context 1, then the encoder. A packet starts
+only while the internal completion queue has room for its record.
+
+8.9 Encoder throughput
+----------------------
+
+With the input stream and the output stream always ready, one encode job
+occupies the encoder for
+
+  T_enc = (nb − mb)·mb + mb + ceil((N − S)·w / 256) + 12 cycles
+
+at most, counted from the first beat of its frame to the acceptance of the
+last output beat. The first term is one cycle per block of the information
+part, present or absent. The team's GF(4) code (S = 0) takes at most 118
+cycles per codeword and the team's GF(32) code (S = 91) at most 133. A
+frame waiting at the stream head for the encoder delays every frame behind
+it by up to the rest of T_enc, or longer under output backpressure.
+
 9. Errors
 =========
 
@@ -541,7 +638,7 @@ Every error case and its outcome is listed below.
    * - invalid descriptor
      - its frame is consumed and dropped, the job completes with ``DESC_INVALID``
      - ``ERR``
-   * - frame of more or fewer beats than ceil(E/V), or ``TLAST`` early
+   * - frame of more or fewer beats than ceil(E/V), or for an encode job than ceil(K·w/512), or ``TLAST`` early
      - beats up to ``TLAST`` are consumed and dropped, the job completes with ``FRAME_LENGTH``
      - ``ERR``
    * - no frame for a fetched job within the frame timeout
@@ -656,7 +753,7 @@ map.
      - ``CNT_FRAMES``
      - RO, write clears
      - 0
-     - decoded jobs (``OK`` and ``DECODE_FAIL``)
+     - jobs completed with ``OK`` or ``DECODE_FAIL``, encode jobs included
    * - 0x0084
      - ``CNT_ITERS``
      - RO, write clears
@@ -737,4 +834,6 @@ The table gives the outcome wherever two requests can meet on one resource.
    * - counter write and an increment in one cycle
      - the counter reads 0 afterwards
    * - several jobs complete in one cycle
-     - their records are queued in this order: the job answered at the stream head, the job of context 0, of context 1, then timed-out jobs by increasing slot
+     - their records are queued in this order: the job answered at the stream head, the job of context 0, of context 1, the encode job, then timed-out jobs by increasing slot
+   * - decode output and encode output ready together
+     - the order of section 8.8
