@@ -20,6 +20,7 @@ module erw_codetab
   input  logic [NUM_CODES-1:0]         lock_i,
   output logic [NUM_CODES-1:0]         valid_o,
   output code_hdr_t [NUM_CODES-1:0]    hdr_o,
+  output logic [NUM_CODES-1:0]         enc_ok_o,
 
   input  logic                         row_rd_valid_i,
   output logic                         row_rd_ready_o,
@@ -460,6 +461,56 @@ module erw_codetab
     end
   end
 
+  // ===========================================================================
+  // Staircase check for encoding
+  // ===========================================================================
+
+  logic [NUM_CODES-1:0] enc_ok_q;
+
+  if (HAS_ENC) begin : g_stair
+    logic                 stair_ok_q;
+    logic                 stair_ok;
+    logic [NB_W-1:0]      parity_first;
+    logic [NB_W-1:0]      stair_col;
+
+    assign parity_first = cur_hdr.nb - NB_W'(cur_hdr.mb);
+    assign stair_col    = parity_first + NB_W'(check_count_q);
+
+    // Parity columns of row l: column l, and column l - 1 below row 0
+    always_comb begin
+      stair_ok = 1'b1;
+      for (int j = 0; j < MAX_COLS; j++) begin
+        if (NB_W'(j) >= parity_first && NB_W'(j) < cur_hdr.nb) begin
+          if (check_present[j] != (NB_W'(j) == stair_col ||
+                                   (check_count_q != '0 && NB_W'(j) + NB_W'(1) == stair_col))) begin
+            stair_ok = 1'b0;
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        enc_ok_q   <= '0;
+        stair_ok_q <= 1'b0;
+      end else begin
+        if (state_q == ST_DECODE && req_cmd && req_q.write && !req_locked && req_q.wdata[0]) begin
+          stair_ok_q <= 1'b1;
+        end else if (state_q == ST_ROWS && check_pending_q && !stair_ok) begin
+          stair_ok_q <= 1'b0;
+        end
+        if (state_q == ST_FINISH && !req_locked) begin
+          enc_ok_q[req_code] <= commit_ok_q && stair_ok_q;
+        end else if ((state_q == ST_DECODE && req_hdr && req_q.write && !req_locked) ||
+                     (state_q == ST_BLK_WRITE && win_write)) begin
+          enc_ok_q[req_code] <= 1'b0;
+        end
+      end
+    end
+  end else begin : g_no_stair
+    assign enc_ok_q = '0;
+  end
+
   always_ff @(posedge clk_i) begin
     if (req_fire) begin
       req_q <= ct_req_i;
@@ -471,6 +522,7 @@ module erw_codetab
   assign refused_o      = refused_pulse_q;
   assign valid_o        = valid_q;
   assign hdr_o          = hdr_q;
+  assign enc_ok_o       = enc_ok_q;
 
   // ===========================================================================
   // Assertions
