@@ -36,7 +36,15 @@ module erw_llrin
   output logic                              lr_ctx_o,
   output logic [1:0][COL_W-1:0]             lr_bank_o,
   output logic [1:0][WORD_W-1:0]            lr_word_o,
-  input  logic [1:0][LANES-1:0][SYM_W-1:0]  lr_data_i
+  input  logic [1:0][LANES-1:0][SYM_W-1:0]  lr_data_i,
+
+  output logic                              enc_start_o,
+  output logic                              enc_valid_o,
+  input  logic                              enc_ready_i,
+  output logic [LLR_DATA_W-1:0]             enc_data_o,
+  output logic                              enc_last_o,
+  input  logic                              enc_done_i,
+  input  logic                              enc_len_err_i
 );
 
   localparam int BEAT_SYMS  = SYMS_PER_BEAT4;
@@ -50,7 +58,8 @@ module erw_llrin
     ST_RUN,
     ST_DRAIN,
     ST_END,
-    ST_DROP
+    ST_DROP,
+    ST_ENC
   } state_e;
 
   function automatic sym4_t sym_norm(input sym4_t cost);
@@ -93,6 +102,7 @@ module erw_llrin
   logic              run_done;
   logic              end_done;
   logic              drop_done;
+  logic              enc_frame;
 
   logic                  hold_valid_q;
   logic [LEN_W-1:0]      hold_cnt_q;
@@ -109,11 +119,14 @@ module erw_llrin
   assign end_done      = (state_q == ST_END) && !walk_busy && pipe_empty;
   assign drop_done     = (state_q == ST_DROP) && beat && s_axis_tlast_i;
 
+  assign enc_frame     = HAS_ENC && frm_act_i.enc;
+
   always_comb begin
     unique case (state_q)
       ST_RUN:   s_axis_tready_o = in_open_q && (!hold_valid_q || hold_push);
       ST_DRAIN: s_axis_tready_o = 1'b1;
       ST_DROP:  s_axis_tready_o = 1'b1;
+      ST_ENC:   s_axis_tready_o = enc_ready_i;
       default:  s_axis_tready_o = 1'b0;
     endcase
   end
@@ -123,7 +136,7 @@ module erw_llrin
     unique case (state_q)
       ST_HEAD: begin
         if (act_take) begin
-          state_d = (frm_act_i.act == FRM_DROP) ? ST_DROP : ST_RUN;
+          state_d = (frm_act_i.act == FRM_DROP) ? ST_DROP : enc_frame ? ST_ENC : ST_RUN;
         end
       end
       ST_RUN: begin
@@ -142,6 +155,11 @@ module erw_llrin
       end
       ST_END: begin
         if (end_done) begin
+          state_d = ST_HEAD;
+        end
+      end
+      ST_ENC: begin
+        if (enc_done_i) begin
           state_d = ST_HEAD;
         end
       end
@@ -181,11 +199,15 @@ module erw_llrin
       end else if (len_early || len_missing) begin
         in_open_q <= 1'b0;
       end
-      done_valid_q <= run_done || end_done || drop_done;
+      done_valid_q <= run_done || end_done || drop_done || (state_q == ST_ENC && enc_done_i);
       if (run_done || end_done || drop_done) begin
         done_q.ctx     <= ctx_q;
         done_q.dropped <= drop_done;
         done_q.len_err <= end_done;
+      end else if (state_q == ST_ENC && enc_done_i) begin
+        done_q.ctx     <= ctx_q;
+        done_q.dropped <= 1'b0;
+        done_q.len_err <= enc_len_err_i;
       end
     end
   end
@@ -193,7 +215,8 @@ module erw_llrin
   assign frm_head_valid_o = head_valid_q;
   assign frm_slot_o       = slot_q;
   assign frm_seq_o        = seq_q;
-  assign frm_last_o       = beat && s_axis_tlast_i && (state_q == ST_RUN || state_q == ST_DRAIN);
+  assign frm_last_o       = beat && s_axis_tlast_i &&
+                            (state_q == ST_RUN || state_q == ST_DRAIN || state_q == ST_ENC);
   assign frm_done_valid_o = done_valid_q;
   assign frm_done_o       = done_q;
 
@@ -293,7 +316,7 @@ module erw_llrin
   erw_llrin_walk u_walk (
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),
-    .start_i   (act_take && frm_act_i.act == FRM_ACCEPT),
+    .start_i   (act_take && frm_act_i.act == FRM_ACCEPT && !enc_frame),
     .act_i     (frm_act_i),
     .abort_i   (state_q == ST_DRAIN || state_q == ST_END),
     .avail_i   (count_q),
@@ -337,6 +360,15 @@ module erw_llrin
   assign lr_word_o  = walk_word;
 
   // ===========================================================================
+  // Encoder frames
+  // ===========================================================================
+
+  assign enc_start_o = act_take && frm_act_i.act == FRM_ACCEPT && enc_frame;
+  assign enc_valid_o = s_axis_tvalid_i && state_q == ST_ENC;
+  assign enc_data_o  = s_axis_tdata_i;
+  assign enc_last_o  = s_axis_tlast_i;
+
+  // ===========================================================================
   // Assertions
   // ===========================================================================
 
@@ -356,5 +388,6 @@ module erw_llrin
   `ERW_ASSERT(a_llr_read_in_frame, (lr_valid_o != '0) |-> (state_q == ST_RUN))
   `ERW_ASSERT(a_llr_act_on_head, frm_act_valid_i |-> (state_q == ST_HEAD && head_valid_q))
   `ERW_ASSERT(a_llr_done_idle_walk, frm_done_valid_o |-> !walk_busy)
+  `ERW_ASSERT(a_llr_enc_done, enc_done_i |-> state_q == ST_ENC)
 
 endmodule

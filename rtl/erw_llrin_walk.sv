@@ -77,7 +77,7 @@ module erw_llrin_walk
   logic [COL_W-2:0]  quo_p_q;
   logic              unused_act;
 
-  assign unused_act = ^{act_i.act, act_i.ctx, act_i.hdr.q32};
+  assign unused_act = ^{act_i.act, act_i.ctx, act_i.enc, act_i.code, act_i.hdr.q32};
 
   // ===========================================================================
   // Walk state

@@ -355,6 +355,8 @@ package erw_pkg;
   typedef struct packed {
     frm_act_e          act;
     logic              ctx;
+    logic              enc;
+    logic [CODE_W-1:0] code;
     code_hdr_t         hdr;
     logic [E_W-1:0]    e;
     logic [15:0]       k0;
@@ -388,6 +390,7 @@ package erw_pkg;
 
   typedef struct packed {
     logic              ctx;
+    logic              enc;
     logic [SLOT_W-1:0] slot;
     logic [SEQ_W-1:0]  seq;
     code_hdr_t         hdr;

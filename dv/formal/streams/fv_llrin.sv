@@ -60,7 +60,14 @@ module fv_llrin
     .lr_ctx_o         (lr_ctx),
     .lr_bank_o        (lr_bank),
     .lr_word_o        (lr_word),
-    .lr_data_i        (lr_data_i)
+    .lr_data_i        (lr_data_i),
+    .enc_start_o      (),
+    .enc_valid_o      (),
+    .enc_ready_i      (1'b0),
+    .enc_data_o       (),
+    .enc_last_o       (),
+    .enc_done_i       (1'b0),
+    .enc_len_err_i    (1'b0)
   );
 
   // ===========================================================================

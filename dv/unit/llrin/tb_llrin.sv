@@ -111,7 +111,14 @@ module tb;
     .lr_ctx_o         (lr_ctx),
     .lr_bank_o        (lr_bank),
     .lr_word_o        (lr_word),
-    .lr_data_i        (lr_data)
+    .lr_data_i        (lr_data),
+    .enc_start_o      (),
+    .enc_valid_o      (),
+    .enc_ready_i      (1'b0),
+    .enc_data_o       (),
+    .enc_last_o       (),
+    .enc_done_i       (1'b0),
+    .enc_len_err_i    (1'b0)
   );
 
   erw_out u_out (
@@ -130,7 +137,11 @@ module tb;
     .m_axis_tready_i  (m_tready),
     .m_axis_tdata_o   (m_tdata),
     .m_axis_tuser_o   (m_tuser),
-    .m_axis_tlast_o   (m_tlast)
+    .m_axis_tlast_o   (m_tlast),
+    .enc_valid_i      (1'b0),
+    .enc_ready_o      (),
+    .enc_data_i       ('0),
+    .enc_last_i       (1'b0)
   );
 
   // ===========================================================================
