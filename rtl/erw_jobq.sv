@@ -50,6 +50,7 @@ module erw_jobq
 
   input  logic [NUM_CODES-1:0]          code_valid_i,
   input  code_hdr_t [NUM_CODES-1:0]     code_hdr_i,
+  input  logic [NUM_CODES-1:0]          code_enc_ok_i,
   output logic [NUM_CODES-1:0]          code_lock_o,
 
   input  logic                          frm_head_valid_i,
@@ -71,7 +72,9 @@ module erw_jobq
   input  logic                          out_cmd_ready_i,
   output out_cmd_t                      out_cmd_o,
   input  logic                          out_done_valid_i,
-  input  out_done_t                     out_done_i
+  input  out_done_t                     out_done_i,
+
+  input  logic                          enc_ready_i
 );
 
   localparam logic [1:0] RespOkay = 2'b00;
@@ -150,6 +153,7 @@ module erw_jobq
     .rd_err_resp_o (rd_err_resp),
     .code_valid_i  (code_valid_i),
     .code_hdr_i    (code_hdr_i),
+    .code_enc_ok_i (code_enc_ok_i),
     .code_lock_o   (entry_lock),
     .slot_free_i   (slot_free),
     .new_valid_o   (new_valid),
@@ -195,6 +199,7 @@ module erw_jobq
     .out_cmd_o        (out_cmd_o),
     .out_done_valid_i (out_done_valid_i),
     .out_done_i       (out_done_i),
+    .enc_ready_i      (enc_ready_i),
     .push_valid_o     (push_valid),
     .push_o           (push),
     .push_ready_i     (push_ready),

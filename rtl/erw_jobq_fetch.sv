@@ -27,6 +27,7 @@ module erw_jobq_fetch
 
   input  logic [NUM_CODES-1:0]                 code_valid_i,
   input  code_hdr_t [NUM_CODES-1:0]            code_hdr_i,
+  input  logic [NUM_CODES-1:0]                 code_enc_ok_i,
   output logic [NUM_CODES-1:0]                 code_lock_o,
 
   input  logic [NUM_SLOTS-1:0]                 slot_free_i,
@@ -221,12 +222,14 @@ module erw_jobq_fetch
   assign slot_kind_bad = new_desc_o.encode != new_desc_o.slot[SLOT_W-1];
   assign e_bad         = new_desc_o.e == '0 || new_desc_o.e > E_W'(E_MAX);
 
-  // Encoder and GF(32) datapath are not built yet in either build
-  assign encode_not_built = new_desc_o.encode;
-  assign gf32_not_built   = new_hdr_o.q32;
+  // GF(32) decode is not built yet in either build
+  assign encode_not_built = new_desc_o.encode && (!HAS_ENC || !code_enc_ok_i[new_desc_o.code]);
+  assign gf32_not_built   = new_hdr_o.q32 && (!new_desc_o.encode || !HAS_GF32);
 
+  // An encode job has no use for nc, cap, E, k0 or P
   assign first_bad = !code_valid_i[new_desc_o.code] || gf32_not_built || encode_not_built ||
-                     nc_bad || new_desc_o.cap == '0 || slot_kind_bad || e_bad;
+                     slot_kind_bad ||
+                     (!new_desc_o.encode && (nc_bad || new_desc_o.cap == '0 || e_bad));
 
   logic              s1_valid_q;
   logic [SLOT_W-1:0] s1_slot_q;
@@ -235,6 +238,7 @@ module erw_jobq_fetch
   logic [15:0]       s1_s_q;
   logic [15:0]       s1_p_q;
   logic [15:0]       s1_k0_q;
+  logic              s1_encode_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -245,6 +249,7 @@ module erw_jobq_fetch
       s1_s_q     <= '0;
       s1_p_q     <= '0;
       s1_k0_q    <= '0;
+      s1_encode_q <= 1'b0;
     end else begin
       s1_valid_q <= new_valid_o;
       if (new_valid_o) begin
@@ -254,6 +259,7 @@ module erw_jobq_fetch
         s1_s_q    <= new_desc_o.s;
         s1_p_q    <= new_desc_o.p;
         s1_k0_q   <= new_desc_o.k0;
+        s1_encode_q <= new_desc_o.encode;
       end
     end
   end
@@ -276,6 +282,7 @@ module erw_jobq_fetch
   logic [15:0]       s2_s_q;
   logic [16:0]       s2_sp_q;
   logic [15:0]       s2_k0_q;
+  logic              s2_encode_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -287,6 +294,7 @@ module erw_jobq_fetch
       s2_s_q     <= '0;
       s2_sp_q    <= '0;
       s2_k0_q    <= '0;
+      s2_encode_q <= 1'b0;
     end else begin
       s2_valid_q <= s1_valid_q;
       if (s1_valid_q) begin
@@ -297,6 +305,7 @@ module erw_jobq_fetch
         s2_s_q    <= s1_s_q;
         s2_sp_q   <= 17'(s1_s_q) + 17'(s1_p_q);
         s2_k0_q   <= s1_k0_q;
+        s2_encode_q <= s1_encode_q;
       end
     end
   end
@@ -313,7 +322,7 @@ module erw_jobq_fetch
 
   assign chk_valid_o = s2_valid_q;
   assign chk_slot_o  = s2_slot_q;
-  assign chk_bad_o   = s2_bad_q || s_bad || p_bad || k0_bad;
+  assign chk_bad_o   = s2_bad_q || s_bad || (!s2_encode_q && (p_bad || k0_bad));
 
   // Settings of the other units and the completion ring
   logic unused_fetch;

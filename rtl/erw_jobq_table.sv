@@ -46,6 +46,8 @@ module erw_jobq_table
   input  logic                        out_done_valid_i,
   input  out_done_t                   out_done_i,
 
+  input  logic                        enc_ready_i,
+
   output logic                        push_valid_o,
   output cpl_t                        push_o,
   input  logic                        push_ready_i,
@@ -71,6 +73,14 @@ module erw_jobq_table
     CTX_OUTPUT,
     CTX_FINISH
   } ctx_state_e;
+
+  typedef enum logic [2:0] {
+    ENC_FREE,
+    ENC_LOAD,
+    ENC_BUSY,
+    ENC_OUTPUT,
+    ENC_FINISH
+  } enc_state_e;
 
   typedef enum logic [1:0] {
     HEAD_WAIT,
@@ -114,6 +124,25 @@ module erw_jobq_table
   logic                                       recv_ctx_q;
 
   // ===========================================================================
+  // Encoder
+  // ===========================================================================
+
+  enc_state_e                                 enc_state_q;
+  logic [SLOT_W-1:0]                          enc_slot_q;
+  status_e                                    enc_status_q;
+  logic [LAT_W-1:0]                           enc_lat_q;
+  logic                                       enc_lat_run_q;
+  logic                                       recv_enc_q;
+  logic                                       enc_cand;
+  logic                                       enc_cand_q;
+  logic [NUM_CTX-1:0]                         enc_older_q;
+  logic [NUM_CTX-1:0]                         enc_older_d;
+  logic [NUM_CTX-1:0]                         ctx_decoded_q;
+  logic                                       enc_first;
+  logic                                       head_enc;
+  logic                                       enc_wait;
+
+  // ===========================================================================
   // Frame at the stream head
   // ===========================================================================
 
@@ -152,7 +181,7 @@ module erw_jobq_table
 
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_urgent
     assign urgent_waiting[s] = job_state_q[s] == JOB_WAIT && job_class_q[s] == CLASS_URGENT &&
-                               !job_bad_q[s];
+                               !job_bad_q[s] && s < NUM_SLOTS / 2;
   end
 
   // A context handed to the decoder in this cycle cannot be preempted
@@ -178,7 +207,12 @@ module erw_jobq_table
     end
   end
 
-  assign ctx_wait = frm_head_valid_i && head_matched && !head_bad && !any_free && !any_preempt &&
+  // Encode frames wait for the encoder only, never for a context
+  assign head_enc = frm_slot_i[SLOT_W-1];
+  assign enc_wait = frm_head_valid_i && head_matched && !head_bad && head_enc &&
+                    enc_state_q != ENC_FREE;
+  assign ctx_wait = frm_head_valid_i && head_matched && !head_bad && !head_enc &&
+                    !any_free && !any_preempt &&
                     !(head_class != CLASS_URGENT && |urgent_waiting);
 
   assign head_expired = cfg_i.frame_timeout != '0 && head_wait_q >= cfg_i.frame_timeout;
@@ -194,6 +228,10 @@ module erw_jobq_table
       if (head_bad) begin
         head_act  = HEAD_DROP;
         head_push = 1'b1;
+      end else if (head_enc) begin
+        if (HAS_ENC && enc_state_q == ENC_FREE) begin
+          head_act = HEAD_ACCEPT;
+        end
       end else if (any_free) begin
         head_act = HEAD_ACCEPT;
       end else if (any_preempt) begin
@@ -245,6 +283,8 @@ module erw_jobq_table
         frm_act_q.act <= head_act == HEAD_ACCEPT ? FRM_ACCEPT : FRM_DROP;
         frm_act_q.ctx <= head_ctx;
         frm_act_q.hdr <= job_hdr_q[frm_slot_i];
+        frm_act_q.enc  <= head_enc;
+        frm_act_q.code <= job_code_q[frm_slot_i];
         frm_act_q.e   <= job_e_q[frm_slot_i];
         frm_act_q.k0  <= job_k0_q[frm_slot_i];
         frm_act_q.s   <= job_s_q[frm_slot_i];
@@ -326,17 +366,50 @@ module erw_jobq_table
   end
 
   assign out_ctx   = (&ctx_decoded) ? out_older_q : !ctx_decoded[0];
-  assign out_start = !out_cmd_valid_q && |ctx_decoded && push_ready_i;
+  assign out_start = !out_cmd_valid_q && (|ctx_decoded || enc_first) && push_ready_i;
   assign out_fire  = out_cmd_valid_q && out_cmd_ready_i;
+
+  // The encoder goes ahead of a context only when it became ready in an
+  // earlier cycle; in the same cycle the contexts go first
+  assign enc_cand = HAS_ENC && enc_state_q == ENC_BUSY && enc_ready_i;
+
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_enc_order
+    assign enc_older_d[c] = (enc_cand && !enc_cand_q) ? !ctx_decoded[c] :
+                            (ctx_decoded[c] && !ctx_decoded_q[c]) ? enc_cand_q :
+                            enc_older_q[c];
+  end
+
+  assign enc_first = enc_cand && &(~ctx_decoded | enc_older_d);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enc_cand_q    <= 1'b0;
+      enc_older_q   <= '0;
+      ctx_decoded_q <= '0;
+    end else begin
+      enc_cand_q    <= enc_cand;
+      enc_older_q   <= enc_older_d;
+      ctx_decoded_q <= ctx_decoded;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_cmd_valid_q <= 1'b0;
       out_cmd_q       <= '0;
     end else begin
-      if (out_start) begin
+      if (out_start && enc_first) begin
+        out_cmd_valid_q <= 1'b1;
+        out_cmd_q.ctx   <= 1'b0;
+        out_cmd_q.enc   <= 1'b1;
+        out_cmd_q.slot  <= enc_slot_q;
+        out_cmd_q.seq   <= job_seq_q[enc_slot_q];
+        out_cmd_q.hdr   <= job_hdr_q[enc_slot_q];
+        out_cmd_q.s     <= job_s_q[enc_slot_q];
+      end else if (out_start) begin
         out_cmd_valid_q <= 1'b1;
         out_cmd_q.ctx   <= out_ctx;
+        out_cmd_q.enc   <= 1'b0;
         out_cmd_q.slot  <= ctx_slot_q[out_ctx];
         out_cmd_q.seq   <= job_seq_q[ctx_slot_q[out_ctx]];
         out_cmd_q.hdr   <= job_hdr_q[ctx_slot_q[out_ctx]];
@@ -363,6 +436,7 @@ module erw_jobq_table
   logic                 push_ctx;
   logic                 push_ctx_sel;
   logic                 push_timeout;
+  logic                 push_enc;
   logic [SLOT_W-1:0]    push_slot;
 
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_finish
@@ -389,7 +463,8 @@ module erw_jobq_table
   assign push_head    = decide && head_push;
   assign push_ctx     = !push_head && |ctx_finish && push_ready_i;
   assign push_ctx_sel = !ctx_finish[0];
-  assign push_timeout = !decide && !push_ctx && expired_any && push_ready_i;
+  assign push_enc     = !push_head && !push_ctx && enc_state_q == ENC_FINISH && push_ready_i;
+  assign push_timeout = !decide && !push_ctx && !push_enc && expired_any && push_ready_i;
 
   always_comb begin
     push_slot = expired_slot;
@@ -397,6 +472,8 @@ module erw_jobq_table
       push_slot = head_preempt ? ctx_slot_q[head_ctx] : frm_slot_i;
     end else if (push_ctx) begin
       push_slot = ctx_slot_q[push_ctx_sel];
+    end else if (push_enc) begin
+      push_slot = enc_slot_q;
     end
   end
 
@@ -413,12 +490,15 @@ module erw_jobq_table
       push_o.unsat   = ctx_status_q[push_ctx_sel] == ST_DECODE_FAIL;
       push_o.latency = ctx_status_q[push_ctx_sel] inside {ST_OK, ST_DECODE_FAIL} ?
                        ctx_lat_q[push_ctx_sel] : '0;
+    end else if (push_enc) begin
+      push_o.status  = enc_status_q;
+      push_o.latency = enc_status_q == ST_OK ? enc_lat_q : '0;
     end else begin
       push_o.status = job_bad_q[push_slot] ? ST_DESC_INVALID : ST_FRAME_MISSING;
     end
   end
 
-  assign push_valid_o = push_head || push_ctx || push_timeout;
+  assign push_valid_o = push_head || push_ctx || push_enc || push_timeout;
 
   // ===========================================================================
   // Job table update
@@ -428,7 +508,7 @@ module erw_jobq_table
   // a context, because only then could the block accept the missing frame.
   logic wait_run;
 
-  assign wait_run = !ctx_wait;
+  assign wait_run = !ctx_wait && !enc_wait;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -513,12 +593,12 @@ module erw_jobq_table
         end
       end
 
-      if (frm_last_i) begin
+      if (frm_last_i && !recv_enc_q) begin
         ctx_lat_q[recv_ctx_q]     <= '0;
         ctx_lat_run_q[recv_ctx_q] <= 1'b1;
       end
 
-      if (decide && head_act == HEAD_ACCEPT) begin
+      if (decide && head_act == HEAD_ACCEPT && !head_enc) begin
         ctx_state_q[head_ctx]   <= CTX_LOAD;
         ctx_slot_q[head_ctx]    <= frm_slot_i;
         ctx_class_q[head_ctx]   <= head_class;
@@ -530,7 +610,8 @@ module erw_jobq_table
       end
 
       // Reports on dropped frames carry no context and are ignored
-      if (frm_done_valid_i && !frm_done_i.dropped && ctx_state_q[frm_done_i.ctx] == CTX_LOAD) begin
+      if (frm_done_valid_i && !frm_done_i.dropped && !recv_enc_q &&
+          ctx_state_q[frm_done_i.ctx] == CTX_LOAD) begin
         if (frm_done_i.len_err) begin
           ctx_state_q[frm_done_i.ctx]   <= CTX_FINISH;
           ctx_status_q[frm_done_i.ctx]  <= ST_FRAME_LENGTH;
@@ -553,17 +634,77 @@ module erw_jobq_table
                                                                        dec_done_i.ctx;
       end
 
-      if (out_fire) begin
+      if (out_fire && !out_cmd_q.enc) begin
         ctx_state_q[out_cmd_q.ctx] <= CTX_OUTPUT;
       end
 
-      if (out_done_valid_i && ctx_state_q[out_done_i.ctx] == CTX_OUTPUT) begin
+      if (out_done_valid_i && !out_done_i.slot[SLOT_W-1] &&
+          ctx_state_q[out_done_i.ctx] == CTX_OUTPUT) begin
         ctx_state_q[out_done_i.ctx]   <= CTX_FINISH;
         ctx_lat_run_q[out_done_i.ctx] <= 1'b0;
       end
 
       if (push_ctx) begin
         ctx_state_q[push_ctx_sel] <= CTX_FREE;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Encoder update
+  // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enc_state_q   <= ENC_FREE;
+      enc_slot_q    <= '0;
+      enc_status_q  <= ST_OK;
+      enc_lat_q     <= '0;
+      enc_lat_run_q <= 1'b0;
+      recv_enc_q    <= 1'b0;
+    end else begin
+      if (enc_lat_run_q && enc_lat_q != '1) begin
+        enc_lat_q <= enc_lat_q + 1'b1;
+      end
+
+      if (decide && head_act == HEAD_ACCEPT) begin
+        recv_enc_q <= head_enc;
+        if (head_enc) begin
+          enc_state_q   <= ENC_LOAD;
+          enc_slot_q    <= frm_slot_i;
+          enc_status_q  <= ST_OK;
+          enc_lat_q     <= '0;
+          enc_lat_run_q <= 1'b0;
+        end
+      end
+
+      if (frm_last_i && recv_enc_q) begin
+        enc_lat_q     <= '0;
+        enc_lat_run_q <= 1'b1;
+      end
+
+      if (frm_done_valid_i && !frm_done_i.dropped && recv_enc_q && enc_state_q == ENC_LOAD) begin
+        if (frm_done_i.len_err) begin
+          enc_state_q   <= ENC_FINISH;
+          enc_status_q  <= ST_FRAME_LENGTH;
+          enc_lat_q     <= '0;
+          enc_lat_run_q <= 1'b0;
+        end else begin
+          enc_state_q <= ENC_BUSY;
+        end
+      end
+
+      if (out_fire && out_cmd_q.enc) begin
+        enc_state_q <= ENC_OUTPUT;
+      end
+
+      if (out_done_valid_i && out_done_i.slot[SLOT_W-1] && enc_state_q == ENC_OUTPUT) begin
+        enc_state_q   <= ENC_FINISH;
+        enc_lat_run_q <= 1'b0;
+      end
+
+      if (push_enc) begin
+        enc_state_q <= ENC_FREE;
       end
     end
   end
@@ -611,6 +752,7 @@ module erw_jobq_table
       for (int c = 0; c < NUM_CTX; c++) begin
         if (ctx_state_q[c] != CTX_FREE && ctx_slot_q[c] == SLOT_W'(s)) holders++;
       end
+      if (enc_state_q != ENC_FREE && enc_slot_q == SLOT_W'(s)) holders++;
       if (holders != int'(job_state_q[s] == JOB_BOUND)) job_one_place = 1'b0;
     end
   end
@@ -626,14 +768,18 @@ module erw_jobq_table
   `ERW_ASSERT(a_push_ready, push_valid_o |-> push_ready_i)
   `ERW_ASSERT(a_push_live, push_valid_o |-> job_state_q[push_slot] inside {JOB_WAIT, JOB_BOUND})
   `ERW_ASSERT(a_frm_done_loading,
-              frm_done_valid_i && !frm_done_i.dropped |-> ctx_state_q[frm_done_i.ctx] == CTX_LOAD)
+              frm_done_valid_i && !frm_done_i.dropped |->
+              (recv_enc_q ? enc_state_q == ENC_LOAD : ctx_state_q[frm_done_i.ctx] == CTX_LOAD))
   `ERW_ASSERT(a_dec_done_decoding, dec_done_valid_i |-> ctx_state_q[dec_done_i.ctx] == CTX_DECODE)
-  `ERW_ASSERT(a_out_done_output, out_done_valid_i |-> ctx_state_q[out_done_i.ctx] == CTX_OUTPUT)
+  `ERW_ASSERT(a_out_done_output, out_done_valid_i |->
+              (out_done_i.slot[SLOT_W-1] ? enc_state_q == ENC_OUTPUT :
+                                           ctx_state_q[out_done_i.ctx] == CTX_OUTPUT))
   `ERW_ASSERT_HANDSHAKE(a_head_stable, frm_head_valid_i, frm_act_valid_o, {frm_slot_i, frm_seq_i})
   `ERW_ASSERT_HANDSHAKE(a_out_cmd_stable, out_cmd_valid_o, out_cmd_ready_i, out_cmd_o)
   `ERW_ASSERT_HANDSHAKE(a_dec_cmd_stable, dec_cmd_valid_o, dec_cmd_ready_i, dec_cmd_o)
   `ERW_ASSERT(a_dec_done_slot, dec_done_valid_i |-> dec_done_i.slot == ctx_slot_q[dec_done_i.ctx])
-  `ERW_ASSERT(a_out_done_slot, out_done_valid_i |-> out_done_i.slot == ctx_slot_q[out_done_i.ctx])
+  `ERW_ASSERT(a_out_done_slot, out_done_valid_i |->
+              out_done_i.slot == (out_done_i.slot[SLOT_W-1] ? enc_slot_q : ctx_slot_q[out_done_i.ctx]))
   `ERW_ASSERT(a_act_on_head, frm_act_valid_o |-> frm_head_valid_i)
 `endif
 

@@ -127,6 +127,7 @@ module jobq_formal
     .evt_o            (evt),
     .code_valid_i     (code_valid_i),
     .code_hdr_i       (code_hdr_i),
+    .code_enc_ok_i    ('0),
     .code_lock_o      (code_lock),
     .frm_head_valid_i (frm_head_valid_i),
     .frm_slot_i       (frm_slot_i),
@@ -145,7 +146,8 @@ module jobq_formal
     .out_cmd_ready_i  (out_cmd_ready_i),
     .out_cmd_o        (out_cmd),
     .out_done_valid_i (out_done_valid_i),
-    .out_done_i       (out_done_i)
+    .out_done_i       (out_done_i),
+    .enc_ready_i      (1'b0)
   );
 
   // ===========================================================================

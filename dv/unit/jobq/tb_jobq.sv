@@ -120,6 +120,7 @@ module tb;
     .evt_o            (evt),
     .code_valid_i     (code_valid),
     .code_hdr_i       (code_hdr),
+    .code_enc_ok_i    ('0),
     .code_lock_o      (code_lock),
     .frm_head_valid_i (frm_head_valid),
     .frm_slot_i       (frm_slot),
@@ -138,7 +139,8 @@ module tb;
     .out_cmd_ready_i  (out_cmd_ready),
     .out_cmd_o        (out_cmd),
     .out_done_valid_i (out_done_valid),
-    .out_done_i       (out_done)
+    .out_done_i       (out_done),
+    .enc_ready_i      (1'b0)
   );
 
   // ===========================================================================
