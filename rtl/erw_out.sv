@@ -25,7 +25,12 @@ module erw_out
   input  logic                        m_axis_tready_i,
   output logic [OUT_DATA_W-1:0]       m_axis_tdata_o,
   output logic [TUSER_W-1:0]          m_axis_tuser_o,
-  output logic                        m_axis_tlast_o
+  output logic                        m_axis_tlast_o,
+
+  input  logic                        enc_valid_i,
+  output logic                        enc_ready_o,
+  input  logic [OUT_DATA_W-1:0]       enc_data_i,
+  input  logic                        enc_last_i
 );
 
   localparam int BEAT_SYMS = OUT_DATA_W / GF4_W;
@@ -37,11 +42,12 @@ module erw_out
   localparam int FPTR_W    = $clog2(FIFO_D);
   localparam int FCNT_W    = FPTR_W + 1;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     OS_INIT,
     OS_IDLE,
     OS_SETUP,
-    OS_RUN
+    OS_RUN,
+    OS_ENC
   } state_e;
 
   typedef struct packed {
@@ -63,6 +69,7 @@ module erw_out
   logic [K_W-1:0]    k_read_q;
   logic [COL_W-1:0]  bank_q;
   logic              last_sent;
+  logic              enc_sent;
   logic              done_valid_q;
   logic [FCNT_W-1:0] fifo_cnt_q;
 
@@ -80,11 +87,11 @@ module erw_out
       slot_q       <= '0;
       seq_q        <= '0;
     end else begin
-      done_valid_q <= last_sent;
+      done_valid_q <= last_sent || enc_sent;
       unique case (state_q)
         OS_IDLE: begin
           if (cmd_take) begin
-            state_q <= OS_SETUP;
+            state_q <= (HAS_ENC && out_cmd_i.enc) ? OS_ENC : OS_SETUP;
             ctx_q   <= out_cmd_i.ctx;
             slot_q  <= out_cmd_i.slot;
             seq_q   <= out_cmd_i.seq;
@@ -92,6 +99,11 @@ module erw_out
         end
         OS_INIT:  state_q <= OS_IDLE;
         OS_SETUP: state_q <= OS_RUN;
+        OS_ENC: begin
+          if (enc_sent) begin
+            state_q <= OS_IDLE;
+          end
+        end
         default: begin
           if (last_sent) begin
             state_q <= OS_IDLE;
@@ -224,7 +236,7 @@ module erw_out
   logic               pop;
   beat_t              head;
 
-  assign pop  = m_axis_tvalid_o && m_axis_tready_i;
+  assign pop  = fifo_cnt_q != '0 && m_axis_tready_i;
   assign head = fifo_q[fifo_rd_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -246,10 +258,13 @@ module erw_out
     end
   end
 
+  // An encode job streams its own packed codeword while the FIFO is empty
   assign last_sent       = pop && head.last;
-  assign m_axis_tvalid_o = fifo_cnt_q != '0;
-  assign m_axis_tdata_o  = head.data;
-  assign m_axis_tlast_o  = head.last;
+  assign enc_sent        = state_q == OS_ENC && enc_valid_i && m_axis_tready_i && enc_last_i;
+  assign enc_ready_o     = state_q == OS_ENC && m_axis_tready_i;
+  assign m_axis_tvalid_o = state_q == OS_ENC ? enc_valid_i : fifo_cnt_q != '0;
+  assign m_axis_tdata_o  = state_q == OS_ENC ? enc_data_i : head.data;
+  assign m_axis_tlast_o  = state_q == OS_ENC ? enc_last_i : head.last;
   assign m_axis_tuser_o  = {seq_q, slot_q};
 
   // ===========================================================================
@@ -261,5 +276,6 @@ module erw_out
   `ERW_ASSERT_FIFO(a_out_fifo, emit, pop, fifo_cnt_q == FCNT_W'(FIFO_D), fifo_cnt_q == '0)
   `ERW_ASSERT(a_out_acc_room, acc_cnt_d <= ACNT_W'(ACC_SYMS))
   `ERW_ASSERT(a_out_cmd_idle, out_done_valid_o |-> state_q == OS_IDLE)
+  `ERW_ASSERT(a_out_enc_alone, state_q == OS_ENC |-> fifo_cnt_q == '0)
 
 endmodule

@@ -40,7 +40,11 @@ module fv_out
     .m_axis_tready_i  (m_axis_tready_i),
     .m_axis_tdata_o   (tdata),
     .m_axis_tuser_o   (tuser),
-    .m_axis_tlast_o   (tlast)
+    .m_axis_tlast_o   (tlast),
+    .enc_valid_i      (1'b0),
+    .enc_ready_o      (),
+    .enc_data_i       ('0),
+    .enc_last_i       (1'b0)
   );
 
   // ===========================================================================
