@@ -18,4 +18,6 @@ rtl/erw_c2v.sv
 rtl/erw_cnu.sv
 rtl/erw_sched.sv
 rtl/erw_out.sv
+rtl/erw_enc_pack.sv
+rtl/erw_enc.sv
 rtl/erw_top.sv

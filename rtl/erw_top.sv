@@ -127,6 +127,28 @@ module erw_top
   logic [ROW_W-1:0]              row_rd_row;
   code_row_t                     row_rd_data;
 
+  logic [NUM_CODES-1:0]          code_enc_ok;
+  logic                          ct_row_valid;
+  logic [CODE_W-1:0]             ct_row_code;
+  logic [ROW_W-1:0]              ct_row_row;
+  logic                          enc_row_valid;
+  logic                          enc_row_ready;
+  logic [CODE_W-1:0]             enc_row_code;
+  logic [ROW_W-1:0]              enc_row_row;
+
+  logic                          enc_start;
+  logic                          enc_in_valid;
+  logic                          enc_in_ready;
+  logic [LLR_DATA_W-1:0]         enc_in_data;
+  logic                          enc_in_last;
+  logic                          enc_frame_done;
+  logic                          enc_frame_len_err;
+  logic                          enc_ready;
+  logic                          enc_out_valid;
+  logic                          enc_out_ready;
+  logic [OUT_DATA_W-1:0]         enc_out_data;
+  logic                          enc_out_last;
+
   logic                          frm_head_valid;
   logic [SLOT_W-1:0]             frm_slot;
   logic [SEQ_W-1:0]              frm_seq;
@@ -226,12 +248,19 @@ module erw_top
     .lock_i         (code_lock),
     .valid_o        (code_valid),
     .hdr_o          (code_hdr),
-    .row_rd_valid_i (row_rd_valid),
+    .enc_ok_o       (code_enc_ok),
+    .row_rd_valid_i (ct_row_valid),
     .row_rd_ready_o (row_rd_ready),
-    .row_rd_code_i  (row_rd_code),
-    .row_rd_row_i   (row_rd_row),
+    .row_rd_code_i  (ct_row_code),
+    .row_rd_row_i   (ct_row_row),
     .row_rd_data_o  (row_rd_data)
   );
+
+  // The scheduler owns the row port and the encoder reads in its idle cycles
+  assign ct_row_valid  = row_rd_valid || enc_row_valid;
+  assign ct_row_code   = row_rd_valid ? row_rd_code : enc_row_code;
+  assign ct_row_row    = row_rd_valid ? row_rd_row : enc_row_row;
+  assign enc_row_ready = row_rd_ready && !row_rd_valid;
 
   // ===========================================================================
   // Jobs
@@ -278,6 +307,7 @@ module erw_top
     .evt_o            (jobq_evt),
     .code_valid_i     (code_valid),
     .code_hdr_i       (code_hdr),
+    .code_enc_ok_i    (code_enc_ok),
     .code_lock_o      (code_lock),
     .frm_head_valid_i (frm_head_valid),
     .frm_slot_i       (frm_slot),
@@ -296,7 +326,8 @@ module erw_top
     .out_cmd_ready_i  (out_cmd_ready),
     .out_cmd_o        (out_cmd),
     .out_done_valid_i (out_done_valid),
-    .out_done_i       (out_done)
+    .out_done_i       (out_done),
+    .enc_ready_i      (enc_ready)
   );
 
   // ===========================================================================
@@ -329,7 +360,14 @@ module erw_top
     .lr_ctx_o         (lr_ctx),
     .lr_bank_o        (lr_bank),
     .lr_word_o        (lr_word),
-    .lr_data_i        (lr_data)
+    .lr_data_i        (lr_data),
+    .enc_start_o      (enc_start),
+    .enc_valid_o      (enc_in_valid),
+    .enc_ready_i      (enc_in_ready),
+    .enc_data_o       (enc_in_data),
+    .enc_last_o       (enc_in_last),
+    .enc_done_i       (enc_frame_done),
+    .enc_len_err_i    (enc_frame_len_err)
   );
 
   // ===========================================================================
@@ -425,8 +463,76 @@ module erw_top
     .m_axis_tready_i  (m_axis_tready_i),
     .m_axis_tdata_o   (m_axis_tdata_o),
     .m_axis_tuser_o   (m_axis_tuser_o),
-    .m_axis_tlast_o   (m_axis_tlast_o)
+    .m_axis_tlast_o   (m_axis_tlast_o),
+    .enc_valid_i      (enc_out_valid),
+    .enc_ready_o      (enc_out_ready),
+    .enc_data_i       (enc_out_data),
+    .enc_last_i       (enc_out_last)
   );
+
+  // ===========================================================================
+  // Encoder
+  // ===========================================================================
+
+  if (HAS_ENC) begin : g_enc
+    logic enc_idle;
+    logic enc_done;
+
+    erw_enc u_enc (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .start_valid_i   (enc_start),
+      .start_code_i    (frm_act.code),
+      .start_hdr_i     (frm_act.hdr),
+      .start_s_i       (frm_act.s[POS_W:0]),
+      .idle_o          (enc_idle),
+      .in_valid_i      (enc_in_valid),
+      .in_ready_o      (enc_in_ready),
+      .in_data_i       (enc_in_data),
+      .in_last_i       (enc_in_last),
+      .frame_done_o    (enc_frame_done),
+      .frame_len_err_o (enc_frame_len_err),
+      .row_rd_valid_o  (enc_row_valid),
+      .row_rd_ready_i  (enc_row_ready),
+      .row_rd_code_o   (enc_row_code),
+      .row_rd_row_o    (enc_row_row),
+      .row_rd_data_i   (row_rd_data),
+      .ready_o         (enc_ready),
+      .out_valid_o     (enc_out_valid),
+      .out_ready_i     (enc_out_ready),
+      .out_data_o      (enc_out_data),
+      .out_last_o      (enc_out_last),
+      .done_o          (enc_done)
+    );
+
+`ifndef SYNTHESIS
+    a_enc_start_idle : assert property (@(posedge clk_i) disable iff (!rst_n)
+                                        enc_start |-> enc_idle)
+      else $error("%m: encoder started while busy");
+    a_enc_done_sent : assert property (@(posedge clk_i) disable iff (!rst_n)
+                                       enc_done |-> enc_out_ready)
+      else $error("%m: encoder done without its last beat");
+`else
+    logic unused_enc_status;
+    assign unused_enc_status = enc_idle ^ enc_done;
+`endif
+  end else begin : g_no_enc
+    assign enc_in_ready      = 1'b0;
+    assign enc_frame_done    = 1'b0;
+    assign enc_frame_len_err = 1'b0;
+    assign enc_row_valid     = 1'b0;
+    assign enc_row_code      = '0;
+    assign enc_row_row       = '0;
+    assign enc_ready         = 1'b0;
+    assign enc_out_valid     = 1'b0;
+    assign enc_out_data      = '0;
+    assign enc_out_last      = 1'b0;
+
+    // Encode frames never reach the encoder side of intake in this build
+    logic unused_enc;
+    assign unused_enc = ^{enc_start, enc_in_valid, enc_in_data, enc_in_last, enc_row_ready,
+                          enc_out_ready};
+  end
 
   // ===========================================================================
   // Interface assertions
