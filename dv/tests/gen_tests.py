@@ -14,7 +14,8 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(HERE, ".."))
 
 from model.block import (DEFAULT_BUILD, DESC_INVALID, MIN_BUILD, OK, DECODE_FAIL,  # noqa: E402
-                         Descriptor, frame_beats, run_job)
+                         Completion, Descriptor, JobResult, descriptor_refusal, frame_beats,
+                         output_beats, run_job)
 from model.channel import COST_SCALE, make_frame  # noqa: E402
 from model.checknode import Stats  # noqa: E402
 from model.code import Code  # noqa: E402
@@ -147,6 +148,35 @@ class Stim:
                      f"{int(desc.et_disable)}: status {cpl.status} iters {cpl.iters} {note}")
         self.post(desc, ring)
         self.frame(desc, frame, code.q if code else 4)
+        self.expect(result)
+        self.results.append(result)
+        return result
+
+    def encode_job(self, desc, info, ring=1, note=""):
+        """Encode job: information bits in, the transmitted codeword out."""
+        code, valid = self.codes.get(desc.code, (None, False))
+        width = {4: 2, 32: 5}[code.q]
+        value = 0
+        for i, sym in enumerate(info):
+            value |= sym << (width * i)
+        count = -(-len(info) * width // 512)
+        beats = [(value >> (512 * i)) & ((1 << 512) - 1) for i in range(count)]
+        refused = descriptor_refusal(desc, code, valid, self.build) is not None
+        if refused or not code.is_staircase():
+            result = JobResult(Completion(desc.tag, DESC_INVALID, desc.slot, desc.seq), [])
+        else:
+            word = code.encode(list(info) + [0] * desc.s)
+            if not code.galois_check(word):
+                raise AssertionError("encoded word fails H")
+            sent = word[:code.km - desc.s] + word[code.km:]
+            result = JobResult(Completion(desc.tag, OK, desc.slot, desc.seq),
+                               output_beats(code.q, sent))
+        self.comment(f"encode job {desc.tag:08X} slot {desc.slot} code {desc.code} S {desc.s}: "
+                     f"status {result.completion.status} {note}")
+        self.post(desc, ring)
+        self.cmd("frame", f"{desc.tuser:02X}", f"{len(beats):X}")
+        for i, beat in enumerate(beats):
+            self.cmd(int(i == len(beats) - 1), f"{beat:0128X}")
         self.expect(result)
         self.results.append(result)
         return result
@@ -457,6 +487,30 @@ def test_desc_invalid(stim):
     stim.check_counters()
 
 
+def test_encode_smoke(stim):
+    small = load_code("gf4_z16_mb2")
+    team4 = load_code("gf4_n3888")
+    codes = {0: small, 1: team4}
+    if stim.build.has_gf32:
+        codes[2] = load_code("gf32_n928")
+    stim.setup(codes)
+    rng = random.Random(61)
+    jobs = [(1, 0, 8), (0, 5, 9)]
+    if stim.build.has_gf32:
+        jobs.append((2, 91, 10))
+    for i, (entry, s, slot) in enumerate(jobs):
+        code = codes[entry]
+        desc = Descriptor(tag=0xE0000001 + i, slot=slot, seq=i, code=entry, encode=True, s=s,
+                          e=1)
+        stim.encode_job(desc, [rng.randrange(code.q) for _ in range(code.km - s)])
+    desc = Descriptor(tag=0xE0000010, slot=0, seq=3, code=0, e=small.n, nc=1, cap=10)
+    frame = make_frame(small, codeword(small, rng), desc.e, 0, 0, 0)
+    stim.job(desc, frame, note="decode beside the encodes")
+    desc = Descriptor(tag=0xE0000011, slot=11, seq=4, code=1, encode=True, s=100, e=1)
+    stim.encode_job(desc, [rng.randrange(4) for _ in range(team4.km - 100)])
+    stim.check_counters()
+
+
 TESTS = {
     "smoke": test_smoke,
     "gf4_snr": test_gf4_snr,
@@ -470,6 +524,7 @@ TESTS = {
     "throughput": test_throughput,
     "random": test_random,
     "desc_invalid": test_desc_invalid,
+    "encode_smoke": test_encode_smoke,
 }
 
 # Written only on request, because the decoder datapath is GF(4) for now
