@@ -130,25 +130,25 @@ module erw_enc
   // Job state
   // ===========================================================================
 
-  state_e            state_q;
-  logic [CODE_W-1:0] code_q;
-  logic              q32_q;
-  logic [Z_W-1:0]    z_q;
-  logic [NB_W-1:0]   info_cols_q;
-  logic [ROW_W-1:0]  mb_q;
-  logic [K_W-1:0]    s_q;
-  logic [K_W-1:0]    k_q;
+  state_e             state_q;
+  logic [CODE_W-1:0]  code_q;
+  logic               q32_q;
+  logic [Z_W-1:0]     z_q;
+  logic [NB_W-1:0]    info_cols_q;
+  logic [ROW_W-1:0]   mb_q;
+  logic [K_W-1:0]     s_q;
+  logic [K_W-1:0]     k_q;
   logic [SHIFT_W-1:0] zw_q;
-  col_t              zw_mask_q;
+  col_t               zw_mask_q;
   logic [PTR_W-1:0]   tail_q;
   logic [IBEAT_W-1:0] beats_q;
 
-  logic              run_done;
-  logic              solve_done;
-  logic              len_err;
-  logic              frame_ok;
-  logic              drain_end;
-  logic              out_end;
+  logic run_done;
+  logic solve_done;
+  logic len_err;
+  logic frame_ok;
+  logic drain_end;
+  logic out_end;
 
   logic [KBITS_W-1:0] kbits;
 
@@ -225,18 +225,18 @@ module erw_enc
   // ===========================================================================
 
   logic [1:0][BEAT_BITS-1:0] slot_q;
-  logic [1:0]             slot_valid_q;
-  logic [PTR_W-1:0]       ptr_q;
-  logic [IBEAT_W-1:0]     beat_count_q;
-  logic                   in_done_q;
-  logic                   in_open_q;
+  logic [1:0]                slot_valid_q;
+  logic [PTR_W-1:0]          ptr_q;
+  logic [IBEAT_W-1:0]        beat_count_q;
+  logic                      in_done_q;
+  logic                      in_open_q;
 
   logic                   beat;
   logic                   beat_last_exp;
   logic                   take;
   logic                   col_avail;
   logic [PTR_W:0]         ptr_next;
-  logic [2*BEAT_BITS-1:0]    window;
+  logic [2*BEAT_BITS-1:0] window;
   col_t                   col_bits;
 
   assign in_ready_o = (state_q == ST_RUN && in_open_q && !(&slot_valid_q)) ||
@@ -316,21 +316,21 @@ module erw_enc
   // before it. The offset a of row l turns the staircase into
   // q_l = w_l + g_l q_(l-1), where p_l is q_l rotated back by a_l, so the
   // solve needs no rotation.
-  code_row_t [MAX_ROWS-1:0]    rows_q;
-  logic [ROW_W-1:0]            req_row_q;
-  logic                        rsp_valid_q;
-  logic [ROW_W-1:0]            rsp_row_q;
-  logic [Z_W-1:0]              b_q     [MAX_ROWS];
-  logic [Z_W-1:0]              fix_q   [MAX_ROWS];
-  logic [GF_W-1:0]             hinv_q  [MAX_ROWS];
-  mat_t                        gmat_q  [MAX_ROWS];
-  logic                        prep_done_q;
+  code_row_t [MAX_ROWS-1:0] rows_q;
+  logic [ROW_W-1:0]         req_row_q;
+  logic                     rsp_valid_q;
+  logic [ROW_W-1:0]         rsp_row_q;
+  logic [Z_W-1:0]           b_q     [MAX_ROWS];
+  logic [Z_W-1:0]           fix_q   [MAX_ROWS];
+  logic [GF_W-1:0]          hinv_q  [MAX_ROWS];
+  mat_t                     gmat_q  [MAX_ROWS];
+  logic                     prep_done_q;
 
-  logic                        row_fire;
-  code_blk_t                   own_blk;
-  code_blk_t                   prev_blk;
-  logic                        unused_present;
-  logic [COL_W-1:0]            own_col;
+  logic             row_fire;
+  code_blk_t        own_blk;
+  code_blk_t        prev_blk;
+  logic             unused_present;
+  logic [COL_W-1:0] own_col;
 
   assign row_rd_valid_o = state_q == ST_RUN && req_row_q != mb_q;
   assign row_rd_code_o  = code_q;
@@ -344,22 +344,22 @@ module erw_enc
   // Parity blocks of an encodable entry are present by the commit rules
   assign unused_present = own_blk.present ^ prev_blk.present;
 
-  logic                   l1_valid_q;
-  logic [ROW_W-1:0]       l1_row_q;
-  logic [Z_W-1:0]         l1_own_shift_q;
-  logic [GF_W-1:0]        l1_own_coef_q;
-  logic [Z_W-1:0]         l1_prev_shift_q;
-  logic [GF_W-1:0]        l1_prev_coef_q;
-  logic                   l2_valid_q;
-  logic [ROW_W-1:0]       l2_row_q;
-  logic [Z_W-1:0]         l2_a_q;
-  logic [Z_W-1:0]         l2_s_q;
-  logic [GF_W-1:0]        l2_hinv_q;
-  logic [GF_W-1:0]        l2_hprev_q;
-  logic                   l3_valid_q;
-  logic [ROW_W-1:0]       l3_row_q;
-  logic [GF_W-1:0]        l3_g_q;
-  logic [Z_W-1:0]         a_last;
+  logic             l1_valid_q;
+  logic [ROW_W-1:0] l1_row_q;
+  logic [Z_W-1:0]   l1_own_shift_q;
+  logic [GF_W-1:0]  l1_own_coef_q;
+  logic [Z_W-1:0]   l1_prev_shift_q;
+  logic [GF_W-1:0]  l1_prev_coef_q;
+  logic             l2_valid_q;
+  logic [ROW_W-1:0] l2_row_q;
+  logic [Z_W-1:0]   l2_a_q;
+  logic [Z_W-1:0]   l2_s_q;
+  logic [GF_W-1:0]  l2_hinv_q;
+  logic [GF_W-1:0]  l2_hprev_q;
+  logic             l3_valid_q;
+  logic [ROW_W-1:0] l3_row_q;
+  logic [GF_W-1:0]  l3_g_q;
+  logic [Z_W-1:0]   a_last;
 
   assign a_last = l2_a_q;
 
@@ -430,19 +430,19 @@ module erw_enc
   // Every block (row l, column j) of the information part takes one issue,
   // present or not, column by column. The solve phase reuses the pipeline to
   // rotate each parity block back into place.
-  col_t              col_q;
-  logic              col_valid_q;
-  logic [NB_W-1:0]   take_count_q;
-  logic [NB_W-1:0]   issue_col_q;
-  logic [ROW_W-1:0]  issue_row_q;
-  logic [K_W-1:0]    remain_q;
+  col_t             col_q;
+  logic             col_valid_q;
+  logic [NB_W-1:0]  take_count_q;
+  logic [NB_W-1:0]  issue_col_q;
+  logic [ROW_W-1:0] issue_row_q;
+  logic [K_W-1:0]   remain_q;
 
-  logic              issue;
-  logic              issue_last;
-  logic              fix_issue;
-  logic [ROW_W-1:0]  fix_row;
-  logic [Z_W-1:0]    limit;
-  col_t              col_mask;
+  logic             issue;
+  logic             issue_last;
+  logic             fix_issue;
+  logic [ROW_W-1:0] fix_row;
+  logic [Z_W-1:0]   limit;
+  col_t             col_mask;
 
   assign issue      = state_q == ST_RUN && col_valid_q && prep_done_q;
   assign issue_last = issue && issue_row_q + ROW_W'(1) == mb_q;
@@ -523,11 +523,11 @@ module erw_enc
   mat_t               p1_mat_q;
   col_t               p1_data_q;
 
-  code_blk_t          blk;
-  logic [Z_W-1:0]     turn;
-  logic [GF_W-1:0]    coef;
-  col_t               issue_data;
-  logic               issue_any;
+  code_blk_t       blk;
+  logic [Z_W-1:0]  turn;
+  logic [GF_W-1:0] coef;
+  col_t            issue_data;
+  logic            issue_any;
 
   // Term of block (l, j) with shift s and coefficient h is
   // h / h_l times column j rotated by s + b_l
@@ -625,7 +625,7 @@ module erw_enc
   logic                    store_en;
   logic                    store_we;
   logic [STORE_ADDR_W-1:0] store_addr;
-  logic [BEAT_BITS-1:0]       store_rdata;
+  logic [BEAT_BITS-1:0]    store_rdata;
   logic [IBEAT_W-1:0]      read_count_q;
   logic                    read_pend_q;
   logic                    read_held_q;
@@ -657,7 +657,7 @@ module erw_enc
   logic                     chunk_push;
   logic                     chunk_info;
   logic                     chunk_last;
-  logic [BEAT_BITS-1:0]        chunk_data;
+  logic [BEAT_BITS-1:0]     chunk_data;
   logic [CHUNK_LEN_W-1:0]   chunk_len;
   logic [ROW_W-1:0]         parity_row;
   logic [PTR_W-1:0]         tail_bits;

@@ -33,11 +33,11 @@ module erw_enc_pack
   // Bit accumulator
   // ===========================================================================
 
-  logic [ACC_W-1:0]   acc_q;
-  logic [CNT_W-1:0]   count_q;
-  logic               ended_q;
-  logic               out_valid_q;
-  logic               out_last_q;
+  logic [ACC_W-1:0]      acc_q;
+  logic [CNT_W-1:0]      count_q;
+  logic                  ended_q;
+  logic                  out_valid_q;
+  logic                  out_last_q;
   logic [OUT_DATA_W-1:0] out_data_q;
 
   logic               pop;
