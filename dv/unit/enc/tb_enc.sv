@@ -157,6 +157,7 @@ module tb_enc;
   int  got_frame;
   int  got_len_err;
   bit  collecting;
+  bit  abort_frame;
 
   initial begin
     cycle = 0;
@@ -254,7 +255,7 @@ module tb_enc;
   end
 
   task automatic send_frame(input int beats, input int last_at);
-    for (int b = 0; b < beats; b++) begin
+    for (int b = 0; b < beats && !abort_frame; b++) begin
       while ($urandom_range(99) < gap_pct) begin
         in_valid <= 1'b0;
         @(posedge clk_i);
@@ -263,7 +264,7 @@ module tb_enc;
       in_data  <= b < num_in ? in_beats[b] : {16{$urandom()}};
       in_last  <= b == last_at;
       @(posedge clk_i);
-      while (!in_ready) @(posedge clk_i);
+      while (!in_ready && !abort_frame) @(posedge clk_i);
     end
     in_valid <= 1'b0;
     in_last  <= 1'b0;
@@ -323,6 +324,39 @@ module tb_enc;
     if (!enc_idle) fail($sformatf("case %0d: encoder not idle after the job", index));
   endtask
 
+  // Reset in the middle of a job: every output is quiet in reset, and the
+  // encoder is idle in the first cycle after it
+  task automatic reset_mid_job(input int entry, input int delay);
+    load_code(entry);
+    while (!enc_idle) @(posedge clk_i);
+    start_valid <= 1'b1;
+    start_code  <= CODE_W'(entry);
+    start_hdr   <= ct_hdr[entry];
+    start_s     <= (POS_W + 1)'(s);
+    @(posedge clk_i);
+    start_valid <= 1'b0;
+    abort_frame = 1'b0;
+    fork
+      send_frame(num_in, num_in - 1);
+    join_none
+    repeat (delay) @(posedge clk_i);
+    abort_frame = 1'b1;
+    @(posedge clk_i);
+    $display("reset after %0d cycles of a job, state %0d", delay, dut.state_q);
+    in_valid <= 1'b0;
+    rst_ni   <= 1'b0;
+    repeat (3) begin
+      @(posedge clk_i);
+      if (out_valid || in_ready || row_valid || frame_done) fail("encoder active in reset");
+    end
+    rst_ni <= 1'b1;
+    abort_frame = 1'b0;
+    @(posedge clk_i);
+    #1;
+    if (!enc_idle || out_valid || in_ready) fail("encoder not idle after reset");
+    repeat (2) @(posedge clk_i);
+  endtask
+
   initial begin
     string vec_dir;
     int    fd;
@@ -342,6 +376,7 @@ module tb_enc;
     in_data      = '0;
     in_last      = 1'b0;
     collecting   = 1'b0;
+    abort_frame  = 1'b0;
     steal_pct    = 0;
     gap_pct      = 0;
     ready_mode   = ReadyAlways;
@@ -372,6 +407,11 @@ module tb_enc;
       begin
         int errors_before;
         errors_before = errors;
+        if (c % 10 == 7 && kind == KindEncode) begin
+          reset_mid_job(c % NUM_CODES, 6 + (nb - mb) * mb * (c % 4 + 1) / 4);
+        end else if (c % 10 == 3 && kind == KindEncode) begin
+          reset_mid_job(c % NUM_CODES, 12 + (nb - mb) * mb + 2 * mb);
+        end
         run_case(c, c % NUM_CODES);
         if (errors == errors_before) passed++;
       end
