@@ -610,7 +610,7 @@ module erw_jobq_table
       end
 
       // Reports on dropped frames carry no context and are ignored
-      if (frm_done_valid_i && !frm_done_i.dropped && !recv_enc_q &&
+      if (frm_done_valid_i && !frm_done_i.dropped && !frm_done_i.enc &&
           ctx_state_q[frm_done_i.ctx] == CTX_LOAD) begin
         if (frm_done_i.len_err) begin
           ctx_state_q[frm_done_i.ctx]   <= CTX_FINISH;
@@ -683,7 +683,7 @@ module erw_jobq_table
         enc_lat_run_q <= 1'b1;
       end
 
-      if (frm_done_valid_i && !frm_done_i.dropped && recv_enc_q && enc_state_q == ENC_LOAD) begin
+      if (frm_done_valid_i && !frm_done_i.dropped && frm_done_i.enc && enc_state_q == ENC_LOAD) begin
         if (frm_done_i.len_err) begin
           enc_state_q   <= ENC_FINISH;
           enc_status_q  <= ST_FRAME_LENGTH;
@@ -769,7 +769,7 @@ module erw_jobq_table
   `ERW_ASSERT(a_push_live, push_valid_o |-> job_state_q[push_slot] inside {JOB_WAIT, JOB_BOUND})
   `ERW_ASSERT(a_frm_done_loading,
               frm_done_valid_i && !frm_done_i.dropped |->
-              (recv_enc_q ? enc_state_q == ENC_LOAD : ctx_state_q[frm_done_i.ctx] == CTX_LOAD))
+              (frm_done_i.enc ? enc_state_q == ENC_LOAD : ctx_state_q[frm_done_i.ctx] == CTX_LOAD))
   `ERW_ASSERT(a_dec_done_decoding, dec_done_valid_i |-> ctx_state_q[dec_done_i.ctx] == CTX_DECODE)
   `ERW_ASSERT(a_out_done_output, out_done_valid_i |->
               (out_done_i.slot[SLOT_W-1] ? enc_state_q == ENC_OUTPUT :

@@ -202,10 +202,12 @@ module erw_llrin
       done_valid_q <= run_done || end_done || drop_done || (state_q == ST_ENC && enc_done_i);
       if (run_done || end_done || drop_done) begin
         done_q.ctx     <= ctx_q;
+        done_q.enc     <= 1'b0;
         done_q.dropped <= drop_done;
         done_q.len_err <= end_done;
       end else if (state_q == ST_ENC && enc_done_i) begin
         done_q.ctx     <= ctx_q;
+        done_q.enc     <= 1'b1;
         done_q.dropped <= 1'b0;
         done_q.len_err <= enc_len_err_i;
       end

@@ -366,6 +366,7 @@ package erw_pkg;
 
   typedef struct packed {
     logic              ctx;
+    logic              enc;
     logic              dropped;
     logic              len_err;
   } frm_done_t;
