@@ -230,7 +230,8 @@ module jobq_formal
       assume (frm_head_valid_i && frm_slot_i == head_slot_q && frm_seq_i == head_seq_q);
     end
     if (frm_done_valid_i) begin
-      assume (!frm_done_i.dropped && loading_q[frm_done_i.ctx]);
+      assume (!frm_done_i.dropped &&
+              (frm_done_i.enc ? u_dut.u_table.enc_state_q == 3'd1 : loading_q[frm_done_i.ctx]));
     end
   end
 
@@ -296,8 +297,10 @@ module jobq_formal
     inv_queue = u_dut.u_cpl.fifo_count_q <= 3'(Depth) &&
                 u_dut.u_cpl.fifo_wr_q == 2'(u_dut.u_cpl.fifo_rd_q + 2'(u_dut.u_cpl.fifo_count_q));
     inv_writer = u_dut.u_cpl.wr_state_q != 2'd3 && !u_dut.halted_q;
-    inv_queue &= !u_dut.u_table.out_cmd_valid_q ||
-                 u_dut.u_table.ctx_state_q[u_dut.u_table.out_cmd_q.ctx] == 3'd4;
+    inv_queue &= !u_dut.u_table.out_cmd_valid_q || (u_dut.u_table.out_cmd_q.enc ?
+                 u_dut.u_table.enc_state_q == 3'd2 :
+                 u_dut.u_table.ctx_state_q[u_dut.u_table.out_cmd_q.ctx] == 3'd4);
+    inv_queue &= u_dut.u_table.enc_state_q <= 3'd4;
     if (u_dut.u_cpl.wr_state_q == 2'd2 ||
         (u_dut.u_cpl.wr_state_q == 2'd1 && !u_dut.u_cpl.w_valid_q)) begin
       inv_writer &= wr_rec_q.slot == u_dut.u_cpl.rec_q.slot;
@@ -317,6 +320,7 @@ module jobq_formal
           in_ctx++;
         end
       end
+      if (u_dut.u_table.enc_state_q != 3'd0 && u_dut.u_table.enc_slot_q == 4'(s)) in_ctx++;
       for (int i = 0; i < Depth; i++) begin
         if (2'(i - u_dut.u_cpl.fifo_rd_q) < u_dut.u_cpl.fifo_count_q &&
             u_dut.u_cpl.fifo_q[i].slot == 4'(s)) begin
@@ -378,7 +382,7 @@ module jobq_formal
   logic                 accept;
   logic                 dec_fire;
 
-  assign accept   = frm_act_valid && frm_act.act == FRM_ACCEPT;
+  assign accept   = frm_act_valid && frm_act.act == FRM_ACCEPT && !frm_act.enc;
   assign dec_fire = dec_cmd_valid && dec_cmd_ready_i;
 
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_urgent
@@ -393,7 +397,7 @@ module jobq_formal
       loading_q <= '0;
       passed_q  <= '0;
     end else begin
-      if (frm_done_valid_i) begin
+      if (frm_done_valid_i && !frm_done_i.enc) begin
         loading_q[frm_done_i.ctx] <= 1'b0;
         loaded_q[frm_done_i.ctx]  <= !frm_done_i.len_err;
       end
