@@ -110,6 +110,7 @@ module tb;
     .lock_i         (lock),
     .valid_o        (code_valid),
     .hdr_o          (code_hdr),
+    .enc_ok_o       (),
     .row_rd_valid_i (row_valid),
     .row_rd_ready_o (row_ready),
     .row_rd_code_i  (row_code),
