@@ -621,9 +621,9 @@ at most, counted from the first beat of its frame to the acceptance of the
 last output beat. The first term is one cycle per block of the information
 part, present or absent. The team's GF(4) code (S = 0) takes at most 125
 cycles per codeword and the team's GF(32) code (S = 91) at most 141, which
-is 31 Gb/s and 14 Gb/s of information at 575 MHz. A
-frame waiting at the stream head for the encoder delays every frame behind
-it by up to the rest of T_enc, or longer under output backpressure.
+is 31 Gb/s and 14 Gb/s of information at 575 MHz. A frame waiting at the
+stream head for the encoder delays every frame behind it by up to the rest
+of T_enc, or longer under output backpressure.
 
 9. Errors
 =========
