@@ -74,6 +74,21 @@ package erw_pkg;
   localparam int LAT_W       = 32;
 
   // ===========================================================================
+  // HARQ processes
+  // ===========================================================================
+
+  // A row holds eight GF(4) symbols (one bank word) or one GF(32) symbol.
+  // Eight macros per process leave room for a read and a write of every row
+  // that both intake ports touch in a cycle.
+  localparam int NUM_PROC      = 8;
+  localparam int PROC_W        = 3;
+  localparam int HARQ_ROW_W    = 256;
+  localparam int HARQ_ROWS     = 1024;
+  localparam int HARQ_ROW_AW   = 10;
+  localparam int HARQ_MACROS   = 8;
+  localparam int HARQ_MACRO_AW = 7;
+
+  // ===========================================================================
   // Number formats
   // ===========================================================================
 
@@ -290,6 +305,8 @@ package erw_pkg;
   localparam logic [AXIL_ADDR_W-1:0] REG_IRQ_ENABLE    = 16'h0018;
   localparam logic [AXIL_ADDR_W-1:0] REG_ERR_INFO      = 16'h001C;
   localparam logic [AXIL_ADDR_W-1:0] REG_FATAL_INFO    = 16'h0020;
+  localparam logic [AXIL_ADDR_W-1:0] REG_HARQ_STATUS   = 16'h0024;
+  localparam logic [AXIL_ADDR_W-1:0] REG_HARQ_CLEAR    = 16'h0028;
   localparam logic [AXIL_ADDR_W-1:0] REG_RING_BASE     = 16'h0040;
   localparam int                     RING_STRIDE       = 'h0010;
   localparam logic [AXIL_ADDR_W-1:0] REG_CNT_FRAMES    = 16'h0080;
@@ -320,6 +337,7 @@ package erw_pkg;
     logic [RING_PTR_W-1:0]                  cpl_head;
     logic [NUM_RINGS:0]                     ring_reset;
     logic                                   fatal_clear;
+    logic [NUM_PROC-1:0]                    harq_clear;
   } csr_cfg_t;
 
   typedef struct packed {
@@ -330,6 +348,9 @@ package erw_pkg;
     logic [NUM_CTX-1:0]                     ctx_busy;
     logic [15:0]                            err_info;
     logic [7:0]                             fatal_info;
+    logic [NUM_PROC-1:0]                    slot_live;
+    logic [NUM_PROC-1:0]                    harq_valid;
+    logic [NUM_PROC-1:0]                    harq_ready;
   } jobq_stat_t;
 
   typedef struct packed {
