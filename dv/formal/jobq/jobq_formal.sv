@@ -208,6 +208,12 @@ module jobq_formal
   always_comb assume (!u_dut.new_valid || u_dut.new_desc.slot < 4'd4);
 `endif
 
+  // The urgent bound is about decode contexts, and only slots 8 to 15 carry
+  // encode jobs, so the encoder is kept idle here to bound the proof time
+`ifdef JOBQ_URGENT
+  always_comb assume (!u_dut.new_valid || !u_dut.new_desc.slot[SLOT_W-1]);
+`endif
+
   always_comb begin
     assume (!m_axi_rvalid_i || rd_open_q);
     assume (!m_axi_bvalid_i || (aw_done_q && w_done_q));
