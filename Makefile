@@ -80,6 +80,7 @@ include dv/unit/enc/enc.mk
 include dv/formal/interlock/interlock.mk
 include dv/formal/cnu_fill/fill.mk
 include dv/tb/tb.mk
+include dv/fer/fer.mk
 
 .PHONY: test-llrin formal-streams
 
@@ -102,9 +103,9 @@ TOP_TESTS  = $(foreach b,$(BUILDS),test-top-$(b) test-top-sim-$(b))
 
 .PRECIOUS: $(STIM_DIR)/%/.done
 
-$(STIM_DIR)/%/.done: dv/tests/gen_tests.py $(wildcard dv/model/*.py) | venv
+$(STIM_DIR)/%/.done: dv/tests/gen_tests.py dv/tests/gen_harq.py $(wildcard dv/model/*.py dv/fer/*.py) | venv
 	@mkdir -p $(STIM_DIR)/$*
-	$(VPY) dv/tests/gen_tests.py --out $(STIM_DIR)/$* --build $*
+	$(VPY) dv/tests/gen_tests.py --out $(STIM_DIR)/$* --build $* --jobs $(JOBS)
 	touch $@
 
 test-top-%: $(STIM_DIR)/%/.done
@@ -112,6 +113,22 @@ test-top-%: $(STIM_DIR)/%/.done
 
 test-top-sim-%: $(STIM_DIR)/%/.done
 	$(MAKE) --no-print-directory tb-list-sim TB=$* TB_STIMS="$(call TOP_STIMS,$*)"
+
+# =============================================================================
+# Top-level measurements, printed as MEASURE lines
+# =============================================================================
+
+MEASURE_CASES = latency throughput gf32_timing
+
+.PHONY: measure-top
+
+measure-top: $(STIM_DIR)/default/.done
+	$(MAKE) --no-print-directory tb-list TB=default \
+	  TB_STIMS="$(foreach c,$(MEASURE_CASES),$(STIM_DIR)/default/$(c).stim)"
+	@for name in $(MEASURE_CASES); do \
+	  grep "^MEASURE" $(BUILD)/tb/default/logs/$$name.log \
+	    || { echo "FAIL $$name: no MEASURE line"; exit 1; }; \
+	done
 
 # =============================================================================
 # Suites
