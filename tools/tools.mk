@@ -22,6 +22,7 @@ EQUIV          ?= eqcheck
 VERILATOR      ?= verilator
 SLANG          ?= slang
 SBY            ?= sby
+YOSYS          ?= yosys
 VERIBLE_FORMAT ?= verible-verilog-format
 
 TOOL_VERSIONS   = $(SYNTH) --version; $(SIM) --version 2>&1 | head -1; \
