@@ -77,6 +77,7 @@ include dv/unit/jobq/jobq.mk
 include dv/unit/sched/sched.mk
 include dv/formal/interlock/interlock.mk
 include dv/formal/cnu_fill/fill.mk
+include dv/formal/mutants/mutants.mk
 include dv/tb/tb.mk
 
 .PHONY: test-llrin formal-streams

@@ -155,6 +155,16 @@ def write_table(rows):
         writer.writerows(rows)
 
 
+def mutate(text, row):
+    # The first line that equals the row's old text exactly, or None
+    lines = text.splitlines(keepends=True)
+    hits = [i for i, line in enumerate(lines) if line.rstrip("\n") == row["old"]]
+    if not hits:
+        return None
+    lines[hits[0]] = row["new"] + "\n"
+    return "".join(lines)
+
+
 def run(args):
     rows = [r for r in read_table() if not args.units or r["unit"] in args.units.split(",")]
     if args.ids:
@@ -173,14 +183,12 @@ def run(args):
             dest.parent.mkdir(parents=True, exist_ok=True)
             shutil.copy2(ROOT / name, dest)
         target = copy / "rtl" / row["file"]
-        lines = target.read_text().splitlines(keepends=True)
-        hits = [i for i, line in enumerate(lines) if line.rstrip("\n") == row["old"]]
-        if not hits:
+        text = mutate(target.read_text(), row)
+        if text is None:
             print(f"mutant {row['id']}: line gone")
             broken += 1
             continue
-        lines[hits[0]] = row["new"] + "\n"
-        target.write_text("".join(lines))
+        target.write_text(text)
         lint = subprocess.run(["make", "-s", "lint-build"], cwd=copy, capture_output=True,
                               text=True)
         if lint.returncode != 0:
@@ -225,7 +233,7 @@ def run_parallel(args, rows):
                 running.remove(proc)
                 outputs.append(proc.stdout.read())
         time.sleep(1)
-    killed = survived = broken = known = 0
+    killed = survived = broken = known = proved = waived = 0
     listed = known_survivors()
     for text in outputs:
         for line in text.splitlines():
@@ -235,15 +243,29 @@ def run_parallel(args, rows):
                 lost = ("SURVIVED" in line) or ("time-out" in line)
                 ident = line.split()[1]
                 if lost and ident in listed:
-                    print(f"  KNOWN-FAIL mutant {ident}: {listed[ident]}")
-                    known += 1
+                    reason = listed[ident]
+                    if reason.startswith("waived"):
+                        print(f"  WAIVED mutant {ident}: {reason}")
+                        waived += 1
+                    elif "proved equivalent" in reason and proof_passed(ident):
+                        print(f"  EQUIVALENT mutant {ident}: {reason}")
+                        proved += 1
+                    else:
+                        print(f"  KNOWN-FAIL mutant {ident}: {reason}")
+                        known += 1
                 else:
                     survived += lost
                 broken += ("does not build" in line) or ("line gone" in line)
-    print(f"mutants: {killed} killed, {survived + known} survived ({known} listed as known), "
-          f"{broken} not built")
+    print(f"mutants: {killed} killed, {proved} proved equivalent, {waived} waived, "
+          f"{survived + known} survived ({known} listed as known), {broken} not built")
     print(f"mutants: {killed} passed, {survived} failed")
     return 1 if survived else 0
+
+
+def proof_passed(ident):
+    # A row counts as equivalent only once make mutant-proofs has passed it
+    status = ROOT / "build" / "mutant_proofs" / f"row{ident}" / "result"
+    return status.exists() and status.read_text().startswith("PASS")
 
 
 def known_survivors():

@@ -1,0 +1,175 @@
+#!/usr/bin/env python3
+# =============================================================================
+# prove.py : equivalence proof of one mutant row
+# =============================================================================
+
+import argparse
+import json
+import re
+import shutil
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[3]
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(ROOT / "dv" / "mutants"))
+import mutants  # noqa: E402
+
+# Row, miter, RTL files in read order, registers that may differ (the miter
+# holds their own lemmas), induction depth and cover depth
+ROWS = {
+    "10": ("miter_llrin", ["erw_pkg.sv", "erw_llrin_walk.sv", "erw_llrin_upd.sv",
+                           "erw_llrin_upd32.sv", "erw_llrin.sv"],
+           ["hold_valid_q", "count_q", "ring_tail_q", "ring_q", "u_upd.b_sym_q", "u_upd.c_sum_q",
+            "u_upd.c_min_q", "u_upd.ld_data_o", "g_upd32.u_upd32.b_sym_q",
+            "g_upd32.u_upd32.c_sum_q", "g_upd32.u_upd32.d_sum_q", "g_upd32.u_upd32.d_min_q",
+            "g_upd32.u_upd32.ld_data_o"], 1, 24),
+    "27": ("miter_out", ["erw_pkg.sv", "erw_out.sv"], ["ctx_q"], 1, 12),
+    "32": ("miter_cnu32_cfg", ["erw_pkg.sv", "erw_cnu32_cfg.sv"],
+           ["level_c1_q[7]", "row_c1_q[7]", "clamp_c1_q[7]", "we_c1_q"], 1, 12),
+}
+
+TIMEOUT = 1800
+
+FF_TYPES = {"$dff", "$dffe", "$sdff", "$sdffe", "$sdffce", "$ff"}
+ASYNC_TYPES = {"$adff", "$adffe", "$aldff", "$aldffe", "$dffsr", "$dffsre"}
+
+
+def fail(message):
+    print(f"mutant proof: {message}")
+    sys.exit(1)
+
+
+# =============================================================================
+# Sources: the RTL, the mutated copy and the miter
+# =============================================================================
+
+def stage(row, files, miter, src):
+    shutil.rmtree(src, ignore_errors=True)
+    (src / "rtl").mkdir(parents=True)
+    for path in list((ROOT / "rtl").glob("*.sv")) + list((ROOT / "rtl").glob("*.svh")):
+        shutil.copy2(path, src / "rtl" / path.name)
+    shutil.copy2(HERE / f"{miter}.sv", src / f"{miter}.sv")
+
+    text = mutants.mutate((ROOT / "rtl" / row["file"]).read_text(), row)
+    if text is None:
+        fail(f"row {row['id']}: line gone from {row['file']}")
+    module = Path(row["file"]).stem
+    text, count = re.subn(rf"^module {module}\b", f"module {module}_mutant", text, flags=re.M)
+    if count != 1:
+        fail(f"row {row['id']}: module {module} not found once in {row['file']}")
+    (src / "mutant").mkdir()
+    (src / "mutant" / f"{module}_mutant.sv").write_text(text)
+    if module + ".sv" not in files:
+        fail(f"row {row['id']}: {row['file']} is not read by {miter}")
+    return module
+
+
+# =============================================================================
+# Start state of the registers without reset
+# =============================================================================
+
+# Flip-flops without reset power up to any value, but to the same value in
+# both copies, so the miter assumes them equal in its first cycle. Every
+# other register is asserted equal in both copies, which makes the outputs
+# inductive; those that the mutant can change are left to the miter.
+def couple(module, files, src, yosys, differ):
+    reads = " ".join(f"rtl/{name}" for name in files)
+    script = (f"read_slang -D SYNTHESIS -I rtl {reads} --top {module}; "
+              f"proc; flatten; write_json couple.json")
+    proc = subprocess.run([yosys, "-q", "-p", script], cwd=src, capture_output=True, text=True)
+    if proc.returncode != 0:
+        fail(f"register list of {module}: {proc.stderr.strip()[-400:]}")
+    cells = json.loads((src / "couple.json").read_text())["modules"][module]["cells"]
+    unreset = []
+    matched = []
+    for name, cell in sorted(cells.items()):
+        kind = cell["type"]
+        if kind.startswith("$mem"):
+            fail(f"memory in {module}: {name}")
+        if kind not in FF_TYPES | ASYNC_TYPES:
+            continue
+        if not name.startswith("$driver$"):
+            fail(f"register of {module} without a signal name: {name}")
+        signal = name[len("$driver$"):]
+        # Locals of unnamed blocks are written before they are read and
+        # cannot be named from the miter, so they are left free
+        if "$" in signal:
+            continue
+        if kind in FF_TYPES:
+            unreset.append(signal)
+        if not any(signal == d or signal.startswith((d + "[", d + ".")) for d in differ):
+            matched.append(signal)
+    lines = [f"      assume (gold.{name} == mutant.{name});" for name in unreset]
+    (src / "couple.svh").write_text("\n".join(lines) + "\n")
+    lines = [f"    assert (gold.{name} == mutant.{name});" for name in matched]
+    (src / "match.svh").write_text("\n".join(lines) + "\n")
+    return len(unreset), len(matched)
+
+
+# =============================================================================
+# Proof and cover
+# =============================================================================
+
+def sby_file(miter, module, files, induction, depth):
+    reads = " ".join([f"rtl/{name}" for name in files] +
+                     [f"mutant/{module}_mutant.sv", f"{miter}.sv"])
+    copies = [f"rtl/{name} rtl/{name}" for name in files + ["erw_assert.svh"]]
+    copies += [f"mutant/{module}_mutant.sv mutant/{module}_mutant.sv",
+               f"{miter}.sv {miter}.sv", "couple.svh couple.svh", "match.svh match.svh"]
+    return "\n".join([
+        "[tasks]", "prove", "cover", "",
+        "[options]", "prove: mode prove", f"prove: depth {induction}", "cover: mode cover",
+        f"cover: depth {depth}", f"timeout {TIMEOUT}", "",
+        "[engines]", "smtbmc bitwuzla", "",
+        "[script]", f"read_slang -D SYNTHESIS -I rtl {reads} --top {miter}", f"prep -top {miter}", "",
+        "[files]", *copies, ""])
+
+
+def run_sby(sby, src, work, task):
+    start = time.time()
+    proc = subprocess.run([sby, "-f", "miter.sby", "-d", str(work / task), task], cwd=src,
+                          capture_output=True, text=True)
+    (work / f"{task}.log").write_text(proc.stdout + proc.stderr)
+    status = work / task / "status"
+    verdict = status.read_text().split()[0] if status.exists() else "ERROR"
+    return verdict, time.time() - start
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--row", required=True)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--sby", default="sby")
+    parser.add_argument("--yosys", default="yosys")
+    args = parser.parse_args()
+
+    if args.row not in ROWS:
+        fail(f"row {args.row} has no miter")
+    rows = {r["id"]: r for r in mutants.read_table()}
+    if args.row not in rows:
+        fail(f"row {args.row} is not in the mutant table")
+    row = rows[args.row]
+    miter, files, differ, induction, depth = ROWS[args.row]
+
+    work = Path(args.out).resolve() / f"row{args.row}"
+    src = work / "src"
+    (work / "result").unlink(missing_ok=True)
+    module = stage(row, files, miter, src)
+    unreset, matched = couple(module, files, src, args.yosys, differ)
+    (src / "miter.sby").write_text(sby_file(miter, module, files, induction, depth))
+
+    cover, cover_time = run_sby(args.sby, src, work, "cover")
+    proof, proof_time = run_sby(args.sby, src, work, "prove")
+    print(f"row {args.row} ({row['file']}): {proof} by {induction}-induction in "
+          f"{proof_time:.0f} s, cover {cover} at depth {depth} in {cover_time:.0f} s, "
+          f"{matched} registers matched, {unreset} without reset coupled at the start")
+    passed = proof == "PASS" and cover == "PASS"
+    (work / "result").write_text(("PASS" if passed else "FAIL") + "\n")
+    return 0 if passed else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
