@@ -136,7 +136,8 @@ measure-top: $(STIM_DIR)/default/.done
 test: venv
 	@dv/suite.sh $(BUILD)/suite/test $(JOBS) $(UNIT_TESTS) $(TOP_TESTS)
 
-FORMAL_TARGETS = formal-jobq formal-harq formal-interlock formal-streams formal-cnu-fill
+FORMAL_TARGETS = formal-jobq formal-harq formal-interlock formal-streams formal-cnu-fill \
+                 mutant-proofs
 
 formal:
 	@dv/suite.sh $(BUILD)/suite/formal $(JOBS) $(FORMAL_TARGETS)

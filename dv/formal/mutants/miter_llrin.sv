@@ -169,15 +169,19 @@ module miter_llrin
   // Ring
   // ===========================================================================
 
-  // Entries may differ only outside the symbols held in the ring
+  // Entries may differ only outside the symbols held in the ring. The
+  // distance from the head is taken in the ring's own width.
   always_comb begin
     assert (gold.count_q <= 6'(RING_DEPTH));
     assert (!gold.q32_q || gold.count_q <= 6'(RING_DEPTH / SPAN32));
     assert (gold.ring_tail_q == gold.ring_head_q + 5'(gold.count_q));
     for (int j = 0; j < RING_DEPTH; j++) begin
+      logic [4:0] distance;
+      logic [1:0] distance32;
+      distance   = 5'(j) - gold.ring_head_q;
+      distance32 = 2'(j / SPAN32) - gold.ring_head_q[1:0];
       assert (gold.ring_q[j] == mutant.ring_q[j] ||
-              (gold.q32_q ? 6'(2'(j / SPAN32) - gold.ring_head_q[1:0]) >= gold.count_q
-                          : 6'(5'(j) - gold.ring_head_q) >= gold.count_q));
+              (gold.q32_q ? 6'(distance32) >= gold.count_q : 6'(distance) >= gold.count_q));
     end
   end
 
