@@ -80,6 +80,7 @@ include dv/formal/interlock/interlock.mk
 include dv/formal/cnu_fill/fill.mk
 include dv/formal/mutants/mutants.mk
 include dv/tb/tb.mk
+include dv/fer/fer.mk
 
 .PHONY: test-llrin formal-streams
 
@@ -102,7 +103,7 @@ TOP_TESTS  = $(foreach b,$(BUILDS),test-top-$(b) test-top-sim-$(b))
 
 .PRECIOUS: $(STIM_DIR)/%/.done
 
-$(STIM_DIR)/%/.done: dv/tests/gen_tests.py $(wildcard dv/model/*.py) | venv
+$(STIM_DIR)/%/.done: dv/tests/gen_tests.py dv/tests/gen_harq.py $(wildcard dv/model/*.py dv/fer/*.py) | venv
 	@mkdir -p $(STIM_DIR)/$*
 	$(VPY) dv/tests/gen_tests.py --out $(STIM_DIR)/$* --build $* --jobs $(JOBS)
 	touch $@
