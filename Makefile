@@ -79,6 +79,7 @@ include dv/unit/sched/sched.mk
 include dv/unit/enc/enc.mk
 include dv/formal/interlock/interlock.mk
 include dv/formal/cnu_fill/fill.mk
+include dv/formal/mutants/mutants.mk
 include dv/tb/tb.mk
 include dv/fer/fer.mk
 
@@ -137,7 +138,8 @@ measure-top: $(STIM_DIR)/default/.done
 test: venv
 	@dv/suite.sh $(BUILD)/suite/test $(JOBS) $(UNIT_TESTS) $(TOP_TESTS)
 
-FORMAL_TARGETS = formal-jobq formal-harq formal-interlock formal-streams formal-cnu-fill
+FORMAL_TARGETS = formal-jobq formal-harq formal-interlock formal-streams formal-cnu-fill \
+                 mutant-proofs
 
 formal:
 	@dv/suite.sh $(BUILD)/suite/formal $(JOBS) $(FORMAL_TARGETS)
