@@ -29,6 +29,7 @@ ROWS = {
     "27": ("miter_out", ["erw_pkg.sv", "erw_out.sv"], ["ctx_q"], 1, 12),
     "32": ("miter_cnu32_cfg", ["erw_pkg.sv", "erw_cnu32_cfg.sv"],
            ["level_c1_q[7]", "row_c1_q[7]", "clamp_c1_q[7]", "we_c1_q"], 1, 12),
+    "40": ("miter_harq_comb", ["erw_pkg.sv", "erw_harq_comb.sv"], ["s3_z4_q"], 1, 8),
 }
 
 TIMEOUT = 1800
