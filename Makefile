@@ -159,6 +159,7 @@ mutant-qmem: test-qmem-sim-default
 mutant-csr: test-csr-sim-default
 mutant-jobq: test-jobq-sim
 mutant-harq: test-harq-sim
+mutant-enc: test-enc-sim
 mutant-sched: unit-sched-sim
 mutant-llrin:
 	$(MAKE) -C dv/unit/llrin sim BUILD=$(abspath $(BUILD))/unit/llrin SEED=$(SEED)
