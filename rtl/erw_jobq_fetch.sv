@@ -221,9 +221,9 @@ module erw_jobq_fetch
   assign slot_kind_bad = new_desc_o.encode != new_desc_o.slot[SLOT_W-1];
   assign e_bad         = new_desc_o.e == '0 || new_desc_o.e > E_W'(E_MAX);
 
-  // Encoder and GF(32) datapath are not built yet in either build
+  // The encoder is not built yet in either build
   assign encode_not_built = new_desc_o.encode;
-  assign gf32_not_built   = new_hdr_o.q32;
+  assign gf32_not_built   = new_hdr_o.q32 && !HAS_GF32;
 
   assign first_bad = !code_valid_i[new_desc_o.code] || gf32_not_built || encode_not_built ||
                      nc_bad || new_desc_o.cap == '0 || slot_kind_bad || e_bad;

@@ -27,11 +27,15 @@ module erw_sched
 
   output dec_issue_t        iss_o,
   output cnu_ctl_t          cnu_ctl_o,
+  output cnu32_ctl_t        cnu32_ctl_o,
   output dec_wb_t           wb_o,
 
   input  logic [LANES-1:0]  cnu_valid_i,
   input  logic [LANES-1:0]  cnu_sat_i,
-  input  logic [LANES-1:0]  cnu_changed_i
+  input  logic [LANES-1:0]  cnu_changed_i,
+  input  logic [LANES-1:0]  cnu32_valid_i,
+  input  logic [LANES-1:0]  cnu32_sat_i,
+  input  logic [LANES-1:0]  cnu32_changed_i
 );
 
   // ===========================================================================
@@ -39,6 +43,13 @@ module erw_sched
   // ===========================================================================
 
   localparam int NumTags = 2;
+
+  // The pipe is as long as the deeper datapath. A GF(4) group leaves it at
+  // DEC4_WB, a GF(32) beat at Wb32, and the minimum build folds Wb32 onto
+  // DEC4_WB so that no GF(32) stage is built.
+  localparam int Wb32     = HAS_GF32 ? DEC32_WB : DEC4_WB;
+  localparam int Rd32     = HAS_GF32 ? APP_RD_LAT32 : APP_RD_LAT;
+  localparam int PipeLast = Wb32;
 
   typedef logic [NumWords-1:0] word_oh_t;
   typedef logic [LANES-1:0] lane_mask_t;
@@ -149,9 +160,18 @@ module erw_sched
   logic                    front_stop;
   logic                    fire;
 
-  logic [DEC4_WB:0]        pipe_valid_q;
-  stage_t [DEC4_WB:0]      pipe_q;
+  logic [PipeLast:0]       pipe_valid_q;
+  stage_t [PipeLast:0]     pipe_q;
+  logic [PipeLast:0]       pipe_q32;
+  logic [PipeLast:0]       pipe_live;
   stage_t                  issue;
+  logic                    issue_valid;
+  logic                    follow;
+  stage_t                  follow_stage;
+  logic                    wb4_sel;
+  logic                    wb32_sel;
+  stage_t                  wb_stage;
+  logic                    wb_group_end;
   logic                    wb_tag;
   logic                    wb_last_iter;
   logic                    wb_check;
@@ -390,15 +410,26 @@ module erw_sched
     end
   end
 
+  // A GF(32) group holds its bits from beat 0 until beat 0 reaches the stage
+  // before its write. Its later beats read and write their columns the same
+  // number of cycles later, so no beat of a following group can overtake one.
+  logic       clear_valid;
+  app_addr_t  clear_addr;
+
+  always_comb begin
+    clear_valid = pipe_valid_q[DEC4_WB-1] && !pipe_q32[DEC4_WB-1];
+    clear_addr  = pipe_q[DEC4_WB-1].iss.addr;
+    if (pipe_valid_q[Wb32-1] && pipe_q32[Wb32-1] && pipe_q[Wb32-1].iss.beat == '0) begin
+      clear_valid = 1'b1;
+      clear_addr  = pipe_q[Wb32-1].iss.addr;
+    end
+  end
+
   always_comb begin
     for (int j = 0; j < int'(NumCols); j++) begin
       clear_mask[j] = '0;
-      if (pipe_valid_q[DEC4_WB-1] && pipe_q[DEC4_WB-1].iss.addr.col_en[j]) begin
-        clear_mask[j] = read_mask(
-          pipe_q[DEC4_WB-1].iss.addr.word[j],
-          pipe_q[DEC4_WB-1].iss.addr.rot[j],
-          pipe_q[DEC4_WB-1].iss.addr.last_word
-        );
+      if (clear_valid && clear_addr.col_en[j]) begin
+        clear_mask[j] = read_mask(clear_addr.word[j], clear_addr.rot[j], clear_addr.last_word);
       end
     end
   end
@@ -419,16 +450,35 @@ module erw_sched
   // Issue
   // ===========================================================================
 
-  // A job whose q differs from the previous job's waits for an empty pipe,
-  // because the datapaths differ in depth and share the C2V store.
-  assign pipe_busy  = |pipe_valid_q[DEC4_WB-1:0];
-  assign qhold      = job_qhold_q && pipe_busy;
-  assign front_stop = (front_q == FRONT_RUN) && acct_stop_q[job_tag_q];
-  assign fire       = cand_valid_q && !front_stop && !qhold && !hazard;
+  // Stages ahead of their own write, by the depth of the entry's datapath
+  always_comb begin
+    for (int s = 0; s <= PipeLast; s++) begin
+      pipe_q32[s]  = HAS_GF32 && pipe_q[s].iss.q32;
+      pipe_live[s] = pipe_valid_q[s] && (pipe_q32[s] ? (s < Wb32) : (s < DEC4_WB));
+    end
+  end
+
+  // Beats 1 to 3 of a GF(32) group follow beat 0 in the next cycles whatever
+  // the scoreboard, the stop or a new job say, so no group is ever split.
+  assign follow = pipe_valid_q[0] && pipe_q32[0] && (pipe_q[0].iss.beat != BEAT_W'(BEATS32 - 1));
+
+  always_comb begin
+    follow_stage          = pipe_q[0];
+    follow_stage.iss.beat = pipe_q[0].iss.beat + BEAT_W'(1);
+  end
+
+  // A job whose q differs from the previous job's waits until every write of
+  // that job has retired, because the datapaths differ in depth.
+  assign pipe_busy   = |pipe_live;
+  assign qhold       = job_qhold_q && pipe_busy;
+  assign front_stop  = (front_q == FRONT_RUN) && acct_stop_q[job_tag_q];
+  assign fire        = cand_valid_q && !front_stop && !qhold && !hazard && !follow;
+  assign issue_valid = fire || follow;
 
   always_comb begin
     issue                = '0;
     issue.iss.valid      = 1'b1;
+    issue.iss.beat       = '0;
     issue.iss.ctx        = job_ctx_q;
     issue.iss.q32        = job_q32_q;
     issue.iss.addr       = cand_addr_q;
@@ -439,19 +489,20 @@ module erw_sched
     issue.last_iter      = cand_last_iter;
     issue.check          = cand_check_q;
     issue.nc2            = job_nc2_q;
+    if (follow) issue = follow_stage;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pipe_valid_q <= '0;
     end else begin
-      pipe_valid_q <= {pipe_valid_q[DEC4_WB-1:0], fire};
+      pipe_valid_q <= {pipe_valid_q[PipeLast-1:0], issue_valid};
     end
   end
 
   always_ff @(posedge clk_i) begin
     pipe_q[0] <= issue;
-    for (int s = 1; s <= DEC4_WB; s++) pipe_q[s] <= pipe_q[s-1];
+    for (int s = 1; s <= PipeLast; s++) pipe_q[s] <= pipe_q[s-1];
   end
 
   always_comb begin
@@ -459,39 +510,71 @@ module erw_sched
     iss_o.valid = pipe_valid_q[0];
   end
 
-  assign cnu_ctl_o.valid  = pipe_valid_q[APP_RD_LAT];
+  // ===========================================================================
+  // CNU control
+  // ===========================================================================
+
+  assign cnu_ctl_o.valid  = pipe_valid_q[APP_RD_LAT] && !pipe_q32[APP_RD_LAT];
   assign cnu_ctl_o.col_en = pipe_q[APP_RD_LAT].iss.addr.col_en;
   assign cnu_ctl_o.nc2    = pipe_q[APP_RD_LAT].nc2;
   assign cnu_ctl_o.offset = pipe_q[APP_RD_LAT].iss.offset;
 
-  assign wb_tag       = pipe_q[DEC4_WB].tag;
-  assign wb_last_iter = pipe_q[DEC4_WB].last_iter;
-  assign wb_check     = pipe_q[DEC4_WB].check;
-  assign wb_live      = pipe_valid_q[DEC4_WB] && !acct_stop_q[wb_tag];
+  if (HAS_GF32) begin : g_cnu32_ctl
+    logic [BEAT_W-1:0] beat;
+
+    assign beat               = pipe_q[Rd32].iss.beat;
+    assign cnu32_ctl_o.valid  = pipe_valid_q[Rd32] && pipe_q32[Rd32];
+    assign cnu32_ctl_o.beat   = beat;
+    assign cnu32_ctl_o.col_en = pipe_q[Rd32].iss.addr.col_en[COLS_PER_BEAT*beat+:COLS_PER_BEAT];
+    assign cnu32_ctl_o.nc2    = pipe_q[Rd32].nc2;
+    assign cnu32_ctl_o.offset = pipe_q[Rd32].iss.offset;
+  end else begin : g_no_cnu32_ctl
+    assign cnu32_ctl_o = '0;
+  end
+
+  // ===========================================================================
+  // Write stage
+  // ===========================================================================
+
+  assign wb4_sel  = pipe_valid_q[DEC4_WB] && !pipe_q32[DEC4_WB];
+  assign wb32_sel = pipe_valid_q[Wb32] && pipe_q32[Wb32];
+  assign wb_stage = wb32_sel ? pipe_q[Wb32] : pipe_q[DEC4_WB];
+
+  assign wb_tag       = wb_stage.tag;
+  assign wb_last_iter = wb_stage.last_iter;
+  assign wb_check     = wb_stage.check;
+  assign wb_live      = (wb4_sel || wb32_sel) && !acct_stop_q[wb_tag];
+
+  // The flags of a GF(32) check come with its last beat
+  assign wb_group_end = wb_live && (!wb32_sel || wb_stage.iss.beat == BEAT_W'(BEATS32 - 1));
 
   // Writes of the check-only pass and of groups issued after the stop are
   // dropped here, their scoreboard bits having cleared a cycle earlier.
   assign wb_o.valid = wb_live && !wb_check;
-  assign wb_o.ctx   = pipe_q[DEC4_WB].iss.ctx;
-  assign wb_o.q32   = pipe_q[DEC4_WB].iss.q32;
-  assign wb_o.beat  = pipe_q[DEC4_WB].iss.beat;
-  assign wb_o.addr  = pipe_q[DEC4_WB].iss.addr;
-  assign wb_o.group = pipe_q[DEC4_WB].iss.group;
+  assign wb_o.ctx   = wb_stage.iss.ctx;
+  assign wb_o.q32   = wb_stage.iss.q32;
+  assign wb_o.beat  = wb_stage.iss.beat;
+  assign wb_o.addr  = wb_stage.iss.addr;
+  assign wb_o.group = wb_stage.iss.group;
+
+  // Fields that the write and the scoreboard clear do not need
+  logic unused_stage;
+  assign unused_stage = ^{wb_stage.nc2, clear_addr.coef};
 
   // ===========================================================================
   // Termination
   // ===========================================================================
 
-  assign grp_sat  = &cnu_sat_i;
-  assign grp_chg  = |cnu_changed_i;
+  assign grp_sat  = wb32_sel ? &cnu32_sat_i : &cnu_sat_i;
+  assign grp_chg  = wb32_sel ? |cnu32_changed_i : |cnu_changed_i;
   assign iter_sat = acct_sat_q[wb_tag] && grp_sat;
   assign iter_chg = acct_chg_q[wb_tag] || grp_chg;
 
   always_comb begin
     for (int t = 0; t < NumTags; t++) begin
       tag_in_flight[t] = 1'b0;
-      for (int s = 0; s < DEC4_WB; s++) begin
-        tag_in_flight[t] = tag_in_flight[t] || (pipe_valid_q[s] && pipe_q[s].tag == 1'(t));
+      for (int s = 0; s <= PipeLast; s++) begin
+        tag_in_flight[t] = tag_in_flight[t] || (pipe_live[s] && pipe_q[s].tag == 1'(t));
       end
       done_ready[t] = acct_busy_q[t] && acct_stop_q[t] && !tag_in_flight[t];
     end
@@ -514,7 +597,7 @@ module erw_sched
       dec_done_valid_o <= 1'b0;
 
       // Iteration flags at the write stage
-      if (wb_live) begin
+      if (wb_group_end) begin
         acct_sat_q[wb_tag] <= iter_sat;
         acct_chg_q[wb_tag] <= iter_chg;
         if (wb_last_iter) begin
@@ -575,14 +658,24 @@ module erw_sched
 
   assign cmd_legal = (dec_cmd_i.cap != '0) && (dec_cmd_i.hdr.mb != '0)
                   && (dec_cmd_i.hdr.mb <= ROW_W'(MAX_ROWS)) && (dec_cmd_i.hdr.z != '0)
-                  && (dec_cmd_i.hdr.z[LANE_W-1:0] == '0) && (dec_cmd_i.hdr.z <= Z_W'(MAX_Z));
+                  && (dec_cmd_i.hdr.z[LANE_W-1:0] == '0) && (dec_cmd_i.hdr.z <= Z_W'(MAX_Z))
+                  && (!dec_cmd_i.hdr.q32 || (HAS_GF32 && dec_cmd_i.hdr.z <= Z_W'(MAX_Z32)));
 `endif
 
   `ERW_ASSERT_HANDSHAKE(a_row_rd_code, row_rd_valid_o, row_rd_ready_i, row_rd_code_o)
   `ERW_ASSERT_HANDSHAKE(a_row_rd_row, row_rd_valid_o, row_rd_ready_i, row_rd_row_o)
   `ERW_ASSERT(a_cmd_legal, cmd_fire |-> cmd_legal)
   `ERW_ASSERT(a_fire_clean, fire |-> !hazard)
-  `ERW_ASSERT(a_cnu_in_step, cnu_valid_i == {LANES{pipe_valid_q[DEC4_WB]}})
+  `ERW_ASSERT(a_cnu_in_step, cnu_valid_i == {LANES{wb4_sel}})
+  `ERW_ASSERT(a_cnu32_in_step, cnu32_valid_i == {LANES{wb32_sel}})
+  `ERW_ASSERT(a_one_write_stage, !(wb4_sel && wb32_sel))
+  `ERW_ASSERT(a_follow_clean, follow |-> !fire)
+
+  // Ready never waits for valid: it is raised whenever the front is idle and
+  // the next tag is free, and held until a command is taken
+  `ERW_ASSERT(a_ready_free, (ready_en_q && front_q == FRONT_IDLE && !acct_busy_q[!job_tag_q])
+                            |-> dec_cmd_ready_o)
+  `ERW_ASSERT(a_ready_held, (dec_cmd_ready_o && !dec_cmd_valid_i) |=> dec_cmd_ready_o)
   `ERW_ASSERT(a_done_retired, dec_done_valid_o |-> !wb_o.valid || wb_o.ctx != dec_done_o.ctx)
   `ERW_ASSERT_KNOWN(a_iss_known, iss_o.valid, iss_o)
   `ERW_ASSERT_KNOWN(a_wb_known, wb_o.valid, wb_o)
@@ -598,7 +691,9 @@ module erw_sched
 `endif
 
 `ifdef ERW_SCHED_INVARIANTS
-  col_mask_t [DEC4_WB:0][NumCols-1:0]   flight_mask;
+  col_mask_t [PipeLast:0][NumCols-1:0]  flight_mask;
+  logic [PipeLast:0]                    carrier;
+  logic [PipeLast:0]                    carrier_pending;
   col_mask_t [NumCols-1:0]              flight_union;
   col_mask_t [NumCols-1:0]              pend_expect;
   logic                                 flight_overlap;
@@ -610,7 +705,7 @@ module erw_sched
     pend_expect    = '0;
     flight_overlap = 1'b0;
     flight_legal   = 1'b1;
-    for (int s = 0; s <= DEC4_WB; s++) begin
+    for (int s = 0; s <= PipeLast; s++) begin
       if (pipe_valid_q[s]) begin
         flight_legal = flight_legal && (pipe_q[s].iss.addr.last_word < WORD_W'(NumWords));
         for (int j = 0; j < int'(NumCols); j++) begin
@@ -621,18 +716,22 @@ module erw_sched
         end
       end
     end
-    // The write stage still counts as in flight for a read
+    // The write stage still counts as in flight for a read. A GF(32) group
+    // counts once, by its beat 0, which carries every column of the row.
     flight_union = '0;
-    for (int s = 0; s <= DEC4_WB; s++) begin
+    for (int s = 0; s <= PipeLast; s++) begin
+      carrier[s] = pipe_valid_q[s] && (pipe_q32[s] ? (pipe_q[s].iss.beat == '0 && s <= Wb32)
+                                                   : (s <= DEC4_WB));
+      carrier_pending[s] = carrier[s] && (pipe_q32[s] ? (s < Wb32) : (s < DEC4_WB));
       for (int j = 0; j < int'(NumCols); j++) begin
         flight_mask[s][j] = '0;
-        if (pipe_valid_q[s] && pipe_q[s].iss.addr.col_en[j]) begin
+        if (carrier[s] && pipe_q[s].iss.addr.col_en[j]) begin
           flight_mask[s][j] = read_mask(pipe_q[s].iss.addr.word[j], pipe_q[s].iss.addr.rot[j],
                                         pipe_q[s].iss.addr.last_word);
         end
         flight_overlap  = flight_overlap || (|(flight_union[j] & flight_mask[s][j]));
         flight_union[j] = flight_union[j] | flight_mask[s][j];
-        if (s < DEC4_WB) pend_expect[j] = pend_expect[j] | flight_mask[s][j];
+        if (carrier_pending[s]) pend_expect[j] = pend_expect[j] | flight_mask[s][j];
       end
     end
     cand_consistent = (job_last_word_q < WORD_W'(NumWords))

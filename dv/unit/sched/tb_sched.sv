@@ -9,8 +9,7 @@ module tb;
   // Settings
   // ===========================================================================
 
-  localparam int Depth = DEC4_WB;
-  localparam int History = DEC4_WB + 1;
+  localparam int History = DEC32_WB + 2;
   localparam int MaxSeq = (MAX_ITER + 1) * MAX_GROUPS;
   localparam int TimeoutCy = 200000;
 
@@ -41,6 +40,7 @@ module tb;
     int        issued;
     int        written;
     bit        done;
+    longint    accept_cycle;
     longint    done_cycle;
   } job_t;
 
@@ -52,8 +52,11 @@ module tb;
     int                                layer;
     int                                index;
     int                                iter;
+    bit                                q32;
+    int                                beat;
     dec_issue_t                        iss;
     logic [MAX_COLS-1:0][MAX_Z-1:0]    syms;
+    logic [MAX_COLS-1:0][MAX_Z-1:0]    syms_all;
   } flight_t;
 
   code_t      codes[NUM_CODES];
@@ -80,10 +83,14 @@ module tb;
   code_row_t         row_rd_data;
   dec_issue_t        iss;
   cnu_ctl_t          cnu_ctl;
+  cnu32_ctl_t        cnu32_ctl;
   dec_wb_t           wb;
   logic [LANES-1:0]  cnu_valid;
   logic [LANES-1:0]  cnu_sat;
   logic [LANES-1:0]  cnu_changed;
+  logic [LANES-1:0]  cnu32_valid;
+  logic [LANES-1:0]  cnu32_sat;
+  logic [LANES-1:0]  cnu32_changed;
 
   initial clk = 1'b0;
   always #1 clk = !clk;
@@ -103,10 +110,14 @@ module tb;
       .row_rd_data_i    (row_rd_data),
       .iss_o            (iss),
       .cnu_ctl_o        (cnu_ctl),
+      .cnu32_ctl_o      (cnu32_ctl),
       .wb_o             (wb),
       .cnu_valid_i      (cnu_valid),
       .cnu_sat_i        (cnu_sat),
-      .cnu_changed_i    (cnu_changed)
+      .cnu_changed_i    (cnu_changed),
+      .cnu32_valid_i    (cnu32_valid),
+      .cnu32_sat_i      (cnu32_sat),
+      .cnu32_changed_i  (cnu32_changed)
   );
 
   // ===========================================================================
@@ -119,6 +130,24 @@ module tb;
   int     failed;
   int     row_ready_pct;
   int     backpressure;
+  int     valid_wait_cycles;
+
+  function automatic int depth_of(input bit q32);
+    return q32 ? DEC32_WB : DEC4_WB;
+  endfunction
+
+  // Bound on the cycles from command to completion at the cap, check-only
+  // pass included, with G groups per layer
+  function automatic int decode_bound(input dec_cmd_t cmd);
+    int g;
+    int mb;
+    int cap;
+    g   = int'(cmd.hdr.z) / LANES;
+    mb  = int'(cmd.hdr.mb);
+    cap = int'(cmd.cap);
+    if (cmd.hdr.q32) return (cap + 1) * mb * (BEATS32 * g + DEC32_DEPTH - BEATS32) + 2 * DEC32_DEPTH;
+    return (cap + 1) * mb * (g + DEC4_DEPTH - 1) + 2 * DEC4_DEPTH;
+  endfunction
 
   function automatic void fail(input string msg);
     errors++;
@@ -213,7 +242,7 @@ module tb;
       count = 0;
       for (int j = 0; j < MAX_COLS; j++) begin
         codes[code].rows[l][j].shift = Z_W'($urandom_range(z - 1));
-        codes[code].rows[l][j].coef = GF_W'($urandom_range(3, 1));
+        codes[code].rows[l][j].coef = GF_W'($urandom_range(q32 ? 31 : 3, 1));
         if (j < nb && l < mb && (dense || $urandom_range(1) == 1)) begin
           codes[code].rows[l][j].present = 1'b1;
           count++;
@@ -290,29 +319,42 @@ module tb;
   // CNU flags at the write stage
   // ===========================================================================
 
-  // Flags for the group entering the write stage
-  function automatic void drive_flags(input flight_t f);
-    cnu_valid <= {LANES{f.valid}};
-    if (f.valid) begin
-      int k;
-      int pos;
-      logic [LANES-1:0] sat;
-      logic [LANES-1:0] chg;
-      k = f.check ? int'(jobs[f.job].cmd.cap) + 1 : f.iter;
-      sat = '1;
-      chg = '0;
-      pos = f.seq % jobs[f.job].groups_per_iter;
-      if (!jobs[f.job].sat_all[k] && pos == jobs[f.job].sat_miss[k]) begin
-        sat[f.seq%LANES] = 1'b0;
-      end
-      if (jobs[f.job].chg_any[k] && pos == jobs[f.job].chg_at[k]) begin
-        chg[(f.seq+3)%LANES] = 1'b1;
-      end
+  // Flags of the check whose write stage comes next. GF(32) flags count on
+  // beat 3 only, so the other beats carry random values.
+  function automatic void check_flags(input flight_t f, output logic [LANES-1:0] sat,
+                                      output logic [LANES-1:0] chg);
+    int k;
+    int pos;
+    k = f.check ? int'(jobs[f.job].cmd.cap) + 1 : f.iter;
+    sat = '1;
+    chg = '0;
+    pos = f.seq % jobs[f.job].groups_per_iter;
+    if (!jobs[f.job].sat_all[k] && pos == jobs[f.job].sat_miss[k]) begin
+      sat[f.seq%LANES] = 1'b0;
+    end
+    if (jobs[f.job].chg_any[k] && pos == jobs[f.job].chg_at[k]) begin
+      chg[(f.seq+3)%LANES] = 1'b1;
+    end
+  endfunction
+
+  function automatic void drive_flags(input flight_t f4, input flight_t f32);
+    logic [LANES-1:0] sat;
+    logic [LANES-1:0] chg;
+    cnu_valid <= {LANES{f4.valid && !f4.q32}};
+    cnu_sat <= LANES'($urandom);
+    cnu_changed <= LANES'($urandom);
+    if (f4.valid && !f4.q32) begin
+      check_flags(f4, sat, chg);
       cnu_sat <= sat;
       cnu_changed <= chg;
-    end else begin
-      cnu_sat <= LANES'($urandom);
-      cnu_changed <= LANES'($urandom);
+    end
+    cnu32_valid <= {LANES{f32.valid && f32.q32}};
+    cnu32_sat <= LANES'($urandom);
+    cnu32_changed <= LANES'($urandom);
+    if (f32.valid && f32.q32 && f32.beat == BEATS32 - 1) begin
+      check_flags(f32, sat, chg);
+      cnu32_sat <= sat;
+      cnu32_changed <= chg;
     end
   endfunction
 
@@ -320,21 +362,52 @@ module tb;
   // Monitor
   // ===========================================================================
 
-  int last_issue_cycle[int];
-  int max_stall_in_pass;
+  int      last_issue_cycle[int];
+  flight_t beat_lead;
+
+  // Write-stage entry of this cycle, if any
+  function automatic int write_stage();
+    if (hist[DEC32_WB-1].valid && hist[DEC32_WB-1].q32) return DEC32_WB - 1;
+    if (hist[DEC4_WB-1].valid && !hist[DEC4_WB-1].q32) return DEC4_WB - 1;
+    return -1;
+  endfunction
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int s = 0; s < History; s++) hist[s].valid <= 1'b0;
       cnu_valid <= '0;
+      cnu32_valid <= '0;
+      beat_lead.valid = 1'b0;
       cycle <= cycle + 1;
     end else begin
       flight_t f;
+      int ws;
       cycle <= cycle + 1;
+      if (dec_cmd_valid && !dec_cmd_ready) valid_wait_cycles++;
 
-      // issue against the expected schedule and the in-flight groups
       f = '{default: 0};
-      if (iss.valid) begin
+
+      // beats 1 to 3 of a GF(32) group, in the cycles right after beat 0
+      if (beat_lead.valid) begin
+        f = beat_lead;
+        f.beat = beat_lead.beat + 1;
+        f.syms = '0;
+        for (int j = COLS_PER_BEAT * f.beat; j < COLS_PER_BEAT * (f.beat + 1); j++) begin
+          f.syms[j] = f.syms_all[j];
+        end
+        if (!iss.valid) begin
+          fail($sformatf("job %0d seq %0d split after beat %0d", f.job, f.seq, beat_lead.beat));
+          f.valid = 1'b0;
+        end else if (int'(iss.beat) != f.beat || iss.addr != f.iss.addr || iss.group != f.iss.group
+                     || iss.ctx != f.iss.ctx || iss.q32 != 1'b1
+                     || iss.first_iter != f.iss.first_iter || iss.offset != f.iss.offset) begin
+          fail($sformatf("job %0d seq %0d beat %0d fields", f.job, f.seq, f.beat));
+        end
+        f.iss.beat = BEAT_W'(f.beat);
+        beat_lead = f;
+        beat_lead.valid = (f.beat < BEATS32 - 1) && f.valid;
+      end else if (iss.valid) begin
+        // issue against the expected schedule and the in-flight groups
         job_t jb;
         int seq;
         int mb;
@@ -348,6 +421,8 @@ module tb;
         f.valid = 1'b1;
         f.job = front_job;
         f.seq = seq;
+        f.q32 = jb.cmd.hdr.q32;
+        f.beat = 0;
         f.iter = seq / jb.groups_per_iter + 1;
         f.check = (f.iter > int'(jb.cmd.cap));
         f.layer = (seq % jb.groups_per_iter) / gcount;
@@ -378,39 +453,29 @@ module tb;
                    start % LANES
                    ));
             end
-            if (iss.addr.col_en[j]) f.syms[j] = group_syms(iss, j, z);
+            if (iss.addr.col_en[j]) f.syms_all[j] = group_syms(iss, j, z);
+            if (!f.q32 || j < COLS_PER_BEAT) f.syms[j] = f.syms_all[j];
           end
           if (int'(iss.addr.last_word) != gcount - 1
               || int'(iss.group) != f.layer * gcount + f.index
               || iss.first_iter != (f.iter == 1) || iss.ctx != jb.cmd.ctx
-              || iss.offset != jb.cmd.offset || iss.q32 != jb.cmd.hdr.q32) begin
+              || iss.offset != jb.cmd.offset || iss.q32 != jb.cmd.hdr.q32 || iss.beat != '0) begin
             fail($sformatf("job %0d seq %0d issue fields", jb.id, seq));
           end
         end
 
-        // no read of a symbol whose write is still ahead
-        for (int s = 0; s < Depth; s++) begin
-          for (int j = 0; j < MAX_COLS; j++) begin
-            if (hist[s].valid && |(hist[s].syms[j] & f.syms[j])) begin
-              fail($sformatf(
-                   "job %0d seq %0d reads col %0d while job %0d seq %0d is in flight",
-                   jb.id,
-                   seq,
-                   j,
-                   hist[s].job,
-                   hist[s].seq
-                   ));
-            end
-          end
-        end
-
-        // a late issue must have had a real hit one cycle earlier
-        if (seq > 0 && last_issue_cycle[front_job] != int'(cycle) - 1) begin
+        // a late issue must have had a real hit one cycle earlier: an older
+        // GF(32) beat b counts while its beat 0 is within DEC32_WB cycles
+        if (seq > 0 && last_issue_cycle[front_job] != int'(cycle) - (f.q32 ? BEATS32 : 1)) begin
           bit hit;
           hit = 1'b0;
-          for (int s = 1; s <= Depth; s++) begin
-            for (int j = 0; j < MAX_COLS; j++) begin
-              if (hist[s].valid && |(hist[s].syms[j] & f.syms[j])) hit = 1'b1;
+          for (int s = 0; s < History; s++) begin
+            int distance;
+            distance = s + hist[s].beat;
+            if (hist[s].valid && distance >= 1 && distance <= depth_of(hist[s].q32)) begin
+              for (int j = 0; j < MAX_COLS; j++) begin
+                if (|(hist[s].syms[j] & f.syms_all[j])) hit = 1'b1;
+              end
             end
           end
           if (!hit) fail($sformatf("job %0d seq %0d stalled with no hazard", jb.id, seq));
@@ -418,40 +483,83 @@ module tb;
 
         // first issue after a change of q waits for the last write
         if (seq == 0) begin
-          for (int s = 0; s < Depth; s++) begin
-            if (hist[s].valid && jobs[hist[s].job].cmd.hdr.q32 != jb.cmd.hdr.q32) begin
+          for (int s = 0; s < History; s++) begin
+            if (hist[s].valid && hist[s].q32 != f.q32 && s < depth_of(hist[s].q32)) begin
               fail($sformatf("job %0d started with q changed and writes in flight", jb.id));
             end
           end
         end
         last_issue_cycle[front_job] = int'(cycle);
         jobs[front_job].issued++;
+        beat_lead = f;
+        beat_lead.valid = f.q32;
+      end
+
+      // no read of a symbol whose write is still ahead
+      if (f.valid) begin
+        for (int s = 0; s < History; s++) begin
+          for (int j = 0; j < MAX_COLS; j++) begin
+            if (hist[s].valid && s < depth_of(hist[s].q32) && |(hist[s].syms[j] & f.syms[j])) begin
+              fail($sformatf(
+                   "job %0d seq %0d beat %0d reads col %0d while job %0d seq %0d is in flight",
+                   f.job,
+                   f.seq,
+                   f.beat,
+                   j,
+                   hist[s].job,
+                   hist[s].seq
+                   ));
+            end
+          end
+        end
       end
 
       // write stage
-      if (hist[Depth-1].valid) begin
+      ws = write_stage();
+      if (ws >= 0) begin
         flight_t h;
         bit expect_valid;
-        h = hist[Depth-1];
+        h = hist[ws];
         expect_valid = !h.check && h.seq <= jobs[h.job].stop_seq;
         if (wb.valid != expect_valid) begin
           fail($sformatf(
-               "job %0d seq %0d write valid %0b, expected %0b", h.job, h.seq, wb.valid, expect_valid
+               "job %0d seq %0d beat %0d write valid %0b, expected %0b",
+               h.job,
+               h.seq,
+               h.beat,
+               wb.valid,
+               expect_valid
                ));
         end
-        if (wb.valid
-            && (wb.addr != h.iss.addr || wb.group != h.iss.group || wb.ctx != h.iss.ctx)) begin
+        if (wb.valid && (wb.addr != h.iss.addr || wb.group != h.iss.group || wb.ctx != h.iss.ctx
+                         || wb.q32 != h.q32 || int'(wb.beat) != h.beat)) begin
           fail($sformatf("job %0d seq %0d write fields", h.job, h.seq));
         end
-        jobs[h.job].written++;
+        if (!h.q32 || h.beat == BEATS32 - 1) jobs[h.job].written++;
       end else if (wb.valid) begin
         fail("write with no group in flight");
       end
-      if (cnu_ctl.valid != hist[APP_RD_LAT-1].valid) fail("CNU control out of step");
+
+      // CNU controls
+      if (cnu_ctl.valid != (hist[APP_RD_LAT-1].valid && !hist[APP_RD_LAT-1].q32)) begin
+        fail("CNU control out of step");
+      end
       if (cnu_ctl.valid && (cnu_ctl.col_en != hist[APP_RD_LAT-1].iss.addr.col_en
                             || cnu_ctl.offset != hist[APP_RD_LAT-1].iss.offset
                             || cnu_ctl.nc2 != jobs[hist[APP_RD_LAT-1].job].cmd.nc2)) begin
         fail("CNU control fields");
+      end
+      if (cnu32_ctl.valid != (hist[APP_RD_LAT32-1].valid && hist[APP_RD_LAT32-1].q32)) begin
+        fail("GF(32) CNU control out of step");
+      end
+      if (cnu32_ctl.valid) begin
+        flight_t h;
+        h = hist[APP_RD_LAT32-1];
+        if (int'(cnu32_ctl.beat) != h.beat || cnu32_ctl.offset != h.iss.offset
+            || cnu32_ctl.nc2 != jobs[h.job].cmd.nc2
+            || cnu32_ctl.col_en != h.iss.addr.col_en[COLS_PER_BEAT*h.beat+:COLS_PER_BEAT]) begin
+          fail("GF(32) CNU control fields");
+        end
       end
 
       // completion
@@ -483,8 +591,9 @@ module tb;
                  jobs[id].stop_seq + 1
                  ));
           end
-          if (jobs[id].written != jobs[id].issued || (iss.valid && front_job == id)
-              || (hist[Depth-1].valid && hist[Depth-1].job == id)) begin
+          if (jobs[id].written != jobs[id].issued || (f.valid && f.job == id)
+              || (beat_lead.valid && beat_lead.job == id)
+              || (ws >= 0 && hist[ws].job == id)) begin
             fail($sformatf("job %0d completed with groups in flight", id));
           end
         end
@@ -493,13 +602,14 @@ module tb;
       // accepted command, after the last issue of the previous job
       if (dec_cmd_valid && dec_cmd_ready) begin
         front_job = cmd_job;
+        jobs[cmd_job].accept_cycle = cycle;
         if (verbose) $display("[%0d] accept job %0d", cycle, cmd_job);
       end
       if (verbose && iss.valid)
-        $display("[%0d] issue job %0d group %0d", cycle, front_job, iss.group);
+        $display("[%0d] issue job %0d group %0d beat %0d", cycle, f.job, iss.group, iss.beat);
       if (verbose && dec_done_valid) $display("[%0d] done slot %0d", cycle, dec_done.slot);
 
-      drive_flags(hist[Depth-2]);
+      drive_flags(hist[DEC4_WB-2], hist[DEC32_WB-2]);
       for (int s = History - 1; s > 0; s--) hist[s] <= hist[s-1];
       hist[0] <= f;
     end
@@ -576,6 +686,9 @@ module tb;
     make_code(4, 24, 6, 3, 1'b0, 1'b0);
     make_code(5, 16, 4, 2, 1'b0, 1'b1);
     make_code(6, 160, 32, 6, 1'b0, 1'b0);
+    make_code(7, 32, 29, 4, 1'b1, 1'b1);
+    make_code(14, 8, 6, 1, 1'b1, 1'b1);
+    make_code(15, 16, 12, 3, 1'b0, 1'b1);
 
     // stop after iteration 1, speculative groups squashed
     e = errors;
@@ -688,13 +801,92 @@ module tb;
     row_ready_pct = 70;
     backpressure = 20;
 
+    // GF(32): stop after iteration 1, beats of squashed groups
+    e = errors;
+    id = new_job(15, 1'b0, 5, 1'b0);
+    run_jobs('{id});
+    finish_test("q32_stop_iter1", e);
+
+    // GF(32): cap with a change, check-only pass satisfied, then not
+    e = errors;
+    id = new_job(15, 1'b1, 2, 1'b0);
+    set_iter(id, 1, 1'b0, 1'b1);
+    set_iter(id, 2, 1'b1, 1'b1);
+    run_jobs('{id});
+    id = new_job(7, 1'b0, 2, 1'b1);
+    set_iter(id, 2, 1'b1, 1'b1);
+    set_iter(id, 3, 1'b0, 1'b0);
+    run_jobs('{id});
+    finish_test("q32_check_pass", e);
+
+    // GF(32): cap reached with no change, failing
+    e = errors;
+    id = new_job(15, 1'b1, 3, 1'b0);
+    set_iter(id, 1, 1'b0, 1'b1);
+    set_iter(id, 3, 1'b0, 1'b0);
+    run_jobs('{id});
+    finish_test("q32_cap_fail", e);
+
+    // GF(32): one block row at Z = 8, every group hits the one before
+    e = errors;
+    ids.delete();
+    id = new_job(14, 1'b0, 4, 1'b0);
+    set_iter(id, 1, 1'b0, 1'b1);
+    set_iter(id, 2, 1'b1, 1'b1);
+    ids.push_back(id);
+    ids.push_back(new_job(14, 1'b1, 3, 1'b1));
+    run_jobs(ids);
+    finish_test("q32_mb1_z8", e);
+
+    // q changes 4 -> 32 -> 4 and 32 -> 4 -> 32 with both contexts busy and
+    // commands offered while ready is low
+    e = errors;
+    backpressure = 0;
+    ids.delete();
+    ids.push_back(new_job(0, 1'b0, 2, 1'b1));
+    ids.push_back(new_job(15, 1'b1, 2, 1'b1));
+    ids.push_back(new_job(0, 1'b0, 1, 1'b0));
+    ids.push_back(new_job(14, 1'b1, 2, 1'b1));
+    ids.push_back(new_job(1, 1'b0, 2, 1'b1));
+    ids.push_back(new_job(7, 1'b1, 1, 1'b0));
+    valid_wait_cycles = 0;
+    run_jobs(ids);
+    if (valid_wait_cycles == 0) fail("no command offered while ready was low");
+    finish_test("q_change_busy", e);
+    backpressure = 20;
+
+    // team GF(32) code back to back, cap 10, no early termination
+    e = errors;
+    row_ready_pct = 100;
+    backpressure = 0;
+    ids.delete();
+    for (int n = 0; n < 3; n++) begin
+      id = new_job(7, n[0], 10, 1'b1);
+      set_iter(id, 10, 1'b1, 1'b1);
+      set_iter(id, 11, 1'b1, 1'b0);
+      ids.push_back(id);
+    end
+    run_jobs(ids);
+    foreach (ids[n]) begin
+      longint took;
+      took = jobs[ids[n]].done_cycle - jobs[ids[n]].accept_cycle;
+      $display("GF(32) Z=32 nb=29 mb=4 cap 10 with the check-only pass: %0d cycles, bound %0d",
+               took, decode_bound(jobs[ids[n]].cmd));
+      if (took > decode_bound(jobs[ids[n]].cmd)) fail("GF(32) decode time above the bound");
+    end
+    finish_test("decode_time_gf32", e);
+    row_ready_pct = 70;
+    backpressure = 20;
+
     // random codes, flags and options
     e = errors;
     for (int r = 0; r < 6; r++) begin
       int z;
-      z = 8 * $urandom_range(6, 1);
+      bit q32;
+      q32 = (r >= 3);
+      z = 8 * $urandom_range(q32 ? 4 : 6, 1);
       make_code(8 + r, z, $urandom_range(8, 2), $urandom_range(MAX_ROWS, 1), $urandom_range(1),
-                1'b0);
+                q32);
     end
     ids.delete();
     for (int n = 0; n < 24; n++) begin
