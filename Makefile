@@ -74,6 +74,7 @@ include dv/unit/qmem/qmem.mk
 include dv/unit/csr/csr.mk
 include dv/unit/jobq/jobq.mk
 include dv/unit/sched/sched.mk
+include dv/unit/c2v32/c2v32.mk
 include dv/formal/interlock/interlock.mk
 include dv/formal/cnu_fill/fill.mk
 include dv/tb/tb.mk
@@ -86,7 +87,7 @@ test-llrin:
 formal-streams:
 	$(MAKE) -C dv/unit/llrin formal BUILD=$(abspath $(BUILD))/unit/llrin
 
-UNIT_TESTS = cnu-smoke test-cnu test-qmem test-csr test-jobq unit-sched test-llrin sim-cnu-fill
+UNIT_TESTS = cnu-smoke test-cnu test-qmem test-csr test-jobq unit-sched test-c2v32 test-llrin sim-cnu-fill
 
 # =============================================================================
 # Top-level tests: hand-written cases and cases made by the model

@@ -1,0 +1,5 @@
++incdir+rtl
+rtl/erw_pkg.sv
+rtl/erw_rf_1r1w.sv
+rtl/erw_c2v.sv
+dv/unit/c2v32/tb_c2v32.sv
