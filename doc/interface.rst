@@ -318,14 +318,39 @@ status ``DECODE_FAIL``, and its hard decisions are still delivered.
 7.5 Decode time
 ---------------
 
-With D = 11 cycles from issue to write (GF(4)), G = Z/8 groups per layer and
-a job capped at I iterations, the decode of a GF(4) job takes at most
+A group that reads a symbol of an earlier group is issued at least D cycles
+after that group, with D = 11 for GF(4) and D32 = 21 for GF(32). A GF(4)
+group takes one issue cycle and a GF(32) group four, one per beat. With
+G = Z/8 groups per layer and a job capped at I iterations, the time from the
+acceptance of a decode to its completion, check-only pass included, is at
+most
 
-  T_dec = I·mb·(G + D − 1) + mb·G + 2·D cycles,
+  T_dec = (I + 1)·mb·(G + D − 1) + 2·D cycles for GF(4),
 
-including the check-only pass. For the team's GF(4) code at I = 10 this is
-916 cycles. An urgent job that arrives while both contexts are busy starts
-decoding within T_dec of the decode in progress plus 200 cycles, provided no
+  T_dec32 = (I + 1)·mb·(4·G + D32 − 4) + 2·D32 cycles for GF(32).
+
+A GF(4) job that follows a GF(32) job can take up to D32 cycles more, because
+its first group waits for the last write of that job. The table below gives
+the bounds for the team's codes and for the largest GF(32) decode.
+
+.. list-table:: Decode time bounds
+   :header-rows: 1
+
+   * - Code
+     - I
+     - Bound (cycles)
+   * - GF(4) team code (Z = 144, mb = 3)
+     - 10
+     - 946
+   * - GF(32) team code (Z = 32, mb = 4)
+     - 10
+     - 1,494
+   * - GF(32), Z = 32, mb = 6
+     - 31
+     - 6,378
+
+An urgent job that arrives while both contexts are busy starts decoding
+within the bound of the decode in progress plus 200 cycles, provided no
 earlier urgent job is pending and the output stream is ready.
 
 8. Jobs

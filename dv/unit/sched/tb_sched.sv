@@ -855,13 +855,14 @@ module tb;
     finish_test("q_change_busy", e);
     backpressure = 20;
 
-    // team GF(32) code back to back, cap 10, no early termination
+    // team codes, cap 10 with the check-only pass, GF(32) back to back and
+    // after a GF(4) job. A GF(4) job after a GF(32) job may wait D32 more.
     e = errors;
     row_ready_pct = 100;
     backpressure = 0;
     ids.delete();
-    for (int n = 0; n < 3; n++) begin
-      id = new_job(7, n[0], 10, 1'b1);
+    for (int n = 0; n < 6; n++) begin
+      id = new_job((n == 2 || n == 3) ? 3 : 7, n[0], 10, 1'b1);
       set_iter(id, 10, 1'b1, 1'b1);
       set_iter(id, 11, 1'b1, 1'b0);
       ids.push_back(id);
@@ -869,12 +870,18 @@ module tb;
     run_jobs(ids);
     foreach (ids[n]) begin
       longint took;
+      int bound;
+      bit q32;
+      bit after_q32;
+      q32 = jobs[ids[n]].cmd.hdr.q32;
       took = jobs[ids[n]].done_cycle - jobs[ids[n]].accept_cycle;
-      $display("GF(32) Z=32 nb=29 mb=4 cap 10 with the check-only pass: %0d cycles, bound %0d",
-               took, decode_bound(jobs[ids[n]].cmd));
-      if (took > decode_bound(jobs[ids[n]].cmd)) fail("GF(32) decode time above the bound");
+      after_q32 = n > 0 && jobs[ids[n-1]].cmd.hdr.q32 && !q32;
+      bound = decode_bound(jobs[ids[n]].cmd) + (after_q32 ? DEC32_DEPTH : 0);
+      $display("%s team code, cap 10 with the check-only pass: %0d cycles, bound %0d",
+               q32 ? "GF(32)" : after_q32 ? "GF(4) after GF(32)" : "GF(4)", took, bound);
+      if (took > bound) fail("decode time above the bound");
     end
-    finish_test("decode_time_gf32", e);
+    finish_test("decode_time", e);
     row_ready_pct = 70;
     backpressure = 20;
 
