@@ -176,6 +176,15 @@ module erw_top
   logic [LANES-1:0]              cnu_sat;
   logic [LANES-1:0]              cnu_changed;
 
+  cnu32_ctl_t                    cnu32_ctl;
+  cnu_app32_t [LANES-1:0]        app32_rd;
+  cnu_c2v32_t [LANES-1:0]        c2v32_rd;
+  cnu_app32_t [LANES-1:0]        app32_new;
+  c2v_rec32_t [LANES-1:0]        rec32_new;
+  logic [LANES-1:0]              cnu32_valid;
+  logic [LANES-1:0]              cnu32_sat;
+  logic [LANES-1:0]              cnu32_changed;
+
   // ===========================================================================
   // Registers and code table
   // ===========================================================================
@@ -351,10 +360,14 @@ module erw_top
     .row_rd_data_i    (row_rd_data),
     .iss_o            (iss),
     .cnu_ctl_o        (cnu_ctl),
+    .cnu32_ctl_o      (cnu32_ctl),
     .wb_o             (wb),
     .cnu_valid_i      (cnu_valid),
     .cnu_sat_i        (cnu_sat),
-    .cnu_changed_i    (cnu_changed)
+    .cnu_changed_i    (cnu_changed),
+    .cnu32_valid_i    (cnu32_valid),
+    .cnu32_sat_i      (cnu32_sat),
+    .cnu32_changed_i  (cnu32_changed)
   );
 
   erw_qmem u_qmem (
@@ -382,12 +395,14 @@ module erw_top
   );
 
   erw_c2v u_c2v (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_n),
-    .iss_i    (iss),
-    .rd_c2v_o (c2v_rd),
-    .wb_i     (wb),
-    .wb_rec_i (rec_new)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_n),
+    .iss_i      (iss),
+    .rd_c2v_o   (c2v_rd),
+    .rd_c2v32_o (c2v32_rd),
+    .wb_i       (wb),
+    .wb_rec_i   (rec_new),
+    .wb_rec32_i (rec32_new)
   );
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_cnu
@@ -403,6 +418,24 @@ module erw_top
       .sat_o       (cnu_sat[lane]),
       .changed_o   (cnu_changed[lane])
     );
+  end
+
+  // ===========================================================================
+  // GF(32) check-node units
+  // ===========================================================================
+
+  // The GF(32) check-node units and APP ports are not placed yet
+  logic unused_gf32;
+
+  assign cnu32_valid   = '0;
+  assign cnu32_sat     = '0;
+  assign cnu32_changed = '0;
+  assign unused_gf32   = ^{cnu32_ctl, app32_rd, app32_new, c2v32_rd};
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_tie32
+    assign app32_rd[lane]  = '0;
+    assign app32_new[lane] = '0;
+    assign rec32_new[lane] = '0;
   end
 
   // ===========================================================================
