@@ -180,9 +180,7 @@ module erw_top
   logic [LANES-1:0]              cnu_changed;
 
   cnu32_ctl_t                    cnu32_ctl;
-  cnu_app32_t [LANES-1:0]        app32_rd;
   cnu_c2v32_t [LANES-1:0]        c2v32_rd;
-  cnu_app32_t [LANES-1:0]        app32_new;
   c2v_rec32_t [LANES-1:0]        rec32_new;
   logic [LANES-1:0]              cnu32_valid;
   logic [LANES-1:0]              cnu32_sat;
@@ -401,16 +399,6 @@ module erw_top
     .dr_hd_o      (dr_hd)
   );
 
-  // GF(32) CNU buses, open until the GF(32) check-node units are placed
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_app32
-    for (genvar col = 0; col < COLS_PER_BEAT; col++) begin : g_col
-      assign app_new32[lane][col] = '0;
-    end
-  end
-
-  logic unused_app_rd32;
-  assign unused_app_rd32 = ^app_rd32;
-
   erw_c2v u_c2v (
     .clk_i      (clk_i),
     .rst_ni     (rst_n),
@@ -447,11 +435,12 @@ module erw_top
   assign cnu32_valid   = '0;
   assign cnu32_sat     = '0;
   assign cnu32_changed = '0;
-  assign unused_gf32   = ^{cnu32_ctl, app32_rd, app32_new, c2v32_rd};
+  assign unused_gf32   = ^{cnu32_ctl, app_rd32, c2v32_rd};
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_tie32
-    assign app32_rd[lane]  = '0;
-    assign app32_new[lane] = '0;
+    for (genvar col = 0; col < COLS_PER_BEAT; col++) begin : g_col
+      assign app_new32[lane][col] = '0;
+    end
     assign rec32_new[lane] = '0;
   end
 
