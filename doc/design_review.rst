@@ -39,7 +39,10 @@ covers it. A second review of the plan found the cases of section 2.
      - high
      - When q changes between decodes, hold the new job's first issue until
        the previous job's last write retires.
-     - not yet covered: the GF(32) datapath is not built
+     - unit ``sched`` case ``q_change_busy`` (q = 4, 32, 4, 32, 4, 32 back to back
+       with both contexts busy) and ``decode_time``; unit ``c2v32`` keeps the
+       GF(32) records in their own banks, so the two datapaths never write one
+       record store
    * - 4
      - Without HARQ, an urgent frame waited for the decode in progress and then
        for a loaded normal job.
