@@ -429,19 +429,48 @@ module erw_top
   // GF(32) check-node units
   // ===========================================================================
 
-  // The GF(32) check-node units and APP ports are not placed yet
-  logic unused_gf32;
+  if (HAS_GF32) begin : g_gf32
+    logic [LANES-1:0][BEAT_W-1:0] cnu32_beat;
 
-  assign cnu32_valid   = '0;
-  assign cnu32_sat     = '0;
-  assign cnu32_changed = '0;
-  assign unused_gf32   = ^{cnu32_ctl, app_rd32, c2v32_rd};
-
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_tie32
-    for (genvar col = 0; col < COLS_PER_BEAT; col++) begin : g_col
-      assign app_new32[lane][col] = '0;
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_cnu32
+      erw_cnu32 u_cnu32 (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_n),
+        .ctl_i       (cnu32_ctl),
+        .app_i       (app_rd32[lane]),
+        .c2v_i       (c2v32_rd[lane]),
+        .out_valid_o (cnu32_valid[lane]),
+        .out_beat_o  (cnu32_beat[lane]),
+        .app_o       (app_new32[lane]),
+        .rec_o       (rec32_new[lane]),
+        .sat_o       (cnu32_sat[lane]),
+        .changed_o   (cnu32_changed[lane])
+      );
     end
-    assign rec32_new[lane] = '0;
+
+`ifndef SYNTHESIS
+    // Every unit leaves with the beat that the write stage carries
+    a_cnu32_beat : assert property (@(posedge clk_i) disable iff (!rst_n)
+        |cnu32_valid |-> cnu32_beat == {LANES{wb.beat}})
+      else $error("%m: GF(32) check-node beat out of step");
+`else
+    logic unused_beat;
+    assign unused_beat = ^cnu32_beat;
+`endif
+  end else begin : g_no_gf32
+    logic unused_gf32;
+
+    assign cnu32_valid   = '0;
+    assign cnu32_sat     = '0;
+    assign cnu32_changed = '0;
+    assign unused_gf32   = ^{cnu32_ctl, app_rd32, c2v32_rd};
+
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_tie
+      for (genvar col = 0; col < COLS_PER_BEAT; col++) begin : g_col
+        assign app_new32[lane][col] = '0;
+      end
+      assign rec32_new[lane] = '0;
+    end
   end
 
   // ===========================================================================
