@@ -472,8 +472,8 @@ TESTS = {
     "desc_invalid": test_desc_invalid,
 }
 
-# Written only on request, because the decoder datapath is GF(4) for now
-EXTRA_TESTS = {
+# Written for builds with GF(32) only
+GF32_TESTS = {
     "gf32": test_gf32,
 }
 
@@ -481,14 +481,15 @@ EXTRA_TESTS = {
 def main():
     parser = argparse.ArgumentParser(description="write top-level test cases")
     parser.add_argument("--out", required=True)
-    parser.add_argument("--only", action="append", choices=sorted({**TESTS, **EXTRA_TESTS}))
+    parser.add_argument("--only", action="append", choices=sorted({**TESTS, **GF32_TESTS}))
     parser.add_argument("--build", choices=["default", "min"], default="default")
     args = parser.parse_args()
     build = MIN_BUILD if args.build == "min" else DEFAULT_BUILD
     os.makedirs(args.out, exist_ok=True)
-    for name in args.only or TESTS:
+    names = args.only or [*TESTS, *(GF32_TESTS if build.has_gf32 else {})]
+    for name in names:
         stim = Stim(name, build)
-        {**TESTS, **EXTRA_TESTS}[name](stim)
+        {**TESTS, **GF32_TESTS}[name](stim)
         path = os.path.join(args.out, name + ".stim")
         stim.end(path)
         print(f"{path}: {stim.jobs} jobs")
