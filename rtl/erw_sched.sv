@@ -720,9 +720,13 @@ module erw_sched
     // counts once, by its beat 0, which carries every column of the row.
     flight_union = '0;
     for (int s = 0; s <= PipeLast; s++) begin
-      carrier[s] = pipe_valid_q[s] && (pipe_q32[s] ? (pipe_q[s].iss.beat == '0 && s <= Wb32)
-                                                   : (s <= DEC4_WB));
-      carrier_pending[s] = carrier[s] && (pipe_q32[s] ? (s < Wb32) : (s < DEC4_WB));
+      // Kept to constant stage bounds where possible, because the interlock
+      // proof takes far longer to close when the bounds depend on the entry
+      carrier[s] = pipe_valid_q[s];
+      if (HAS_GF32) begin
+        carrier[s] = carrier[s] && (pipe_q32[s] ? (pipe_q[s].iss.beat == '0) : (s <= DEC4_WB));
+      end
+      carrier_pending[s] = (s < DEC4_WB) || (HAS_GF32 && s < Wb32 && pipe_q32[s]);
       for (int j = 0; j < int'(NumCols); j++) begin
         flight_mask[s][j] = '0;
         if (carrier[s] && pipe_q[s].iss.addr.col_en[j]) begin
