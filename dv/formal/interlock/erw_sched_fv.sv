@@ -6,7 +6,8 @@ module erw_sched_fv
   import erw_pkg::*;
 #(
   parameter int unsigned NumCols  = 3,
-  parameter int unsigned NumWords = 2
+  parameter int unsigned NumWords = 2,
+  parameter bit          Q32      = 1'b0
 ) (
   input  logic             clk_i,
   input  logic             rst_ni,
@@ -25,6 +26,8 @@ module erw_sched_fv
   localparam int NumCodes = 2;
   localparam int NumRows = 2;
   localparam int MaxSyms = NumWords * LANES;
+  localparam int Depth = Q32 ? DEC32_WB : DEC4_WB;
+  localparam int PipeStages = (HAS_GF32 ? DEC32_WB : DEC4_WB) + 1;
 
   // ===========================================================================
   // Device
@@ -39,8 +42,10 @@ module erw_sched_fv
   code_row_t         row_rd_data;
   dec_issue_t        iss;
   cnu_ctl_t          cnu_ctl;
+  cnu32_ctl_t        cnu32_ctl;
   dec_wb_t           wb;
   logic [LANES-1:0]  cnu_valid;
+  logic [LANES-1:0]  cnu32_valid;
 
   erw_sched #(
       .NumCols  (NumCols),
@@ -60,10 +65,14 @@ module erw_sched_fv
       .row_rd_data_i    (row_rd_data),
       .iss_o            (iss),
       .cnu_ctl_o        (cnu_ctl),
+      .cnu32_ctl_o      (cnu32_ctl),
       .wb_o             (wb),
       .cnu_valid_i      (cnu_valid),
       .cnu_sat_i        (cnu_sat_i),
-      .cnu_changed_i    (cnu_changed_i)
+      .cnu_changed_i    (cnu_changed_i),
+      .cnu32_valid_i    (cnu32_valid),
+      .cnu32_sat_i      (cnu_sat_i),
+      .cnu32_changed_i  (cnu_changed_i)
   );
 
   // ===========================================================================
@@ -80,6 +89,7 @@ module erw_sched_fv
 
   always_comb begin
     for (int c = 0; c < NumCodes; c++) begin
+      assume (code_hdr[c].q32 == Q32);
       assume (code_hdr[c].z == Z_W'(8) || code_hdr[c].z == Z_W'(NumWords * LANES));
       assume (code_hdr[c].mb >= ROW_W'(1) && code_hdr[c].mb <= ROW_W'(NumRows));
       assume (code_hdr[c].nb >= 6'd2 && code_hdr[c].nb <= 6'(NumCols));
@@ -125,12 +135,13 @@ module erw_sched_fv
   // Pending symbols, from the issue port alone
   // ===========================================================================
 
-  // A symbol read by a group issued in cycle t is written in cycle t + DEC4_WB,
-  // so a read before t + DEC4_DEPTH sees stale data. The model keeps the
-  // symbols read in each of the last DEC4_WB cycles.
+  // A symbol read by a group or GF(32) beat issued in cycle t is written in
+  // cycle t + Depth, so a read before t + Depth + 1 sees stale data. The
+  // model keeps the symbols read in each of the last Depth cycles. A GF(32)
+  // beat reads only its own eight columns.
   typedef logic [NumCols-1:0][MaxSyms-1:0] sym_set_t;
 
-  sym_set_t [DEC4_DEPTH:1]                     read_hist_q;
+  sym_set_t [Depth+1:1]                        read_hist_q;
   sym_set_t                                    in_flight;
   sym_set_t                                    reads;
   logic [NumCols-1:0]                          stale;
@@ -144,13 +155,14 @@ module erw_sched_fv
 
   // Symbols of a group, from its own words and rotations. Z is 8 or 16 here,
   // so the modulo is a mask.
-  function automatic sym_set_t group_syms(input logic valid, input app_addr_t addr);
+  function automatic sym_set_t group_syms(input logic valid, input app_addr_t addr,
+                                          input logic [BEAT_W-1:0] beat);
     sym_set_t syms;
     logic [Z_W-1:0] mask;
     mask = (addr.last_word == '0) ? Z_W'(7) : Z_W'(15);
     syms = '0;
     for (int j = 0; j < int'(NumCols); j++) begin
-      if (valid && addr.col_en[j]) begin
+      if (valid && addr.col_en[j] && (!Q32 || j / COLS_PER_BEAT == int'(beat))) begin
         for (int i = 0; i < LANES; i++) begin
           syms[j][(Z_W'(addr.word[j])*Z_W'(LANES)+Z_W'(addr.rot[j])+Z_W'(i))&mask] = 1'b1;
         end
@@ -160,26 +172,28 @@ module erw_sched_fv
   endfunction
 
   always_comb begin
-    reads = group_syms(iss.valid, iss.addr);
+    reads = group_syms(iss.valid, iss.addr, iss.beat);
     in_flight = '0;
-    for (int m = 1; m <= DEC4_WB; m++) in_flight = in_flight | read_hist_q[m];
+    for (int m = 1; m <= Depth; m++) in_flight = in_flight | read_hist_q[m];
     stale = '0;
     for (int j = 0; j < int'(NumCols); j++) stale[j] = |(reads[j] & in_flight[j]);
   end
 
+  // Beats 1 to 3 repeat the addresses of beat 0, which a_no_split checks,
+  // because the next job can be taken while they issue
   always_comb begin
     hdr       = code_hdr[job_code_q[0]];
     zmask     = hdr.z - Z_W'(1);
     layer     = (hdr.z == Z_W'(8)) ? iss.group[0] : iss.group[1];
     index     = (hdr.z == Z_W'(8)) ? 1'b0 : iss.group[0];
-    bad_group = iss.valid && (iss.group >= GROUP_W'(hdr.mb * (hdr.z >> LANE_W))
+    bad_group = iss.valid && iss.beat == '0 && (iss.group >= GROUP_W'(hdr.mb * (hdr.z >> LANE_W))
                               || iss.addr.last_word != WORD_W'((hdr.z >> LANE_W) - Z_W'(1)));
     for (int j = 0; j < int'(NumCols); j++) begin
       code_blk_t blk;
       logic [Z_W-1:0] start;
       blk = code_rows[job_code_q[0]][layer][j];
       start = (blk.shift + Z_W'(LANES * index)) & zmask;
-      misplaced[j] = iss.valid
+      misplaced[j] = iss.valid && iss.beat == '0
         && (iss.addr.col_en[j] != (blk.present && j < int'(hdr.nb))
             || (iss.addr.col_en[j] && (iss.addr.word[j] != WORD_W'(start >> LANE_W)
                                        || iss.addr.rot[j] != start[LANE_W-1:0])));
@@ -190,7 +204,7 @@ module erw_sched_fv
     if (!rst_ni) begin
       read_hist_q <= '0;
     end else begin
-      read_hist_q <= {read_hist_q[DEC4_DEPTH-1:1], reads};
+      read_hist_q <= {read_hist_q[Depth:1], reads};
     end
   end
 
@@ -199,32 +213,48 @@ module erw_sched_fv
   end
 
   // ===========================================================================
-  // Write stage, DEC4_WB cycles after the issue
+  // Write stage, Depth cycles after the issue
   // ===========================================================================
 
-  logic [DEC4_WB:1]                    hist_valid_q;
-  logic [DEC4_WB:1][GROUP_W-1:0]       hist_group_q;
-  logic [DEC4_WB:1][NumCols-1:0]       hist_en_q;
+  logic [Depth:1]                      hist_valid_q;
+  logic [Depth:1][GROUP_W-1:0]         hist_group_q;
+  logic [Depth:1][NumCols-1:0]         hist_en_q;
+  logic [Depth:1][BEAT_W-1:0]          hist_beat_q;
   logic                                wb_misplaced;
   logic                                any_out_valid;
+  logic                                split;
+  app_addr_t                           prev_addr_q;
+
+  always_ff @(posedge clk_i) prev_addr_q <= iss.addr;
 
   assign any_out_valid = dec_cmd_ready || dec_done_valid || row_rd_valid || iss.valid
-                      || cnu_ctl.valid || wb.valid;
+                      || cnu_ctl.valid || cnu32_ctl.valid || wb.valid;
 
-  assign cnu_valid = {LANES{hist_valid_q[DEC4_WB]}};
+  assign cnu_valid   = Q32 ? '0 : {LANES{hist_valid_q[Depth]}};
+  assign cnu32_valid = Q32 ? {LANES{hist_valid_q[Depth]}} : '0;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       hist_valid_q <= '0;
     end else begin
-      hist_valid_q <= {hist_valid_q[DEC4_WB-1:1], iss.valid};
+      hist_valid_q <= {hist_valid_q[Depth-1:1], iss.valid};
     end
-    hist_group_q <= {hist_group_q[DEC4_WB-1:1], iss.group};
-    hist_en_q    <= {hist_en_q[DEC4_WB-1:1], iss.addr.col_en[NumCols-1:0]};
+    hist_group_q <= {hist_group_q[Depth-1:1], iss.group};
+    hist_en_q    <= {hist_en_q[Depth-1:1], iss.addr.col_en[NumCols-1:0]};
+    hist_beat_q  <= {hist_beat_q[Depth-1:1], iss.beat};
   end
 
-  assign wb_misplaced = wb.valid && (!hist_valid_q[DEC4_WB] || wb.group != hist_group_q[DEC4_WB]
-                                     || wb.addr.col_en[NumCols-1:0] != hist_en_q[DEC4_WB]);
+  assign wb_misplaced = wb.valid && (!hist_valid_q[Depth] || wb.group != hist_group_q[Depth]
+                                     || wb.addr.col_en[NumCols-1:0] != hist_en_q[Depth]
+                                     || wb.beat != hist_beat_q[Depth]);
+
+  // Beats of a GF(32) group in consecutive cycles, in order
+  assign split = Q32 ? (hist_valid_q[1] && hist_beat_q[1] != BEAT_W'(BEATS32 - 1)
+                        && !(iss.valid && iss.beat == hist_beat_q[1] + BEAT_W'(1)
+                             && iss.group == hist_group_q[1] && iss.addr == prev_addr_q))
+                       || (iss.valid && iss.beat != '0
+                           && !(hist_valid_q[1] && iss.beat == hist_beat_q[1] + BEAT_W'(1)))
+                     : iss.valid && iss.beat != '0;
 
   // ===========================================================================
   // Induction lemmas on the device's job state
@@ -241,16 +271,44 @@ module erw_sched_fv
   logic                 rows_ok;
   logic                 cand_ok;
   logic                 hist_ok;
+  logic                 beats_ok;
+
+  // Every stage holds the job's field, and the beats of a GF(32) group sit in
+  // consecutive stages with the same addresses
+  always_comb begin
+    beats_ok = 1'b1;
+    for (int s = 0; s < PipeStages; s++) begin
+      if (u_dut.pipe_valid_q[s]) begin
+        beats_ok = beats_ok && (u_dut.pipe_q[s].iss.q32 == Q32)
+                && (Q32 || u_dut.pipe_q[s].iss.beat == '0);
+        if (s + 1 < PipeStages && u_dut.pipe_q[s].iss.beat != '0) begin
+          beats_ok = beats_ok && u_dut.pipe_valid_q[s+1]
+                  && (u_dut.pipe_q[s+1].iss.beat + BEAT_W'(1) == u_dut.pipe_q[s].iss.beat)
+                  && (u_dut.pipe_q[s+1].iss.group == u_dut.pipe_q[s].iss.group)
+                  && (u_dut.pipe_q[s+1].iss.addr == u_dut.pipe_q[s].iss.addr)
+                  && (u_dut.pipe_q[s+1].tag == u_dut.pipe_q[s].tag);
+        end
+        if (s > 0 && u_dut.pipe_q[s].iss.beat != BEAT_W'(BEATS32 - 1) && Q32) begin
+          beats_ok = beats_ok && u_dut.pipe_valid_q[s-1]
+                  && (u_dut.pipe_q[s-1].iss.beat == u_dut.pipe_q[s].iss.beat + BEAT_W'(1));
+        end
+      end
+    end
+  end
 
   // The read history is the read sets of the device's own pipeline stages
   always_comb begin
     hist_ok = 1'b1;
-    for (int m = 1; m <= DEC4_WB; m++) begin
+    hist_ok = !hist_valid_q[1] || prev_addr_q == u_dut.pipe_q[1].iss.addr;
+    for (int m = 1; m <= Depth; m++) begin
       hist_ok = hist_ok
-             && (read_hist_q[m] == group_syms(u_dut.pipe_valid_q[m], u_dut.pipe_q[m].iss.addr));
+             && (read_hist_q[m] == group_syms(u_dut.pipe_valid_q[m], u_dut.pipe_q[m].iss.addr,
+                                              u_dut.pipe_q[m].iss.beat));
       hist_ok = hist_ok && (hist_valid_q[m] == u_dut.pipe_valid_q[m])
         && (!hist_valid_q[m] || (hist_group_q[m] == u_dut.pipe_q[m].iss.group
-                                 && hist_en_q[m] == u_dut.pipe_q[m].iss.addr.col_en[NumCols-1:0]));
+                                 && hist_en_q[m] == u_dut.pipe_q[m].iss.addr.col_en[NumCols-1:0]
+                                 && hist_beat_q[m] == u_dut.pipe_q[m].iss.beat
+                                 && u_dut.pipe_q[m].iss.q32 == Q32));
     end
   end
 
@@ -258,6 +316,7 @@ module erw_sched_fv
     job_hdr   = code_hdr[u_dut.job_code_q[0]];
     job_zmask = job_hdr.z - Z_W'(1);
     job_ok = (u_dut.job_code_q == job_code_q) && (job_code_q < CODE_W'(NumCodes))
+          && (u_dut.job_q32_q == Q32)
           && (u_dut.job_last_word_q == WORD_W'((job_hdr.z >> LANE_W) - Z_W'(1)))
           && (u_dut.job_last_row_q == job_hdr.mb - ROW_W'(1))
           && (u_dut.job_last_oh_q == NumWords'(1) << (job_hdr.z >> LANE_W) - Z_W'(1));
@@ -312,6 +371,8 @@ module erw_sched_fv
 
   l_hist :
   assert property (@(posedge clk_i) !rst_ni || start_q || hist_ok);
+  l_beats :
+  assert property (@(posedge clk_i) !rst_ni || start_q || beats_ok);
   l_job :
   assert property (@(posedge clk_i) !rst_ni || start_q || u_dut.front_q == 2'd0 || job_ok);
   l_load :
@@ -331,6 +392,8 @@ module erw_sched_fv
   assert property (@(posedge clk_i) !rst_ni || start_q || (misplaced == '0 && !bad_group));
   a_write_in_step :
   assert property (@(posedge clk_i) !rst_ni || start_q || !wb_misplaced);
+  a_no_split :
+  assert property (@(posedge clk_i) !rst_ni || start_q || !split);
   a_quiet_in_reset :
   assert property (@(posedge clk_i) rst_ni || start_q || !any_out_valid);
 
@@ -344,12 +407,12 @@ module erw_sched_fv
 
   c_tight_z8_mb1 :
   cover property (@(posedge clk_i) rst_ni && cov_z8_mb1 && iss.valid
-    && !iss.first_iter && (reads & read_hist_q[DEC4_DEPTH]) != '0);
+    && !iss.first_iter && (reads & read_hist_q[Depth+1]) != '0);
   c_tight_z16_mb2 :
   cover property (@(posedge clk_i) rst_ni && cov_z16_mb2 && iss.valid
-    && (reads & read_hist_q[DEC4_DEPTH]) != '0);
+    && (reads & read_hist_q[Depth+1]) != '0);
   c_squash :
-  cover property (@(posedge clk_i) rst_ni && hist_valid_q[DEC4_WB] && !wb.valid);
+  cover property (@(posedge clk_i) rst_ni && hist_valid_q[Depth] && !wb.valid);
   c_done :
   cover property (@(posedge clk_i) rst_ni && dec_done_valid);
 

@@ -1,20 +1,26 @@
 [tasks]
-kind
-cover
+kind gf4
+cover gf4
+kind32 gf32
+cover32 gf32
 
 [options]
 kind: mode prove
 kind: depth 4
+kind32: mode prove
+kind32: depth 4
 cover: mode cover
 cover: depth 32
+cover32: mode cover
+cover32: depth 36
 multiclock off
 
 [engines]
-kind: smtbmc yices
-cover: smtbmc yices
+smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL -I rtl rtl/erw_pkg.sv rtl/erw_sched.sv dv/formal/interlock/erw_sched_fv.sv --top erw_sched_fv
+gf4: read_slang -D SYNTHESIS -D FORMAL -I rtl rtl/erw_pkg.sv rtl/erw_sched.sv dv/formal/interlock/erw_sched_fv.sv --top erw_sched_fv
+gf32: read_slang -D SYNTHESIS -D FORMAL -I rtl rtl/erw_pkg.sv rtl/erw_sched.sv dv/formal/interlock/erw_sched_fv.sv --top erw_sched_fv -G NumCols=3 -G NumWords=1 -G Q32=1
 prep -top erw_sched_fv
 
 [files]
