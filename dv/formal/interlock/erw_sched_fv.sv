@@ -408,9 +408,12 @@ module erw_sched_fv
   c_tight_z8_mb1 :
   cover property (@(posedge clk_i) rst_ni && cov_z8_mb1 && iss.valid
     && !iss.first_iter && (reads & read_hist_q[Depth+1]) != '0);
-  c_tight_z16_mb2 :
-  cover property (@(posedge clk_i) rst_ni && cov_z16_mb2 && iss.valid
-    && (reads & read_hist_q[Depth+1]) != '0);
+  // The GF(32) configuration has Z = 8 only
+  if (NumWords > 1) begin : g_cover_z16
+    c_tight_z16_mb2 :
+    cover property (@(posedge clk_i) rst_ni && cov_z16_mb2 && iss.valid
+      && (reads & read_hist_q[Depth+1]) != '0);
+  end
   c_squash :
   cover property (@(posedge clk_i) rst_ni && hist_valid_q[Depth] && !wb.valid);
   c_done :

@@ -12,7 +12,7 @@ kind32: depth 4
 cover: mode cover
 cover: depth 32
 cover32: mode cover
-cover32: depth 36
+cover32: depth 48
 multiclock off
 
 [engines]
