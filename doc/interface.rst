@@ -329,9 +329,10 @@ most
 
   T_dec32 = (I + 1)·mb·(4·G + D32 − 4) + 2·D32 cycles for GF(32).
 
-A GF(4) job that follows a GF(32) job can take up to D32 cycles more, because
-its first group waits for the last write of that job. The table below gives
-the bounds for the team's codes and for the largest GF(32) decode.
+The bounds assume that the code table serves the decode's row reads without
+waiting. A GF(4) job that follows a GF(32) job can take up to D32 cycles more,
+because its first group waits for the last write of that job. The table below
+gives the bounds for the team's codes and for the largest GF(32) decode.
 
 .. list-table:: Decode time bounds
    :header-rows: 1
