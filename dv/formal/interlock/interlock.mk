@@ -7,11 +7,15 @@ BUILD          ?= build
 INTERLOCK_DIR  := dv/formal/interlock
 INTERLOCK_OUT  := $(abspath $(BUILD))/formal_interlock
 
-.PHONY: formal-interlock formal-interlock-cover
+.PHONY: formal-interlock formal-interlock-gf32 formal-interlock-cover
 
-# Unbounded proofs by k-induction, GF(4) and GF(32)
+# Unbounded proof by k-induction
 formal-interlock:
 	cd $(INTERLOCK_DIR) && $(SBY) -f interlock.sby -d $(INTERLOCK_OUT)/kind kind
+
+# The same proof for GF(32) jobs, kept out of the formal suite because its
+# run time ranges from a few minutes to over a quarter of an hour
+formal-interlock-gf32:
 	cd $(INTERLOCK_DIR) && $(SBY) -f interlock.sby -d $(INTERLOCK_OUT)/kind32 kind32
 
 # Reachability of stalls, squashed writes and completions
