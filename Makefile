@@ -79,7 +79,9 @@ include dv/unit/sched/sched.mk
 include dv/unit/c2v32/c2v32.mk
 include dv/formal/interlock/interlock.mk
 include dv/formal/cnu_fill/fill.mk
+include dv/formal/mutants/mutants.mk
 include dv/tb/tb.mk
+include dv/fer/fer.mk
 
 .PHONY: test-llrin formal-streams
 
@@ -102,7 +104,7 @@ TOP_TESTS  = $(foreach b,$(BUILDS),test-top-$(b) test-top-sim-$(b))
 
 .PRECIOUS: $(STIM_DIR)/%/.done
 
-$(STIM_DIR)/%/.done: dv/tests/gen_tests.py $(wildcard dv/model/*.py) | venv
+$(STIM_DIR)/%/.done: dv/tests/gen_tests.py dv/tests/gen_harq.py $(wildcard dv/model/*.py dv/fer/*.py) | venv
 	@mkdir -p $(STIM_DIR)/$*
 	$(VPY) dv/tests/gen_tests.py --out $(STIM_DIR)/$* --build $* --jobs $(JOBS)
 	touch $@
@@ -136,7 +138,8 @@ measure-top: $(STIM_DIR)/default/.done
 test: venv
 	@dv/suite.sh $(BUILD)/suite/test $(JOBS) $(UNIT_TESTS) $(TOP_TESTS)
 
-FORMAL_TARGETS = formal-jobq formal-harq formal-interlock formal-streams formal-cnu-fill
+FORMAL_TARGETS = formal-jobq formal-harq formal-interlock formal-streams formal-cnu-fill \
+                 mutant-proofs
 
 formal:
 	@dv/suite.sh $(BUILD)/suite/formal $(JOBS) $(FORMAL_TARGETS)

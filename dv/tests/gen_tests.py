@@ -21,6 +21,7 @@ from model.checknode import Stats  # noqa: E402
 from model.code import Code  # noqa: E402
 from model.construct import build_staircase  # noqa: E402
 from model.ratematch import buffer_length, frame_positions  # noqa: E402
+from gen_harq import HARQ_TESTS  # noqa: E402
 
 CODE_DIR = os.path.join(HERE, "cases", "codes")
 
@@ -941,6 +942,7 @@ TESTS = {
     "ring_priority": test_ring_priority,
     "preempt_no_harq": test_preempt_no_harq,
     "frames_one_slot": test_frames_one_slot,
+    **HARQ_TESTS,
 }
 
 
