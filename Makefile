@@ -77,6 +77,7 @@ include dv/unit/jobq/jobq.mk
 include dv/unit/harq/harq.mk
 include dv/unit/sched/sched.mk
 include dv/unit/enc/enc.mk
+include dv/unit/c2v32/c2v32.mk
 include dv/formal/interlock/interlock.mk
 include dv/formal/cnu_fill/fill.mk
 include dv/formal/mutants/mutants.mk
@@ -92,7 +93,7 @@ formal-streams:
 	$(MAKE) -C dv/unit/llrin formal BUILD=$(abspath $(BUILD))/unit/llrin
 
 UNIT_TESTS = cnu-smoke test-cnu test-cnu32 test-qmem test-csr test-jobq test-harq unit-sched \
-             test-llrin sim-cnu-fill test-enc
+             test-c2v32 test-llrin sim-cnu-fill test-enc
 
 # =============================================================================
 # Top-level tests: hand-written cases and cases made by the model

@@ -222,9 +222,8 @@ module erw_jobq_fetch
   assign slot_kind_bad = new_desc_o.encode != new_desc_o.slot[SLOT_W-1];
   assign e_bad         = new_desc_o.e == '0 || new_desc_o.e > E_W'(E_MAX);
 
-  // GF(32) decode is not built yet in either build
   assign encode_not_built = new_desc_o.encode && (!HAS_ENC || !code_enc_ok_i[new_desc_o.code]);
-  assign gf32_not_built   = new_hdr_o.q32 && (!new_desc_o.encode || !HAS_GF32);
+  assign gf32_not_built   = new_hdr_o.q32 && !HAS_GF32;
 
   // An encode job has no use for nc, cap, E, k0 or P
   assign first_bad = !code_valid_i[new_desc_o.code] || gf32_not_built || encode_not_built ||
