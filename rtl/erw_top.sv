@@ -201,6 +201,13 @@ module erw_top
   logic [LANES-1:0]              cnu_sat;
   logic [LANES-1:0]              cnu_changed;
 
+  cnu32_ctl_t                    cnu32_ctl;
+  cnu_c2v32_t [LANES-1:0]        c2v32_rd;
+  c2v_rec32_t [LANES-1:0]        rec32_new;
+  logic [LANES-1:0]              cnu32_valid;
+  logic [LANES-1:0]              cnu32_sat;
+  logic [LANES-1:0]              cnu32_changed;
+
   // ===========================================================================
   // Registers and code table
   // ===========================================================================
@@ -393,10 +400,14 @@ module erw_top
     .row_rd_data_i    (row_rd_data),
     .iss_o            (iss),
     .cnu_ctl_o        (cnu_ctl),
+    .cnu32_ctl_o      (cnu32_ctl),
     .wb_o             (wb),
     .cnu_valid_i      (cnu_valid),
     .cnu_sat_i        (cnu_sat),
-    .cnu_changed_i    (cnu_changed)
+    .cnu_changed_i    (cnu_changed),
+    .cnu32_valid_i    (cnu32_valid),
+    .cnu32_sat_i      (cnu32_sat),
+    .cnu32_changed_i  (cnu32_changed)
   );
 
   erw_qmem u_qmem (
@@ -426,23 +437,15 @@ module erw_top
     .dr_hd_o      (dr_hd)
   );
 
-  // GF(32) CNU buses, open until the GF(32) check-node units are placed
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_app32
-    for (genvar col = 0; col < COLS_PER_BEAT; col++) begin : g_col
-      assign app_new32[lane][col] = '0;
-    end
-  end
-
-  logic unused_app_rd32;
-  assign unused_app_rd32 = ^app_rd32;
-
   erw_c2v u_c2v (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_n),
-    .iss_i    (iss),
-    .rd_c2v_o (c2v_rd),
-    .wb_i     (wb),
-    .wb_rec_i (rec_new)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_n),
+    .iss_i      (iss),
+    .rd_c2v_o   (c2v_rd),
+    .rd_c2v32_o (c2v32_rd),
+    .wb_i       (wb),
+    .wb_rec_i   (rec_new),
+    .wb_rec32_i (rec32_new)
   );
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_cnu
@@ -458,6 +461,54 @@ module erw_top
       .sat_o       (cnu_sat[lane]),
       .changed_o   (cnu_changed[lane])
     );
+  end
+
+  // ===========================================================================
+  // GF(32) check-node units
+  // ===========================================================================
+
+  if (HAS_GF32) begin : g_gf32
+    logic [LANES-1:0][BEAT_W-1:0] cnu32_beat;
+
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_cnu32
+      erw_cnu32 u_cnu32 (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_n),
+        .ctl_i       (cnu32_ctl),
+        .app_i       (app_rd32[lane]),
+        .c2v_i       (c2v32_rd[lane]),
+        .out_valid_o (cnu32_valid[lane]),
+        .out_beat_o  (cnu32_beat[lane]),
+        .app_o       (app_new32[lane]),
+        .rec_o       (rec32_new[lane]),
+        .sat_o       (cnu32_sat[lane]),
+        .changed_o   (cnu32_changed[lane])
+      );
+    end
+
+`ifndef SYNTHESIS
+    // Every unit leaves with the beat that the write stage carries
+    a_cnu32_beat : assert property (@(posedge clk_i) disable iff (!rst_n)
+        |cnu32_valid |-> cnu32_beat == {LANES{wb.beat}})
+      else $error("%m: GF(32) check-node beat out of step");
+`else
+    logic unused_beat;
+    assign unused_beat = ^cnu32_beat;
+`endif
+  end else begin : g_no_gf32
+    logic unused_gf32;
+
+    assign cnu32_valid   = '0;
+    assign cnu32_sat     = '0;
+    assign cnu32_changed = '0;
+    assign unused_gf32   = ^{cnu32_ctl, app_rd32, c2v32_rd};
+
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_tie
+      for (genvar col = 0; col < COLS_PER_BEAT; col++) begin : g_col
+        assign app_new32[lane][col] = '0;
+      end
+      assign rec32_new[lane] = '0;
+    end
   end
 
   // ===========================================================================
