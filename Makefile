@@ -76,8 +76,11 @@ include dv/unit/csr/csr.mk
 include dv/unit/jobq/jobq.mk
 include dv/unit/harq/harq.mk
 include dv/unit/sched/sched.mk
+include dv/unit/enc/enc.mk
+include dv/unit/c2v32/c2v32.mk
 include dv/formal/interlock/interlock.mk
 include dv/formal/cnu_fill/fill.mk
+include dv/formal/mutants/mutants.mk
 include dv/tb/tb.mk
 include dv/fer/fer.mk
 
@@ -90,7 +93,7 @@ formal-streams:
 	$(MAKE) -C dv/unit/llrin formal BUILD=$(abspath $(BUILD))/unit/llrin
 
 UNIT_TESTS = cnu-smoke test-cnu test-cnu32 test-qmem test-csr test-jobq test-harq unit-sched \
-             test-llrin sim-cnu-fill
+             test-c2v32 test-llrin sim-cnu-fill test-enc
 
 # =============================================================================
 # Top-level tests: hand-written cases and cases made by the model
@@ -136,7 +139,8 @@ measure-top: $(STIM_DIR)/default/.done
 test: venv
 	@dv/suite.sh $(BUILD)/suite/test $(JOBS) $(UNIT_TESTS) $(TOP_TESTS)
 
-FORMAL_TARGETS = formal-jobq formal-harq formal-interlock formal-streams formal-cnu-fill
+FORMAL_TARGETS = formal-jobq formal-harq formal-interlock formal-streams formal-cnu-fill \
+                 mutant-proofs
 
 formal:
 	@dv/suite.sh $(BUILD)/suite/formal $(JOBS) $(FORMAL_TARGETS)
@@ -156,6 +160,7 @@ mutant-qmem: test-qmem-sim-default
 mutant-csr: test-csr-sim-default
 mutant-jobq: test-jobq-sim
 mutant-harq: test-harq-sim
+mutant-enc: test-enc-sim
 mutant-sched: unit-sched-sim
 mutant-llrin:
 	$(MAKE) -C dv/unit/llrin sim BUILD=$(abspath $(BUILD))/unit/llrin SEED=$(SEED)

@@ -50,6 +50,7 @@ module erw_jobq
 
   input  logic [NUM_CODES-1:0]          code_valid_i,
   input  code_hdr_t [NUM_CODES-1:0]     code_hdr_i,
+  input  logic [NUM_CODES-1:0]          code_enc_ok_i,
   output logic [NUM_CODES-1:0]          code_lock_o,
 
   input  logic                          frm_head_valid_i,
@@ -86,7 +87,8 @@ module erw_jobq
   output logic [PROC_W-1:0]             harq_end_proc_o,
   output logic                          harq_end_ok_o,
   output logic                          harq_end_q32_o,
-  output logic [POS_W-1:0]              harq_end_n_o
+  output logic [POS_W-1:0]              harq_end_n_o,
+  input  logic                          enc_ready_i
 );
 
   localparam logic [1:0] RespOkay = 2'b00;
@@ -165,6 +167,7 @@ module erw_jobq
     .rd_err_resp_o (rd_err_resp),
     .code_valid_i  (code_valid_i),
     .code_hdr_i    (code_hdr_i),
+    .code_enc_ok_i (code_enc_ok_i),
     .code_lock_o   (entry_lock),
     .slot_free_i   (slot_free),
     .new_valid_o   (new_valid),
@@ -212,6 +215,7 @@ module erw_jobq
     .out_cmd_o        (out_cmd_o),
     .out_done_valid_i (out_done_valid_i),
     .out_done_i       (out_done_i),
+    .enc_ready_i      (enc_ready_i),
     .push_valid_o     (push_valid),
     .push_o           (push),
     .push_ready_i     (push_ready),

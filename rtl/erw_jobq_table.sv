@@ -46,6 +46,8 @@ module erw_jobq_table
   input  logic                        out_done_valid_i,
   input  out_done_t                   out_done_i,
 
+  input  logic                        enc_ready_i,
+
   output logic                        push_valid_o,
   output cpl_t                        push_o,
   input  logic                        push_ready_i,
@@ -92,6 +94,14 @@ module erw_jobq_table
     CTX_RESERVE,
     CTX_FILL
   } ctx_state_e;
+
+  typedef enum logic [2:0] {
+    ENC_FREE,
+    ENC_LOAD,
+    ENC_BUSY,
+    ENC_OUTPUT,
+    ENC_FINISH
+  } enc_state_e;
 
   typedef enum logic [1:0] {
     HEAD_WAIT,
@@ -145,6 +155,25 @@ module erw_jobq_table
   logic                                       recv_ctx_q;
 
   // ===========================================================================
+  // Encoder
+  // ===========================================================================
+
+  enc_state_e                                 enc_state_q;
+  logic [SLOT_W-1:0]                          enc_slot_q;
+  status_e                                    enc_status_q;
+  logic [LAT_W-1:0]                           enc_lat_q;
+  logic                                       enc_lat_run_q;
+  logic                                       recv_enc_q;
+  logic                                       enc_cand;
+  logic                                       enc_cand_q;
+  logic [NUM_CTX-1:0]                         enc_older_q;
+  logic [NUM_CTX-1:0]                         enc_older_d;
+  logic [NUM_CTX-1:0]                         ctx_decoded_q;
+  logic                                       enc_first;
+  logic                                       head_enc;
+  logic                                       enc_wait;
+
+  // ===========================================================================
   // Frame at the stream head
   // ===========================================================================
 
@@ -187,7 +216,7 @@ module erw_jobq_table
 
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_urgent
     assign urgent_waiting[s] = job_state_q[s] == JOB_WAIT && job_class_q[s] == CLASS_URGENT &&
-                               !job_bad_q[s];
+                               !job_bad_q[s] && s < NUM_SLOTS / 2;
   end
 
   // ===========================================================================
@@ -264,9 +293,14 @@ module erw_jobq_table
   assign free_ctx    = !(ctx_free[0] && !claim_mask[0]);
   assign victim_ctx  = pick_victim(preemptable, ctx_class_q, bind_older_q);
 
-  assign ctx_wait = frm_head_valid_i && head_matched && !head_bad && !any_free && !any_preempt &&
-                    (HAS_HARQ ? frm_slot_i[SLOT_W-1] :
-                                !(head_class != CLASS_URGENT && |urgent_waiting));
+  // Encode frames wait for the encoder only, never for a context. With HARQ
+  // built a decode frame never waits either.
+  assign head_enc = frm_slot_i[SLOT_W-1];
+  assign enc_wait = frm_head_valid_i && head_matched && !head_bad && head_enc &&
+                    enc_state_q != ENC_FREE;
+  assign ctx_wait = !HAS_HARQ && frm_head_valid_i && head_matched && !head_bad && !head_enc &&
+                    !any_free && !any_preempt &&
+                    !(head_class != CLASS_URGENT && |urgent_waiting);
 
   // A combining frame starts from its process only when the process holds
   // the same code size, otherwise from zero vectors with harq_reset set
@@ -302,6 +336,10 @@ module erw_jobq_table
       if (head_bad) begin
         head_act  = HEAD_DROP;
         head_push = 1'b1;
+      end else if (head_enc) begin
+        if (HAS_ENC && enc_state_q == ENC_FREE) begin
+          head_act = HEAD_ACCEPT;
+        end
       end else if (any_free) begin
         head_act = HEAD_ACCEPT;
       end else if (any_preempt) begin
@@ -358,6 +396,8 @@ module erw_jobq_table
         frm_act_q.combine <= head_combine;
         frm_act_q.ctx_off <= head_proc_only;
         frm_act_q.hdr <= job_hdr_q[frm_slot_i];
+        frm_act_q.enc  <= head_enc;
+        frm_act_q.code <= job_code_q[frm_slot_i];
         frm_act_q.e   <= job_e_q[frm_slot_i];
         frm_act_q.k0  <= job_k0_q[frm_slot_i];
         frm_act_q.s   <= job_s_q[frm_slot_i];
@@ -455,17 +495,50 @@ module erw_jobq_table
   end
 
   assign out_ctx   = (&ctx_decoded) ? out_older_q : !ctx_decoded[0];
-  assign out_start = !out_cmd_valid_q && |ctx_decoded && push_ready_i;
+  assign out_start = !out_cmd_valid_q && (|ctx_decoded || enc_first) && push_ready_i;
   assign out_fire  = out_cmd_valid_q && out_cmd_ready_i;
+
+  // The encoder goes ahead of a context only when it became ready in an
+  // earlier cycle; in the same cycle the contexts go first
+  assign enc_cand = HAS_ENC && enc_state_q == ENC_BUSY && enc_ready_i;
+
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_enc_order
+    assign enc_older_d[c] = (enc_cand && !enc_cand_q) ? !ctx_decoded[c] :
+                            (ctx_decoded[c] && !ctx_decoded_q[c]) ? enc_cand_q :
+                            enc_older_q[c];
+  end
+
+  assign enc_first = enc_cand && &(~ctx_decoded | enc_older_d);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enc_cand_q    <= 1'b0;
+      enc_older_q   <= '0;
+      ctx_decoded_q <= '0;
+    end else begin
+      enc_cand_q    <= enc_cand;
+      enc_older_q   <= enc_older_d;
+      ctx_decoded_q <= ctx_decoded;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_cmd_valid_q <= 1'b0;
       out_cmd_q       <= '0;
     end else begin
-      if (out_start) begin
+      if (out_start && enc_first) begin
+        out_cmd_valid_q <= 1'b1;
+        out_cmd_q.ctx   <= 1'b0;
+        out_cmd_q.enc   <= 1'b1;
+        out_cmd_q.slot  <= enc_slot_q;
+        out_cmd_q.seq   <= job_seq_q[enc_slot_q];
+        out_cmd_q.hdr   <= job_hdr_q[enc_slot_q];
+        out_cmd_q.s     <= job_s_q[enc_slot_q];
+      end else if (out_start) begin
         out_cmd_valid_q <= 1'b1;
         out_cmd_q.ctx   <= out_ctx;
+        out_cmd_q.enc   <= 1'b0;
         out_cmd_q.slot  <= ctx_slot_q[out_ctx];
         out_cmd_q.seq   <= job_seq_q[ctx_slot_q[out_ctx]];
         out_cmd_q.hdr   <= job_hdr_q[ctx_slot_q[out_ctx]];
@@ -492,6 +565,7 @@ module erw_jobq_table
   logic                 push_ctx;
   logic                 push_ctx_sel;
   logic                 push_timeout;
+  logic                 push_enc;
   logic [SLOT_W-1:0]    push_slot;
 
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_finish
@@ -519,7 +593,8 @@ module erw_jobq_table
   assign push_head    = decide && head_push;
   assign push_ctx     = !push_head && |ctx_finish && push_ready_i;
   assign push_ctx_sel = !ctx_finish[0];
-  assign push_timeout = !decide && !push_ctx && expired_any && push_ready_i;
+  assign push_enc     = !push_head && !push_ctx && enc_state_q == ENC_FINISH && push_ready_i;
+  assign push_timeout = !decide && !push_ctx && !push_enc && expired_any && push_ready_i;
 
   always_comb begin
     push_slot = expired_slot;
@@ -527,6 +602,8 @@ module erw_jobq_table
       push_slot = head_preempt ? ctx_slot_q[head_ctx] : frm_slot_i;
     end else if (push_ctx) begin
       push_slot = ctx_slot_q[push_ctx_sel];
+    end else if (push_enc) begin
+      push_slot = enc_slot_q;
     end
   end
 
@@ -544,6 +621,9 @@ module erw_jobq_table
       push_o.harq_reset = job_harq_reset_q[push_slot];
       push_o.latency = ctx_status_q[push_ctx_sel] inside {ST_OK, ST_DECODE_FAIL} ?
                        ctx_lat_q[push_ctx_sel] : '0;
+    end else if (push_enc) begin
+      push_o.status  = enc_status_q;
+      push_o.latency = enc_status_q == ST_OK ? enc_lat_q : '0;
     end else if (job_state_q[push_slot] == JOB_FAILED) begin
       push_o.status     = ST_FRAME_LENGTH;
       push_o.harq_reset = job_harq_reset_q[push_slot];
@@ -552,7 +632,7 @@ module erw_jobq_table
     end
   end
 
-  assign push_valid_o = push_head || push_ctx || push_timeout;
+  assign push_valid_o = push_head || push_ctx || push_enc || push_timeout;
 
   // ===========================================================================
   // Job table update
@@ -621,7 +701,7 @@ module erw_jobq_table
   // a context, because only then could the block accept the missing frame.
   logic wait_run;
 
-  assign wait_run = !ctx_wait;
+  assign wait_run = !ctx_wait && !enc_wait;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -743,7 +823,7 @@ module erw_jobq_table
         end
       end
 
-      if (frm_last_i && !recv_proc_q) begin
+      if (frm_last_i && !recv_proc_q && !recv_enc_q) begin
         ctx_lat_q[recv_ctx_q]     <= '0;
         ctx_lat_run_q[recv_ctx_q] <= 1'b1;
       end
@@ -786,7 +866,7 @@ module erw_jobq_table
         recv_resv_q <= 1'b0;
       end
 
-      if (decide && head_act == HEAD_ACCEPT && !head_proc_only) begin
+      if (decide && head_act == HEAD_ACCEPT && !head_proc_only && !head_enc) begin
         ctx_state_q[head_ctx]   <= CTX_LOAD;
         ctx_slot_q[head_ctx]    <= frm_slot_i;
         ctx_class_q[head_ctx]   <= head_class;
@@ -798,7 +878,7 @@ module erw_jobq_table
       end
 
       // Reports on dropped frames carry no context and are ignored
-      if (frm_done_valid_i && !frm_done_i.dropped && !recv_proc_q &&
+      if (frm_done_valid_i && !frm_done_i.dropped && !recv_proc_q && !frm_done_i.enc &&
           ctx_state_q[frm_done_i.ctx] == CTX_LOAD) begin
         if (frm_done_i.len_err) begin
           ctx_state_q[frm_done_i.ctx]   <= CTX_FINISH;
@@ -826,11 +906,12 @@ module erw_jobq_table
                                                                        dec_done_i.ctx;
       end
 
-      if (out_fire) begin
+      if (out_fire && !out_cmd_q.enc) begin
         ctx_state_q[out_cmd_q.ctx] <= CTX_OUTPUT;
       end
 
-      if (out_done_valid_i && ctx_state_q[out_done_i.ctx] == CTX_OUTPUT) begin
+      if (out_done_valid_i && !out_done_i.slot[SLOT_W-1] &&
+          ctx_state_q[out_done_i.ctx] == CTX_OUTPUT) begin
         ctx_state_q[out_done_i.ctx]   <= CTX_FINISH;
         ctx_lat_run_q[out_done_i.ctx] <= 1'b0;
       end
@@ -888,6 +969,65 @@ module erw_jobq_table
     end
   end
 
+  // ===========================================================================
+  // Encoder update
+  // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enc_state_q   <= ENC_FREE;
+      enc_slot_q    <= '0;
+      enc_status_q  <= ST_OK;
+      enc_lat_q     <= '0;
+      enc_lat_run_q <= 1'b0;
+      recv_enc_q    <= 1'b0;
+    end else begin
+      if (enc_lat_run_q && enc_lat_q != '1) begin
+        enc_lat_q <= enc_lat_q + 1'b1;
+      end
+
+      if (decide && head_act == HEAD_ACCEPT) begin
+        recv_enc_q <= head_enc;
+        if (head_enc) begin
+          enc_state_q   <= ENC_LOAD;
+          enc_slot_q    <= frm_slot_i;
+          enc_status_q  <= ST_OK;
+          enc_lat_q     <= '0;
+          enc_lat_run_q <= 1'b0;
+        end
+      end
+
+      if (frm_last_i && recv_enc_q) begin
+        enc_lat_q     <= '0;
+        enc_lat_run_q <= 1'b1;
+      end
+
+      if (frm_done_valid_i && !frm_done_i.dropped && frm_done_i.enc && enc_state_q == ENC_LOAD) begin
+        if (frm_done_i.len_err) begin
+          enc_state_q   <= ENC_FINISH;
+          enc_status_q  <= ST_FRAME_LENGTH;
+          enc_lat_q     <= '0;
+          enc_lat_run_q <= 1'b0;
+        end else begin
+          enc_state_q <= ENC_BUSY;
+        end
+      end
+
+      if (out_fire && out_cmd_q.enc) begin
+        enc_state_q <= ENC_OUTPUT;
+      end
+
+      if (out_done_valid_i && out_done_i.slot[SLOT_W-1] && enc_state_q == ENC_OUTPUT) begin
+        enc_state_q   <= ENC_FINISH;
+        enc_lat_run_q <= 1'b0;
+      end
+
+      if (push_enc) begin
+        enc_state_q <= ENC_FREE;
+      end
+    end
+  end
+
   assign hl_start_o = hl_start_q;
   assign hl_proc_o  = hl_proc_q;
   assign hl_rows_o  = hl_rows_q;
@@ -919,7 +1059,7 @@ module erw_jobq_table
       harq_end_q32_q  <= 1'b0;
       harq_end_n_q    <= '0;
     end else begin
-      harq_end_q <= HAS_HARQ && frm_done_valid_i && !frm_done_i.dropped &&
+      harq_end_q <= HAS_HARQ && frm_done_valid_i && !frm_done_i.dropped && !frm_done_i.enc &&
                     (recv_proc_q || ctx_state_q[frm_done_i.ctx] == CTX_LOAD) &&
                     !done_slot[SLOT_W-1];
       if (frm_done_valid_i) begin
@@ -980,6 +1120,7 @@ module erw_jobq_table
       for (int c = 0; c < NUM_CTX; c++) begin
         if (ctx_state_q[c] != CTX_FREE && ctx_slot_q[c] == SLOT_W'(s)) holders++;
       end
+      if (enc_state_q != ENC_FREE && enc_slot_q == SLOT_W'(s)) holders++;
       // A job writing its process only may hold a reserved context
       if (job_state_q[s] == JOB_PROC) begin
         if (holders > 1) job_one_place = 1'b0;
@@ -1000,14 +1141,17 @@ module erw_jobq_table
   `ERW_ASSERT(a_push_ready, push_valid_o |-> push_ready_i)
   `ERW_ASSERT(a_push_live,
               push_valid_o |-> job_state_q[push_slot] inside {JOB_WAIT, JOB_BOUND, JOB_FAILED})
-  `ERW_ASSERT(a_frm_done_loading, frm_done_valid_i && !frm_done_i.dropped && !recv_proc_q
-                                  |-> ctx_state_q[frm_done_i.ctx] == CTX_LOAD)
+  `ERW_ASSERT(a_frm_done_loading,
+              frm_done_valid_i && !frm_done_i.dropped && !recv_proc_q |->
+              (frm_done_i.enc ? enc_state_q == ENC_LOAD : ctx_state_q[frm_done_i.ctx] == CTX_LOAD))
   `ERW_ASSERT(a_one_reserve, !(ctx_state_q[0] == CTX_RESERVE && ctx_state_q[1] == CTX_RESERVE))
   `ERW_ASSERT(a_reserve_proc, ctx_state_q[resv_ctx] == CTX_RESERVE |-> recv_proc_q && recv_resv_q)
   `ERW_ASSERT(a_load_done_fill, hl_done_i |-> load_busy_q && ctx_state_q[load_ctx_q] == CTX_FILL)
   `ERW_ASSERT(a_no_preempted_harq, HAS_HARQ && push_valid_o |-> push_o.status != ST_PREEMPTED)
   `ERW_ASSERT(a_dec_done_decoding, dec_done_valid_i |-> ctx_state_q[dec_done_i.ctx] == CTX_DECODE)
-  `ERW_ASSERT(a_out_done_output, out_done_valid_i |-> ctx_state_q[out_done_i.ctx] == CTX_OUTPUT)
+  `ERW_ASSERT(a_out_done_output, out_done_valid_i |->
+              (out_done_i.slot[SLOT_W-1] ? enc_state_q == ENC_OUTPUT :
+                                           ctx_state_q[out_done_i.ctx] == CTX_OUTPUT))
   `ERW_ASSERT_HANDSHAKE(a_head_stable, frm_head_valid_i, frm_act_valid_o, {frm_slot_i, frm_seq_i})
   `ERW_ASSERT_HANDSHAKE(a_out_cmd_stable, out_cmd_valid_o, out_cmd_ready_i, out_cmd_o)
   `ERW_ASSERT_HANDSHAKE(a_dec_cmd_stable, dec_cmd_valid_o, dec_cmd_ready_i, dec_cmd_o)
@@ -1015,7 +1159,8 @@ module erw_jobq_table
   `ERW_ASSERT(a_dec_offered_decoding,
               dec_cmd_valid_o |-> ctx_state_q[dec_cmd_o.ctx] == CTX_DECODE)
   `ERW_ASSERT(a_dec_done_slot, dec_done_valid_i |-> dec_done_i.slot == ctx_slot_q[dec_done_i.ctx])
-  `ERW_ASSERT(a_out_done_slot, out_done_valid_i |-> out_done_i.slot == ctx_slot_q[out_done_i.ctx])
+  `ERW_ASSERT(a_out_done_slot, out_done_valid_i |->
+              out_done_i.slot == (out_done_i.slot[SLOT_W-1] ? enc_slot_q : ctx_slot_q[out_done_i.ctx]))
   `ERW_ASSERT(a_act_on_head, frm_act_valid_o |-> frm_head_valid_i)
 `endif
 

@@ -394,6 +394,8 @@ package erw_pkg;
     logic              ctx;
     logic              ctx_off;
     logic              combine;
+    logic              enc;
+    logic [CODE_W-1:0] code;
     code_hdr_t         hdr;
     logic [E_W-1:0]    e;
     logic [15:0]       k0;
@@ -403,6 +405,7 @@ package erw_pkg;
 
   typedef struct packed {
     logic              ctx;
+    logic              enc;
     logic              dropped;
     logic              len_err;
   } frm_done_t;
@@ -427,6 +430,7 @@ package erw_pkg;
 
   typedef struct packed {
     logic              ctx;
+    logic              enc;
     logic [SLOT_W-1:0] slot;
     logic [SEQ_W-1:0]  seq;
     code_hdr_t         hdr;

@@ -132,6 +132,7 @@ module jobq_formal
     .evt_o            (evt),
     .code_valid_i     (code_valid_i),
     .code_hdr_i       (code_hdr_i),
+    .code_enc_ok_i    ('0),
     .code_lock_o      (code_lock),
     .frm_head_valid_i (frm_head_valid_i),
     .frm_slot_i       (frm_slot_i),
@@ -164,7 +165,8 @@ module jobq_formal
     .harq_end_proc_o  (),
     .harq_end_ok_o    (),
     .harq_end_q32_o   (),
-    .harq_end_n_o     ()
+    .harq_end_n_o     (),
+    .enc_ready_i      (1'b0)
   );
 
   // ===========================================================================
@@ -225,6 +227,12 @@ module jobq_formal
   always_comb assume (!u_dut.new_valid || u_dut.new_desc.slot < 4'd4);
 `endif
 
+  // The urgent bound is about decode contexts, and only slots 8 to 15 carry
+  // encode jobs, so the encoder is kept idle here to bound the proof time
+`ifdef JOBQ_URGENT
+  always_comb assume (!u_dut.new_valid || !u_dut.new_desc.slot[SLOT_W-1]);
+`endif
+
   always_comb begin
     assume (!m_axi_rvalid_i || rd_open_q);
     assume (!m_axi_bvalid_i || (aw_done_q && w_done_q));
@@ -240,6 +248,7 @@ module jobq_formal
   logic                    open_frame_q;
   logic                    open_proc_q;
   logic                    open_ctx_q;
+  logic                    open_enc_q;
   logic                    loader_q;
 
   always_ff @(posedge clk_i) begin
@@ -250,6 +259,7 @@ module jobq_formal
       open_frame_q <= 1'b0;
       open_proc_q  <= 1'b0;
       open_ctx_q   <= 1'b0;
+      open_enc_q   <= 1'b0;
       loader_q     <= 1'b0;
     end else begin
       if (frm_done_valid_i) begin
@@ -259,6 +269,7 @@ module jobq_formal
         open_frame_q <= 1'b1;
         open_proc_q  <= frm_act.ctx_off;
         open_ctx_q   <= frm_act.ctx;
+        open_enc_q   <= frm_act.enc;
       end
       if (hl_start) begin
         loader_q <= 1'b1;
@@ -275,8 +286,9 @@ module jobq_formal
     assume (!frm_head_valid_i || !open_frame_q || head_wait_q);
     assume (!frm_last_i || open_frame_q);
     if (frm_done_valid_i) begin
-      assume (!frm_done_i.dropped && open_frame_q);
-      assume (open_proc_q || (frm_done_i.ctx == open_ctx_q && loading_q[frm_done_i.ctx]));
+      assume (!frm_done_i.dropped && open_frame_q && frm_done_i.enc == open_enc_q);
+      assume (frm_done_i.enc ? u_dut.u_table.enc_state_q == 3'd1 :
+              (open_proc_q || (frm_done_i.ctx == open_ctx_q && loading_q[frm_done_i.ctx])));
     end
     assume (!hl_done_i || (loader_q && !hl_start));
   end
@@ -339,6 +351,7 @@ module jobq_formal
   logic                 act_open;
   logic                 eff_open;
   logic                 eff_proc;
+  logic                 eff_enc;
   logic                 eff_ctx;
 
   always_ff @(posedge clk_i) begin
@@ -354,8 +367,10 @@ module jobq_formal
     inv_queue = u_dut.u_cpl.fifo_count_q <= 3'(Depth) &&
                 u_dut.u_cpl.fifo_wr_q == 2'(u_dut.u_cpl.fifo_rd_q + 2'(u_dut.u_cpl.fifo_count_q));
     inv_writer = u_dut.u_cpl.wr_state_q != 2'd3 && !u_dut.halted_q;
-    inv_queue &= !u_dut.u_table.out_cmd_valid_q ||
-                 u_dut.u_table.ctx_state_q[u_dut.u_table.out_cmd_q.ctx] == 4'd4;
+    inv_queue &= !u_dut.u_table.out_cmd_valid_q || (u_dut.u_table.out_cmd_q.enc ?
+                 u_dut.u_table.enc_state_q == 3'd2 :
+                 u_dut.u_table.ctx_state_q[u_dut.u_table.out_cmd_q.ctx] == 4'd4);
+    inv_queue &= u_dut.u_table.enc_state_q <= 3'd4;
 
     // Frame, reservation and load bookkeeping agree with the environment. An
     // accepted frame counts as open from its answer, one cycle before the
@@ -363,11 +378,13 @@ module jobq_formal
     act_open = frm_act_valid && frm_act.act == FRM_ACCEPT;
     eff_open = open_frame_q || act_open;
     eff_proc = act_open ? frm_act.ctx_off : open_proc_q;
+    eff_enc  = act_open ? frm_act.enc : open_enc_q;
     eff_ctx  = act_open ? frm_act.ctx : open_ctx_q;
     inv_load = u_dut.u_table.recv_proc_q == (eff_open && eff_proc) &&
                !(open_frame_q && act_open) && !(open_frame_q && head_wait_q) &&
-               (!eff_open || eff_proc || u_dut.u_table.ctx_state_q[eff_ctx] == 4'd1) &&
-               (!open_frame_q || open_proc_q || loading_q[open_ctx_q]) &&
+               (!eff_open || eff_proc || eff_enc || u_dut.u_table.ctx_state_q[eff_ctx] == 4'd1) &&
+               (!open_frame_q || open_proc_q || open_enc_q || loading_q[open_ctx_q]) &&
+               !(eff_proc && eff_enc) &&
                (!u_dut.u_table.recv_resv_q || u_dut.u_table.recv_proc_q) &&
                u_dut.u_table.load_busy_q == (loader_q || u_dut.u_table.hl_start_q) &&
                !(loader_q && u_dut.u_table.hl_start_q) &&
@@ -385,7 +402,7 @@ module jobq_formal
         inv_load &= u_dut.u_table.job_state_q[u_dut.u_table.ctx_slot_q[c]] == 3'd3;
       end
       if (u_dut.u_table.ctx_state_q[c] == 4'd1) begin
-        inv_load &= eff_open && !eff_proc && eff_ctx == 1'(c);
+        inv_load &= eff_open && !eff_proc && !eff_enc && eff_ctx == 1'(c);
       end
       inv_load &= u_dut.u_table.ctx_state_q[c] <= 4'd8;
       inv_load &= u_dut.u_table.ctx_status_q[c] != ST_PREEMPTED;
@@ -412,6 +429,7 @@ module jobq_formal
           in_ctx++;
         end
       end
+      if (u_dut.u_table.enc_state_q != 3'd0 && u_dut.u_table.enc_slot_q == 4'(s)) in_ctx++;
       for (int i = 0; i < Depth; i++) begin
         if (2'(i - u_dut.u_cpl.fifo_rd_q) < u_dut.u_cpl.fifo_count_q &&
             u_dut.u_cpl.fifo_q[i].slot == 4'(s)) begin
@@ -482,7 +500,8 @@ module jobq_formal
   logic                 accept;
   logic                 dec_fire;
 
-  assign accept   = frm_act_valid && frm_act.act == FRM_ACCEPT && !frm_act.ctx_off;
+  assign accept   = frm_act_valid && frm_act.act == FRM_ACCEPT && !frm_act.ctx_off &&
+                    !frm_act.enc;
   logic                 start_ctx;
 
   // A decode counts as started when its command is offered, because an
@@ -502,7 +521,7 @@ module jobq_formal
       loading_q <= '0;
       passed_q  <= '0;
     end else begin
-      if (frm_done_valid_i && !open_proc_q) begin
+      if (frm_done_valid_i && !open_proc_q && !frm_done_i.enc) begin
         loading_q[frm_done_i.ctx] <= 1'b0;
         loaded_q[frm_done_i.ctx]  <= !frm_done_i.len_err;
       end

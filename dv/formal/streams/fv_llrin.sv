@@ -77,7 +77,14 @@ module fv_llrin
     .hw_data_o        (),
     .hc_valid_i       (hc_valid_i),
     .hc_lane_en_i     (hc_lane_en_i),
-    .hc_data_i        (hc_data_i)
+    .hc_data_i        (hc_data_i),
+    .enc_start_o      (),
+    .enc_valid_o      (),
+    .enc_ready_i      (1'b0),
+    .enc_data_o       (),
+    .enc_last_o       (),
+    .enc_done_i       (1'b0),
+    .enc_len_err_i    (1'b0)
   );
 
   // ===========================================================================

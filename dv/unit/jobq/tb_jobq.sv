@@ -120,6 +120,7 @@ module tb;
     .evt_o            (evt),
     .code_valid_i     (code_valid),
     .code_hdr_i       (code_hdr),
+    .code_enc_ok_i    ('0),
     .code_lock_o      (code_lock),
     .frm_head_valid_i (frm_head_valid),
     .frm_slot_i       (frm_slot),
@@ -152,7 +153,8 @@ module tb;
     .harq_end_proc_o  (harq_end_proc),
     .harq_end_ok_o    (harq_end_ok),
     .harq_end_q32_o   (harq_end_q32),
-    .harq_end_n_o     (harq_end_n)
+    .harq_end_n_o     (harq_end_n),
+    .enc_ready_i      (1'b0)
   );
 
   // ===========================================================================

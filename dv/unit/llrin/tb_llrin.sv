@@ -126,7 +126,14 @@ module tb;
     .hw_data_o        (hw_data),
     .hc_valid_i       (hc_valid),
     .hc_lane_en_i     (hc_lane_en),
-    .hc_data_i        (hc_data)
+    .hc_data_i        (hc_data),
+    .enc_start_o      (),
+    .enc_valid_o      (),
+    .enc_ready_i      (1'b0),
+    .enc_data_o       (),
+    .enc_last_o       (),
+    .enc_done_i       (1'b0),
+    .enc_len_err_i    (1'b0)
   );
 
   // Frames of this test never combine, so the process buffers pass every
@@ -201,7 +208,11 @@ module tb;
     .m_axis_tready_i  (m_tready),
     .m_axis_tdata_o   (m_tdata),
     .m_axis_tuser_o   (m_tuser),
-    .m_axis_tlast_o   (m_tlast)
+    .m_axis_tlast_o   (m_tlast),
+    .enc_valid_i      (1'b0),
+    .enc_ready_o      (),
+    .enc_data_i       ('0),
+    .enc_last_i       (1'b0)
   );
 
   // ===========================================================================
