@@ -371,6 +371,7 @@ module jobq_formal
                  u_dut.u_table.enc_state_q == 3'd2 :
                  u_dut.u_table.ctx_state_q[u_dut.u_table.out_cmd_q.ctx] == 4'd4);
     inv_queue &= u_dut.u_table.enc_state_q <= 3'd4;
+    inv_queue &= u_dut.u_table.enc_status_q != ST_PREEMPTED;
 
     // Frame, reservation and load bookkeeping agree with the environment. An
     // accepted frame counts as open from its answer, one cycle before the
