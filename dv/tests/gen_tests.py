@@ -76,6 +76,7 @@ class Stim:
         self.jobs = 0
         self.final = []
         self.results = []
+        self.counted_from = 0
         self.galois_words = 0
         self.strobes = None
 
@@ -99,9 +100,14 @@ class Stim:
     # Setup
     # -------------------------------------------------------------------------
 
+    # A reset clears every counter, so only later jobs are counted
+    def reset(self, cycles):
+        self.cmd("reset", cycles)
+        self.counted_from = len(self.results)
+
     def setup(self, codes, reset=10):
         if reset:
-            self.cmd("reset", reset)
+            self.reset(reset)
             self.rd(REG_ID, self.build.id_word)
         self.tail = [0, 0, 0]
         for entry, code in codes.items():
@@ -231,8 +237,9 @@ class Stim:
 
     def check_counters(self):
         """Counter reads after the last completion."""
-        statuses = [r.completion.status for r in self.results]
-        decoded = [r for r in self.results if r.completion.status in (OK, DECODE_FAIL)]
+        counted = self.results[self.counted_from:]
+        statuses = [r.completion.status for r in counted]
+        decoded = [r for r in counted if r.completion.status in (OK, DECODE_FAIL)]
         self.final.append("wait 20")
         for addr, value in [(REG_CNT_FRAMES, len(decoded)),
                             (REG_CNT_ITERS, sum(r.completion.iters for r in decoded)),
@@ -769,7 +776,7 @@ def test_gf32_reset(stim):
     desc, frame = team_job(code, 0, 0x8E320004, 2, 11.0, 873, nc=1, cap=10)
     stim.job(desc, frame, note="abandoned in intake", expect=False)
     stim.cmd("wait_input", 150)
-    stim.cmd("reset", 2)
+    stim.reset(2)
     stim.set_offset(3)
     stim.rd(REG_OFFSET, 3)
     stim.setup(codes, reset=0)

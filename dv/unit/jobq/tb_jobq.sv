@@ -939,7 +939,11 @@ module tb;
     send_frame(0, 1);
     send_frame(10, 0);
     wait_cpl(12, 400);
-    for (int t = 1; t <= 12; t++) expect_cpl(t, ST_DESC_INVALID);
+    // Tag 2 names the GF(32) code, valid where GF(32) is built, and then
+    // times out without a frame
+    for (int t = 1; t <= 12; t++) begin
+      expect_cpl(t, (t == 2 && HAS_GF32) ? ST_FRAME_MISSING : ST_DESC_INVALID);
+    end
     check(acts_drop == 2 && acts_accept == 0, "frames of invalid jobs dropped");
     check(drops_seen == 0, "not counted as dropped frames");
     check(dec_log.size() == 0, "nothing decoded");
