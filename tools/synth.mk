@@ -8,14 +8,29 @@ SLOW_LIBS   = $(ASAP7_NLDM)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
               $(ASAP7_NLDM)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
               $(ASAP7_NLDM)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
               $(ASAP7_NLDM)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+
+# Macros the RAM wrappers can pick; their Liberty files are read after the
+# cell libraries, which set the time unit
+RAM_MACROS  = fakeram7_128x64 fakeram7_256x32 fakeram7_64x256 fakeram7_256x256 \
+              fakeram7_2048x39 fakeram_256x128 \
+              fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+MACRO_LIBS  = $(foreach macro,$(RAM_MACROS),$(ASAP7_NLDM)/$(macro).lib)
+
+SYNTH_SCRIPT  = tools/synth.tcl
+SYNTH_SDC     = syn/erw.sdc
 SYNTH_THREADS ?= $(JOBS)
 
-# $(1) top module, $(2) output folder, $(3) sources
+# $(1) top module, $(2) output folder, $(3) sources and file lists,
+# $(4) 1 to keep every module as a unit in the counts
 define synth_run
 	@mkdir -p $(2)
-	$(SYNTH) --top $(1) $(addprefix --lib ,$(SLOW_LIBS)) --sdc syn/erw.sdc \
-	  --threads $(SYNTH_THREADS) --same-polarity --stat $(2)/$(1).stat \
-	  -o $(2)/$(1).v -I rtl $(3) > $(2)/$(1).log 2>&1 || { tail -20 $(2)/$(1).log; exit 1; }
+	$(SYNTH) $(SYNTH_SCRIPT) $(1) $(2) $(SYNTH_SDC) $(SYNTH_THREADS) $(if $(4),$(4),0) \
+	  "$(SLOW_LIBS)" "$(MACRO_LIBS)" "$(3)" > $(2)/$(1).log 2>&1 \
+	  || { tail -20 $(2)/$(1).log; exit 1; }
 	@grep -E "FLOW-04[0-6]|ERROR" $(2)/$(1).log | tee $(2)/$(1).summary
+endef
+
+# Fails unless the clock is met by the layout estimate
+define synth_check_met
 	@grep -q "FLOW-040.*is met" $(2)/$(1).summary
 endef

@@ -1,0 +1,91 @@
+# =============================================================================
+# synth.tcl : gatesyn synthesis of one top at the slow corner
+# =============================================================================
+
+# Words: top out_dir sdc threads keep_units cell_libs macro_libs sources
+# (lists in braces). A source ending in .f is read as a file list.
+lassign $argv top out_dir sdc threads keep_units cell_libs macro_libs sources
+
+# =============================================================================
+# File lists
+# =============================================================================
+
+set files    {}
+set includes {}
+set defines  {ERW_RAM_MACROS}
+
+proc read_flist {path} {
+  global files includes defines
+  set channel [open $path r]
+  set text [read $channel]
+  close $channel
+  foreach line [split $text "\n"] {
+    set line [string trim [regsub {//.*$} $line ""]]
+    if {$line eq ""} {
+      continue
+    }
+    foreach word $line {
+      if {[string match "+incdir+*" $word]} {
+        lappend includes {*}[lrange [split $word +] 2 end]
+      } elseif {[string match "+define+*" $word]} {
+        lappend defines {*}[lrange [split $word +] 2 end]
+      } elseif {$word eq "-f"} {
+        set nested 1
+      } elseif {[info exists nested]} {
+        unset nested
+        read_flist $word
+      } else {
+        lappend files $word
+      }
+    }
+  }
+}
+
+foreach source $sources {
+  if {[string match "*.f" $source]} {
+    read_flist $source
+  } else {
+    lappend files $source
+  }
+}
+
+# =============================================================================
+# Libraries and design
+# =============================================================================
+
+# Cell libraries come first because the first one sets the time unit (ps)
+set_thread_count $threads
+read_liberty {*}$cell_libs
+if {[llength $macro_libs] > 0} {
+  read_liberty {*}$macro_libs
+}
+
+set rtl_options [list -top $top]
+foreach dir [lsort -unique $includes] {
+  lappend rtl_options -include $dir
+}
+foreach name [lsort -unique $defines] {
+  lappend rtl_options -define $name
+}
+read_rtl {*}$rtl_options {*}$files
+
+# Units keep their borders for the per-unit counts, and logic may still be
+# optimised across them
+if {$keep_units} {
+  set_keep_hierarchy -all -across
+}
+
+read_sdc $sdc
+synthesize -effort medium
+
+# =============================================================================
+# Results
+# =============================================================================
+
+file mkdir $out_dir
+write_netlist $out_dir/$top.v
+report_results > $out_dir/$top.results.rpt
+stat > $out_dir/$top.stat.rpt
+report_memories > $out_dir/$top.memories.rpt
+report_estimate -path_count 4 > $out_dir/$top.estimate.rpt
+report_checks -path_count 10 -digits 1 > $out_dir/$top.paths.rpt
