@@ -1,6 +1,8 @@
 +incdir+rtl
 rtl/erw_pkg.sv
 rtl/erw_rst_sync.sv
+rtl/erw_sram_sp_model.sv
+rtl/erw_regfile_model.sv
 rtl/erw_ram_sp.sv
 rtl/erw_rf_1r1w.sv
 rtl/erw_app_array.sv

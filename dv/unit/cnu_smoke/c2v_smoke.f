@@ -1,5 +1,6 @@
 +incdir+rtl
 rtl/erw_pkg.sv
+rtl/erw_regfile_model.sv
 rtl/erw_rf_1r1w.sv
 rtl/erw_c2v.sv
 dv/unit/cnu_smoke/cnu_smoke_pkg.sv
