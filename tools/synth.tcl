@@ -89,3 +89,18 @@ stat > $out_dir/$top.stat.rpt
 report_memories > $out_dir/$top.memories.rpt
 report_estimate -path_count 4 > $out_dir/$top.estimate.rpt
 report_checks -path_count 10 -digits 1 > $out_dir/$top.paths.rpt
+report_checks -path_count 1000 -format end -digits 1 > $out_dir/$top.ends.rpt
+
+# Worst path into the registers of each kept instance below the top
+set units {}
+foreach register [all_registers -cells] {
+  set name [get_full_name $register]
+  if {[string first / $name] > 0} {
+    lappend units [lindex [split $name /] 0]
+  }
+}
+set report $out_dir/$top.units.rpt
+file delete $report
+foreach unit [lsort -unique $units] {
+  report_checks -path_count 1 -digits 1 -to "$unit/*" >> $report
+}
