@@ -158,14 +158,41 @@ coverage-run: $(STIM_DIR)/default/.done
 	$(PYTHON) dv/cov_report.py $(BUILD)/tb/cov/coverage.info $(COVERAGE_GOAL)
 
 # =============================================================================
-# Synthesis of one unit at the slow corner (UNIT=erw_cnu, for example)
+# Formatting of the SystemVerilog sources
 # =============================================================================
 
-UNIT            ?= erw_cnu
-SYNTH_EXTRA_erw_qmem = rtl/erw_app_array.sv
-SYNTH_EXTRA_erw_c2v  = rtl/erw_rf_1r1w.sv
+FORMAT_FLAGS = --flagfile=.verible-format
+FORMAT_FILES = $(sort $(shell find rtl dv -name '*.sv' -o -name '*.svh'))
 
-.PHONY: synth-unit
+.PHONY: format format-check
+
+format:
+	$(VERIBLE_FORMAT) $(FORMAT_FLAGS) --inplace $(FORMAT_FILES)
+
+# The formatter takes several files only with --inplace, which --verify keeps
+# from writing
+format-check:
+	$(VERIBLE_FORMAT) $(FORMAT_FLAGS) --verify --inplace $(FORMAT_FILES)
+
+# =============================================================================
+# Synthesis at the slow corner: the default build, or one unit (UNIT=erw_cnu)
+# =============================================================================
+
+SYNTH_DIR               = $(BUILD)/synth
+UNIT                   ?= erw_cnu
+SYNTH_EXTRA_erw_qmem    = rtl/erw_app_array.sv
+SYNTH_EXTRA_erw_c2v     = rtl/erw_rf_1r1w.sv
+SYNTH_EXTRA_erw_codetab = rtl/erw_ram_sp.sv
+
+.PHONY: synth synth-report synth-unit
+
+synth:
+	$(call synth_run,erw_top,$(SYNTH_DIR)/default,$(FLIST_default),1)
+	$(PYTHON) syn/synth_report.py $(SYNTH_DIR)/default erw_top
+
+synth-report:
+	$(PYTHON) syn/synth_report.py $(SYNTH_DIR)/default erw_top
 
 synth-unit:
-	$(call synth_run,$(UNIT),$(BUILD)/synth,rtl/erw_pkg.sv $(SYNTH_EXTRA_$(UNIT)) $(wildcard rtl/$(UNIT)*.sv))
+	$(call synth_run,$(UNIT),$(SYNTH_DIR)/$(UNIT),rtl/erw_pkg.sv $(SYNTH_EXTRA_$(UNIT)) $(wildcard rtl/$(UNIT)*.sv))
+	$(call synth_check_met,$(UNIT),$(SYNTH_DIR)/$(UNIT))
