@@ -318,13 +318,13 @@ status ``DECODE_FAIL``, and its hard decisions are still delivered.
 7.5 Decode time
 ---------------
 
-With D = 11 cycles from issue to write (GF(4)), G = Z/8 groups per layer and
+With D = 12 cycles from issue to write (GF(4)), G = Z/8 groups per layer and
 a job capped at I iterations, the decode of a GF(4) job takes at most
 
   T_dec = I·mb·(G + D − 1) + mb·G + 2·D cycles,
 
 including the check-only pass. For the team's GF(4) code at I = 10 this is
-916 cycles. An urgent job that arrives while both contexts are busy starts
+948 cycles. An urgent job that arrives while both contexts are busy starts
 decoding within T_dec of the decode in progress plus 200 cycles, provided no
 earlier urgent job is pending and the output stream is ready.
 

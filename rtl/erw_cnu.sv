@@ -25,7 +25,7 @@ module erw_cnu
   // Local formats
   // ===========================================================================
 
-  localparam int STAGES = 7;
+  localparam int STAGES = 8;
   localparam int ROWS = Q4 - 1;
   localparam int PAIRS = MAX_COLS / 2;
   localparam int NORM_W = COST_W + 1;
@@ -130,6 +130,10 @@ module erw_cnu
     return best;
   endfunction
 
+  function automatic c2v_t offset_clamp(input c2v_t value, input logic [OFFSET_W-1:0] offset);
+    return (value > offset) ? value - offset : '0;
+  endfunction
+
   if (CNU4_LAT != STAGES) begin : g_latency_check
     $error("erw_cnu has %0d stages, CNU4_LAT is %0d", STAGES, CNU4_LAT);
   end
@@ -141,7 +145,7 @@ module erw_cnu
   logic  [    STAGES:1] valid_q;
   logic  [MAX_COLS-1:0] col_en_q    [  1:STAGES];
   logic  [  STAGES-1:1] synd_zero_q;
-  logic  [         3:1] nc2_q;
+  logic  [         4:1] nc2_q;
   logic  [OFFSET_W-1:0] offset_q    [       1:4];
   zcol_t                zin_q       [1:STAGES-1];
 
@@ -181,28 +185,28 @@ module erw_cnu
       zin_q[s] <= zin_q[s-1];
     end
     synd_zero_q[STAGES-1:2] <= synd_zero_q[STAGES-2:1];
-    nc2_q[3:2]              <= nc2_q[2:1];
+    nc2_q[4:2]              <= nc2_q[3:1];
     for (int s = 2; s <= 4; s++) begin
       offset_q[s] <= offset_q[s-1];
     end
   end
 
   // ===========================================================================
-  // Stage 1: V2C and its minimum
+  // Stage 1: V2C and the minimum of each half
   // ===========================================================================
 
   // V2C is kept with a bias of C2V_MAX so that it never goes negative, and
   // C2V_MAX - old is the complement of the 6-bit old C2V.
   norm_t [MAX_COLS-1:0][Q4-1:0] v2c;
-  norm_t [MAX_COLS-1:0]         v2c_min;
-  zcol_t                        v2c_arg;
+  norm_t [MAX_COLS-1:0]         lo_min;
+  norm_t [MAX_COLS-1:0]         hi_min;
+  logic  [MAX_COLS-1:0]         lo_arg;
+  logic  [MAX_COLS-1:0]         hi_arg;
 
   always_comb begin
     for (int p = 0; p < MAX_COLS; p++) begin
       sym4_t             sym;
       logic  [GF4_W-1:0] z;
-      logic  [GF4_W-1:0] arg_lo;
-      logic  [GF4_W-1:0] arg_hi;
       cost_t             cost;
       c2v_t              old_inv;
       sym = app_i[p];
@@ -212,62 +216,97 @@ module erw_cnu
         old_inv   = ~c2v_i[p][C2V_W*a+:C2V_W];
         v2c[p][a] = norm_t'(cost) + norm_t'(old_inv);
       end
-      arg_lo     = (v2c[p][1] < v2c[p][0]) ? 2'd1 : 2'd0;
-      arg_hi     = (v2c[p][3] < v2c[p][2]) ? 2'd3 : 2'd2;
-      v2c_arg[p] = (v2c[p][arg_hi] < v2c[p][arg_lo]) ? arg_hi : arg_lo;
-      v2c_min[p] = v2c[p][v2c_arg[p]];
+      lo_arg[p] = v2c[p][1] < v2c[p][0];
+      hi_arg[p] = v2c[p][3] < v2c[p][2];
+      lo_min[p] = lo_arg[p] ? v2c[p][1] : v2c[p][0];
+      hi_min[p] = hi_arg[p] ? v2c[p][3] : v2c[p][2];
     end
   end
 
   norm_t [MAX_COLS-1:0][Q4-1:0] v2c_q;
-  norm_t [MAX_COLS-1:0]         v2c_min_q;
-  zcol_t                        zp1_q;
+  norm_t [MAX_COLS-1:0]         lo_min_q;
+  norm_t [MAX_COLS-1:0]         hi_min_q;
+  logic  [MAX_COLS-1:0]         lo_arg_q;
+  logic  [MAX_COLS-1:0]         hi_arg_q;
 
   always_ff @(posedge clk_i) begin
-    v2c_q     <= v2c;
-    v2c_min_q <= v2c_min;
-    zp1_q     <= v2c_arg;
+    v2c_q    <= v2c;
+    lo_min_q <= lo_min;
+    hi_min_q <= hi_min;
+    lo_arg_q <= lo_arg;
+    hi_arg_q <= hi_arg;
   end
 
   // ===========================================================================
-  // Stage 2: normalize, delta domain, first merge level, beta
+  // Stage 2: V2C minimum and normalization
   // ===========================================================================
 
-  delta_t [MAX_COLS-1:0]            v2c_delta;
-  min2_t  [    ROWS-1:0][PAIRS-1:0] level1;
-  zcol_t                            zp_masked;
-  logic   [   GF4_W-1:0]            beta;
+  // The copy saturated to C2V_MAX feeds the minimum trees, so stage 3 starts
+  // with its leaves
+  cost_t [MAX_COLS-1:0][Q4-1:0] v2c8;
+  c2v_t  [MAX_COLS-1:0][Q4-1:0] v2c6;
+  zcol_t                        zp1;
+
+  always_comb begin
+    for (int p = 0; p < MAX_COLS; p++) begin
+      norm_t v2c_min;
+      norm_t norm;
+      if (hi_min_q[p] < lo_min_q[p]) begin
+        zp1[p]  = {1'b1, hi_arg_q[p]};
+        v2c_min = hi_min_q[p];
+      end else begin
+        zp1[p]  = {1'b0, lo_arg_q[p]};
+        v2c_min = lo_min_q[p];
+      end
+      for (int a = 0; a < Q4; a++) begin
+        norm       = v2c_q[p][a] - v2c_min;
+        v2c8[p][a] = (norm > norm_t'(COST_MAX)) ? COST_MAX : norm[COST_W-1:0];
+        v2c6[p][a] = (norm > norm_t'(C2V_MAX)) ? C2V_MAX : norm[C2V_W-1:0];
+      end
+    end
+  end
+
+  cost_t [MAX_COLS-1:0][Q4-1:0] v2c8_q;
+  c2v_t  [MAX_COLS-1:0][Q4-1:0] v2c6_q;
+  zcol_t                        zp2_q;
+
+  always_ff @(posedge clk_i) begin
+    v2c8_q <= v2c8;
+    v2c6_q <= v2c6;
+    zp2_q  <= zp1;
+  end
+
+  // ===========================================================================
+  // Stage 3: delta domain, merge levels one and two, beta
+  // ===========================================================================
+
+  delta_t [MAX_COLS-1:0]              v2c_delta;
+  min2_t  [    ROWS-1:0][PAIRS/2-1:0] level2;
+  zcol_t                              zp_masked;
+  logic   [   GF4_W-1:0]              beta;
 
   always_comb begin
     min2_t [ROWS-1:0][MAX_COLS-1:0] leaf;
+    min2_t [ROWS-1:0][PAIRS-1:0]    level1;
     for (int p = 0; p < MAX_COLS; p++) begin
-      cost_t [Q4-1:0] v2c8;
-      norm_t          norm;
-      logic           present;
-      present = col_en_q[1][p];
-      for (int a = 0; a < Q4; a++) begin
-        norm    = v2c_q[p][a] - v2c_min_q[p];
-        v2c8[a] = (norm > norm_t'(COST_MAX)) ? COST_MAX : norm[COST_W-1:0];
-      end
+      logic present;
+      present = col_en_q[2][p];
       v2c_delta[p][0] = '0;
       for (int e = 1; e < Q4; e++) begin
-        v2c_delta[p][e] = v2c8[zp1_q[p]^GF4_W'(e)];
-        if (!present) begin
-          leaf[e-1][p].m1 = TREE_ABSENT;
-        end else if (v2c_delta[p][e] > cost_t'(C2V_MAX)) begin
-          leaf[e-1][p].m1 = tree_t'(C2V_MAX);
-        end else begin
-          leaf[e-1][p].m1 = tree_t'(v2c_delta[p][e]);
-        end
+        v2c_delta[p][e] = v2c8_q[p][zp2_q[p]^GF4_W'(e)];
+        leaf[e-1][p].m1 = present ? tree_t'(v2c6_q[p][zp2_q[p]^GF4_W'(e)]) : TREE_ABSENT;
         leaf[e-1][p].idx1 = COL_W'(p);
         leaf[e-1][p].m2   = TREE_ABSENT;
         leaf[e-1][p].idx2 = COL_W'(p);
       end
-      zp_masked[p] = present ? zp1_q[p] : '0;
+      zp_masked[p] = present ? zp2_q[p] : '0;
     end
     for (int r = 0; r < ROWS; r++) begin
       for (int k = 0; k < PAIRS; k++) begin
         level1[r][k] = min2_merge(leaf[r][2*k], leaf[r][2*k+1]);
+      end
+      for (int k = 0; k < PAIRS / 2; k++) begin
+        level2[r][k] = min2_merge(level1[r][2*k], level1[r][2*k+1]);
       end
     end
     beta = '0;
@@ -276,91 +315,99 @@ module erw_cnu
     end
   end
 
-  delta_t [MAX_COLS-1:0]            delta2_q;
-  min2_t  [    ROWS-1:0][PAIRS-1:0] level1_q;
-  zcol_t                            zp2_q;
-  logic   [   GF4_W-1:0]            beta2_q;
+  delta_t [MAX_COLS-1:0]              delta3_q;
+  min2_t  [    ROWS-1:0][PAIRS/2-1:0] level2_q;
+  zcol_t                              zp3_q;
+  logic   [   GF4_W-1:0]              beta3_q;
 
   always_ff @(posedge clk_i) begin
-    delta2_q <= v2c_delta;
-    level1_q <= level1;
-    zp2_q    <= zp_masked;
-    beta2_q  <= beta;
+    delta3_q <= v2c_delta;
+    level2_q <= level2;
+    zp3_q    <= zp_masked;
+    beta3_q  <= beta;
   end
 
   // ===========================================================================
-  // Stage 3: merge levels two to four
+  // Stage 4: merge levels three to five
   // ===========================================================================
 
-  min2_t [ROWS-1:0][1:0] level4;
+  min2_t [ROWS-1:0] row_min;
 
   always_comb begin
-    min2_t [PAIRS/2-1:0] level2;
     min2_t [PAIRS/4-1:0] level3;
+    min2_t [        1:0] level4;
     for (int r = 0; r < ROWS; r++) begin
-      for (int k = 0; k < PAIRS / 2; k++) begin
-        level2[k] = min2_merge(level1_q[r][2*k], level1_q[r][2*k+1]);
-      end
       for (int k = 0; k < PAIRS / 4; k++) begin
-        level3[k] = min2_merge(level2[2*k], level2[2*k+1]);
+        level3[k] = min2_merge(level2_q[r][2*k], level2_q[r][2*k+1]);
       end
       for (int k = 0; k < 2; k++) begin
-        level4[r][k] = min2_merge(level3[2*k], level3[2*k+1]);
+        level4[k] = min2_merge(level3[2*k], level3[2*k+1]);
       end
+      row_min[r] = min2_merge(level4[0], level4[1]);
     end
   end
 
-  delta_t [MAX_COLS-1:0]      delta3_q;
-  min2_t  [    ROWS-1:0][1:0] level4_q;
-  zcol_t                      zp3_q;
-  logic   [   GF4_W-1:0]      beta3_q;
+  delta_t [MAX_COLS-1:0] delta4_q;
+  min2_t  [    ROWS-1:0] row_min_q;
+  zcol_t                 zp4_q;
+  logic   [   GF4_W-1:0] beta4_q;
 
   always_ff @(posedge clk_i) begin
-    delta3_q <= delta2_q;
-    level4_q <= level4;
-    zp3_q    <= zp2_q;
-    beta3_q  <= beta2_q;
+    delta4_q  <= delta3_q;
+    row_min_q <= row_min;
+    zp4_q     <= zp3_q;
+    beta4_q   <= beta3_q;
   end
 
   // ===========================================================================
-  // Stage 4: last merge level, extra column, record
+  // Stage 5: extra column and record
   // ===========================================================================
 
-  min2_t     [ROWS-1:0] row_min;
-  c2v_rec4_t            rec;
+  c2v_rec4_t rec;
 
   always_comb begin
-    for (int r = 0; r < ROWS; r++) begin
-      row_min[r] = min2_merge(level4_q[r][0], level4_q[r][1]);
-    end
-
-    rec.zp   = zp3_q;
-    rec.beta = beta3_q;
+    rec.zp   = zp4_q;
+    rec.beta = beta4_q;
     for (int e = 1; e < Q4; e++) begin
       config_t best;
-      best                    = extra_config(row_min, e, nc2_q[3]);
+      best                    = extra_config(row_min_q, e, nc2_q[4]);
 
       rec.row[e-1].w          = (best.total > sum_t'(C2V_MAX)) ? C2V_MAX : best.total[C2V_W-1:0];
       rec.row[e-1].dev0_valid = 1'b1;
       rec.row[e-1].dev0_col   = best.col0;
       rec.row[e-1].dev1_valid = best.pair;
       rec.row[e-1].dev1_col   = best.pair ? best.col1 : '0;
-      rec.row[e-1].m1         = row_min[e-1].m1[C2V_W-1:0];
-      rec.row[e-1].m2         = row_min[e-1].m2[C2V_W-1:0];
-      rec.row[e-1].idx1       = row_min[e-1].idx1;
+      rec.row[e-1].m1         = row_min_q[e-1].m1[C2V_W-1:0];
+      rec.row[e-1].m2         = row_min_q[e-1].m2[C2V_W-1:0];
+      rec.row[e-1].idx1       = row_min_q[e-1].idx1;
     end
   end
 
-  delta_t    [MAX_COLS-1:0] delta4_q;
-  c2v_rec4_t                rec4_q;
+  // The offset is applied per row here, ahead of the per-column select of
+  // stage 6, which then runs with a zero offset. Select and clamp commute.
+  c2v_rec4_t rec_clamped;
+
+  always_comb begin
+    rec_clamped = rec;
+    for (int r = 0; r < ROWS; r++) begin
+      rec_clamped.row[r].w  = offset_clamp(rec.row[r].w, offset_q[4]);
+      rec_clamped.row[r].m1 = offset_clamp(rec.row[r].m1, offset_q[4]);
+      rec_clamped.row[r].m2 = offset_clamp(rec.row[r].m2, offset_q[4]);
+    end
+  end
+
+  delta_t    [MAX_COLS-1:0] delta5_q;
+  c2v_rec4_t                rec5_q;
+  c2v_rec4_t                clamped5_q;
 
   always_ff @(posedge clk_i) begin
-    delta4_q <= delta3_q;
-    rec4_q   <= rec;
+    delta5_q   <= delta4_q;
+    rec5_q     <= rec;
+    clamped5_q <= rec_clamped;
   end
 
   // ===========================================================================
-  // Stage 5: output select, offset, normal domain, APP sum
+  // Stage 6: output select, offset, normal domain, APP sum
   // ===========================================================================
 
   norm_t [MAX_COLS-1:0][Q4-1:0] app_sum;
@@ -368,27 +415,27 @@ module erw_cnu
   always_comb begin
     for (int p = 0; p < MAX_COLS; p++) begin
       c2v4_t             c2v_new;
-      cost_t             v2c8;
+      cost_t             v2c8_out;
       logic  [GF4_W-1:0] zp;
-      zp      = rec4_q.zp[p];
-      c2v_new = c2v_regen4(rec4_q, COL_W'(p), offset_q[4]);
+      zp      = clamped5_q.zp[p];
+      c2v_new = c2v_regen4(clamped5_q, COL_W'(p), '0);
       for (int a = 0; a < Q4; a++) begin
-        v2c8 = delta4_q[p][GF4_W'(a)^zp];
-        app_sum[p][a] = norm_t'(v2c8) + norm_t'(c2v_new[a]);
+        v2c8_out      = delta5_q[p][GF4_W'(a)^zp];
+        app_sum[p][a] = norm_t'(v2c8_out) + norm_t'(c2v_new[a]);
       end
     end
   end
 
   norm_t     [MAX_COLS-1:0][Q4-1:0] app_sum_q;
-  c2v_rec4_t                        rec5_q;
+  c2v_rec4_t                        rec6_q;
 
   always_ff @(posedge clk_i) begin
     app_sum_q <= app_sum;
-    rec5_q    <= rec4_q;
+    rec6_q    <= rec5_q;
   end
 
   // ===========================================================================
-  // Stage 6: APP minimum and hard decision
+  // Stage 7: APP minimum and hard decision
   // ===========================================================================
 
   norm_t [MAX_COLS-1:0] app_min;
@@ -405,20 +452,20 @@ module erw_cnu
     end
   end
 
-  norm_t     [MAX_COLS-1:0][Q4-1:0] app_sum6_q;
+  norm_t     [MAX_COLS-1:0][Q4-1:0] app_sum7_q;
   norm_t     [MAX_COLS-1:0]         app_min_q;
   zcol_t                            app_arg_q;
-  c2v_rec4_t                        rec6_q;
+  c2v_rec4_t                        rec7_q;
 
   always_ff @(posedge clk_i) begin
-    app_sum6_q <= app_sum_q;
+    app_sum7_q <= app_sum_q;
     app_min_q  <= app_min;
     app_arg_q  <= app_arg;
-    rec6_q     <= rec5_q;
+    rec7_q     <= rec6_q;
   end
 
   // ===========================================================================
-  // Stage 7: APP deltas and changed flag
+  // Stage 8: APP deltas and changed flag
   // ===========================================================================
 
   cnu_app4_t app_new;
@@ -431,7 +478,7 @@ module erw_cnu
       norm_t diff;
       sym[0] = cost_t'(app_arg_q[p]);
       for (int e = 1; e < Q4; e++) begin
-        diff   = app_sum6_q[p][app_arg_q[p]^GF4_W'(e)] - app_min_q[p];
+        diff   = app_sum7_q[p][app_arg_q[p]^GF4_W'(e)] - app_min_q[p];
         sym[e] = (diff > norm_t'(COST_MAX)) ? COST_MAX : diff[COST_W-1:0];
       end
       app_new[p] = sym;
@@ -443,7 +490,7 @@ module erw_cnu
 
   always_ff @(posedge clk_i) begin
     app_o     <= app_new;
-    rec_o     <= rec6_q;
+    rec_o     <= rec7_q;
     sat_o     <= synd_zero_q[STAGES-1];
     changed_o <= changed;
   end
@@ -473,17 +520,17 @@ module erw_cnu
 
   // The minimum trees start from the absent marker, which must never survive
   for (genvar r = 0; r < ROWS; r++) begin : g_row_check
-    `ERW_ASSERT(a_m1_filled, valid_q[3] |-> !row_min[r].m1[C2V_W])
-    `ERW_ASSERT(a_m2_filled, valid_q[3] |-> !row_min[r].m2[C2V_W])
-    `ERW_ASSERT(a_idx1_present, valid_q[3] |-> col_en_q[3][row_min[r].idx1])
-    `ERW_ASSERT(a_idx2_present, valid_q[3] |-> col_en_q[3][row_min[r].idx2])
-    `ERW_ASSERT(a_idx_distinct, valid_q[3] |-> row_min[r].idx1 != row_min[r].idx2)
+    `ERW_ASSERT(a_m1_filled, valid_q[4] |-> !row_min_q[r].m1[C2V_W])
+    `ERW_ASSERT(a_m2_filled, valid_q[4] |-> !row_min_q[r].m2[C2V_W])
+    `ERW_ASSERT(a_idx1_present, valid_q[4] |-> col_en_q[4][row_min_q[r].idx1])
+    `ERW_ASSERT(a_idx2_present, valid_q[4] |-> col_en_q[4][row_min_q[r].idx2])
+    `ERW_ASSERT(a_idx_distinct, valid_q[4] |-> row_min_q[r].idx1 != row_min_q[r].idx2)
     `ERW_ASSERT(a_dev0_present,
-                valid_q[3] |-> rec.row[r].dev0_valid && col_en_q[3][rec.row[r].dev0_col])
+                valid_q[4] |-> rec.row[r].dev0_valid && col_en_q[4][rec.row[r].dev0_col])
     `ERW_ASSERT(a_dev1_present,
-                (valid_q[3] && rec.row[r].dev1_valid) |->
-                col_en_q[3][rec.row[r].dev1_col] && rec.row[r].dev1_col != rec.row[r].dev0_col)
-    `ERW_ASSERT(a_dev1_nc2, (valid_q[3] && rec.row[r].dev1_valid) |-> nc2_q[3])
+                (valid_q[4] && rec.row[r].dev1_valid) |->
+                col_en_q[4][rec.row[r].dev1_col] && rec.row[r].dev1_col != rec.row[r].dev0_col)
+    `ERW_ASSERT(a_dev1_nc2, (valid_q[4] && rec.row[r].dev1_valid) |-> nc2_q[4])
   end
 
   for (genvar p = 0; p < MAX_COLS; p++) begin : g_col_check

@@ -112,7 +112,7 @@ package erw_pkg;
   // APP and C2V writes in cycle APP_RD_LAT + CNU4_LAT. A group issued
   // DEC4_DEPTH cycles after another sees all of its writes.
   localparam int APP_RD_LAT  = 3;
-  localparam int CNU4_LAT    = 7;
+  localparam int CNU4_LAT    = 8;
   localparam int DEC4_WB     = APP_RD_LAT + CNU4_LAT;
   localparam int DEC4_DEPTH  = DEC4_WB + 1;
   localparam int CT_RD_LAT   = 1;
