@@ -47,6 +47,7 @@ SKIP_FILES = {"erw_pkg.sv", "erw_ram_sp.sv", "erw_rf_1r1w.sv", "erw_rst_sync.sv"
 
 # Unit of each file and the make target that runs its own tests
 UNIT_OF = [
+    ("erw_cnu32", "cnu32"), ("erw_harq", "harq"), ("erw_enc", "enc"),
     ("erw_cnu", "cnu"), ("erw_c2v", "cnu"), ("erw_qmem", "qmem"),
     ("erw_app_array", "qmem"), ("erw_sched", "sched"), ("erw_csr", "csr"),
     ("erw_codetab", "csr"), ("erw_jobq", "jobq"), ("erw_llrin", "llrin"),
@@ -61,13 +62,16 @@ def unit_of(name):
     return "top"
 
 
-def candidates():
+def candidates(prefixes=()):
     rows = []
     for path in sorted((ROOT / "rtl").glob("*.sv")):
         if path.name in SKIP_FILES:
             continue
+        if prefixes and not path.name.startswith(tuple(prefixes)):
+            continue
         skip_depth = 0
         in_property = False
+        macro_depth = 0
         for text in path.read_text().splitlines():
             code = text.split("//")[0]
             stripped = code.strip()
@@ -87,7 +91,14 @@ def candidates():
             if in_property:
                 in_property = ";" not in code
                 continue
-            if "`ERW_" in code or stripped.startswith(("import", "localparam", "parameter")):
+            # An assertion macro can span lines until its parentheses close
+            if macro_depth:
+                macro_depth = max(0, macro_depth + code.count("(") - code.count(")"))
+                continue
+            if "`ERW_" in code:
+                macro_depth = max(0, code.count("(") - code.count(")"))
+                continue
+            if stripped.startswith(("import", "localparam", "parameter")):
                 continue
             for old, new in OPERATORS:
                 if old in code:
@@ -112,7 +123,8 @@ def shuffled(lines, count):
 def draw(args):
     rows = read_table()
     used = {(r["file"], r["old"]) for r in rows}
-    pool = [c for c in candidates() if (c[0], c[1]) not in used]
+    prefixes = args.files.split(",") if args.files else ()
+    pool = [c for c in candidates(prefixes) if (c[0], c[1]) not in used]
     keyed = {f"{i}": c for i, c in enumerate(pool)}
     picked = []
     for cls in ("control", "data"):
@@ -250,6 +262,8 @@ def main():
     sub = parser.add_subparsers(dest="cmd", required=True)
     p_draw = sub.add_parser("draw")
     p_draw.add_argument("--count", type=int, default=30)
+    # Later draws for new units name the file prefixes they draw from
+    p_draw.add_argument("--files", default="")
     p_run = sub.add_parser("run")
     p_run.add_argument("--units", default="")
     p_run.add_argument("--jobs", type=int, default=1)
