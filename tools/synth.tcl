@@ -91,7 +91,9 @@ report_estimate -path_count 4 > $out_dir/$top.estimate.rpt
 report_checks -path_count 10 -digits 1 > $out_dir/$top.paths.rpt
 report_checks -path_count 1000 -format end -digits 1 > $out_dir/$top.ends.rpt
 
-# Worst path into the registers of each kept instance below the top
+# Worst path into the registers of each unit below the top. Each report
+# takes about a minute on the full design, so of repeated instances only the
+# first is reported.
 set units {}
 foreach register [all_registers -cells] {
   set name [get_full_name $register]
@@ -100,7 +102,12 @@ foreach register [all_registers -cells] {
   }
 }
 set report $out_dir/$top.units.rpt
-file delete $report
-foreach unit [lsort -unique $units] {
-  report_checks -path_count 1 -digits 1 -to "$unit/*" >> $report
+close [open $report w]
+set seen {}
+foreach unit [lsort -dictionary -unique $units] {
+  set kind [regsub -all {\[[0-9]+\]} $unit {}]
+  if {[lsearch -exact $seen $kind] < 0} {
+    lappend seen $kind
+    report_checks -path_count 1 -digits 1 -to "$unit/*" >> $report
+  }
 }
