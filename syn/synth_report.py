@@ -134,7 +134,7 @@ def rollup(modules, name, seen=()):
 # Worst paths
 # =============================================================================
 
-def parse_paths(lines):
+def parse_paths(lines, allow_empty=False):
     paths = []
     path = None
     for line in lines:
@@ -162,7 +162,7 @@ def parse_paths(lines):
         if re.fullmatch(r"-?[\d.]+\s+-?[\d.]+\s+(input|output) delay.*", text):
             continue
         raise ReportError(f"path line not parsed: {line}")
-    if not paths:
+    if not paths and not allow_empty:
         raise ReportError("path report has no path")
     for entry in paths:
         if entry["start"] is None:
@@ -213,7 +213,7 @@ def main():
     results = parse_results(read(folder, f"{top}.results.rpt"))
     modules = parse_stat(read(folder, f"{top}.stat.rpt"))
     paths = parse_paths(read(folder, f"{top}.paths.rpt"))[:PATH_COUNT]
-    unit_paths = parse_paths(read(folder, f"{top}.units.rpt"))
+    unit_paths = parse_paths(read(folder, f"{top}.units.rpt"), allow_empty=True)
     latest = parse_estimate_paths(read(folder, f"{top}.estimate.rpt"))
 
     print(f"Top {top}, clock {estimate['period']} ps")
