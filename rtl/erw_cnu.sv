@@ -287,14 +287,14 @@ module erw_cnu
 
   always_comb begin
     min2_t [ROWS-1:0][MAX_COLS-1:0] leaf;
-    min2_t [ROWS-1:0][PAIRS-1:0]    level1;
+    min2_t [ROWS-1:0][   PAIRS-1:0] level1;
     for (int p = 0; p < MAX_COLS; p++) begin
       logic present;
-      present = col_en_q[2][p];
+      present         = col_en_q[2][p];
       v2c_delta[p][0] = '0;
       for (int e = 1; e < Q4; e++) begin
-        v2c_delta[p][e] = v2c8_q[p][zp2_q[p]^GF4_W'(e)];
-        leaf[e-1][p].m1 = present ? tree_t'(v2c6_q[p][zp2_q[p]^GF4_W'(e)]) : TREE_ABSENT;
+        v2c_delta[p][e]   = v2c8_q[p][zp2_q[p]^GF4_W'(e)];
+        leaf[e-1][p].m1   = present ? tree_t'(v2c6_q[p][zp2_q[p]^GF4_W'(e)]) : TREE_ABSENT;
         leaf[e-1][p].idx1 = COL_W'(p);
         leaf[e-1][p].m2   = TREE_ABSENT;
         leaf[e-1][p].idx2 = COL_W'(p);
@@ -445,8 +445,8 @@ module erw_cnu
     for (int p = 0; p < MAX_COLS; p++) begin
       logic [GF4_W-1:0] arg_lo;
       logic [GF4_W-1:0] arg_hi;
-      arg_lo = (app_sum_q[p][1] < app_sum_q[p][0]) ? 2'd1 : 2'd0;
-      arg_hi = (app_sum_q[p][3] < app_sum_q[p][2]) ? 2'd3 : 2'd2;
+      arg_lo     = (app_sum_q[p][1] < app_sum_q[p][0]) ? 2'd1 : 2'd0;
+      arg_hi     = (app_sum_q[p][3] < app_sum_q[p][2]) ? 2'd3 : 2'd2;
       app_arg[p] = (app_sum_q[p][arg_hi] < app_sum_q[p][arg_lo]) ? arg_hi : arg_lo;
       app_min[p] = app_sum_q[p][app_arg[p]];
     end

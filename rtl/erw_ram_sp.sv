@@ -3,16 +3,16 @@
 // =============================================================================
 
 module erw_ram_sp #(
-  parameter int DEPTH = 64,
-  parameter int WIDTH = 32,
+  parameter  int DEPTH  = 64,
+  parameter  int WIDTH  = 32,
   localparam int ADDR_W = $clog2(DEPTH)
 ) (
   input  logic              clk_i,
   input  logic              en_i,
   input  logic              we_i,
   input  logic [ADDR_W-1:0] addr_i,
-  input  logic [WIDTH-1:0]  wdata_i,
-  output logic [WIDTH-1:0]  rdata_o
+  input  logic [ WIDTH-1:0] wdata_i,
+  output logic [ WIDTH-1:0] rdata_o
 );
 
   // ===========================================================================
@@ -22,11 +22,11 @@ module erw_ram_sp #(
   // Arrays up to MAX_FLOP_BITS stay in flops. Larger ones are tiled from the
   // macro of least total area (Liberty area in 0.001 um2).
   localparam int MAX_FLOP_BITS = 4096;
-  localparam int NUM_MACROS    = 6;
+  localparam int NUM_MACROS = 6;
 
-  localparam int MACRO_WORDS[NUM_MACROS] = '{128,    256,    64,      256,     2048,    256};
-  localparam int MACRO_BITS [NUM_MACROS] = '{64,     32,     256,     256,     39,      128};
-  localparam int MACRO_AREA [NUM_MACROS] = '{343985, 343985, 1517411, 2751883, 3353857, 1375941};
+  localparam int MACRO_WORDS[NUM_MACROS] = '{128, 256, 64, 256, 2048, 256};
+  localparam int MACRO_BITS[NUM_MACROS] = '{64, 32, 256, 256, 39, 128};
+  localparam int MACRO_AREA[NUM_MACROS] = '{343985, 343985, 1517411, 2751883, 3353857, 1375941};
 
   function automatic int tiled_area(input int words, input int bits, input int area);
     return ((DEPTH + words - 1) / words) * ((WIDTH + bits - 1) / bits) * area;
@@ -34,10 +34,12 @@ module erw_ram_sp #(
 
   function automatic int best_macro();
     int best = 0;
+    int best_area = tiled_area(MACRO_WORDS[0], MACRO_BITS[0], MACRO_AREA[0]);
     for (int macro = 1; macro < NUM_MACROS; macro++) begin
-      if (tiled_area(MACRO_WORDS[macro], MACRO_BITS[macro], MACRO_AREA[macro])
-          < tiled_area(MACRO_WORDS[best], MACRO_BITS[best], MACRO_AREA[best])) begin
-        best = macro;
+      int area = tiled_area(MACRO_WORDS[macro], MACRO_BITS[macro], MACRO_AREA[macro]);
+      if (area < best_area) begin
+        best      = macro;
+        best_area = area;
       end
     end
     return best;
@@ -67,24 +69,24 @@ module erw_ram_sp #(
     // Macro tiles
     // =========================================================================
 
-    localparam int MACRO   = best_macro();
-    localparam int WORDS   = MACRO_WORDS[MACRO];
-    localparam int BITS    = MACRO_BITS[MACRO];
-    localparam int WORD_W  = $clog2(WORDS);
-    localparam int ROWS    = (DEPTH + WORDS - 1) / WORDS;
-    localparam int COLS    = (WIDTH + BITS - 1) / BITS;
-    localparam int ROW_W   = ROWS > 1 ? $clog2(ROWS) : 1;
-    localparam int PAD_W   = COLS * BITS;
-    localparam int FULL_W  = ROW_W + WORD_W;
+    localparam int MACRO = best_macro();
+    localparam int WORDS = MACRO_WORDS[MACRO];
+    localparam int BITS = MACRO_BITS[MACRO];
+    localparam int WORD_W = $clog2(WORDS);
+    localparam int ROWS = (DEPTH + WORDS - 1) / WORDS;
+    localparam int COLS = (WIDTH + BITS - 1) / BITS;
+    localparam int ROW_W = ROWS > 1 ? $clog2(ROWS) : 1;
+    localparam int PAD_W = COLS * BITS;
+    localparam int FULL_W = ROW_W + WORD_W;
 
     logic [FULL_W-1:0]            full_addr;
     logic [WORD_W-1:0]            word_addr;
-    logic [ROW_W-1:0]             row_addr;
-    logic [PAD_W-1:0]             pad_wdata;
-    logic [ROWS-1:0][PAD_W-1:0]   tile_rdata;
-    logic [WIDTH-1:0]             read_word;
+    logic [ ROW_W-1:0]            row_addr;
+    logic [ PAD_W-1:0]            pad_wdata;
+    logic [  ROWS-1:0][PAD_W-1:0] tile_rdata;
+    logic [ WIDTH-1:0]            read_word;
     logic                         read_q;
-    logic [WIDTH-1:0]             hold_q;
+    logic [ WIDTH-1:0]            hold_q;
 
     assign full_addr = FULL_W'(addr_i);
     assign word_addr = full_addr[WORD_W-1:0];
@@ -104,70 +106,70 @@ module erw_ram_sp #(
 `ifdef ERW_RAM_MACROS
         if (MACRO == 0) begin : g_m
           fakeram7_128x64 u_macro (
-            .clk     (clk_i),
-            .ce_in   (ce),
-            .we_in   (we_i),
-            .addr_in (word_addr),
-            .wd_in   (pad_wdata[col*BITS+:BITS]),
-            .rd_out  (rd)
+            .clk    (clk_i),
+            .ce_in  (ce),
+            .we_in  (we_i),
+            .addr_in(word_addr),
+            .wd_in  (pad_wdata[col*BITS+:BITS]),
+            .rd_out (rd)
           );
         end else if (MACRO == 1) begin : g_m
           fakeram7_256x32 u_macro (
-            .clk     (clk_i),
-            .ce_in   (ce),
-            .we_in   (we_i),
-            .addr_in (word_addr),
-            .wd_in   (pad_wdata[col*BITS+:BITS]),
-            .rd_out  (rd)
+            .clk    (clk_i),
+            .ce_in  (ce),
+            .we_in  (we_i),
+            .addr_in(word_addr),
+            .wd_in  (pad_wdata[col*BITS+:BITS]),
+            .rd_out (rd)
           );
         end else if (MACRO == 2) begin : g_m
           fakeram7_64x256 u_macro (
-            .clk     (clk_i),
-            .ce_in   (ce),
-            .we_in   (we_i),
-            .addr_in (word_addr),
-            .wd_in   (pad_wdata[col*BITS+:BITS]),
-            .rd_out  (rd)
+            .clk    (clk_i),
+            .ce_in  (ce),
+            .we_in  (we_i),
+            .addr_in(word_addr),
+            .wd_in  (pad_wdata[col*BITS+:BITS]),
+            .rd_out (rd)
           );
         end else if (MACRO == 3) begin : g_m
           fakeram7_256x256 u_macro (
-            .clk     (clk_i),
-            .ce_in   (ce),
-            .we_in   (we_i),
-            .addr_in (word_addr),
-            .wd_in   (pad_wdata[col*BITS+:BITS]),
-            .rd_out  (rd)
+            .clk    (clk_i),
+            .ce_in  (ce),
+            .we_in  (we_i),
+            .addr_in(word_addr),
+            .wd_in  (pad_wdata[col*BITS+:BITS]),
+            .rd_out (rd)
           );
         end else if (MACRO == 4) begin : g_m
           fakeram7_2048x39 u_macro (
-            .clk     (clk_i),
-            .ce_in   (ce),
-            .we_in   (we_i),
-            .addr_in (word_addr),
-            .wd_in   (pad_wdata[col*BITS+:BITS]),
-            .rd_out  (rd)
+            .clk    (clk_i),
+            .ce_in  (ce),
+            .we_in  (we_i),
+            .addr_in(word_addr),
+            .wd_in  (pad_wdata[col*BITS+:BITS]),
+            .rd_out (rd)
           );
         end else begin : g_m
           fakeram_256x128 u_macro (
-            .clk     (clk_i),
-            .ce_in   (ce),
-            .we_in   (we_i),
-            .addr_in (word_addr),
-            .wd_in   (pad_wdata[col*BITS+:BITS]),
-            .rd_out  (rd)
+            .clk    (clk_i),
+            .ce_in  (ce),
+            .we_in  (we_i),
+            .addr_in(word_addr),
+            .wd_in  (pad_wdata[col*BITS+:BITS]),
+            .rd_out (rd)
           );
         end
 `else
         erw_sram_sp_model #(
-          .WORDS (WORDS),
-          .BITS  (BITS)
+          .WORDS(WORDS),
+          .BITS (BITS)
         ) u_macro (
-          .clk     (clk_i),
-          .ce_in   (ce),
-          .we_in   (we_i),
-          .addr_in (word_addr),
-          .wd_in   (pad_wdata[col*BITS+:BITS]),
-          .rd_out  (rd)
+          .clk    (clk_i),
+          .ce_in  (ce),
+          .we_in  (we_i),
+          .addr_in(word_addr),
+          .wd_in  (pad_wdata[col*BITS+:BITS]),
+          .rd_out (rd)
         );
 `endif
       end

@@ -5,19 +5,19 @@
 // Pin names follow the PDK's fakeregfile macros so that one instance line
 // serves both the model and the macro.
 module erw_regfile_model #(
-  parameter int WORDS = 128,
-  parameter int BITS  = 64,
+  parameter  int WORDS  = 128,
+  parameter  int BITS   = 64,
   localparam int ADDR_W = $clog2(WORDS)
 ) (
   input  logic              rclk,
   input  logic              ren_in,
   input  logic [ADDR_W-1:0] raddr_in,
-  output logic [BITS-1:0]   rdata_out,
+  output logic [  BITS-1:0] rdata_out,
   input  logic              wclk,
   input  logic              wen_in,
   input  logic [ADDR_W-1:0] waddr_in,
-  input  logic [BITS-1:0]   wdata_in,
-  input  logic [BITS-1:0]   wmask_in
+  input  logic [  BITS-1:0] wdata_in,
+  input  logic [  BITS-1:0] wmask_in
 );
 
   logic [BITS-1:0] mem_q[WORDS];

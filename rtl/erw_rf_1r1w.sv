@@ -3,17 +3,17 @@
 // =============================================================================
 
 module erw_rf_1r1w #(
-  parameter int DEPTH = 64,
-  parameter int WIDTH = 32,
+  parameter  int DEPTH  = 64,
+  parameter  int WIDTH  = 32,
   localparam int ADDR_W = $clog2(DEPTH)
 ) (
   input  logic              clk_i,
   input  logic              re_i,
   input  logic [ADDR_W-1:0] raddr_i,
-  output logic [WIDTH-1:0]  rdata_o,
+  output logic [ WIDTH-1:0] rdata_o,
   input  logic              we_i,
   input  logic [ADDR_W-1:0] waddr_i,
-  input  logic [WIDTH-1:0]  wdata_i
+  input  logic [ WIDTH-1:0] wdata_i
 );
 
   // ===========================================================================
@@ -23,11 +23,11 @@ module erw_rf_1r1w #(
   // Arrays up to MAX_FLOP_BITS stay in flops. Larger ones are tiled from the
   // macro of least total area (Liberty area in 0.001 um2).
   localparam int MAX_FLOP_BITS = 4096;
-  localparam int NUM_MACROS    = 3;
+  localparam int NUM_MACROS = 3;
 
-  localparam int MACRO_WORDS[NUM_MACROS] = '{128,    64,     32};
-  localparam int MACRO_BITS [NUM_MACROS] = '{64,     64,     46};
-  localparam int MACRO_AREA [NUM_MACROS] = '{275188, 229324, 82413};
+  localparam int MACRO_WORDS[NUM_MACROS] = '{128, 64, 32};
+  localparam int MACRO_BITS[NUM_MACROS] = '{64, 64, 46};
+  localparam int MACRO_AREA[NUM_MACROS] = '{275188, 229324, 82413};
 
   function automatic int tiled_area(input int words, input int bits, input int area);
     return ((DEPTH + words - 1) / words) * ((WIDTH + bits - 1) / bits) * area;
@@ -35,10 +35,12 @@ module erw_rf_1r1w #(
 
   function automatic int best_macro();
     int best = 0;
+    int best_area = tiled_area(MACRO_WORDS[0], MACRO_BITS[0], MACRO_AREA[0]);
     for (int macro = 1; macro < NUM_MACROS; macro++) begin
-      if (tiled_area(MACRO_WORDS[macro], MACRO_BITS[macro], MACRO_AREA[macro])
-          < tiled_area(MACRO_WORDS[best], MACRO_BITS[best], MACRO_AREA[best])) begin
-        best = macro;
+      int area = tiled_area(MACRO_WORDS[macro], MACRO_BITS[macro], MACRO_AREA[macro]);
+      if (area < best_area) begin
+        best      = macro;
+        best_area = area;
       end
     end
     return best;
@@ -68,27 +70,27 @@ module erw_rf_1r1w #(
     // Macro tiles
     // =========================================================================
 
-    localparam int MACRO   = best_macro();
-    localparam int WORDS   = MACRO_WORDS[MACRO];
-    localparam int BITS    = MACRO_BITS[MACRO];
-    localparam int WORD_W  = $clog2(WORDS);
-    localparam int ROWS    = (DEPTH + WORDS - 1) / WORDS;
-    localparam int COLS    = (WIDTH + BITS - 1) / BITS;
-    localparam int ROW_W   = ROWS > 1 ? $clog2(ROWS) : 1;
-    localparam int PAD_W   = COLS * BITS;
-    localparam int FULL_W  = ROW_W + WORD_W;
+    localparam int MACRO = best_macro();
+    localparam int WORDS = MACRO_WORDS[MACRO];
+    localparam int BITS = MACRO_BITS[MACRO];
+    localparam int WORD_W = $clog2(WORDS);
+    localparam int ROWS = (DEPTH + WORDS - 1) / WORDS;
+    localparam int COLS = (WIDTH + BITS - 1) / BITS;
+    localparam int ROW_W = ROWS > 1 ? $clog2(ROWS) : 1;
+    localparam int PAD_W = COLS * BITS;
+    localparam int FULL_W = ROW_W + WORD_W;
 
     logic [FULL_W-1:0]            full_raddr;
     logic [FULL_W-1:0]            full_waddr;
     logic [WORD_W-1:0]            word_raddr;
     logic [WORD_W-1:0]            word_waddr;
-    logic [ROW_W-1:0]             row_raddr;
-    logic [ROW_W-1:0]             row_waddr;
-    logic [PAD_W-1:0]             pad_wdata;
-    logic [ROWS-1:0][PAD_W-1:0]   tile_rdata;
-    logic [WIDTH-1:0]             read_word;
+    logic [ ROW_W-1:0]            row_raddr;
+    logic [ ROW_W-1:0]            row_waddr;
+    logic [ PAD_W-1:0]            pad_wdata;
+    logic [  ROWS-1:0][PAD_W-1:0] tile_rdata;
+    logic [ WIDTH-1:0]            read_word;
     logic                         read_q;
-    logic [WIDTH-1:0]             hold_q;
+    logic [ WIDTH-1:0]            hold_q;
 
     assign full_raddr = FULL_W'(raddr_i);
     assign full_waddr = FULL_W'(waddr_i);
@@ -113,55 +115,55 @@ module erw_rf_1r1w #(
 `ifdef ERW_RAM_MACROS
         if (MACRO == 0) begin : g_m
           fakeregfile_128x64 u_macro (
-            .rclk      (clk_i),
-            .ren_in    (ren),
-            .raddr_in  (word_raddr),
-            .rdata_out (rd),
-            .wclk      (clk_i),
-            .wen_in    (wen),
-            .waddr_in  (word_waddr),
-            .wdata_in  (pad_wdata[col*BITS+:BITS]),
-            .wmask_in  ({BITS{1'b1}})
+            .rclk     (clk_i),
+            .ren_in   (ren),
+            .raddr_in (word_raddr),
+            .rdata_out(rd),
+            .wclk     (clk_i),
+            .wen_in   (wen),
+            .waddr_in (word_waddr),
+            .wdata_in (pad_wdata[col*BITS+:BITS]),
+            .wmask_in ({BITS{1'b1}})
           );
         end else if (MACRO == 1) begin : g_m
           fakeregfile_64x64 u_macro (
-            .rclk      (clk_i),
-            .ren_in    (ren),
-            .raddr_in  (word_raddr),
-            .rdata_out (rd),
-            .wclk      (clk_i),
-            .wen_in    (wen),
-            .waddr_in  (word_waddr),
-            .wdata_in  (pad_wdata[col*BITS+:BITS]),
-            .wmask_in  ({BITS{1'b1}})
+            .rclk     (clk_i),
+            .ren_in   (ren),
+            .raddr_in (word_raddr),
+            .rdata_out(rd),
+            .wclk     (clk_i),
+            .wen_in   (wen),
+            .waddr_in (word_waddr),
+            .wdata_in (pad_wdata[col*BITS+:BITS]),
+            .wmask_in ({BITS{1'b1}})
           );
         end else begin : g_m
           fakeregfile_32x46 u_macro (
-            .rclk      (clk_i),
-            .ren_in    (ren),
-            .raddr_in  (word_raddr),
-            .rdata_out (rd),
-            .wclk      (clk_i),
-            .wen_in    (wen),
-            .waddr_in  (word_waddr),
-            .wdata_in  (pad_wdata[col*BITS+:BITS]),
-            .wmask_in  ({BITS{1'b1}})
+            .rclk     (clk_i),
+            .ren_in   (ren),
+            .raddr_in (word_raddr),
+            .rdata_out(rd),
+            .wclk     (clk_i),
+            .wen_in   (wen),
+            .waddr_in (word_waddr),
+            .wdata_in (pad_wdata[col*BITS+:BITS]),
+            .wmask_in ({BITS{1'b1}})
           );
         end
 `else
         erw_regfile_model #(
-          .WORDS (WORDS),
-          .BITS  (BITS)
+          .WORDS(WORDS),
+          .BITS (BITS)
         ) u_macro (
-          .rclk      (clk_i),
-          .ren_in    (ren),
-          .raddr_in  (word_raddr),
-          .rdata_out (rd),
-          .wclk      (clk_i),
-          .wen_in    (wen),
-          .waddr_in  (word_waddr),
-          .wdata_in  (pad_wdata[col*BITS+:BITS]),
-          .wmask_in  ({BITS{1'b1}})
+          .rclk     (clk_i),
+          .ren_in   (ren),
+          .raddr_in (word_raddr),
+          .rdata_out(rd),
+          .wclk     (clk_i),
+          .wen_in   (wen),
+          .waddr_in (word_waddr),
+          .wdata_in (pad_wdata[col*BITS+:BITS]),
+          .wmask_in ({BITS{1'b1}})
         );
 `endif
       end

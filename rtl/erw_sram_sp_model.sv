@@ -5,16 +5,16 @@
 // Pin names follow the PDK's fakeram macros so that one instance line serves
 // both the model and the macro.
 module erw_sram_sp_model #(
-  parameter int WORDS = 128,
-  parameter int BITS  = 64,
+  parameter  int WORDS  = 128,
+  parameter  int BITS   = 64,
   localparam int ADDR_W = $clog2(WORDS)
 ) (
   input  logic              clk,
   input  logic              ce_in,
   input  logic              we_in,
   input  logic [ADDR_W-1:0] addr_in,
-  input  logic [BITS-1:0]   wd_in,
-  output logic [BITS-1:0]   rd_out
+  input  logic [  BITS-1:0] wd_in,
+  output logic [  BITS-1:0] rd_out
 );
 
   logic [BITS-1:0] mem_q[WORDS];
