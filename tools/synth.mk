@@ -30,6 +30,18 @@ define synth_run
 	@grep -E "FLOW-04[0-6]|ERROR" $(2)/$(1).log | tee $(2)/$(1).summary
 endef
 
+# Tool-neutral figures of a run for the report script: the totals and slack
+# of the layout estimate (FLOW-040) and the ideal-clock slacks
+define synth_figures
+	@sed -nE \
+	  -e 's/.*FLOW-040\] ([0-9]+) cells, ([0-9]+) of them registers, area ([0-9.]+); the clock of ([0-9]+) ps is met with ([0-9]+) ps.*/cells \1\nregisters \2\narea \3\nperiod \4\nestimate_slack \5/p' \
+	  -e 's/.*FLOW-040\] ([0-9]+) cells, ([0-9]+) of them registers, area ([0-9.]+); the clock of ([0-9]+) ps is missed by ([0-9]+) ps.*/cells \1\nregisters \2\narea \3\nperiod \4\nestimate_slack -\5/p' \
+	  $(2)/$(1).log > $(2)/$(1).figures
+	@sed -nE -e 's/^worst slack (.*)/ideal_worst_slack \1/p' \
+	  -e 's/^total negative slack (.*)/ideal_total_negative_slack \1/p' \
+	  $(2)/$(1).results.rpt >> $(2)/$(1).figures
+endef
+
 # Fails unless the clock is met by the layout estimate
 define synth_check_met
 	@grep -q "FLOW-040.*is met" $(2)/$(1).summary
