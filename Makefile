@@ -198,9 +198,10 @@ SYNTH_EXTRA_erw_cnu32   = rtl/erw_rf_1r1w.sv
 
 synth:
 	$(call synth_run,erw_top,$(SYNTH_DIR)/default,$(FLIST_default),1)
-	$(PYTHON) syn/synth_report.py $(SYNTH_DIR)/default erw_top
+	$(MAKE) --no-print-directory synth-report
 
 synth-report:
+	$(call synth_figures,erw_top,$(SYNTH_DIR)/default)
 	$(PYTHON) syn/synth_report.py $(SYNTH_DIR)/default erw_top
 
 synth-unit:

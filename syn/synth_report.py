@@ -27,46 +27,21 @@ def read(folder, name):
 # Slack and totals
 # =============================================================================
 
-ESTIMATE_RE = re.compile(
-    r"FLOW-040\] (\d+) cells, (\d+) of them registers, area ([\d.]+); "
-    r"the clock of (\d+) ps is (.*?), by an estimate")
+FIGURES = ("cells", "registers", "area", "period", "estimate_slack", "ideal_worst_slack",
+           "ideal_total_negative_slack")
 
 
-def parse_estimate(lines):
+def parse_figures(lines):
+    figures = {}
     for line in lines:
-        match = ESTIMATE_RE.search(line)
-        if not match:
-            continue
-        verdict = match.group(5)
-        slack = re.fullmatch(r"met with (\d+) ps to spare", verdict)
-        if slack:
-            worst = int(slack.group(1))
-        else:
-            slack = re.search(r"(?:missed|late|short) by (\d+) ps", verdict)
-            if not slack:
-                raise ReportError(f"estimate line not parsed: {line}")
-            worst = -int(slack.group(1))
-        return {"cells": int(match.group(1)), "registers": int(match.group(2)),
-                "area": float(match.group(3)), "period": int(match.group(4)),
-                "slack": worst}
-    raise ReportError("log has no FLOW-040 estimate")
-
-
-def parse_results(lines):
-    fields = {}
-    for line in lines:
-        if line.startswith("#") or not line.strip():
-            continue
-        match = re.fullmatch(r"(cells|registers|area|worst slack|total negative slack|cpu|peak memory)"
-                             r" (\S+)( .*)?", line)
-        if match:
-            fields[match.group(1)] = match.group(2)
-        elif not line.startswith("slacks are"):
-            raise ReportError(f"results line not parsed: {line}")
-    for key in ("cells", "registers", "worst slack", "total negative slack"):
-        if key not in fields:
-            raise ReportError(f"results lack '{key}'")
-    return fields
+        match = re.fullmatch(r"(\w+) (-?[\d.]+)", line.strip())
+        if not match or match.group(1) not in FIGURES:
+            raise ReportError(f"figure line not parsed: {line}")
+        figures[match.group(1)] = float(match.group(2))
+    for key in FIGURES:
+        if key not in figures:
+            raise ReportError(f"figures lack '{key}'")
+    return figures
 
 
 # =============================================================================
@@ -178,22 +153,28 @@ ESTIMATE_ROW_RE = re.compile(r"-?[\d.]+\s+[\d.]+\s+[\d.]+\s+\d+\s+\S+( \(.*\))?"
 
 def parse_estimate_paths(lines):
     paths = []
+    state = "none"
+    module = None
     for line in lines:
         text = line.strip()
-        if text.startswith("Operators that were built whole"):
-            break
-        if not text or text.startswith(("Module ", "Figures ", "Times count ", "Cells have no names",
-                                        "arrival ")):
+        header = re.match(r"Module (\S+):", text)
+        if header:
+            module = header.group(1)
+            state = "header"
             continue
         match = ESTIMATE_PATH_RE.fullmatch(text)
-        if match:
+        if match and state != "none":
             paths.append({"start": match.group(1), "end": match.group(2),
-                          "slack": float(match.group(6)), "cells": 0})
+                          "slack": float(match.group(6)), "cells": 0, "module": module})
+            state = "path"
             continue
-        if paths and ESTIMATE_ROW_RE.fullmatch(text):
+        if state != "path" or not text or text.startswith("arrival "):
+            continue
+        if ESTIMATE_ROW_RE.fullmatch(text):
             paths[-1]["cells"] += 1
             continue
-        raise ReportError(f"estimate line not parsed: {line}")
+        # Text after the paths of a module, up to the next module
+        state = "trailer"
     if not paths:
         raise ReportError("estimate report has no path")
     return sorted(paths, key=lambda path: path["slack"])
@@ -209,19 +190,18 @@ def main():
     folder = Path(sys.argv[1])
     top = sys.argv[2]
 
-    estimate = parse_estimate(read(folder, f"{top}.log"))
-    results = parse_results(read(folder, f"{top}.results.rpt"))
+    figures = parse_figures(read(folder, f"{top}.figures"))
     modules = parse_stat(read(folder, f"{top}.stat.rpt"))
     paths = parse_paths(read(folder, f"{top}.paths.rpt"))[:PATH_COUNT]
     unit_paths = parse_paths(read(folder, f"{top}.units.rpt"), allow_empty=True)
     latest = parse_estimate_paths(read(folder, f"{top}.estimate.rpt"))
 
-    print(f"Top {top}, clock {estimate['period']} ps")
-    print(f"Worst setup slack, layout estimate : {estimate['slack']} ps")
-    print(f"Worst setup slack, ideal clock     : {float(results['worst slack']):.1f} ps")
-    print(f"Total negative slack, ideal clock  : {float(results['total negative slack']):.1f} ps")
-    print(f"Cells {estimate['cells']}, registers {estimate['registers']}, "
-          f"area {estimate['area']:.0f} um2")
+    print(f"Top {top}, clock {figures['period']:.0f} ps")
+    print(f"Worst setup slack, layout estimate : {figures['estimate_slack']:.0f} ps")
+    print(f"Worst setup slack, ideal clock     : {figures['ideal_worst_slack']:.1f} ps")
+    print(f"Total negative slack, ideal clock  : {figures['ideal_total_negative_slack']:.1f} ps")
+    print(f"Cells {figures['cells']:.0f}, registers {figures['registers']:.0f}, "
+          f"area {figures['area']:.0f} um2")
     print()
 
     glue = {top: {**modules[top], "subs": {}}}
@@ -239,7 +219,10 @@ def main():
               f"  {macros or '-'}")
     print()
 
-    print_paths("Latest paths of each kind, layout estimate", latest)
+    for path in latest:
+        if path["module"] != top:
+            path["start"] = f"({path['module']}) {path['start']}"
+    print_paths("Latest paths of each kind in each module, layout estimate", latest)
     print()
     print_paths(f"{len(paths)} worst endpoints, ideal clock and fan-out wires before repair", paths)
     print()
