@@ -39,9 +39,9 @@ covers it. A second review of the plan found the cases of section 2.
      - high
      - When q changes between decodes, hold the new job's first issue until
        the previous job's last write retires.
-     - top-level ``gf32_switch_4_32_4`` and ``gf32_switch_32_4_32``, both
-       contexts loaded and frames back to back (known failures until the
-       GF(32) datapath is built)
+     - unit ``sched`` case ``q_change_busy`` (q = 4, 32, 4, 32, 4, 32 back to
+       back with both contexts busy); top-level ``gf32_switch_4_32_4`` and
+       ``gf32_switch_32_4_32``, both contexts loaded and frames back to back
    * - 4
      - Without HARQ, an urgent frame waited for the decode in progress and then
        for a loaded normal job.

@@ -79,7 +79,7 @@ module erw_llrin_walk
   logic              q32_q;
   logic              unused_act;
 
-  assign unused_act = ^{act_i.act, act_i.ctx};
+  assign unused_act = ^{act_i.act, act_i.ctx, act_i.enc, act_i.code};
 
   // ===========================================================================
   // Walk state

@@ -26,4 +26,6 @@ rtl/erw_cnu32_upd.sv
 rtl/erw_cnu32.sv
 rtl/erw_sched.sv
 rtl/erw_out.sv
+rtl/erw_enc_pack.sv
+rtl/erw_enc.sv
 rtl/erw_top.sv
