@@ -30,6 +30,8 @@ ROWS = {
     "32": ("miter_cnu32_cfg", ["erw_pkg.sv", "erw_cnu32_cfg.sv"],
            ["level_c1_q[7]", "row_c1_q[7]", "clamp_c1_q[7]", "we_c1_q"], 1, 12),
     "40": ("miter_harq_comb", ["erw_pkg.sv", "erw_harq_comb.sv"], ["s3_z4_q"], 1, 8),
+    "43": ("miter_enc", ["erw_pkg.sv", "erw_ram_sp.sv", "erw_enc_pack.sv", "erw_enc.sv"],
+           ["read_pend_q"], 1, 24),
 }
 
 TIMEOUT = 1800
@@ -76,6 +78,7 @@ def stage(row, files, miter, src):
 # both copies, so the miter assumes them equal in its first cycle. Every
 # other register is asserted equal in both copies, which makes the outputs
 # inductive; those that the mutant can change are left to the miter.
+# Memories have no reset and are treated word by word in the same way.
 def couple(module, files, src, yosys, differ):
     reads = " ".join(f"rtl/{name}" for name in files)
     script = (f"read_slang -D SYNTHESIS -I rtl {reads} --top {module}; "
@@ -83,13 +86,21 @@ def couple(module, files, src, yosys, differ):
     proc = subprocess.run([yosys, "-q", "-p", script], cwd=src, capture_output=True, text=True)
     if proc.returncode != 0:
         fail(f"register list of {module}: {proc.stderr.strip()[-400:]}")
-    cells = json.loads((src / "couple.json").read_text())["modules"][module]["cells"]
+    netlist = json.loads((src / "couple.json").read_text())["modules"][module]
     unreset = []
     matched = []
-    for name, cell in sorted(cells.items()):
+    for name, memory in sorted(netlist.get("memories", {}).items()):
+        if "$" in name:
+            fail(f"memory of {module} without a signal name: {name}")
+        first = memory["start_offset"]
+        words = [f"{name}[{first + index}]" for index in range(memory["size"])]
+        unreset += words
+        if not any(name == d or name.startswith(d + ".") for d in differ):
+            matched += words
+    for name, cell in sorted(netlist["cells"].items()):
         kind = cell["type"]
         if kind.startswith("$mem"):
-            fail(f"memory in {module}: {name}")
+            continue
         if kind not in FF_TYPES | ASYNC_TYPES:
             continue
         if not name.startswith("$driver$"):
