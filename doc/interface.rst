@@ -366,7 +366,7 @@ status ``DECODE_FAIL``, and its hard decisions are still delivered.
 ---------------
 
 A group that reads a symbol of an earlier group is issued at least D cycles
-after that group, with D = 11 for GF(4) and D32 = 21 for GF(32). A GF(4)
+after that group, with D = 12 for GF(4) and D32 = 21 for GF(32). A GF(4)
 group takes one issue cycle and a GF(32) group four, one per beat. With
 G = Z/8 groups per layer and a job capped at I iterations, the time from the
 acceptance of a decode to its completion, check-only pass included, is at
@@ -389,7 +389,7 @@ gives the bounds for the team's codes and for the largest GF(32) decode.
      - Bound (cycles)
    * - GF(4) team code (Z = 144, mb = 3)
      - 10
-     - 946
+     - 981
    * - GF(32) team code (Z = 32, mb = 4)
      - 10
      - 1,494
