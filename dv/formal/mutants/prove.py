@@ -30,7 +30,8 @@ ROWS = {
     "32": ("miter_cnu32_cfg", ["erw_pkg.sv", "erw_cnu32_cfg.sv"],
            ["level_c1_q[7]", "row_c1_q[7]", "clamp_c1_q[7]", "we_c1_q"], 1, 12),
     "40": ("miter_harq_comb", ["erw_pkg.sv", "erw_harq_comb.sv"], ["s3_z4_q"], 1, 8),
-    "43": ("miter_enc", ["erw_pkg.sv", "erw_ram_sp.sv", "erw_enc_pack.sv", "erw_enc.sv"],
+    "43": ("miter_enc", ["erw_pkg.sv", "erw_sram_sp_model.sv", "erw_ram_sp.sv", "erw_enc_pack.sv",
+                         "erw_enc.sv"],
            ["read_pend_q"], 1, 24),
 }
 
