@@ -49,7 +49,7 @@ covers it. A second review of the plan found the cases of section 2.
      - Bind a context at frame start. An urgent job preempts a context whose
        job has not started, and the preempted job completes with
        ``PREEMPTED``. Urgent jobs decode first.
-     - unit ``jobq`` preemption and urgent cases; ``formal-jobq`` urgent order proof; top-level ``preempt_no_harq`` (minimum build); no top-level urgent-wait test yet
+     - unit ``jobq`` preemption and urgent cases; ``formal-jobq`` urgent order proof (undecided since the HARQ rules were added, listed in the README); top-level ``preempt_no_harq`` (minimum build) and ``urgent_wait`` (both builds)
    * - 5
      - A frame dropped for a late descriptor left its job waiting forever, so
        the slot stayed live and its ring blocked.
@@ -70,8 +70,7 @@ covers it. A second review of the plan found the cases of section 2.
      - medium
      - Normalize every incoming vector before adding and every sum before
        saturating.
-     - top-level ``repeats``; HARQ saturation proof not yet covered (HARQ not
-       built)
+     - top-level ``repeats`` and ``harq_saturate``; ``formal-harq`` saturation proof; unit ``harq``
    * - 8
      - An OFFSET write during a decode made the regenerated old C2V differ from
        the message sent.
@@ -90,20 +89,20 @@ covers it. A second review of the plan found the cases of section 2.
        every frame paid a 122-cycle load.
      - medium
      - Bind a context at frame start and write the frame straight into it.
-     - top-level ``latency`` measurement, no HARQ load on the path (HARQ is not built)
+     - top-level ``latency`` and ``latency_harq`` (the frame's process in use), both within 1,200 cycles
    * - 11
      - The urgent bound assumed a 10-iteration GF(4) decode in progress, but a
        cap-31 or GF(32) job can take about 7,400 cycles.
      - medium
      - The bound is the decode time of the job in progress, given as a formula
        in the specification (section 7.5).
-     - not yet covered at the top level
+     - top-level ``urgent_wait`` with a cap-31 GF(4) decode in progress, both builds; no case has a GF(32) decode in progress
    * - 12
      - Stage 0 formed the mod-Z address, looked up the scoreboard and fanned out
        the stall in one cycle, about 2 ns.
      - medium
      - Form the next group's addresses a cycle ahead.
-     - not yet covered: no synthesis timing run
+     - ``make synth`` on the GF(4) scheduler, before the GF(32) scheduler and check-node units were placed at the top: the addresses are formed a cycle ahead, and no issue path was among the failing paths (worst slack −66 ps, in the intake and APP memory). Not rerun on this release
 
 2. Second review of the plan
 ============================
@@ -136,7 +135,7 @@ settled in the specification and, where the part is built, in the design.
      - An urgent frame reserves the next free context from its first beat, and
        a ready urgent job preempts a loaded lower-class job that has not
        started.
-     - not yet covered: HARQ is not built
+     - top-level ``urgent_drain``; unit ``jobq`` urgent reservation case
    * - 15
      - A frame corrected in its last allowed iteration was reported as failed,
        because the decision changed in that iteration.
@@ -150,11 +149,11 @@ settled in the specification and, where the part is built, in the design.
      - medium
      - A length error marks the process invalid, and its next frame starts from
        zero vectors with ``harq_reset`` set in the record.
-     - not yet covered: HARQ is not built
+     - top-level ``harq_length``; unit ``harq`` process state cases
    * - 17
      - Without HARQ, a normal frame waiting for a context blocked an urgent
        frame behind it, which then waited for two decodes.
      - high
      - While an urgent job awaits its frame, a lower-class frame that finds no
        context is dropped and its job completes with ``PREEMPTED``.
-     - unit ``jobq`` case of the lower-class drop while an urgent job waits
+     - unit ``jobq`` case of the lower-class drop while an urgent job waits; top-level ``urgent_head_min`` (minimum build)
