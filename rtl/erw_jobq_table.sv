@@ -1147,7 +1147,9 @@ module erw_jobq_table
   `ERW_ASSERT(a_one_reserve, !(ctx_state_q[0] == CTX_RESERVE && ctx_state_q[1] == CTX_RESERVE))
   `ERW_ASSERT(a_reserve_proc, ctx_state_q[resv_ctx] == CTX_RESERVE |-> recv_proc_q && recv_resv_q)
   `ERW_ASSERT(a_load_done_fill, hl_done_i |-> load_busy_q && ctx_state_q[load_ctx_q] == CTX_FILL)
-  `ERW_ASSERT(a_no_preempted_harq, HAS_HARQ && push_valid_o |-> push_o.status != ST_PREEMPTED)
+  if (HAS_HARQ) begin : g_harq_asserts
+    `ERW_ASSERT(a_no_preempted_harq, push_valid_o |-> push_o.status != ST_PREEMPTED)
+  end
   `ERW_ASSERT(a_dec_done_decoding, dec_done_valid_i |-> ctx_state_q[dec_done_i.ctx] == CTX_DECODE)
   `ERW_ASSERT(a_out_done_output, out_done_valid_i |->
               (out_done_i.slot[SLOT_W-1] ? enc_state_q == ENC_OUTPUT :
