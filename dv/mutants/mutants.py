@@ -76,7 +76,9 @@ def candidates(prefixes=()):
             code = text.split("//")[0]
             stripped = code.strip()
             # Assertions and simulation-only blocks are no logic to mutate
-            if stripped.startswith("`ifndef SYNTHESIS"):
+            # Invariant blocks feed assertions only
+            if stripped.startswith("`ifndef SYNTHESIS") or (
+                    stripped.startswith("`ifdef") and "INVARIANTS" in stripped):
                 skip_depth = 1
                 continue
             if skip_depth:
