@@ -9,6 +9,7 @@ rtl/erw_llrin_upd.sv
 rtl/erw_llrin_upd32.sv
 rtl/erw_llrin_harq.sv
 rtl/erw_llrin.sv
+rtl/erw_sram_sp_model.sv
 rtl/erw_ram_sp.sv
 rtl/erw_harq_comb.sv
 rtl/erw_harq.sv
