@@ -5,54 +5,54 @@
 module erw_app_array
   import erw_pkg::*;
 (
-  input  logic                                      clk_i,
+  input logic clk_i,
 
   // ---------------------------------------------------------------------------
   // Decode reads, words w and w2 of every bank
   // ---------------------------------------------------------------------------
-  input  logic [MAX_COLS-1:0][WORD_W-1:0]           rd_word_i,
-  input  logic [MAX_COLS-1:0][WORD_W-1:0]           rd_word2_i,
-  output logic [MAX_COLS-1:0][LANES-1:0][SYM_W-1:0] rd_data_o,
-  output logic [MAX_COLS-1:0][LANES-1:0][SYM_W-1:0] rd_data2_o,
+  input  logic [MAX_COLS-1:0][WORD_W-1:0]            rd_word_i,
+  input  logic [MAX_COLS-1:0][WORD_W-1:0]            rd_word2_i,
+  output logic [MAX_COLS-1:0][ LANES-1:0][SYM_W-1:0] rd_data_o,
+  output logic [MAX_COLS-1:0][ LANES-1:0][SYM_W-1:0] rd_data2_o,
 
   // ---------------------------------------------------------------------------
   // Decode write, one slot vector into words w and w2 of every bank
   // ---------------------------------------------------------------------------
-  input  logic                                      wr_q32_i,
-  input  logic [MAX_COLS-1:0][WORD_W-1:0]           wr_word_i,
-  input  logic [MAX_COLS-1:0][WORD_W-1:0]           wr_word2_i,
-  input  logic [MAX_COLS-1:0][LANES-1:0]            wr_en_i,
-  input  logic [MAX_COLS-1:0][LANES-1:0]            wr_en2_i,
-  input  logic [MAX_COLS-1:0][LANES-1:0][SYM_W-1:0] wr_data_i,
+  input logic                                       wr_q32_i,
+  input logic [MAX_COLS-1:0][WORD_W-1:0]            wr_word_i,
+  input logic [MAX_COLS-1:0][WORD_W-1:0]            wr_word2_i,
+  input logic [MAX_COLS-1:0][ LANES-1:0]            wr_en_i,
+  input logic [MAX_COLS-1:0][ LANES-1:0]            wr_en2_i,
+  input logic [MAX_COLS-1:0][ LANES-1:0][SYM_W-1:0] wr_data_i,
 
   // ---------------------------------------------------------------------------
   // Word writes and reads
   // ---------------------------------------------------------------------------
-  input  logic [1:0]                                ld_valid_i,
-  input  logic                                      ld_q32_i,
-  input  logic [1:0][COL_W-1:0]                     ld_bank_i,
-  input  logic [1:0][WORD_W-1:0]                    ld_word_i,
-  input  logic [1:0][LANES-1:0]                     ld_lane_en_i,
-  input  logic [1:0][LANES-1:0][SYM_W-1:0]          ld_data_i,
+  input logic [1:0]                        ld_valid_i,
+  input logic                              ld_q32_i,
+  input logic [1:0][ COL_W-1:0]            ld_bank_i,
+  input logic [1:0][WORD_W-1:0]            ld_word_i,
+  input logic [1:0][ LANES-1:0]            ld_lane_en_i,
+  input logic [1:0][ LANES-1:0][SYM_W-1:0] ld_data_i,
 
   // ---------------------------------------------------------------------------
   // Load of eight HARQ process rows
   // ---------------------------------------------------------------------------
-  input  logic                                      hl_valid_i,
-  input  logic                                      hl_q32_i,
-  input  logic [HARQ_GROUP_W-1:0]                   hl_group_i,
-  input  logic [HARQ_MACROS-1:0]                    hl_row_en_i,
-  input  logic [HARQ_MACROS-1:0][HARQ_ROW_W-1:0]    hl_data_i,
+  input logic                                    hl_valid_i,
+  input logic                                    hl_q32_i,
+  input logic [HARQ_GROUP_W-1:0]                 hl_group_i,
+  input logic [ HARQ_MACROS-1:0]                 hl_row_en_i,
+  input logic [ HARQ_MACROS-1:0][HARQ_ROW_W-1:0] hl_data_i,
 
-  input  logic [1:0][COL_W-1:0]                     lr_bank_i,
-  input  logic [1:0][WORD_W-1:0]                    lr_word_i,
-  output logic [1:0][LANES-1:0][SYM_W-1:0]          lr_data_o,
+  input  logic [1:0][ COL_W-1:0]            lr_bank_i,
+  input  logic [1:0][WORD_W-1:0]            lr_word_i,
+  output logic [1:0][ LANES-1:0][SYM_W-1:0] lr_data_o,
 
   // ---------------------------------------------------------------------------
   // Hard decisions of one bank
   // ---------------------------------------------------------------------------
-  input  logic [COL_W-1:0]                          hd_bank_i,
-  output logic [MAX_Z-1:0][GF_W-1:0]                hd_o
+  input  logic [COL_W-1:0]           hd_bank_i,
+  output logic [MAX_Z-1:0][GF_W-1:0] hd_o
 );
 
   // A bank is ROWS rows of eight 32-bit cells. Row r is GF(4) word r and,
@@ -61,22 +61,22 @@ module erw_app_array
   // expect it.
   localparam int WORDS32 = MAX_Z32 / LANES;
   localparam int WORD32_W = $clog2(WORDS32);
-  localparam int CHUNKS  = SYM_W / APP_SLOT_W;
-  localparam int ROWS    = HAS_GF32 ? CHUNKS * WORDS32 : BANK_WORDS;
-  localparam int GROUPS  = ROWS / WORDS32;
+  localparam int CHUNKS = SYM_W / APP_SLOT_W;
+  localparam int ROWS = HAS_GF32 ? CHUNKS * WORDS32 : BANK_WORDS;
+  localparam int GROUPS = ROWS / WORDS32;
 
   // Writes use constant indexes only, so synthesis builds flops and no memory
-  logic [APP_SLOT_W-1:0] mem_q[MAX_COLS][ROWS][LANES];
+  logic [APP_SLOT_W-1:0]                                        mem_q   [MAX_COLS][ROWS][LANES];
 
   // ===========================================================================
   // Row hits and cell data of every write source
   // ===========================================================================
 
-  logic [1:0][ROWS-1:0]                             ld_row;
-  logic [1:0][LANES-1:0][GROUPS-1:0][APP_SLOT_W-1:0] ld_cell;
-  logic [MAX_COLS-1:0][ROWS-1:0]                    wr_row;
-  logic [MAX_COLS-1:0][ROWS-1:0]                    wr_row2;
-  logic [MAX_COLS-1:0][LANES-1:0][GROUPS-1:0][APP_SLOT_W-1:0] wr_cell;
+  logic [           1:0][ ROWS-1:0]                             ld_row;
+  logic [           1:0][LANES-1:0][GROUPS-1:0][APP_SLOT_W-1:0] ld_cell;
+  logic [  MAX_COLS-1:0][ ROWS-1:0]                             wr_row;
+  logic [  MAX_COLS-1:0][ ROWS-1:0]                             wr_row2;
+  logic [  MAX_COLS-1:0][LANES-1:0][GROUPS-1:0][APP_SLOT_W-1:0] wr_cell;
 
   if (HAS_GF32) begin : g_write32
     always_comb begin
@@ -138,8 +138,8 @@ module erw_app_array
 
   // Every cell has one fixed row of the process, so a load group selects its
   // cells by one compare and no data is steered
-  logic [MAX_COLS-1:0][ROWS-1:0][LANES-1:0]                  hl_hit;
-  logic [MAX_COLS-1:0][ROWS-1:0][LANES-1:0][APP_SLOT_W-1:0]  hl_cell;
+  logic [MAX_COLS-1:0][ROWS-1:0][LANES-1:0]                 hl_hit;
+  logic [MAX_COLS-1:0][ROWS-1:0][LANES-1:0][APP_SLOT_W-1:0] hl_cell;
 
   if (HAS_HARQ) begin : g_load
     always_comb begin
@@ -149,7 +149,7 @@ module erw_app_array
             int word_row;
             hl_hit[bank][row][slot]  = 1'b0;
             hl_cell[bank][row][slot] = '0;
-            word_row = bank * BANK_WORDS + row;
+            word_row                 = bank * BANK_WORDS + row;
             if (HAS_GF32 && hl_q32_i) begin
               hl_hit[bank][row][slot]  = hl_valid_i && hl_row_en_i[slot] &&
                   hl_group_i == HARQ_GROUP_W'(bank * WORDS32 + row % WORDS32);

@@ -10,13 +10,13 @@ module erw_c2v
   input logic clk_i,
   input logic rst_ni,
 
-  input  dec_issue_t              iss_i,
-  output cnu_c2v4_t  [LANES-1:0]  rd_c2v_o,
-  output cnu_c2v32_t [LANES-1:0]  rd_c2v32_o,
+  input  dec_issue_t             iss_i,
+  output cnu_c2v4_t  [LANES-1:0] rd_c2v_o,
+  output cnu_c2v32_t [LANES-1:0] rd_c2v32_o,
 
-  input dec_wb_t                  wb_i,
-  input c2v_rec4_t  [LANES-1:0]   wb_rec_i,
-  input c2v_rec32_t [LANES-1:0]   wb_rec32_i
+  input dec_wb_t                wb_i,
+  input c2v_rec4_t  [LANES-1:0] wb_rec_i,
+  input c2v_rec32_t [LANES-1:0] wb_rec32_i
 );
 
   localparam int WORD_BITS = LANES * C2V_REC4_W;
@@ -32,8 +32,8 @@ module erw_c2v
   logic [WORD_BITS-1:0] rd_word;
 
   erw_rf_1r1w #(
-      .DEPTH(MAX_GROUPS),
-      .WIDTH(WORD_BITS)
+    .DEPTH(MAX_GROUPS),
+    .WIDTH(WORD_BITS)
   ) u_store (
     .clk_i  (clk_i),
     .re_i   (iss_i.valid && !iss_i.q32),
@@ -100,32 +100,32 @@ module erw_c2v
   // is read whole at its beat 0 and written whole at the write of its beat
   // 0. Each bank holds four checks of every group.
   if (HAS_GF32) begin : g_gf32
-    localparam int BANKS         = 2;
-    localparam int BANK_LANES    = LANES / BANKS;
-    localparam int BANK_BITS     = BANK_LANES * C2V_REC32_W;
-    localparam int GROUPS32      = MAX_ROWS * (MAX_Z32 / LANES);
-    localparam int GROUP32_W     = $clog2(GROUPS32);
-    localparam int STAGES        = 3;
+    localparam int BANKS = 2;
+    localparam int BANK_LANES = LANES / BANKS;
+    localparam int BANK_BITS = BANK_LANES * C2V_REC32_W;
+    localparam int GROUPS32 = MAX_ROWS * (MAX_Z32 / LANES);
+    localparam int GROUP32_W = $clog2(GROUPS32);
+    localparam int STAGES = 3;
 
     typedef logic [Q32-1:0][C2V_W-1:0] c2v32_vec_t;
 
     // Read and write strobes, beat 0 only
-    logic                    rd_en;
-    logic                    wr_en;
-    logic [GROUP32_W-1:0]    rd_addr;
-    logic [GROUP32_W-1:0]    wr_addr;
+    logic                 rd_en;
+    logic                 wr_en;
+    logic [GROUP32_W-1:0] rd_addr;
+    logic [GROUP32_W-1:0] wr_addr;
 
     assign rd_en   = iss_i.valid && iss_i.q32 && iss_i.beat == '0;
     assign wr_en   = wb_i.valid && wb_i.q32 && wb_i.beat == '0;
     assign rd_addr = GROUP32_W'(iss_i.group);
     assign wr_addr = GROUP32_W'(wb_i.group);
 
-    c2v_rec32_t [LANES-1:0]  rd_recs;
+    c2v_rec32_t [LANES-1:0] rd_recs;
 
     for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
       erw_rf_1r1w #(
-          .DEPTH(GROUPS32),
-          .WIDTH(BANK_BITS)
+        .DEPTH(GROUPS32),
+        .WIDTH(BANK_BITS)
       ) u_store32 (
         .clk_i  (clk_i),
         .re_i   (rd_en),
@@ -138,10 +138,10 @@ module erw_c2v
     end
 
     // Beat pipeline, stage s holds the beat issued s cycles ago
-    logic [STAGES:1]                    beat_valid_q;
-    logic [STAGES-1:1][BEAT_W-1:0]      beat_q;
-    logic [STAGES:1]                    beat_first_q;
-    logic [STAGES-1:1][OFFSET_W-1:0]    beat_offset_q;
+    logic [  STAGES:1]               beat_valid_q;
+    logic [STAGES-1:1][  BEAT_W-1:0] beat_q;
+    logic [  STAGES:1]               beat_first_q;
+    logic [STAGES-1:1][OFFSET_W-1:0] beat_offset_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -166,8 +166,8 @@ module erw_c2v
     end
 
     // Stage A: select and offset for the beat's eight columns
-    logic [LANES-1:0][COLS_PER_BEAT-1:0][Q32-1:0][C2V_W-1:0] delta_q;
-    logic [LANES-1:0][COLS_PER_BEAT-1:0][GF32_W-1:0]         base_q;
+    logic [LANES-1:0][COLS_PER_BEAT-1:0][   Q32-1:0][C2V_W-1:0] delta_q;
+    logic [LANES-1:0][COLS_PER_BEAT-1:0][GF32_W-1:0]            base_q;
 
     always_ff @(posedge clk_i) begin
       for (int lane = 0; lane < LANES; lane++) begin
@@ -193,7 +193,7 @@ module erw_c2v
         for (int k = 0; k < COLS_PER_BEAT; k++) begin
           c2v32_vec_t vec;
           for (int a = 0; a < Q32; a++) begin
-            vec[a] = delta_q[lane][k][GF32_W'(a) ^ base_q[lane][k]];
+            vec[a] = delta_q[lane][k][GF32_W'(a)^base_q[lane][k]];
           end
           c2v32_old[lane][k] = beat_first_q[3] ? '0 : vec;
         end

@@ -14,36 +14,36 @@ module erw_cnu32
   input cnu_app32_t app_i,
   input cnu_c2v32_t c2v_i,
 
-  output logic              out_valid_o,
-  output logic [BEAT_W-1:0] out_beat_o,
-  output cnu_app32_t        app_o,
-  output c2v_rec32_t        rec_o,
-  output logic              sat_o,
-  output logic              changed_o
+  output logic                    out_valid_o,
+  output logic       [BEAT_W-1:0] out_beat_o,
+  output cnu_app32_t              app_o,
+  output c2v_rec32_t              rec_o,
+  output logic                    sat_o,
+  output logic                    changed_o
 );
 
   // ===========================================================================
   // Local formats
   // ===========================================================================
 
-  localparam int COLS   = COLS_PER_BEAT;
+  localparam int COLS = COLS_PER_BEAT;
   localparam int STAGES = 16;
 
   // Pipeline stage of a beat at each step. V8 is written in stage V8_WR,
   // the row minima enter the configuration at CFG, and the output update
   // starts at UPD, when the last row group of its check has been written.
   localparam int V8_WR = 2;
-  localparam int CFG   = 3;
-  localparam int ZP    = 4;
-  localparam int UPD   = 13;
-  localparam int REC   = STAGES - 1;
+  localparam int CFG = 3;
+  localparam int ZP = 4;
+  localparam int UPD = 13;
+  localparam int REC = STAGES - 1;
 
   localparam int V8_DEPTH = 16;
   localparam int V8_PTR_W = $clog2(V8_DEPTH);
   localparam int V8_DELAY = UPD - V8_WR - 1;
-  localparam int V8_W     = COLS * (Q32 * COST_W + GF32_W);
+  localparam int V8_W = COLS * (Q32 * COST_W + GF32_W);
 
-  typedef logic [COLS-1:0][GF32_W-1:0]          zcol_t;
+  typedef logic [COLS-1:0][GF32_W-1:0] zcol_t;
   typedef logic [COLS-1:0][Q32-1:0][COST_W-1:0] v8_beat_t;
 
   typedef struct packed {
@@ -71,11 +71,11 @@ module erw_cnu32
   // ===========================================================================
 
   // Checks alternate between the two record banks
-  logic                in_bank_q;
-  beat_ctl_t           ctl_in;
-  logic [STAGES:1]     valid_q;
-  beat_ctl_t           ctl_q    [1:STAGES];
-  zcol_t               zin_q    [1:V8_WR];
+  logic                 in_bank_q;
+  beat_ctl_t            ctl_in;
+  logic      [STAGES:1] valid_q;
+  beat_ctl_t            ctl_q     [1:STAGES];
+  zcol_t                zin_q     [ 1:V8_WR];
 
   always_comb begin
     ctl_in        = '0;
@@ -118,9 +118,9 @@ module erw_cnu32
   // V2C, normalization and delta domain
   // ===========================================================================
 
-  v8_beat_t                               v8;
-  zcol_t                                  zp;
-  logic [COLS-1:0][ROWS32-1:0][C2V_W-1:0] delta;
+  v8_beat_t                                   v8;
+  zcol_t                                      zp;
+  logic     [COLS-1:0][ROWS32-1:0][C2V_W-1:0] delta;
 
   erw_cnu32_v2c u_v2c (
     .clk_i   (clk_i),
@@ -140,10 +140,10 @@ module erw_cnu32
 
   // V8 waits for the record of its check. A free-running pointer gives a
   // fixed delay whatever the gaps between checks.
-  logic [V8_PTR_W-1:0] v8_ptr_q;
-  logic [V8_W-1:0]     v8_rdata;
-  v8_beat_t            v8_delayed;
-  zcol_t               zin_delayed;
+  logic     [V8_PTR_W-1:0] v8_ptr_q;
+  logic     [    V8_W-1:0] v8_rdata;
+  v8_beat_t                v8_delayed;
+  zcol_t                   zin_delayed;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -172,14 +172,14 @@ module erw_cnu32
   // Row minima and configuration
   // ===========================================================================
 
-  logic                            copy;
-  logic                            copy_bank;
-  logic                            group_valid;
-  logic                            group_bank;
-  logic [BEAT_W-1:0]               group;
-  logic [COLS-1:0]                 row_we;
-  c2v_row_t [COLS-1:0]             group_row;
-  logic [COLS-1:0][2:0][C2V_W-1:0] group_clamp;
+  logic                                  copy;
+  logic                                  copy_bank;
+  logic                                  group_valid;
+  logic                                  group_bank;
+  logic     [BEAT_W-1:0]                 group;
+  logic     [  COLS-1:0]                 row_we;
+  c2v_row_t [  COLS-1:0]                 group_row;
+  logic     [  COLS-1:0][2:0][C2V_W-1:0] group_clamp;
 
   erw_cnu32_cfg u_cfg (
     .clk_i        (clk_i),
@@ -207,11 +207,11 @@ module erw_cnu32
 
   // Collected one stage after the row minima, so that the last beat lands
   // in the cycle its configuration starts and is copied then.
-  zcol_t                           zp_q;
-  logic [MAX_COLS-1:0][GF32_W-1:0] zp_acc_q;
-  logic [GF32_W-1:0]               beta_acc_q;
-  logic [GF32_W-1:0]               synd_acc_q;
-  logic [GF32_W-1:0]               beat_beta;
+  zcol_t                            zp_q;
+  logic  [MAX_COLS-1:0][GF32_W-1:0] zp_acc_q;
+  logic  [  GF32_W-1:0]             beta_acc_q;
+  logic  [  GF32_W-1:0]             synd_acc_q;
+  logic  [  GF32_W-1:0]             beat_beta;
 
   always_comb begin
     beat_beta = '0;
@@ -294,15 +294,14 @@ module erw_cnu32
 
   `ERW_ASSERT_KNOWN(a_ctl_valid_known, 1'b1, ctl_i.valid)
   `ERW_ASSERT_KNOWN(a_ctl_known, ctl_i.valid, ctl_i)
-  `ERW_ASSERT(a_beat_follows, ctl_i.valid && ctl_i.beat != '0 |->
-              $past(ctl_i.valid) && ctl_i.beat == $past(ctl_i.beat) + BEAT_W'(1))
-  `ERW_ASSERT(a_check_continues, ctl_i.valid && ctl_i.beat != BEAT_W'(BEATS32 - 1) |=>
-              ctl_i.valid)
-  `ERW_ASSERT(a_check_constant, ctl_i.valid && ctl_i.beat != '0 |->
-              ctl_i.nc2 == $past(ctl_i.nc2) && ctl_i.offset == $past(ctl_i.offset))
+  `ERW_ASSERT(a_beat_follows, ctl_i.valid && ctl_i.beat != '0 |-> $past(ctl_i.valid)
+                              && ctl_i.beat == $past(ctl_i.beat) + BEAT_W'(1))
+  `ERW_ASSERT(a_check_continues, ctl_i.valid && ctl_i.beat != BEAT_W'(BEATS32 - 1) |=> ctl_i.valid)
+  `ERW_ASSERT(a_check_constant, ctl_i.valid && ctl_i.beat != '0 |-> ctl_i.nc2 == $past(ctl_i.nc2)
+                                && ctl_i.offset == $past(ctl_i.offset))
   `ERW_ASSERT(a_valid_latency, ctl_i.valid |-> ##(STAGES) out_valid_o)
-  `ERW_ASSERT(a_group_on_time, valid_q[UPD] && ctl_q[UPD].beat == '0 |->
-              $past(group_valid && group == BEAT_W'(BEATS32 - 1)))
+  `ERW_ASSERT(a_group_on_time, valid_q[UPD] && ctl_q[UPD].beat == '0 |-> $past
+                               (group_valid && group == BEAT_W'(BEATS32 - 1)))
   `ERW_ASSERT_KNOWN(a_out_known, out_valid_o, {out_beat_o, rec_o.beta, sat_o, changed_o})
 
 endmodule

@@ -11,34 +11,34 @@ module erw_cnu32_cfg
   input logic rst_ni,
 
   input logic                                            valid_i,
-  input logic [BEAT_W-1:0]                               beat_i,
+  input logic [       BEAT_W-1:0]                        beat_i,
   input logic                                            bank_i,
   input logic [COLS_PER_BEAT-1:0]                        col_en_i,
   input logic                                            nc2_i,
-  input logic [OFFSET_W-1:0]                             offset_i,
+  input logic [     OFFSET_W-1:0]                        offset_i,
   input logic [COLS_PER_BEAT-1:0][ROWS32-1:0][C2V_W-1:0] delta_i,
 
   // First configuration cycle of a check
-  output logic                                           copy_o,
-  output logic                                           copy_bank_o,
+  output logic copy_o,
+  output logic copy_bank_o,
 
   // One group of eight delta rows per cycle, rows 8 * group_o + slot + 1
-  output logic                                           group_valid_o,
-  output logic                                           group_bank_o,
-  output logic [BEAT_W-1:0]                              group_o,
-  output logic [COLS_PER_BEAT-1:0]                       row_we_o,
-  output c2v_row_t [COLS_PER_BEAT-1:0]                   row_o,
-  output logic [COLS_PER_BEAT-1:0][2:0][C2V_W-1:0]       clamp_o
+  output logic                                         group_valid_o,
+  output logic                                         group_bank_o,
+  output logic     [       BEAT_W-1:0]                 group_o,
+  output logic     [COLS_PER_BEAT-1:0]                 row_we_o,
+  output c2v_row_t [COLS_PER_BEAT-1:0]                 row_o,
+  output logic     [COLS_PER_BEAT-1:0][2:0][C2V_W-1:0] clamp_o
 );
 
   // ===========================================================================
   // Local formats
   // ===========================================================================
 
-  localparam int SLOTS  = COLS_PER_BEAT;
-  localparam int CANDS  = Q32 / 2;
+  localparam int SLOTS = COLS_PER_BEAT;
+  localparam int CANDS = Q32 / 2;
   localparam int TREE_W = C2V_W + 1;
-  localparam int SUM_W  = C2V_W + 1;
+  localparam int SUM_W = C2V_W + 1;
 
   typedef logic [TREE_W-1:0] tree_t;
   typedef logic [SUM_W-1:0] sum_t;
@@ -157,7 +157,7 @@ module erw_cnu32_cfg
 
   always_comb begin
     for (int r = 0; r < ROWS32; r++) begin
-      min2_t [SLOTS-1:0]   leaf;
+      min2_t [  SLOTS-1:0] leaf;
       min2_t [SLOTS/2-1:0] level1;
       for (int k = 0; k < SLOTS; k++) begin
         leaf[k].m1   = col_en_i[k] ? tree_t'(delta_i[k][r]) : TREE_ABSENT;
@@ -170,12 +170,12 @@ module erw_cnu32_cfg
     end
   end
 
-  min2_t [ROWS32-1:0][1:0] level2_q;
-  logic                    valid4_q;
-  logic [BEAT_W-1:0]       beat4_q;
-  logic                    bank4_q;
-  logic                    nc2_4_q;
-  logic [OFFSET_W-1:0]     offset4_q;
+  min2_t [  ROWS32-1:0][1:0] level2_q;
+  logic                      valid4_q;
+  logic  [  BEAT_W-1:0]      beat4_q;
+  logic                      bank4_q;
+  logic                      nc2_4_q;
+  logic  [OFFSET_W-1:0]      offset4_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -221,11 +221,11 @@ module erw_cnu32_cfg
 
   // The snapshot holds a check for the four cycles of its configuration
   // while the accumulator takes the next check.
-  min2_t [ROWS32-1:0]  snap_q;
-  logic                snap_nc2_q;
-  logic [OFFSET_W-1:0] snap_offset_q;
-  logic                snap_bank_q;
-  logic [BEATS32-1:0]  phase_q;
+  min2_t [  ROWS32-1:0] snap_q;
+  logic                 snap_nc2_q;
+  logic  [OFFSET_W-1:0] snap_offset_q;
+  logic                 snap_bank_q;
+  logic  [ BEATS32-1:0] phase_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -251,11 +251,11 @@ module erw_cnu32_cfg
   // Config stage 1: candidate sums, first compare level
   // ===========================================================================
 
-  config_t [SLOTS-1:0][CANDS/2-1:0] level_c1;
-  c2v_row_t [SLOTS-1:0]             row_c1;
-  logic    [SLOTS-1:0][1:0][C2V_W-1:0] clamp_c1;
-  logic    [SLOTS-1:0]              we_c1;
-  logic    [BEAT_W-1:0]             group_c1;
+  config_t  [ SLOTS-1:0][CANDS/2-1:0]            level_c1;
+  c2v_row_t [ SLOTS-1:0]                         row_c1;
+  logic     [ SLOTS-1:0][        1:0][C2V_W-1:0] clamp_c1;
+  logic     [ SLOTS-1:0]                         we_c1;
+  logic     [BEAT_W-1:0]                         group_c1;
 
   always_comb begin
     config_t [CANDS-1:0] cand;
@@ -275,8 +275,10 @@ module erw_cnu32_cfg
             cand[0].col0  = snap_q[SLOTS*k+s].idx1;
             cand[0].col1  = '0;
             for (int j = 1; j < CANDS; j++) begin
-              cand[j] = pair_config(snap_q[PAIR_ROW[SLOTS*k+s+1][j]-1],
-                                    snap_q[(PAIR_ROW[SLOTS*k+s+1][j]^GF32_W'(SLOTS*k+s+1))-1]);
+              cand[j] = pair_config(
+                snap_q[PAIR_ROW[SLOTS*k+s+1][j]-1],
+                snap_q[(PAIR_ROW[SLOTS*k+s+1][j]^GF32_W'(SLOTS*k+s+1))-1]
+              );
               if (!snap_nc2_q) cand[j].total = SUM_OFF;
             end
             for (int i = 0; i < CANDS / 2; i++) begin
@@ -294,14 +296,14 @@ module erw_cnu32_cfg
     end
   end
 
-  config_t  [SLOTS-1:0][CANDS/2-1:0]   level_c1_q;
-  c2v_row_t [SLOTS-1:0]                row_c1_q;
-  logic     [SLOTS-1:0][1:0][C2V_W-1:0] clamp_c1_q;
-  logic     [SLOTS-1:0]                we_c1_q;
-  logic     [BEAT_W-1:0]               group_c1_q;
-  logic                                valid_c1_q;
-  logic     [OFFSET_W-1:0]             offset_c1_q;
-  logic                                bank_c1_q;
+  config_t  [   SLOTS-1:0][CANDS/2-1:0]            level_c1_q;
+  c2v_row_t [   SLOTS-1:0]                         row_c1_q;
+  logic     [   SLOTS-1:0][        1:0][C2V_W-1:0] clamp_c1_q;
+  logic     [   SLOTS-1:0]                         we_c1_q;
+  logic     [  BEAT_W-1:0]                         group_c1_q;
+  logic                                            valid_c1_q;
+  logic     [OFFSET_W-1:0]                         offset_c1_q;
+  logic                                            bank_c1_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -329,16 +331,16 @@ module erw_cnu32_cfg
   // the offset subtract off the compare path.
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      config_t [3:0]       level2c;
-      config_t [1:0]       final_pair;
+      config_t [3:0]            level2c;
+      config_t [1:0]            final_pair;
       logic    [1:0][C2V_W-1:0] final_clamp;
-      logic                take_second;
+      logic                     take_second;
       for (int i = 0; i < 4; i++) level2c[i] = config_min(level_c1_q[s][2*i], level_c1_q[s][2*i+1]);
       for (int i = 0; i < 2; i++) begin
         final_pair[i]  = config_min(level2c[2*i], level2c[2*i+1]);
         final_clamp[i] = clamp(saturate(final_pair[i].total), offset_c1_q);
       end
-      take_second = final_pair[1].total < final_pair[0].total;
+      take_second         = final_pair[1].total < final_pair[0].total;
 
       row_o[s]            = row_c1_q[s];
       row_o[s].w          = saturate(final_pair[take_second].total);
@@ -360,8 +362,8 @@ module erw_cnu32_cfg
   // Assertions
   // ===========================================================================
 
-  `ERW_ASSERT(a_beats_in_order, valid4_q && beat4_q != '0 |-> $past(valid4_q) &&
-              beat4_q == $past(beat4_q) + BEAT_W'(1))
+  `ERW_ASSERT(a_beats_in_order, valid4_q && beat4_q != '0 |-> $past(valid4_q) && beat4_q == $past
+                                (beat4_q) + BEAT_W'(1))
 
   for (genvar r = 0; r < ROWS32; r++) begin : g_row_check
     `ERW_ASSERT(a_m1_filled, load |-> !acc_d[r].m1[C2V_W])

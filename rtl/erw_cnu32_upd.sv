@@ -10,27 +10,27 @@ module erw_cnu32_upd
   input logic clk_i,
   input logic rst_ni,
 
-  input logic                                       valid_i,
-  input logic [BEAT_W-1:0]                          beat_i,
-  input logic [COLS_PER_BEAT-1:0]                   col_en_i,
-  input logic [COLS_PER_BEAT-1:0][GF32_W-1:0]       zin_i,
-  input logic [COLS_PER_BEAT-1:0][Q32-1:0][COST_W-1:0] v8_i,
+  input logic                                             valid_i,
+  input logic [       BEAT_W-1:0]                         beat_i,
+  input logic [COLS_PER_BEAT-1:0]                         col_en_i,
+  input logic [COLS_PER_BEAT-1:0][GF32_W-1:0]             zin_i,
+  input logic [COLS_PER_BEAT-1:0][   Q32-1:0][COST_W-1:0] v8_i,
 
   // Record of the check, offset already applied to the select values
-  input c2v_row_t [ROWS32-1:0]                      row_i,
-  input logic [ROWS32-1:0][2:0][C2V_W-1:0]          clamp_i,
-  input logic [COLS_PER_BEAT-1:0][GF32_W-1:0]       zp_i,
-  input logic [GF32_W-1:0]                          beta_i,
+  input c2v_row_t [       ROWS32-1:0]                        row_i,
+  input logic     [       ROWS32-1:0][       2:0][C2V_W-1:0] clamp_i,
+  input logic     [COLS_PER_BEAT-1:0][GF32_W-1:0]            zp_i,
+  input logic     [       GF32_W-1:0]                        beta_i,
 
-  output cnu_app32_t                                app_o,
-  output logic                                      changed_o
+  output cnu_app32_t app_o,
+  output logic       changed_o
 );
 
   // ===========================================================================
   // Local formats
   // ===========================================================================
 
-  localparam int COLS   = COLS_PER_BEAT;
+  localparam int COLS = COLS_PER_BEAT;
   localparam int NORM_W = COST_W + 1;
 
   typedef logic [NORM_W-1:0] norm_t;
@@ -50,15 +50,15 @@ module erw_cnu32_upd
   // Stage 1: output select, normal domain, APP sum, first minimum level
   // ===========================================================================
 
-  norm_t    [COLS-1:0][Q32-1:0]   app_sum;
+  norm_t    [COLS-1:0][  Q32-1:0] app_sum;
   arg_min_t [COLS-1:0][Q32/2-1:0] level1;
 
   always_comb begin
     for (int k = 0; k < COLS; k++) begin
-      logic [Q32-1:0][C2V_W-1:0] dv;
-      logic [COL_W-1:0]          col;
-      logic                      deviates;
-      elem_t                     base;
+      logic  [  Q32-1:0][C2V_W-1:0] dv;
+      logic  [COL_W-1:0]            col;
+      logic                         deviates;
+      elem_t                        base;
       col   = {beat_i, LANE_W'(k)};
       dv[0] = '0;
       for (int e = 1; e < Q32; e++) begin
@@ -77,18 +77,18 @@ module erw_cnu32_upd
         app_sum[k][a] = norm_t'(v8_i[k][a]) + norm_t'(dv[elem_t'(a)^base]);
       end
       for (int i = 0; i < Q32 / 2; i++) begin
-        level1[k][i] = arg_min('{app_sum[k][2*i], elem_t'(2 * i)},
-                               '{app_sum[k][2*i+1], elem_t'(2 * i + 1)});
+        level1[k][i] =
+          arg_min('{app_sum[k][2*i], elem_t'(2 * i)}, '{app_sum[k][2*i+1], elem_t'(2 * i + 1)});
       end
     end
   end
 
-  norm_t    [COLS-1:0][Q32-1:0]    app_sum1_q;
-  arg_min_t [COLS-1:0][Q32/2-1:0]  level1_q;
-  logic     [COLS-1:0]             col_en1_q;
-  logic     [COLS-1:0][GF32_W-1:0] zin1_q;
-  logic     [BEAT_W-1:0]           beat1_q;
-  logic                            valid1_q;
+  norm_t    [  COLS-1:0][   Q32-1:0] app_sum1_q;
+  arg_min_t [  COLS-1:0][ Q32/2-1:0] level1_q;
+  logic     [  COLS-1:0]             col_en1_q;
+  logic     [  COLS-1:0][GF32_W-1:0] zin1_q;
+  logic     [BEAT_W-1:0]             beat1_q;
+  logic                              valid1_q;
 
   always_ff @(posedge clk_i) begin
     app_sum1_q <= app_sum;
@@ -114,12 +114,12 @@ module erw_cnu32_upd
     end
   end
 
-  norm_t    [COLS-1:0][Q32-1:0]    app_sum2_q;
-  arg_min_t [COLS-1:0][1:0]        level4_q;
-  logic     [COLS-1:0]             col_en2_q;
-  logic     [COLS-1:0][GF32_W-1:0] zin2_q;
-  logic     [BEAT_W-1:0]           beat2_q;
-  logic                            valid2_q;
+  norm_t    [  COLS-1:0][   Q32-1:0] app_sum2_q;
+  arg_min_t [  COLS-1:0][       1:0] level4_q;
+  logic     [  COLS-1:0]             col_en2_q;
+  logic     [  COLS-1:0][GF32_W-1:0] zin2_q;
+  logic     [BEAT_W-1:0]             beat2_q;
+  logic                              valid2_q;
 
   always_ff @(posedge clk_i) begin
     app_sum2_q <= app_sum1_q;
@@ -157,7 +157,7 @@ module erw_cnu32_upd
       if (col_en2_q[k]) begin
         app_new[k][COST_W-1:0] = cost_t'(best.arg);
         for (int e = 1; e < Q32; e++) begin
-          diff = app_sum2_q[k][best.arg^elem_t'(e)] - best.value;
+          diff                         = app_sum2_q[k][best.arg^elem_t'(e)] - best.value;
           app_new[k][COST_W*e+:COST_W] = (diff > norm_t'(COST_MAX)) ? COST_MAX : diff[COST_W-1:0];
         end
         if (best.arg != zin2_q[k]) changed = 1'b1;

@@ -10,21 +10,21 @@ module erw_cnu32_v2c
   input logic clk_i,
   input logic rst_ni,
 
-  input logic                     valid_i,
-  input logic [COLS_PER_BEAT-1:0] col_en_i,
-  input cnu_app32_t               app_i,
-  input cnu_c2v32_t               c2v_i,
+  input logic                           valid_i,
+  input logic       [COLS_PER_BEAT-1:0] col_en_i,
+  input cnu_app32_t                     app_i,
+  input cnu_c2v32_t                     c2v_i,
 
-  output logic [COLS_PER_BEAT-1:0][Q32-1:0][COST_W-1:0] v8_o,
-  output logic [COLS_PER_BEAT-1:0][GF32_W-1:0]          zp_o,
-  output logic [COLS_PER_BEAT-1:0][ROWS32-1:0][C2V_W-1:0] delta_o
+  output logic [COLS_PER_BEAT-1:0][   Q32-1:0][COST_W-1:0] v8_o,
+  output logic [COLS_PER_BEAT-1:0][GF32_W-1:0]             zp_o,
+  output logic [COLS_PER_BEAT-1:0][ROWS32-1:0][ C2V_W-1:0] delta_o
 );
 
   // ===========================================================================
   // Local formats
   // ===========================================================================
 
-  localparam int COLS   = COLS_PER_BEAT;
+  localparam int COLS = COLS_PER_BEAT;
   localparam int NORM_W = COST_W + 1;
 
   typedef logic [NORM_W-1:0] norm_t;
@@ -46,7 +46,7 @@ module erw_cnu32_v2c
 
   // V2C carries a bias of C2V_MAX so that it never goes negative. The
   // complement of a 6-bit old C2V is C2V_MAX minus it.
-  norm_t    [COLS-1:0][Q32-1:0]   v2c;
+  norm_t    [COLS-1:0][  Q32-1:0] v2c;
   arg_min_t [COLS-1:0][Q32/2-1:0] level1;
 
   always_comb begin
@@ -63,13 +63,13 @@ module erw_cnu32_v2c
         v2c[k][a] = norm_t'(cost) + norm_t'(old_inv);
       end
       for (int i = 0; i < Q32 / 2; i++) begin
-        level1[k][i] = arg_min('{v2c[k][2*i], elem_t'(2 * i)},
-                               '{v2c[k][2*i+1], elem_t'(2 * i + 1)});
+        level1[k][i] =
+          arg_min('{v2c[k][2*i], elem_t'(2 * i)}, '{v2c[k][2*i+1], elem_t'(2 * i + 1)});
       end
     end
   end
 
-  norm_t    [COLS-1:0][Q32-1:0]   v2c1_q;
+  norm_t    [COLS-1:0][  Q32-1:0] v2c1_q;
   arg_min_t [COLS-1:0][Q32/2-1:0] level1_q;
   logic     [COLS-1:0]            col_en1_q;
 
@@ -109,9 +109,9 @@ module erw_cnu32_v2c
   // Stage 3: normalize, hard decision, delta domain
   // ===========================================================================
 
-  logic [COLS-1:0][Q32-1:0][COST_W-1:0]   v8;
-  logic [COLS-1:0][GF32_W-1:0]            zp;
-  logic [COLS-1:0][ROWS32-1:0][C2V_W-1:0] delta;
+  logic [COLS-1:0][   Q32-1:0][COST_W-1:0] v8;
+  logic [COLS-1:0][GF32_W-1:0]             zp;
+  logic [COLS-1:0][ROWS32-1:0][ C2V_W-1:0] delta;
 
   always_comb begin
     for (int k = 0; k < COLS; k++) begin
@@ -123,8 +123,8 @@ module erw_cnu32_v2c
         v8[k][a] = (norm > norm_t'(COST_MAX)) ? COST_MAX : norm[COST_W-1:0];
       end
       for (int e = 1; e < Q32; e++) begin
-        norm            = norm_t'(v8[k][best.arg^elem_t'(e)]);
-        delta[k][e-1]   = (norm > norm_t'(C2V_MAX)) ? C2V_MAX : norm[C2V_W-1:0];
+        norm          = norm_t'(v8[k][best.arg^elem_t'(e)]);
+        delta[k][e-1] = (norm > norm_t'(C2V_MAX)) ? C2V_MAX : norm[C2V_W-1:0];
       end
       zp[k] = col_en2_q[k] ? best.arg : '0;
     end

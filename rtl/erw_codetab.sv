@@ -7,26 +7,26 @@
 module erw_codetab
   import erw_pkg::*;
 (
-  input  logic                         clk_i,
-  input  logic                         rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  logic                         ct_req_valid_i,
-  output logic                         ct_req_ready_o,
-  input  ct_req_t                      ct_req_i,
-  output logic                         ct_rsp_valid_o,
-  output ct_rsp_t                      ct_rsp_o,
-  output logic                         refused_o,
+  input  logic    ct_req_valid_i,
+  output logic    ct_req_ready_o,
+  input  ct_req_t ct_req_i,
+  output logic    ct_rsp_valid_o,
+  output ct_rsp_t ct_rsp_o,
+  output logic    refused_o,
 
-  input  logic [NUM_CODES-1:0]         lock_i,
-  output logic [NUM_CODES-1:0]         valid_o,
-  output code_hdr_t [NUM_CODES-1:0]    hdr_o,
-  output logic [NUM_CODES-1:0]         enc_ok_o,
+  input  logic      [NUM_CODES-1:0] lock_i,
+  output logic      [NUM_CODES-1:0] valid_o,
+  output code_hdr_t [NUM_CODES-1:0] hdr_o,
+  output logic      [NUM_CODES-1:0] enc_ok_o,
 
-  input  logic                         row_rd_valid_i,
-  output logic                         row_rd_ready_o,
-  input  logic [CODE_W-1:0]            row_rd_code_i,
-  input  logic [ROW_W-1:0]             row_rd_row_i,
-  output code_row_t                    row_rd_data_o
+  input  logic                   row_rd_valid_i,
+  output logic                   row_rd_ready_o,
+  input  logic      [CODE_W-1:0] row_rd_code_i,
+  input  logic      [ ROW_W-1:0] row_rd_row_i,
+  output code_row_t              row_rd_data_o
 );
 
   // ===========================================================================
@@ -118,18 +118,18 @@ module erw_codetab
   // Request decode
   // ===========================================================================
 
-  state_e                  state_q;
-  ct_req_t                 req_q;
-  logic                    req_fire;
-  logic [CODE_W-1:0]       req_code;
-  logic [ENTRY_WORD_W-1:0] req_word;
-  logic                    req_hdr;
-  logic                    req_cmd;
-  logic                    req_blk;
-  logic [ROW_W-1:0]        req_row;
-  logic [COL_W-1:0]        req_col;
-  logic                    req_locked;
-  code_hdr_t               req_hdr_val;
+  state_e                       state_q;
+  ct_req_t                      req_q;
+  logic                         req_fire;
+  logic      [      CODE_W-1:0] req_code;
+  logic      [ENTRY_WORD_W-1:0] req_word;
+  logic                         req_hdr;
+  logic                         req_cmd;
+  logic                         req_blk;
+  logic      [       ROW_W-1:0] req_row;
+  logic      [       COL_W-1:0] req_col;
+  logic                         req_locked;
+  code_hdr_t                    req_hdr_val;
 
   assign ct_req_ready_o = active_q && state_q == ST_IDLE;
   assign req_fire       = ct_req_valid_i && ct_req_ready_o;
@@ -145,11 +145,11 @@ module erw_codetab
   assign req_locked     = lock_i[req_code];
 
   always_comb begin
-    req_hdr_val       = '0;
-    req_hdr_val.q32   = req_q.wdata[0];
-    req_hdr_val.z     = req_q.wdata[15:8];
-    req_hdr_val.nb    = req_q.wdata[21:16];
-    req_hdr_val.mb    = req_q.wdata[26:24];
+    req_hdr_val     = '0;
+    req_hdr_val.q32 = req_q.wdata[0];
+    req_hdr_val.z   = req_q.wdata[15:8];
+    req_hdr_val.nb  = req_q.wdata[21:16];
+    req_hdr_val.mb  = req_q.wdata[26:24];
   end
 
   // ===========================================================================
@@ -168,15 +168,15 @@ module erw_codetab
   // RAM port
   // ===========================================================================
 
-  logic                  row_fire;
-  logic                  win_read;
-  logic                  win_write;
-  logic                  ram_en;
-  logic                  ram_we;
-  logic [RAM_ADDR_W-1:0] ram_addr;
-  logic [RAM_ADDR_W-1:0] win_addr;
-  code_row_t             ram_wdata;
-  code_row_t             ram_rdata;
+  logic                       row_fire;
+  logic                       win_read;
+  logic                       win_write;
+  logic                       ram_en;
+  logic                       ram_we;
+  logic      [RAM_ADDR_W-1:0] ram_addr;
+  logic      [RAM_ADDR_W-1:0] win_addr;
+  code_row_t                  ram_wdata;
+  code_row_t                  ram_rdata;
 
   // Row reads of the scheduler take the port whenever they come
   assign row_rd_ready_o = active_q;
@@ -186,26 +186,26 @@ module erw_codetab
   assign ram_addr       = row_fire ? word_addr(row_rd_code_i, row_rd_row_i) : win_addr;
 
   erw_ram_sp #(
-    .DEPTH (NUM_WORDS),
-    .WIDTH (ROW_BITS)
+    .DEPTH(NUM_WORDS),
+    .WIDTH(ROW_BITS)
   ) u_rows (
-    .clk_i   (clk_i),
-    .en_i    (ram_en),
-    .we_i    (ram_we),
-    .addr_i  (ram_addr),
-    .wdata_i (ram_wdata),
-    .rdata_o (ram_rdata)
+    .clk_i  (clk_i),
+    .en_i   (ram_en),
+    .we_i   (ram_we),
+    .addr_i (ram_addr),
+    .wdata_i(ram_wdata),
+    .rdata_o(ram_rdata)
   );
 
   // ===========================================================================
   // Scheduler row port
   // ===========================================================================
 
-  logic                row_fresh_q;
-  logic [MAX_COLS-1:0] row_keep_q;
-  code_row_t           row_live;
-  code_row_t           row_hold_q;
-  logic                row_written;
+  logic                     row_fresh_q;
+  logic      [MAX_COLS-1:0] row_keep_q;
+  code_row_t                row_live;
+  code_row_t                row_hold_q;
+  logic                     row_written;
 
   assign row_written = row_is_written(written_q, row_rd_code_i, row_rd_row_i);
 
@@ -241,22 +241,22 @@ module erw_codetab
   // Commit checks
   // ===========================================================================
 
-  logic [ROW_W-1:0]    check_count_q;
-  logic [ROW_W-1:0]    issue_count_q;
-  logic                check_pending_q;
-  logic                check_written_q;
-  logic [MAX_COLS-1:0] check_keep_q;
-  logic                commit_ok_q;
-  logic                hdr_ok;
-  logic [NZ8_W-1:0]    nz8;
-  logic                row_ok;
-  code_row_t           check_row;
-  logic [MAX_COLS-1:0] check_present;
-  logic [MAX_COLS-1:0] check_bad;
+  logic      [   ROW_W-1:0] check_count_q;
+  logic      [   ROW_W-1:0] issue_count_q;
+  logic                     check_pending_q;
+  logic                     check_written_q;
+  logic      [MAX_COLS-1:0] check_keep_q;
+  logic                     commit_ok_q;
+  logic                     hdr_ok;
+  logic      [   NZ8_W-1:0] nz8;
+  logic                     row_ok;
+  code_row_t                check_row;
+  logic      [MAX_COLS-1:0] check_present;
+  logic      [MAX_COLS-1:0] check_bad;
 
   // Header rules of the entry being committed
   always_comb begin
-    nz8    = NZ8_W'(cur_hdr.nb) * NZ8_W'(cur_hdr.z[Z_W-1:3]);
+    nz8 = NZ8_W'(cur_hdr.nb) * NZ8_W'(cur_hdr.z[Z_W-1:3]);
     hdr_ok = (!cur_hdr.q32 || HAS_GF32)
         && cur_hdr.z[2:0] == '0
         && cur_hdr.z != '0
@@ -286,29 +286,29 @@ module erw_codetab
   // Control
   // ===========================================================================
 
-  logic                   blk_live;
-  logic [ROW_W-1:0]       win_row;
-  code_row_t              merged;
-  code_row_t              merge_q;
-  logic                   rsp_valid_q;
-  ct_rsp_t                rsp_q;
-  logic                   refused_pulse_q;
-  code_blk_t              rd_blk;
-  logic [AXIL_DATA_W-1:0] hdr_word;
-  logic [AXIL_DATA_W-1:0] blk_word;
+  logic                        blk_live;
+  logic      [      ROW_W-1:0] win_row;
+  code_row_t                   merged;
+  code_row_t                   merge_q;
+  logic                        rsp_valid_q;
+  ct_rsp_t                     rsp_q;
+  logic                        refused_pulse_q;
+  code_blk_t                   rd_blk;
+  logic      [AXIL_DATA_W-1:0] hdr_word;
+  logic      [AXIL_DATA_W-1:0] blk_word;
 
   // Read words in the window layout
-  assign rd_blk   = ram_rdata[req_col];
+  assign rd_blk = ram_rdata[req_col];
   assign hdr_word = AXIL_DATA_W'({cur_hdr.mb, 2'b0, cur_hdr.nb, cur_hdr.z, 7'b0, cur_hdr.q32});
   assign blk_word = AXIL_DATA_W'({rd_blk.present, 2'b0, rd_blk.coef, rd_blk.shift});
 
-  assign blk_live  = row_is_written(written_q, req_code, win_row);
+  assign blk_live = row_is_written(written_q, req_code, win_row);
   assign win_read  = !row_fire
       && ((state_q == ST_BLK_READ)
           || (state_q == ST_ROWS && issue_count_q != cur_hdr.mb));
   assign win_write = !row_fire && state_q == ST_BLK_WRITE && !req_locked;
-  assign win_row   = state_q == ST_ROWS ? issue_count_q : req_row;
-  assign win_addr  = word_addr(req_code, win_row);
+  assign win_row = state_q == ST_ROWS ? issue_count_q : req_row;
+  assign win_addr = word_addr(req_code, win_row);
 
   // Block write merges into the stored row, or into zeros if it was never written
   always_comb begin
@@ -468,10 +468,10 @@ module erw_codetab
   logic [NUM_CODES-1:0] enc_ok_q;
 
   if (HAS_ENC) begin : g_stair
-    logic                 stair_ok_q;
-    logic                 stair_ok;
-    logic [NB_W-1:0]      parity_first;
-    logic [NB_W-1:0]      stair_col;
+    logic            stair_ok_q;
+    logic            stair_ok;
+    logic [NB_W-1:0] parity_first;
+    logic [NB_W-1:0] stair_col;
 
     assign parity_first = cur_hdr.nb - NB_W'(cur_hdr.mb);
     assign stair_col    = parity_first + NB_W'(check_count_q);

@@ -7,41 +7,41 @@
 module erw_csr
   import erw_pkg::*;
 (
-  input  logic                   clk_i,
-  input  logic                   rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   input  logic                   s_axil_awvalid_i,
   output logic                   s_axil_awready_o,
   input  logic [AXIL_ADDR_W-1:0] s_axil_awaddr_i,
-  input  logic [2:0]             s_axil_awprot_i,
+  input  logic [            2:0] s_axil_awprot_i,
   input  logic                   s_axil_wvalid_i,
   output logic                   s_axil_wready_o,
   input  logic [AXIL_DATA_W-1:0] s_axil_wdata_i,
-  input  logic [3:0]             s_axil_wstrb_i,
+  input  logic [            3:0] s_axil_wstrb_i,
   output logic                   s_axil_bvalid_o,
   input  logic                   s_axil_bready_i,
-  output logic [1:0]             s_axil_bresp_o,
+  output logic [            1:0] s_axil_bresp_o,
   input  logic                   s_axil_arvalid_i,
   output logic                   s_axil_arready_o,
   input  logic [AXIL_ADDR_W-1:0] s_axil_araddr_i,
-  input  logic [2:0]             s_axil_arprot_i,
+  input  logic [            2:0] s_axil_arprot_i,
   output logic                   s_axil_rvalid_o,
   input  logic                   s_axil_rready_i,
   output logic [AXIL_DATA_W-1:0] s_axil_rdata_o,
-  output logic [1:0]             s_axil_rresp_o,
+  output logic [            1:0] s_axil_rresp_o,
 
-  output csr_cfg_t               cfg_o,
-  input  jobq_stat_t             stat_i,
-  input  jobq_evt_t              evt_i,
-  input  logic                   ct_refused_i,
+  output csr_cfg_t   cfg_o,
+  input  jobq_stat_t stat_i,
+  input  jobq_evt_t  evt_i,
+  input  logic       ct_refused_i,
 
-  output logic                   ct_req_valid_o,
-  input  logic                   ct_req_ready_i,
-  output ct_req_t                ct_req_o,
-  input  logic                   ct_rsp_valid_i,
-  input  ct_rsp_t                ct_rsp_i,
+  output logic    ct_req_valid_o,
+  input  logic    ct_req_ready_i,
+  output ct_req_t ct_req_o,
+  input  logic    ct_rsp_valid_i,
+  input  ct_rsp_t ct_rsp_i,
 
-  output logic                   irq_o
+  output logic irq_o
 );
 
   // ===========================================================================
@@ -97,7 +97,7 @@ module erw_csr
   logic                   w_full_q;
   logic [AXIL_DATA_W-1:0] w_data_q;
   logic                   b_valid_q;
-  logic [1:0]             b_resp_q;
+  logic [            1:0] b_resp_q;
   logic                   aw_fire;
   logic                   w_fire;
   logic                   b_fire;
@@ -142,7 +142,7 @@ module erw_csr
   logic                   ar_full_q;
   logic [AXIL_ADDR_W-1:0] ar_addr_q;
   logic                   r_valid_q;
-  logic [1:0]             r_resp_q;
+  logic [            1:0] r_resp_q;
   logic [AXIL_DATA_W-1:0] r_data_q;
   logic                   ar_fire;
   logic                   r_fire;
@@ -171,18 +171,18 @@ module erw_csr
   // Request dispatch
   // ===========================================================================
 
-  logic ct_busy_q;
-  logic ct_write_q;
-  logic ct_req_valid_q;
+  logic    ct_busy_q;
+  logic    ct_write_q;
+  logic    ct_req_valid_q;
   ct_req_t ct_req_q;
-  logic wr_win;
-  logic rd_win;
-  logic wr_pending;
-  logic rd_pending;
-  logic wr_reg_go;
-  logic rd_reg_go;
-  logic ct_wr_go;
-  logic ct_rd_go;
+  logic    wr_win;
+  logic    rd_win;
+  logic    wr_pending;
+  logic    rd_pending;
+  logic    wr_reg_go;
+  logic    rd_reg_go;
+  logic    ct_wr_go;
+  logic    ct_rd_go;
 
   assign wr_win     = aw_addr_q[AXIL_ADDR_W-1-:2] == WIN_PAGE;
   assign rd_win     = ar_addr_q[AXIL_ADDR_W-1-:2] == WIN_PAGE;
@@ -234,20 +234,20 @@ module erw_csr
   // ===========================================================================
 
   logic                     ctrl_enable_q;
-  logic [OFFSET_W-1:0]      offset_q;
-  logic [TIMEOUT_W-1:0]     frame_timeout_q;
-  logic [IRQ_W-1:0]         irq_status_q;
-  logic [IRQ_W-1:0]         irq_enable_q;
-  logic [AXI_ADDR_W-1:4]    ring_base_q     [NUM_RING_REGS];
-  logic [RING_PTR_W-1:0]    ring_size_q     [NUM_RING_REGS];
-  logic [RING_PTR_W-1:0]    sw_ptr_q        [NUM_RING_REGS];
+  logic [     OFFSET_W-1:0] offset_q;
+  logic [    TIMEOUT_W-1:0] frame_timeout_q;
+  logic [        IRQ_W-1:0] irq_status_q;
+  logic [        IRQ_W-1:0] irq_enable_q;
+  logic [   AXI_ADDR_W-1:4] ring_base_q     [NUM_RING_REGS];
+  logic [   RING_PTR_W-1:0] ring_size_q     [NUM_RING_REGS];
+  logic [   RING_PTR_W-1:0] sw_ptr_q        [NUM_RING_REGS];
   logic [NUM_RING_REGS-1:0] ring_reset_q;
   logic                     fatal_clear_q;
-  logic [NUM_PROC-1:0]      harq_clear_q;
+  logic [     NUM_PROC-1:0] harq_clear_q;
 
-  logic [AXIL_ADDR_W-1:0]   wr_addr;
-  logic [1:0]               wr_ring;
-  logic [1:0]               wr_field;
+  logic [  AXIL_ADDR_W-1:0] wr_addr;
+  logic [              1:0] wr_ring;
+  logic [              1:0] wr_field;
   logic                     wr_ring_page;
   logic                     wr_ptr_bad;
   logic                     wr_err;
@@ -409,17 +409,17 @@ module erw_csr
   // ===========================================================================
 
   // The event record is registered before the counter adders for timing
-  jobq_evt_t        evt_q;
-  logic [CNT_W-1:0] cnt_frames_q;
-  logic [CNT_W-1:0] cnt_iters_q;
-  logic [CNT_W-1:0] cnt_fails_q;
-  logic [CNT_W-1:0] cnt_lat_max_q;
-  logic [CNT_W-1:0] cnt_drops_q;
-  logic [CNT_W-1:0] cnt_errors_q;
-  logic [IRQ_W-1:0] irq_set;
-  logic [IRQ_W-1:0] irq_clear;
-  logic             irq_q;
-  logic             decoded;
+  jobq_evt_t             evt_q;
+  logic      [CNT_W-1:0] cnt_frames_q;
+  logic      [CNT_W-1:0] cnt_iters_q;
+  logic      [CNT_W-1:0] cnt_fails_q;
+  logic      [CNT_W-1:0] cnt_lat_max_q;
+  logic      [CNT_W-1:0] cnt_drops_q;
+  logic      [CNT_W-1:0] cnt_errors_q;
+  logic      [IRQ_W-1:0] irq_set;
+  logic      [IRQ_W-1:0] irq_clear;
+  logic                  irq_q;
+  logic                  decoded;
 
   assign decoded = evt_q.cpl && evt_q.decoded;
 
@@ -491,12 +491,12 @@ module erw_csr
   // ===========================================================================
 
   logic [AXIL_ADDR_W-1:0] rd_addr;
-  logic [1:0]             rd_ring;
-  logic [1:0]             rd_field;
+  logic [            1:0] rd_ring;
+  logic [            1:0] rd_field;
   logic [AXIL_DATA_W-1:0] rd_data;
   logic                   rd_err;
-  logic [RING_PTR_W-1:0]  ring_head [NUM_RING_REGS];
-  logic [RING_PTR_W-1:0]  ring_tail [NUM_RING_REGS];
+  logic [ RING_PTR_W-1:0] ring_head[NUM_RING_REGS];
+  logic [ RING_PTR_W-1:0] ring_tail[NUM_RING_REGS];
 
   assign rd_addr  = {ar_addr_q[AXIL_ADDR_W-1:2], 2'b00};
   assign rd_ring  = ar_addr_q[5:4];
@@ -525,24 +525,26 @@ module erw_csr
       endcase
     end else begin
       unique case (rd_addr)
-        REG_ID:            rd_data = {ID_MAGIC, ID_VERSION, 13'b0, HAS_ENC, HAS_HARQ, HAS_GF32};
-        REG_CTRL:          rd_data = AXIL_DATA_W'(ctrl_enable_q);
-        REG_STATUS:        rd_data = AXIL_DATA_W'({stat_i.ctx_busy, stat_i.idle, stat_i.halted});
-        REG_OFFSET:        rd_data = AXIL_DATA_W'(offset_q);
+        REG_ID: rd_data = {ID_MAGIC, ID_VERSION, 13'b0, HAS_ENC, HAS_HARQ, HAS_GF32};
+        REG_CTRL: rd_data = AXIL_DATA_W'(ctrl_enable_q);
+        REG_STATUS: rd_data = AXIL_DATA_W'({stat_i.ctx_busy, stat_i.idle, stat_i.halted});
+        REG_OFFSET: rd_data = AXIL_DATA_W'(offset_q);
         REG_FRAME_TIMEOUT: rd_data = AXIL_DATA_W'(frame_timeout_q);
-        REG_IRQ_STATUS:    rd_data = AXIL_DATA_W'(irq_status_q);
-        REG_IRQ_ENABLE:    rd_data = AXIL_DATA_W'(irq_enable_q);
-        REG_ERR_INFO:      rd_data = AXIL_DATA_W'(stat_i.err_info);
-        REG_FATAL_INFO:    rd_data = AXIL_DATA_W'(stat_i.fatal_info[FATAL_INFO_W-1:0] & FATAL_INFO_MASK);
-        REG_HARQ_STATUS:   rd_data = HAS_HARQ ? AXIL_DATA_W'({stat_i.harq_ready, stat_i.harq_valid}) : '0;
-        REG_HARQ_CLEAR:    rd_data = '0;
-        REG_CNT_FRAMES:    rd_data = cnt_frames_q;
-        REG_CNT_ITERS:     rd_data = cnt_iters_q;
-        REG_CNT_FAILS:     rd_data = cnt_fails_q;
-        REG_CNT_LAT_MAX:   rd_data = cnt_lat_max_q;
-        REG_CNT_DROPS:     rd_data = cnt_drops_q;
-        REG_CNT_ERRORS:    rd_data = cnt_errors_q;
-        default:           rd_err = 1'b1;
+        REG_IRQ_STATUS: rd_data = AXIL_DATA_W'(irq_status_q);
+        REG_IRQ_ENABLE: rd_data = AXIL_DATA_W'(irq_enable_q);
+        REG_ERR_INFO: rd_data = AXIL_DATA_W'(stat_i.err_info);
+        REG_FATAL_INFO:
+        rd_data = AXIL_DATA_W'(stat_i.fatal_info[FATAL_INFO_W-1:0] & FATAL_INFO_MASK);
+        REG_HARQ_STATUS:
+        rd_data = HAS_HARQ ? AXIL_DATA_W'({stat_i.harq_ready, stat_i.harq_valid}) : '0;
+        REG_HARQ_CLEAR: rd_data = '0;
+        REG_CNT_FRAMES: rd_data = cnt_frames_q;
+        REG_CNT_ITERS: rd_data = cnt_iters_q;
+        REG_CNT_FAILS: rd_data = cnt_fails_q;
+        REG_CNT_LAT_MAX: rd_data = cnt_lat_max_q;
+        REG_CNT_DROPS: rd_data = cnt_drops_q;
+        REG_CNT_ERRORS: rd_data = cnt_errors_q;
+        default: rd_err = 1'b1;
       endcase
     end
   end

@@ -7,14 +7,14 @@
 module erw_enc
   import erw_pkg::*;
 (
-  input  logic                  clk_i,
-  input  logic                  rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  logic                  start_valid_i,
-  input  logic [CODE_W-1:0]     start_code_i,
-  input  code_hdr_t             start_hdr_i,
-  input  logic [POS_W:0]        start_s_i,
-  output logic                  idle_o,
+  input  logic                   start_valid_i,
+  input  logic      [CODE_W-1:0] start_code_i,
+  input  code_hdr_t              start_hdr_i,
+  input  logic      [   POS_W:0] start_s_i,
+  output logic                   idle_o,
 
   input  logic                  in_valid_i,
   output logic                  in_ready_o,
@@ -23,11 +23,11 @@ module erw_enc
   output logic                  frame_done_o,
   output logic                  frame_len_err_o,
 
-  output logic                  row_rd_valid_o,
-  input  logic                  row_rd_ready_i,
-  output logic [CODE_W-1:0]     row_rd_code_o,
-  output logic [ROW_W-1:0]      row_rd_row_o,
-  input  code_row_t             row_rd_data_i,
+  output logic                   row_rd_valid_o,
+  input  logic                   row_rd_ready_i,
+  output logic      [CODE_W-1:0] row_rd_code_o,
+  output logic      [ ROW_W-1:0] row_rd_row_o,
+  input  code_row_t              row_rd_data_i,
 
   output logic                  ready_o,
   output logic                  out_valid_o,
@@ -42,16 +42,16 @@ module erw_enc
   // ===========================================================================
 
   // A block column holds at most 160 GF(4) or 32 GF(32) symbols
-  localparam int COL_BITS   = MAX_Z * GF4_W;
-  localparam int SHIFT_W    = $clog2(COL_BITS + 1);
-  localparam int BEAT_BITS     = LLR_DATA_W;
-  localparam int PTR_W      = $clog2(BEAT_BITS);
+  localparam int COL_BITS = MAX_Z * GF4_W;
+  localparam int SHIFT_W = $clog2(COL_BITS + 1);
+  localparam int BEAT_BITS = LLR_DATA_W;
+  localparam int PTR_W = $clog2(BEAT_BITS);
   localparam int INFO_BEATS = 16;
-  localparam int IBEAT_W    = $clog2(INFO_BEATS + 1);
-  localparam int K_W        = POS_W + 1;
-  localparam int KBITS_W    = K_W + 3;
+  localparam int IBEAT_W = $clog2(INFO_BEATS + 1);
+  localparam int K_W = POS_W + 1;
+  localparam int KBITS_W = K_W + 3;
   localparam int CHUNK_LEN_W = $clog2(BEAT_BITS + 1);
-  localparam int NB_W       = 6;
+  localparam int NB_W = 6;
 
   typedef logic [COL_BITS-1:0] col_t;
   typedef logic [GF32_W-1:0][GF32_W-1:0] mat_t;
@@ -66,8 +66,7 @@ module erw_enc
     ST_DRAIN
   } state_e;
 
-  function automatic logic [GF_W-1:0] gf_mul(input logic q32,
-                                             input logic [GF_W-1:0] a,
+  function automatic logic [GF_W-1:0] gf_mul(input logic q32, input logic [GF_W-1:0] a,
                                              input logic [GF_W-1:0] b);
     if (q32) return gf32_mul(a, b);
     return GF_W'(gf4_mul(a[GF4_W-1:0], b[GF4_W-1:0]));
@@ -106,16 +105,14 @@ module erw_enc
     return q32 ? y32 : y4;
   endfunction
 
-  function automatic logic [Z_W-1:0] mod_add(input logic [Z_W-1:0] a,
-                                             input logic [Z_W-1:0] b,
+  function automatic logic [Z_W-1:0] mod_add(input logic [Z_W-1:0] a, input logic [Z_W-1:0] b,
                                              input logic [Z_W-1:0] z);
     logic [Z_W:0] sum;
     sum = (Z_W + 1)'(a) + (Z_W + 1)'(b);
     return (sum >= (Z_W + 1)'(z)) ? Z_W'(sum - (Z_W + 1)'(z)) : Z_W'(sum);
   endfunction
 
-  function automatic logic [Z_W-1:0] mod_sub(input logic [Z_W-1:0] a,
-                                             input logic [Z_W-1:0] b,
+  function automatic logic [Z_W-1:0] mod_sub(input logic [Z_W-1:0] a, input logic [Z_W-1:0] b,
                                              input logic [Z_W-1:0] z);
     return (a >= b) ? a - b : a + (z - b);
   endfunction
@@ -130,27 +127,27 @@ module erw_enc
   // Job state
   // ===========================================================================
 
-  state_e             state_q;
-  logic [CODE_W-1:0]  code_q;
-  logic               q32_q;
-  logic [Z_W-1:0]     z_q;
-  logic [NB_W-1:0]    info_cols_q;
-  logic [ROW_W-1:0]   mb_q;
-  logic [K_W-1:0]     s_q;
-  logic [K_W-1:0]     k_q;
-  logic [SHIFT_W-1:0] zw_q;
-  col_t               zw_mask_q;
-  logic [PTR_W-1:0]   tail_q;
-  logic [IBEAT_W-1:0] beats_q;
+  state_e               state_q;
+  logic   [ CODE_W-1:0] code_q;
+  logic                 q32_q;
+  logic   [    Z_W-1:0] z_q;
+  logic   [   NB_W-1:0] info_cols_q;
+  logic   [  ROW_W-1:0] mb_q;
+  logic   [    K_W-1:0] s_q;
+  logic   [    K_W-1:0] k_q;
+  logic   [SHIFT_W-1:0] zw_q;
+  col_t                 zw_mask_q;
+  logic   [  PTR_W-1:0] tail_q;
+  logic   [IBEAT_W-1:0] beats_q;
 
-  logic run_done;
-  logic solve_done;
-  logic len_err;
-  logic frame_ok;
-  logic drain_end;
-  logic out_end;
+  logic                 run_done;
+  logic                 solve_done;
+  logic                 len_err;
+  logic                 frame_ok;
+  logic                 drain_end;
+  logic                 out_end;
 
-  logic [KBITS_W-1:0] kbits;
+  logic   [KBITS_W-1:0] kbits;
 
   assign kbits = q32_q ? (KBITS_W'(k_q) << 2) + KBITS_W'(k_q) : KBITS_W'(k_q) << 1;
 
@@ -224,30 +221,29 @@ module erw_enc
   // Information intake
   // ===========================================================================
 
-  logic [1:0][BEAT_BITS-1:0] slot_q;
-  logic [1:0]                slot_valid_q;
-  logic [PTR_W-1:0]          ptr_q;
-  logic [IBEAT_W-1:0]        beat_count_q;
-  logic                      in_done_q;
-  logic                      in_open_q;
+  logic [            1:0][BEAT_BITS-1:0] slot_q;
+  logic [            1:0]                slot_valid_q;
+  logic [      PTR_W-1:0]                ptr_q;
+  logic [    IBEAT_W-1:0]                beat_count_q;
+  logic                                  in_done_q;
+  logic                                  in_open_q;
 
-  logic                   beat;
-  logic                   beat_last_exp;
-  logic                   take;
-  logic                   col_avail;
-  logic [PTR_W:0]         ptr_next;
-  logic [2*BEAT_BITS-1:0] window;
-  col_t                   col_bits;
+  logic                                  beat;
+  logic                                  beat_last_exp;
+  logic                                  take;
+  logic                                  col_avail;
+  logic [        PTR_W:0]                ptr_next;
+  logic [2*BEAT_BITS-1:0]                window;
+  col_t                                  col_bits;
 
-  assign in_ready_o = (state_q == ST_RUN && in_open_q && !(&slot_valid_q)) ||
-                      state_q == ST_DRAIN;
-  assign beat          = in_valid_i && in_ready_o;
+  assign in_ready_o = (state_q == ST_RUN && in_open_q && !(&slot_valid_q)) || state_q == ST_DRAIN;
+  assign beat = in_valid_i && in_ready_o;
   assign beat_last_exp = beat_count_q + IBEAT_W'(1) == beats_q;
-  assign len_err       = state_q == ST_RUN && beat && (in_last_i != beat_last_exp);
-  assign frame_ok      = state_q == ST_RUN && beat && in_last_i && beat_last_exp;
-  assign drain_end     = state_q == ST_DRAIN && beat && in_last_i;
+  assign len_err = state_q == ST_RUN && beat && (in_last_i != beat_last_exp);
+  assign frame_ok = state_q == ST_RUN && beat && in_last_i && beat_last_exp;
+  assign drain_end = state_q == ST_DRAIN && beat && in_last_i;
 
-  assign ptr_next  = (PTR_W + 1)'(ptr_q) + (PTR_W + 1)'(zw_q);
+  assign ptr_next = (PTR_W + 1)'(ptr_q) + (PTR_W + 1)'(zw_q);
   assign col_avail = in_done_q ||
                      (slot_valid_q[0] && (ptr_next <= (PTR_W + 1)'(BEAT_BITS) || slot_valid_q[1]));
 
@@ -297,7 +293,7 @@ module erw_enc
       valid = slot_valid_q;
       if (take && ptr_next[PTR_W]) begin
         slot_q[0] <= slot_q[1];
-        valid     = {1'b0, valid[1]};
+        valid = {1'b0, valid[1]};
       end
       if (beat) begin
         slot_q[valid[0]] <= in_data_i;
@@ -317,49 +313,49 @@ module erw_enc
   // q_l = w_l + g_l q_(l-1), where p_l is q_l rotated back by a_l, so the
   // solve needs no rotation.
   code_row_t [MAX_ROWS-1:0] rows_q;
-  logic [ROW_W-1:0]         req_row_q;
+  logic      [   ROW_W-1:0] req_row_q;
   logic                     rsp_valid_q;
-  logic [ROW_W-1:0]         rsp_row_q;
-  logic [Z_W-1:0]           b_q     [MAX_ROWS];
-  logic [Z_W-1:0]           fix_q   [MAX_ROWS];
-  logic [GF_W-1:0]          hinv_q  [MAX_ROWS];
-  mat_t                     gmat_q  [MAX_ROWS];
+  logic      [   ROW_W-1:0] rsp_row_q;
+  logic      [     Z_W-1:0] b_q            [MAX_ROWS];
+  logic      [     Z_W-1:0] fix_q          [MAX_ROWS];
+  logic      [    GF_W-1:0] hinv_q         [MAX_ROWS];
+  mat_t                     gmat_q         [MAX_ROWS];
   logic                     prep_done_q;
 
-  logic             row_fire;
-  code_blk_t        own_blk;
-  code_blk_t        prev_blk;
-  logic             unused_present;
-  logic [COL_W-1:0] own_col;
+  logic                     row_fire;
+  code_blk_t                own_blk;
+  code_blk_t                prev_blk;
+  logic                     unused_present;
+  logic      [   COL_W-1:0] own_col;
 
   assign row_rd_valid_o = state_q == ST_RUN && req_row_q != mb_q;
   assign row_rd_code_o  = code_q;
   assign row_rd_row_o   = req_row_q;
   assign row_fire       = row_rd_valid_o && row_rd_ready_i;
 
-  assign own_col  = COL_W'(info_cols_q) + COL_W'(rsp_row_q);
-  assign own_blk  = row_rd_data_i[own_col];
-  assign prev_blk = row_rd_data_i[own_col-COL_W'(1)];
+  assign own_col        = COL_W'(info_cols_q) + COL_W'(rsp_row_q);
+  assign own_blk        = row_rd_data_i[own_col];
+  assign prev_blk       = row_rd_data_i[own_col-COL_W'(1)];
 
   // Parity blocks of an encodable entry are present by the commit rules
   assign unused_present = own_blk.present ^ prev_blk.present;
 
   logic             l1_valid_q;
   logic [ROW_W-1:0] l1_row_q;
-  logic [Z_W-1:0]   l1_own_shift_q;
-  logic [GF_W-1:0]  l1_own_coef_q;
-  logic [Z_W-1:0]   l1_prev_shift_q;
-  logic [GF_W-1:0]  l1_prev_coef_q;
+  logic [  Z_W-1:0] l1_own_shift_q;
+  logic [ GF_W-1:0] l1_own_coef_q;
+  logic [  Z_W-1:0] l1_prev_shift_q;
+  logic [ GF_W-1:0] l1_prev_coef_q;
   logic             l2_valid_q;
   logic [ROW_W-1:0] l2_row_q;
-  logic [Z_W-1:0]   l2_a_q;
-  logic [Z_W-1:0]   l2_s_q;
-  logic [GF_W-1:0]  l2_hinv_q;
-  logic [GF_W-1:0]  l2_hprev_q;
+  logic [  Z_W-1:0] l2_a_q;
+  logic [  Z_W-1:0] l2_s_q;
+  logic [ GF_W-1:0] l2_hinv_q;
+  logic [ GF_W-1:0] l2_hprev_q;
   logic             l3_valid_q;
   logic [ROW_W-1:0] l3_row_q;
-  logic [GF_W-1:0]  l3_g_q;
-  logic [Z_W-1:0]   a_last;
+  logic [ GF_W-1:0] l3_g_q;
+  logic [  Z_W-1:0] a_last;
 
   assign a_last = l2_a_q;
 
@@ -402,12 +398,13 @@ module erw_enc
 
     // Offset chain a_l = a_(l-1) + s_l - s'_l, rows arrive in order
     if (l1_valid_q) begin
-      l2_row_q   <= l1_row_q;
-      l2_s_q     <= l1_own_shift_q;
-      l2_hinv_q  <= gf_inv(q32_q, l1_own_coef_q);
+      l2_row_q <= l1_row_q;
+      l2_s_q <= l1_own_shift_q;
+      l2_hinv_q <= gf_inv(q32_q, l1_own_coef_q);
       l2_hprev_q <= l1_prev_coef_q;
-      l2_a_q     <= (l1_row_q == '0) ? '0 :
-                    mod_sub(mod_add(a_last, l1_own_shift_q, z_q), l1_prev_shift_q, z_q);
+      l2_a_q <= (l1_row_q == '0) ? '0 : mod_sub(
+        mod_add(a_last, l1_own_shift_q, z_q), l1_prev_shift_q, z_q
+      );
     end
 
     if (l2_valid_q) begin
@@ -432,19 +429,19 @@ module erw_enc
   // rotate each parity block back into place.
   col_t             col_q;
   logic             col_valid_q;
-  logic [NB_W-1:0]  take_count_q;
-  logic [NB_W-1:0]  issue_col_q;
+  logic [ NB_W-1:0] take_count_q;
+  logic [ NB_W-1:0] issue_col_q;
   logic [ROW_W-1:0] issue_row_q;
-  logic [K_W-1:0]   remain_q;
+  logic [  K_W-1:0] remain_q;
 
   logic             issue;
   logic             issue_last;
   logic             fix_issue;
   logic [ROW_W-1:0] fix_row;
-  logic [Z_W-1:0]   limit;
+  logic [  Z_W-1:0] limit;
   col_t             col_mask;
 
-  assign issue      = state_q == ST_RUN && col_valid_q && prep_done_q;
+  assign issue = state_q == ST_RUN && col_valid_q && prep_done_q;
   assign issue_last = issue && issue_row_q + ROW_W'(1) == mb_q;
   assign take       = state_q == ST_RUN && (!col_valid_q || issue_last) &&
                       take_count_q != info_cols_q && col_avail;
@@ -506,28 +503,28 @@ module erw_enc
   // Rotate and accumulate pipeline
   // ===========================================================================
 
-  col_t [MAX_ROWS-1:0] syn_q;
+  col_t      [MAX_ROWS-1:0] syn_q;
 
-  logic               p0_valid_q;
-  logic               p0_write_q;
-  logic               p0_over_q;
-  logic [ROW_W-1:0]   p0_row_q;
-  logic [SHIFT_W-1:0] p0_right_q;
-  logic [SHIFT_W-1:0] p0_left_q;
-  logic [GF_W-1:0]    p0_coef_q;
-  col_t               p0_data_q;
-  logic               p1_valid_q;
-  logic               p1_write_q;
-  logic               p1_over_q;
-  logic [ROW_W-1:0]   p1_row_q;
-  mat_t               p1_mat_q;
-  col_t               p1_data_q;
+  logic                     p0_valid_q;
+  logic                     p0_write_q;
+  logic                     p0_over_q;
+  logic      [   ROW_W-1:0] p0_row_q;
+  logic      [ SHIFT_W-1:0] p0_right_q;
+  logic      [ SHIFT_W-1:0] p0_left_q;
+  logic      [    GF_W-1:0] p0_coef_q;
+  col_t                     p0_data_q;
+  logic                     p1_valid_q;
+  logic                     p1_write_q;
+  logic                     p1_over_q;
+  logic      [   ROW_W-1:0] p1_row_q;
+  mat_t                     p1_mat_q;
+  col_t                     p1_data_q;
 
-  code_blk_t       blk;
-  logic [Z_W-1:0]  turn;
-  logic [GF_W-1:0] coef;
-  col_t            issue_data;
-  logic            issue_any;
+  code_blk_t                blk;
+  logic      [     Z_W-1:0] turn;
+  logic      [    GF_W-1:0] coef;
+  col_t                     issue_data;
+  logic                     issue_any;
 
   // Term of block (l, j) with shift s and coefficient h is
   // h / h_l times column j rotated by s + b_l
@@ -605,13 +602,11 @@ module erw_enc
       syn_q <= '0;
     end else begin
       if (p1_valid_q && p1_write_q) begin
-        syn_q[p1_row_q] <= vec_mul(q32_q, p1_mat_q, p1_data_q) ^
-                           (p1_over_q ? '0 : syn_q[p1_row_q]);
+        syn_q[p1_row_q] <= vec_mul(q32_q, p1_mat_q, p1_data_q) ^ (p1_over_q ? '0 : syn_q[p1_row_q]);
       end
       if (solve_step && solve_q != '0 && solve_q < (ROW_W + 1)'(mb_q)) begin
         syn_q[solve_q[ROW_W-1:0]] <= syn_q[solve_q[ROW_W-1:0]] ^
-                                     vec_mul(q32_q, gmat_q[solve_q[ROW_W-1:0]],
-                                             syn_q[solve_q[ROW_W-1:0]-ROW_W'(1)]);
+          vec_mul(q32_q, gmat_q[solve_q[ROW_W-1:0]], syn_q[solve_q[ROW_W-1:0]-ROW_W'(1)]);
       end
     end
   end
@@ -625,8 +620,8 @@ module erw_enc
   logic                    store_en;
   logic                    store_we;
   logic [STORE_ADDR_W-1:0] store_addr;
-  logic [BEAT_BITS-1:0]    store_rdata;
-  logic [IBEAT_W-1:0]      read_count_q;
+  logic [   BEAT_BITS-1:0] store_rdata;
+  logic [     IBEAT_W-1:0] read_count_q;
   logic                    read_pend_q;
   logic                    read_held_q;
   logic                    read_issue;
@@ -636,15 +631,15 @@ module erw_enc
   assign store_addr = store_we ? STORE_ADDR_W'(beat_count_q) : STORE_ADDR_W'(read_count_q);
 
   erw_ram_sp #(
-    .DEPTH (INFO_BEATS),
-    .WIDTH (BEAT_BITS)
+    .DEPTH(INFO_BEATS),
+    .WIDTH(BEAT_BITS)
   ) u_store (
-    .clk_i   (clk_i),
-    .en_i    (store_en),
-    .we_i    (store_we),
-    .addr_i  (store_addr),
-    .wdata_i (in_data_i),
-    .rdata_o (store_rdata)
+    .clk_i  (clk_i),
+    .en_i   (store_en),
+    .we_i   (store_we),
+    .addr_i (store_addr),
+    .wdata_i(in_data_i),
+    .rdata_o(store_rdata)
   );
 
   // ===========================================================================
@@ -657,20 +652,20 @@ module erw_enc
   logic                     chunk_push;
   logic                     chunk_info;
   logic                     chunk_last;
-  logic [BEAT_BITS-1:0]     chunk_data;
-  logic [CHUNK_LEN_W-1:0]   chunk_len;
-  logic [ROW_W-1:0]         parity_row;
-  logic [PTR_W-1:0]         tail_bits;
+  logic [    BEAT_BITS-1:0] chunk_data;
+  logic [  CHUNK_LEN_W-1:0] chunk_len;
+  logic [        ROW_W-1:0] parity_row;
+  logic [        PTR_W-1:0] tail_bits;
 
   assign chunk_info = chunk_count_q < (IBEAT_W + ROW_W)'(beats_q);
   assign parity_row = ROW_W'(chunk_count_q - (IBEAT_W + ROW_W)'(beats_q));
   assign chunk_last = chunk_count_q + 1'b1 == (IBEAT_W + ROW_W)'(beats_q) + (IBEAT_W + ROW_W)'(mb_q);
-  assign tail_bits  = tail_q;
+  assign tail_bits = tail_q;
 
   always_comb begin
     if (chunk_info) begin
       chunk_valid = state_q == ST_OUT && (read_pend_q || read_held_q);
-      chunk_data  = store_rdata;
+      chunk_data = store_rdata;
       chunk_len   = (chunk_count_q + 1'b1 == (IBEAT_W + ROW_W)'(beats_q)) ?
                     {tail_bits == '0, tail_bits} : CHUNK_LEN_W'(BEAT_BITS);
     end else begin
@@ -708,18 +703,18 @@ module erw_enc
   end
 
   erw_enc_pack u_pack (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .clear_i       (state_q == ST_SETUP),
-    .chunk_valid_i (chunk_valid),
-    .chunk_ready_o (chunk_ready),
-    .chunk_data_i  (chunk_data),
-    .chunk_len_i   (chunk_len),
-    .chunk_last_i  (chunk_last),
-    .out_valid_o   (out_valid_o),
-    .out_ready_i   (out_ready_i),
-    .out_data_o    (out_data_o),
-    .out_last_o    (out_last_o)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .clear_i      (state_q == ST_SETUP),
+    .chunk_valid_i(chunk_valid),
+    .chunk_ready_o(chunk_ready),
+    .chunk_data_i (chunk_data),
+    .chunk_len_i  (chunk_len),
+    .chunk_last_i (chunk_last),
+    .out_valid_o  (out_valid_o),
+    .out_ready_i  (out_ready_i),
+    .out_data_o   (out_data_o),
+    .out_last_o   (out_last_o)
   );
 
   assign out_end = state_q == ST_OUT && out_valid_o && out_ready_i && out_last_o;
@@ -732,8 +727,8 @@ module erw_enc
 
   `ERW_ASSERT_HANDSHAKE(a_enc_in, in_valid_i, in_ready_o, {in_data_i, in_last_i})
   // A length error withdraws the row request
-  `ERW_ASSERT(a_enc_row, row_rd_valid_o && !row_rd_ready_i && !len_err |=>
-                         row_rd_valid_o && $stable({row_rd_code_o, row_rd_row_o}))
+  `ERW_ASSERT(a_enc_row, row_rd_valid_o && !row_rd_ready_i && !len_err |=> row_rd_valid_o && $stable
+                         ({row_rd_code_o, row_rd_row_o}))
   `ERW_ASSERT(a_enc_start_idle, start_valid_i |-> state_q == ST_IDLE)
   `ERW_ASSERT(a_enc_out_in_job, out_valid_o |-> state_q == ST_OUT)
   `ERW_ASSERT(a_enc_slot_room, beat |-> !(&slot_valid_q) || state_q == ST_DRAIN)

@@ -7,18 +7,18 @@
 module erw_enc_pack
   import erw_pkg::*;
 #(
-  parameter int CHUNK_W = LLR_DATA_W,
-  localparam int LEN_W = $clog2(CHUNK_W + 1)
+  parameter  int CHUNK_W = LLR_DATA_W,
+  localparam int LEN_W   = $clog2(CHUNK_W + 1)
 ) (
-  input  logic                  clk_i,
-  input  logic                  rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  logic                  clear_i,
-  input  logic                  chunk_valid_i,
-  output logic                  chunk_ready_o,
-  input  logic [CHUNK_W-1:0]    chunk_data_i,
-  input  logic [LEN_W-1:0]      chunk_len_i,
-  input  logic                  chunk_last_i,
+  input  logic               clear_i,
+  input  logic               chunk_valid_i,
+  output logic               chunk_ready_o,
+  input  logic [CHUNK_W-1:0] chunk_data_i,
+  input  logic [  LEN_W-1:0] chunk_len_i,
+  input  logic               chunk_last_i,
 
   output logic                  out_valid_o,
   input  logic                  out_ready_i,
@@ -33,19 +33,19 @@ module erw_enc_pack
   // Bit accumulator
   // ===========================================================================
 
-  logic [ACC_W-1:0]      acc_q;
-  logic [CNT_W-1:0]      count_q;
+  logic [     ACC_W-1:0] acc_q;
+  logic [     CNT_W-1:0] count_q;
   logic                  ended_q;
   logic                  out_valid_q;
   logic                  out_last_q;
   logic [OUT_DATA_W-1:0] out_data_q;
 
-  logic               pop;
-  logic               pop_last;
-  logic               push;
-  logic [CNT_W-1:0]   base;
-  logic [ACC_W-1:0]   acc_shifted;
-  logic [CHUNK_W-1:0] chunk_masked;
+  logic                  pop;
+  logic                  pop_last;
+  logic                  push;
+  logic [     CNT_W-1:0] base;
+  logic [     ACC_W-1:0] acc_shifted;
+  logic [   CHUNK_W-1:0] chunk_masked;
 
   assign pop = (!out_valid_q || out_ready_i) &&
                ((count_q >= CNT_W'(OUT_DATA_W)) || (ended_q && count_q != '0));

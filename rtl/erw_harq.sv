@@ -7,42 +7,42 @@
 module erw_harq
   import erw_pkg::*;
 (
-  input  logic                                      clk_i,
-  input  logic                                      rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  logic [1:0]                                w_valid_i,
-  output logic [1:0]                                w_ready_o,
-  input  logic [PROC_W-1:0]                         w_proc_i,
-  input  logic                                      w_q32_i,
-  input  logic [1:0][HARQ_ROW_AW-1:0]               w_row_i,
-  input  logic [1:0][LANES-1:0]                     w_lane_en_i,
-  input  logic [1:0][LANES-1:0]                     w_add_i,
-  input  logic [1:0][HARQ_ROW_W-1:0]                w_data_i,
+  input  logic [       1:0]                  w_valid_i,
+  output logic [       1:0]                  w_ready_o,
+  input  logic [PROC_W-1:0]                  w_proc_i,
+  input  logic                               w_q32_i,
+  input  logic [       1:0][HARQ_ROW_AW-1:0] w_row_i,
+  input  logic [       1:0][      LANES-1:0] w_lane_en_i,
+  input  logic [       1:0][      LANES-1:0] w_add_i,
+  input  logic [       1:0][ HARQ_ROW_W-1:0] w_data_i,
 
-  output logic [1:0]                                c_valid_o,
-  output logic [1:0][HARQ_ROW_AW-1:0]               c_row_o,
-  output logic [1:0][LANES-1:0]                     c_lane_en_o,
-  output logic [1:0][HARQ_ROW_W-1:0]                c_data_o,
+  output logic [1:0]                  c_valid_o,
+  output logic [1:0][HARQ_ROW_AW-1:0] c_row_o,
+  output logic [1:0][      LANES-1:0] c_lane_en_o,
+  output logic [1:0][ HARQ_ROW_W-1:0] c_data_o,
 
-  input  logic                                      ld_start_i,
-  input  logic [PROC_W-1:0]                         ld_proc_i,
-  input  logic [HARQ_ROW_AW:0]                      ld_rows_i,
-  output logic                                      ld_busy_o,
-  output logic                                      ld_done_o,
-  output logic                                      hl_valid_o,
-  output logic [HARQ_ROW_AW-1:0]                    hl_row_o,
-  output logic [HARQ_MACROS-1:0]                    hl_row_en_o,
-  output logic [HARQ_MACROS-1:0][HARQ_ROW_W-1:0]    hl_data_o,
+  input  logic                                   ld_start_i,
+  input  logic [     PROC_W-1:0]                 ld_proc_i,
+  input  logic [  HARQ_ROW_AW:0]                 ld_rows_i,
+  output logic                                   ld_busy_o,
+  output logic                                   ld_done_o,
+  output logic                                   hl_valid_o,
+  output logic [HARQ_ROW_AW-1:0]                 hl_row_o,
+  output logic [HARQ_MACROS-1:0]                 hl_row_en_o,
+  output logic [HARQ_MACROS-1:0][HARQ_ROW_W-1:0] hl_data_o,
 
-  input  logic                                      frm_end_i,
-  input  logic [PROC_W-1:0]                         frm_proc_i,
-  input  logic                                      frm_ok_i,
-  input  logic                                      frm_q32_i,
-  input  logic [POS_W-1:0]                          frm_n_i,
-  input  logic [NUM_PROC-1:0]                       clear_i,
-  output logic [NUM_PROC-1:0]                       valid_o,
-  output logic [NUM_PROC-1:0]                       q32_o,
-  output logic [NUM_PROC-1:0][POS_W-1:0]            n_o
+  input  logic                           frm_end_i,
+  input  logic [  PROC_W-1:0]            frm_proc_i,
+  input  logic                           frm_ok_i,
+  input  logic                           frm_q32_i,
+  input  logic [   POS_W-1:0]            frm_n_i,
+  input  logic [NUM_PROC-1:0]            clear_i,
+  output logic [NUM_PROC-1:0]            valid_o,
+  output logic [NUM_PROC-1:0]            q32_o,
+  output logic [NUM_PROC-1:0][POS_W-1:0] n_o
 );
 
   // Read in cycle 0, stored row back in cycle 1, four combine stages, write
@@ -65,13 +65,13 @@ module erw_harq
   // Write pipelines
   // ===========================================================================
 
-  wr_op_t [1:0][WR_LAT:1]     op_q;
-  logic [1:0][HARQ_ROW_W-1:0] recv_q;
-  logic [1:0]                 accept;
-  logic [1:0]                 row_busy;
-  logic [1:0]                 macro_busy;
-  wr_op_t [1:0]               wr_op;
-  logic                       pair_clash;
+  wr_op_t [1:0][      WR_LAT:1] op_q;
+  logic   [1:0][HARQ_ROW_W-1:0] recv_q;
+  logic   [1:0]                 accept;
+  logic   [1:0]                 row_busy;
+  logic   [1:0]                 macro_busy;
+  wr_op_t [1:0]                 wr_op;
+  logic                         pair_clash;
 
   assign wr_op[0] = op_q[0][WR_LAT];
   assign wr_op[1] = op_q[1][WR_LAT];
@@ -98,11 +98,11 @@ module erw_harq
     end
   end
 
-  assign pair_clash   = w_row_i[1][MSEL_W-1:0] == w_row_i[0][MSEL_W-1:0];
+  assign pair_clash = w_row_i[1][MSEL_W-1:0] == w_row_i[0][MSEL_W-1:0];
   assign w_ready_o[0] = !row_busy[0] && !macro_busy[0];
   assign w_ready_o[1] = !row_busy[1] && !macro_busy[1] && (!w_valid_i[0] || accept[0]) &&
                         !(w_valid_i[0] && pair_clash);
-  assign accept       = w_valid_i & w_ready_o;
+  assign accept = w_valid_i & w_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -134,12 +134,12 @@ module erw_harq
   // Recent writes
   // ===========================================================================
 
-  logic [1:0][HARQ_ROW_W-1:0]               comb_row;
-  logic [1:0]                               comb_valid;
-  logic [WR_LAT-1:0][1:0]                   hist_valid_q;
-  logic [WR_LAT-1:0][1:0][HARQ_ROW_AW-1:0]  hist_row_q;
-  logic [WR_LAT-1:0][1:0][HARQ_ROW_W-1:0]   hist_data_q;
-  logic [1:0][HARQ_ROW_W-1:0]               wr_data;
+  logic [       1:0][HARQ_ROW_W-1:0]                  comb_row;
+  logic [       1:0]                                  comb_valid;
+  logic [WR_LAT-1:0][           1:0]                  hist_valid_q;
+  logic [WR_LAT-1:0][           1:0][HARQ_ROW_AW-1:0] hist_row_q;
+  logic [WR_LAT-1:0][           1:0][ HARQ_ROW_W-1:0] hist_data_q;
+  logic [       1:0][HARQ_ROW_W-1:0]                  wr_data;
 
   // Lanes outside a GF(4) write come from the newest earlier write of the row
   always_comb begin
@@ -183,19 +183,19 @@ module erw_harq
   // Process macros
   // ===========================================================================
 
-  logic                                                 ld_read;
-  logic [HARQ_MACRO_AW-1:0]                             ld_group_q;
-  logic [PROC_W-1:0]                                    ld_proc_q;
-  logic [NUM_PROC-1:0][HARQ_MACROS-1:0][HARQ_ROW_W-1:0] rdata;
+  logic                                                      ld_read;
+  logic [HARQ_MACRO_AW-1:0]                                  ld_group_q;
+  logic [       PROC_W-1:0]                                  ld_proc_q;
+  logic [     NUM_PROC-1:0][HARQ_MACROS-1:0][HARQ_ROW_W-1:0] rdata;
 
   for (genvar p = 0; p < NUM_PROC; p++) begin : g_proc
     for (genvar m = 0; m < HARQ_MACROS; m++) begin : g_macro
-      logic [1:0]               wr_hit;
-      logic [1:0]               rd_hit;
+      logic [              1:0] wr_hit;
+      logic [              1:0] rd_hit;
       logic                     ld_hit;
       logic                     en;
       logic [HARQ_MACRO_AW-1:0] addr;
-      logic [HARQ_ROW_W-1:0]    wdata;
+      logic [   HARQ_ROW_W-1:0] wdata;
 
       for (genvar k = 0; k < 2; k++) begin : g_port
         assign wr_hit[k] = comb_valid[k] && wr_op[k].proc == PROC_W'(p) &&
@@ -223,15 +223,15 @@ module erw_harq
       end
 
       erw_ram_sp #(
-        .DEPTH (HARQ_ROWS / HARQ_MACROS),
-        .WIDTH (HARQ_ROW_W)
+        .DEPTH(HARQ_ROWS / HARQ_MACROS),
+        .WIDTH(HARQ_ROW_W)
       ) u_ram (
-        .clk_i   (clk_i),
-        .en_i    (en),
-        .we_i    (|wr_hit),
-        .addr_i  (addr),
-        .wdata_i (wdata),
-        .rdata_o (rdata[p][m])
+        .clk_i  (clk_i),
+        .en_i   (en),
+        .we_i   (|wr_hit),
+        .addr_i (addr),
+        .wdata_i(wdata),
+        .rdata_o(rdata[p][m])
       );
 
       `ERW_ASSERT(a_one_access, $onehot0({wr_hit, rd_hit, ld_hit}))
@@ -243,10 +243,10 @@ module erw_harq
   // ===========================================================================
 
   for (genvar k = 0; k < 2; k++) begin : g_comb
-    logic [HARQ_ROW_W-1:0] stored;
-    logic [HARQ_ROW_W-1:0] recv_merged;
-    logic [LANES-1:0]      add_merged;
-    wr_op_t                op;
+    logic   [HARQ_ROW_W-1:0] stored;
+    logic   [HARQ_ROW_W-1:0] recv_merged;
+    logic   [     LANES-1:0] add_merged;
+    wr_op_t                  op;
 
     assign op     = op_q[k][1];
     assign stored = rdata[op.proc][op.row[MSEL_W-1:0]];
@@ -266,15 +266,15 @@ module erw_harq
     end
 
     erw_harq_comb u_comb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .valid_i  (op.valid),
-      .q32_i    (op.q32),
-      .add_i    (add_merged),
-      .stored_i (stored),
-      .recv_i   (recv_merged),
-      .valid_o  (comb_valid[k]),
-      .row_o    (comb_row[k])
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .valid_i (op.valid),
+      .q32_i   (op.q32),
+      .add_i   (add_merged),
+      .stored_i(stored),
+      .recv_i  (recv_merged),
+      .valid_o (comb_valid[k]),
+      .row_o   (comb_row[k])
     );
 
     assign c_valid_o[k]   = comb_valid[k];
@@ -287,15 +287,15 @@ module erw_harq
   // Context load
   // ===========================================================================
 
-  logic                     ld_busy_q;
-  logic [HARQ_ROW_AW:0]     ld_rows_q;
-  logic [HARQ_ROW_AW:0]     ld_next;
-  logic                     ld_last;
-  logic                     hl_valid_q;
-  logic                     hl_last_q;
-  logic [HARQ_ROW_AW-1:0]   hl_row_q;
-  logic [HARQ_MACROS-1:0]   hl_row_en_q;
-  logic [PROC_W-1:0]        hl_proc_q;
+  logic                   ld_busy_q;
+  logic [  HARQ_ROW_AW:0] ld_rows_q;
+  logic [  HARQ_ROW_AW:0] ld_next;
+  logic                   ld_last;
+  logic                   hl_valid_q;
+  logic                   hl_last_q;
+  logic [HARQ_ROW_AW-1:0] hl_row_q;
+  logic [HARQ_MACROS-1:0] hl_row_en_q;
+  logic [     PROC_W-1:0] hl_proc_q;
 
   assign ld_read = ld_busy_q;
   assign ld_next = (HARQ_ROW_AW + 1)'({ld_group_q, MSEL_W'(0)}) + (HARQ_ROW_AW + 1)'(HARQ_MACROS);
@@ -381,8 +381,8 @@ module erw_harq
     `ERW_ASSERT(a_write_lanes, accept[k] && w_q32_i |-> w_lane_en_i[k][LANES-1:1] == '0)
     `ERW_ASSERT(a_load_other_proc, ld_read && accept[k] |-> w_proc_i != ld_proc_q)
     `ERW_ASSERT(a_comb_in_order, comb_valid[k] == wr_op[k].valid)
-    `ERW_ASSERT_HANDSHAKE(a_w_hold, w_valid_i[k], w_ready_o[k],
-                          {w_proc_i, w_q32_i, w_row_i[k], w_lane_en_i[k], w_add_i[k], w_data_i[k]})
+    `ERW_ASSERT_HANDSHAKE(a_w_hold, w_valid_i[k], w_ready_o[k], {
+                          w_proc_i, w_q32_i, w_row_i[k], w_lane_en_i[k], w_add_i[k], w_data_i[k]})
   end
 
   `ERW_ASSERT(a_start_idle, ld_start_i |-> !ld_busy_q)

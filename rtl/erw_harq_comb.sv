@@ -7,32 +7,32 @@
 module erw_harq_comb
   import erw_pkg::*;
 (
-  input  logic                   clk_i,
-  input  logic                   rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  logic                   valid_i,
-  input  logic                   q32_i,
-  input  logic [LANES-1:0]       add_i,
-  input  logic [HARQ_ROW_W-1:0]  stored_i,
-  input  logic [HARQ_ROW_W-1:0]  recv_i,
+  input logic                  valid_i,
+  input logic                  q32_i,
+  input logic [     LANES-1:0] add_i,
+  input logic [HARQ_ROW_W-1:0] stored_i,
+  input logic [HARQ_ROW_W-1:0] recv_i,
 
-  output logic                   valid_o,
-  output logic [HARQ_ROW_W-1:0]  row_o
+  output logic                  valid_o,
+  output logic [HARQ_ROW_W-1:0] row_o
 );
 
   localparam int SUM_W = COST_W + 1;
 
-  typedef logic [Q32-1:0][SUM_W-1:0]  sum32_t;
+  typedef logic [Q32-1:0][SUM_W-1:0] sum32_t;
   typedef logic [Q32-1:0][COST_W-1:0] cost32_t;
 
   // A row is eight GF(4) symbols or one GF(32) symbol. Both are kept as
   // cost vectors of 32 entries here, GF(4) lane l in entries 4l to 4l+3.
 
   function automatic cost32_t to_cost(input logic [HARQ_ROW_W-1:0] row, input logic q32);
-    cost32_t cost;
-    logic [GF4_W-1:0]  z4;
-    logic [GF4_W-1:0]  index;
-    logic [GF32_W-1:0] z32;
+    cost32_t              cost;
+    logic    [ GF4_W-1:0] z4;
+    logic    [ GF4_W-1:0] index;
+    logic    [GF32_W-1:0] z32;
     cost = '0;
     if (q32) begin
       z32 = row[GF32_W-1:0];
@@ -43,7 +43,7 @@ module erw_harq_comb
       for (int l = 0; l < LANES; l++) begin
         z4 = row[l*SYM4_W+:GF4_W];
         for (int a = 1; a < Q4; a++) begin
-          index = z4 ^ GF4_W'(a);
+          index                 = z4 ^ GF4_W'(a);
           cost[4*l+int'(index)] = row[l*SYM4_W+a*COST_W+:COST_W];
         end
       end
@@ -55,13 +55,13 @@ module erw_harq_comb
   // Stage 1: cost form and sum
   // ===========================================================================
 
-  logic                  s1_valid_q;
-  logic                  s1_q32_q;
-  logic [LANES-1:0]      s1_add_q;
-  sum32_t                s1_sum_q;
-  logic [HARQ_ROW_W-1:0] s1_recv_q;
-  cost32_t               stored_cost;
-  cost32_t               recv_cost;
+  logic                     s1_valid_q;
+  logic                     s1_q32_q;
+  logic    [     LANES-1:0] s1_add_q;
+  sum32_t                   s1_sum_q;
+  logic    [HARQ_ROW_W-1:0] s1_recv_q;
+  cost32_t                  stored_cost;
+  cost32_t                  recv_cost;
 
   assign stored_cost = to_cost(stored_i, q32_i);
   assign recv_cost   = to_cost(recv_i, q32_i);
@@ -89,15 +89,15 @@ module erw_harq_comb
   // Stage 2: minimum of each vector
   // ===========================================================================
 
-  logic                        s2_valid_q;
-  logic                        s2_q32_q;
-  logic [LANES-1:0]            s2_add_q;
-  sum32_t                      s2_sum_q;
-  logic [HARQ_ROW_W-1:0]       s2_recv_q;
-  logic [LANES-1:0][SUM_W-1:0] s2_min4_q;
-  logic [SUM_W-1:0]            s2_min32_q;
-  logic [LANES-1:0][SUM_W-1:0] min4;
-  logic [SUM_W-1:0]            min32;
+  logic                               s2_valid_q;
+  logic                               s2_q32_q;
+  logic   [     LANES-1:0]            s2_add_q;
+  sum32_t                             s2_sum_q;
+  logic   [HARQ_ROW_W-1:0]            s2_recv_q;
+  logic   [     LANES-1:0][SUM_W-1:0] s2_min4_q;
+  logic   [     SUM_W-1:0]            s2_min32_q;
+  logic   [     LANES-1:0][SUM_W-1:0] min4;
+  logic   [     SUM_W-1:0]            min32;
 
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
@@ -136,16 +136,16 @@ module erw_harq_comb
   // Stage 3: normalize, saturate, hard decision
   // ===========================================================================
 
-  logic                  s3_valid_q;
-  logic                  s3_q32_q;
-  logic [LANES-1:0]      s3_add_q;
-  cost32_t               s3_cost_q;
-  logic [LANES-1:0][GF4_W-1:0] s3_z4_q;
-  logic [GF32_W-1:0]     s3_z32_q;
-  logic [HARQ_ROW_W-1:0] s3_recv_q;
-  cost32_t               norm;
-  logic [LANES-1:0][GF4_W-1:0] z4;
-  logic [GF32_W-1:0]     z32;
+  logic                                s3_valid_q;
+  logic                                s3_q32_q;
+  logic    [     LANES-1:0]            s3_add_q;
+  cost32_t                             s3_cost_q;
+  logic    [     LANES-1:0][GF4_W-1:0] s3_z4_q;
+  logic    [    GF32_W-1:0]            s3_z32_q;
+  logic    [HARQ_ROW_W-1:0]            s3_recv_q;
+  cost32_t                             norm;
+  logic    [     LANES-1:0][GF4_W-1:0] z4;
+  logic    [    GF32_W-1:0]            z32;
 
   always_comb begin
     for (int a = 0; a < Q32; a++) begin
@@ -195,7 +195,7 @@ module erw_harq_comb
   logic                  s4_valid_q;
   logic [HARQ_ROW_W-1:0] s4_row_q;
   logic [HARQ_ROW_W-1:0] packed_row;
-  logic [GF4_W-1:0]      perm_index;
+  logic [     GF4_W-1:0] perm_index;
 
   always_comb begin
     packed_row = '0;
@@ -211,7 +211,7 @@ module erw_harq_comb
         if (s3_add_q[l]) begin
           packed_row[l*SYM4_W+:GF4_W] = s3_z4_q[l];
           for (int e = 1; e < Q4; e++) begin
-            perm_index = s3_z4_q[l] ^ GF4_W'(e);
+            perm_index                            = s3_z4_q[l] ^ GF4_W'(e);
             packed_row[l*SYM4_W+e*COST_W+:COST_W] = s3_cost_q[4*l+int'(perm_index)];
           end
         end else begin
@@ -244,9 +244,10 @@ module erw_harq_comb
 
   // Only a lane that adds has a defined sum, because the stored row of a lane
   // written afresh can be any value the process memory held
-  `ERW_ASSERT(a_comb_min_zero, s3_valid_q && s3_add_q[0] |-> s3_q32_q ? s3_cost_q[s3_z32_q] == '0 :
-                                                                      s3_cost_q[s3_z4_q[0]] == '0)
-  `ERW_ASSERT(a_comb_no_wrap, s2_valid_q && s2_add_q[0] |->
-                              s2_sum_q[0] >= (s2_q32_q ? s2_min32_q : s2_min4_q[0]))
+  `ERW_ASSERT(
+    a_comb_min_zero,
+    s3_valid_q && s3_add_q[0] |-> s3_q32_q ? s3_cost_q[s3_z32_q] == '0 : s3_cost_q[s3_z4_q[0]] == '0)
+  `ERW_ASSERT(a_comb_no_wrap,
+              s2_valid_q && s2_add_q[0] |-> s2_sum_q[0] >= (s2_q32_q ? s2_min32_q : s2_min4_q[0]))
 
 endmodule

@@ -7,88 +7,88 @@
 module erw_jobq
   import erw_pkg::*;
 (
-  input  logic                          clk_i,
-  input  logic                          rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  output logic                          m_axi_awvalid_o,
-  input  logic                          m_axi_awready_i,
-  output logic [AXI_ID_W-1:0]           m_axi_awid_o,
-  output logic [AXI_ADDR_W-1:0]         m_axi_awaddr_o,
-  output logic [7:0]                    m_axi_awlen_o,
-  output logic [2:0]                    m_axi_awsize_o,
-  output logic [1:0]                    m_axi_awburst_o,
-  output logic [3:0]                    m_axi_awcache_o,
-  output logic [2:0]                    m_axi_awprot_o,
-  output logic                          m_axi_wvalid_o,
-  input  logic                          m_axi_wready_i,
-  output logic [AXI_DATA_W-1:0]         m_axi_wdata_o,
-  output logic [AXI_STRB_W-1:0]         m_axi_wstrb_o,
-  output logic                          m_axi_wlast_o,
-  input  logic                          m_axi_bvalid_i,
-  output logic                          m_axi_bready_o,
-  input  logic [AXI_ID_W-1:0]           m_axi_bid_i,
-  input  logic [1:0]                    m_axi_bresp_i,
-  output logic                          m_axi_arvalid_o,
-  input  logic                          m_axi_arready_i,
-  output logic [AXI_ID_W-1:0]           m_axi_arid_o,
-  output logic [AXI_ADDR_W-1:0]         m_axi_araddr_o,
-  output logic [7:0]                    m_axi_arlen_o,
-  output logic [2:0]                    m_axi_arsize_o,
-  output logic [1:0]                    m_axi_arburst_o,
-  output logic [3:0]                    m_axi_arcache_o,
-  output logic [2:0]                    m_axi_arprot_o,
-  input  logic                          m_axi_rvalid_i,
-  output logic                          m_axi_rready_o,
-  input  logic [AXI_ID_W-1:0]           m_axi_rid_i,
-  input  logic [AXI_DATA_W-1:0]         m_axi_rdata_i,
-  input  logic [1:0]                    m_axi_rresp_i,
-  input  logic                          m_axi_rlast_i,
+  output logic                  m_axi_awvalid_o,
+  input  logic                  m_axi_awready_i,
+  output logic [  AXI_ID_W-1:0] m_axi_awid_o,
+  output logic [AXI_ADDR_W-1:0] m_axi_awaddr_o,
+  output logic [           7:0] m_axi_awlen_o,
+  output logic [           2:0] m_axi_awsize_o,
+  output logic [           1:0] m_axi_awburst_o,
+  output logic [           3:0] m_axi_awcache_o,
+  output logic [           2:0] m_axi_awprot_o,
+  output logic                  m_axi_wvalid_o,
+  input  logic                  m_axi_wready_i,
+  output logic [AXI_DATA_W-1:0] m_axi_wdata_o,
+  output logic [AXI_STRB_W-1:0] m_axi_wstrb_o,
+  output logic                  m_axi_wlast_o,
+  input  logic                  m_axi_bvalid_i,
+  output logic                  m_axi_bready_o,
+  input  logic [  AXI_ID_W-1:0] m_axi_bid_i,
+  input  logic [           1:0] m_axi_bresp_i,
+  output logic                  m_axi_arvalid_o,
+  input  logic                  m_axi_arready_i,
+  output logic [  AXI_ID_W-1:0] m_axi_arid_o,
+  output logic [AXI_ADDR_W-1:0] m_axi_araddr_o,
+  output logic [           7:0] m_axi_arlen_o,
+  output logic [           2:0] m_axi_arsize_o,
+  output logic [           1:0] m_axi_arburst_o,
+  output logic [           3:0] m_axi_arcache_o,
+  output logic [           2:0] m_axi_arprot_o,
+  input  logic                  m_axi_rvalid_i,
+  output logic                  m_axi_rready_o,
+  input  logic [  AXI_ID_W-1:0] m_axi_rid_i,
+  input  logic [AXI_DATA_W-1:0] m_axi_rdata_i,
+  input  logic [           1:0] m_axi_rresp_i,
+  input  logic                  m_axi_rlast_i,
 
-  input  csr_cfg_t                      cfg_i,
-  output jobq_stat_t                    stat_o,
-  output jobq_evt_t                     evt_o,
+  input  csr_cfg_t   cfg_i,
+  output jobq_stat_t stat_o,
+  output jobq_evt_t  evt_o,
 
-  input  logic [NUM_CODES-1:0]          code_valid_i,
-  input  code_hdr_t [NUM_CODES-1:0]     code_hdr_i,
-  input  logic [NUM_CODES-1:0]          code_enc_ok_i,
-  output logic [NUM_CODES-1:0]          code_lock_o,
+  input  logic      [NUM_CODES-1:0] code_valid_i,
+  input  code_hdr_t [NUM_CODES-1:0] code_hdr_i,
+  input  logic      [NUM_CODES-1:0] code_enc_ok_i,
+  output logic      [NUM_CODES-1:0] code_lock_o,
 
-  input  logic                          frm_head_valid_i,
-  input  logic [SLOT_W-1:0]             frm_slot_i,
-  input  logic [SEQ_W-1:0]              frm_seq_i,
-  output logic                          frm_act_valid_o,
-  output frm_act_t                      frm_act_o,
-  input  logic                          frm_last_i,
-  input  logic                          frm_done_valid_i,
-  input  frm_done_t                     frm_done_i,
+  input  logic                   frm_head_valid_i,
+  input  logic      [SLOT_W-1:0] frm_slot_i,
+  input  logic      [ SEQ_W-1:0] frm_seq_i,
+  output logic                   frm_act_valid_o,
+  output frm_act_t               frm_act_o,
+  input  logic                   frm_last_i,
+  input  logic                   frm_done_valid_i,
+  input  frm_done_t              frm_done_i,
 
-  output logic                          dec_cmd_valid_o,
-  input  logic                          dec_cmd_ready_i,
-  output dec_cmd_t                      dec_cmd_o,
-  input  logic                          dec_done_valid_i,
-  input  dec_done_t                     dec_done_i,
+  output logic      dec_cmd_valid_o,
+  input  logic      dec_cmd_ready_i,
+  output dec_cmd_t  dec_cmd_o,
+  input  logic      dec_done_valid_i,
+  input  dec_done_t dec_done_i,
 
-  output logic                          out_cmd_valid_o,
-  input  logic                          out_cmd_ready_i,
-  output out_cmd_t                      out_cmd_o,
-  input  logic                          out_done_valid_i,
-  input  out_done_t                     out_done_i,
+  output logic      out_cmd_valid_o,
+  input  logic      out_cmd_ready_i,
+  output out_cmd_t  out_cmd_o,
+  input  logic      out_done_valid_i,
+  input  out_done_t out_done_i,
 
-  input  logic [NUM_PROC-1:0]           harq_valid_i,
-  input  logic [NUM_PROC-1:0]           harq_q32_i,
-  input  logic [NUM_PROC-1:0][POS_W-1:0] harq_n_i,
-  output logic                          hl_start_o,
-  output logic [PROC_W-1:0]             hl_proc_o,
-  output logic [HARQ_ROW_AW:0]          hl_rows_o,
-  output logic                          hl_ctx_o,
-  output logic                          hl_q32_o,
-  input  logic                          hl_done_i,
-  output logic                          harq_end_o,
-  output logic [PROC_W-1:0]             harq_end_proc_o,
-  output logic                          harq_end_ok_o,
-  output logic                          harq_end_q32_o,
-  output logic [POS_W-1:0]              harq_end_n_o,
-  input  logic                          enc_ready_i
+  input  logic [ NUM_PROC-1:0]            harq_valid_i,
+  input  logic [ NUM_PROC-1:0]            harq_q32_i,
+  input  logic [ NUM_PROC-1:0][POS_W-1:0] harq_n_i,
+  output logic                            hl_start_o,
+  output logic [   PROC_W-1:0]            hl_proc_o,
+  output logic [HARQ_ROW_AW:0]            hl_rows_o,
+  output logic                            hl_ctx_o,
+  output logic                            hl_q32_o,
+  input  logic                            hl_done_i,
+  output logic                            harq_end_o,
+  output logic [   PROC_W-1:0]            harq_end_proc_o,
+  output logic                            harq_end_ok_o,
+  output logic                            harq_end_q32_o,
+  output logic [    POS_W-1:0]            harq_end_n_o,
+  input  logic                            enc_ready_i
 );
 
   localparam logic [1:0] RespOkay = 2'b00;
@@ -120,148 +120,148 @@ module erw_jobq
   // Units
   // ===========================================================================
 
-  logic                                 halted_q;
-  logic [NUM_RINGS-1:0][RING_PTR_W-1:0] desc_head;
-  logic                                 rd_err;
-  logic [1:0]                           rd_err_ring;
-  logic [1:0]                           rd_err_resp;
-  logic [NUM_CODES-1:0]                 entry_lock;
-  logic [NUM_CODES-1:0]                 table_lock;
-  logic [NUM_SLOTS-1:0]                 slot_free;
-  logic                                 new_valid;
-  desc_t                                new_desc;
-  class_e                               new_class;
-  code_hdr_t                            new_hdr;
-  logic                                 chk_valid;
-  logic [SLOT_W-1:0]                    chk_slot;
-  logic                                 chk_bad;
-  logic                                 idle;
-  logic [NUM_CTX-1:0]                   ctx_busy;
-  logic                                 drop;
-  logic                                 push_valid;
-  cpl_t                                 push;
-  logic                                 push_ready;
-  logic                                 free_valid;
-  logic [SLOT_W-1:0]                    free_slot;
-  logic [RING_PTR_W-1:0]                cpl_tail;
-  logic                                 wr_err;
-  logic [1:0]                           wr_err_resp;
-  logic                                 written;
-  cpl_t                                 written_rec;
+  logic                                       halted_q;
+  logic      [ NUM_RINGS-1:0][RING_PTR_W-1:0] desc_head;
+  logic                                       rd_err;
+  logic      [           1:0]                 rd_err_ring;
+  logic      [           1:0]                 rd_err_resp;
+  logic      [ NUM_CODES-1:0]                 entry_lock;
+  logic      [ NUM_CODES-1:0]                 table_lock;
+  logic      [ NUM_SLOTS-1:0]                 slot_free;
+  logic                                       new_valid;
+  desc_t                                      new_desc;
+  class_e                                     new_class;
+  code_hdr_t                                  new_hdr;
+  logic                                       chk_valid;
+  logic      [    SLOT_W-1:0]                 chk_slot;
+  logic                                       chk_bad;
+  logic                                       idle;
+  logic      [   NUM_CTX-1:0]                 ctx_busy;
+  logic                                       drop;
+  logic                                       push_valid;
+  cpl_t                                       push;
+  logic                                       push_ready;
+  logic                                       free_valid;
+  logic      [    SLOT_W-1:0]                 free_slot;
+  logic      [RING_PTR_W-1:0]                 cpl_tail;
+  logic                                       wr_err;
+  logic      [           1:0]                 wr_err_resp;
+  logic                                       written;
+  cpl_t                                       written_rec;
 
   erw_jobq_fetch u_fetch (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .ar_valid_o    (m_axi_arvalid_o),
-    .ar_ready_i    (m_axi_arready_i),
-    .ar_addr_o     (m_axi_araddr_o),
-    .r_valid_i     (m_axi_rvalid_i),
-    .r_ready_o     (m_axi_rready_o),
-    .r_data_i      (m_axi_rdata_i),
-    .r_resp_i      (m_axi_rresp_i),
-    .cfg_i         (cfg_i),
-    .halted_i      (halted_q),
-    .head_o        (desc_head),
-    .rd_err_o      (rd_err),
-    .rd_err_ring_o (rd_err_ring),
-    .rd_err_resp_o (rd_err_resp),
-    .code_valid_i  (code_valid_i),
-    .code_hdr_i    (code_hdr_i),
-    .code_enc_ok_i (code_enc_ok_i),
-    .code_lock_o   (entry_lock),
-    .slot_free_i   (slot_free),
-    .new_valid_o   (new_valid),
-    .new_desc_o    (new_desc),
-    .new_class_o   (new_class),
-    .new_hdr_o     (new_hdr),
-    .chk_valid_o   (chk_valid),
-    .chk_slot_o    (chk_slot),
-    .chk_bad_o     (chk_bad)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .ar_valid_o   (m_axi_arvalid_o),
+    .ar_ready_i   (m_axi_arready_i),
+    .ar_addr_o    (m_axi_araddr_o),
+    .r_valid_i    (m_axi_rvalid_i),
+    .r_ready_o    (m_axi_rready_o),
+    .r_data_i     (m_axi_rdata_i),
+    .r_resp_i     (m_axi_rresp_i),
+    .cfg_i        (cfg_i),
+    .halted_i     (halted_q),
+    .head_o       (desc_head),
+    .rd_err_o     (rd_err),
+    .rd_err_ring_o(rd_err_ring),
+    .rd_err_resp_o(rd_err_resp),
+    .code_valid_i (code_valid_i),
+    .code_hdr_i   (code_hdr_i),
+    .code_enc_ok_i(code_enc_ok_i),
+    .code_lock_o  (entry_lock),
+    .slot_free_i  (slot_free),
+    .new_valid_o  (new_valid),
+    .new_desc_o   (new_desc),
+    .new_class_o  (new_class),
+    .new_hdr_o    (new_hdr),
+    .chk_valid_o  (chk_valid),
+    .chk_slot_o   (chk_slot),
+    .chk_bad_o    (chk_bad)
   );
 
   logic [NUM_PROC-1:0] harq_ready;
 
   erw_jobq_table u_table (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .cfg_i            (cfg_i),
-    .new_valid_i      (new_valid),
-    .new_desc_i       (new_desc),
-    .new_class_i      (new_class),
-    .new_hdr_i        (new_hdr),
-    .chk_valid_i      (chk_valid),
-    .chk_slot_i       (chk_slot),
-    .chk_bad_i        (chk_bad),
-    .slot_free_o      (slot_free),
-    .code_lock_o      (table_lock),
-    .idle_o           (idle),
-    .ctx_busy_o       (ctx_busy),
-    .drop_o           (drop),
-    .frm_head_valid_i (frm_head_valid_i),
-    .frm_slot_i       (frm_slot_i),
-    .frm_seq_i        (frm_seq_i),
-    .frm_act_valid_o  (frm_act_valid_o),
-    .frm_act_o        (frm_act_o),
-    .frm_last_i       (frm_last_i),
-    .frm_done_valid_i (frm_done_valid_i),
-    .frm_done_i       (frm_done_i),
-    .dec_cmd_valid_o  (dec_cmd_valid_o),
-    .dec_cmd_ready_i  (dec_cmd_ready_i),
-    .dec_cmd_o        (dec_cmd_o),
-    .dec_done_valid_i (dec_done_valid_i),
-    .dec_done_i       (dec_done_i),
-    .out_cmd_valid_o  (out_cmd_valid_o),
-    .out_cmd_ready_i  (out_cmd_ready_i),
-    .out_cmd_o        (out_cmd_o),
-    .out_done_valid_i (out_done_valid_i),
-    .out_done_i       (out_done_i),
-    .enc_ready_i      (enc_ready_i),
-    .push_valid_o     (push_valid),
-    .push_o           (push),
-    .push_ready_i     (push_ready),
-    .free_valid_i     (free_valid),
-    .free_slot_i      (free_slot),
-    .harq_valid_i     (harq_valid_i),
-    .harq_q32_i       (harq_q32_i),
-    .harq_n_i         (harq_n_i),
-    .harq_ready_o     (harq_ready),
-    .hl_start_o       (hl_start_o),
-    .hl_proc_o        (hl_proc_o),
-    .hl_rows_o        (hl_rows_o),
-    .hl_ctx_o         (hl_ctx_o),
-    .hl_q32_o         (hl_q32_o),
-    .hl_done_i        (hl_done_i),
-    .harq_end_o       (harq_end_o),
-    .harq_end_proc_o  (harq_end_proc_o),
-    .harq_end_ok_o    (harq_end_ok_o),
-    .harq_end_q32_o   (harq_end_q32_o),
-    .harq_end_n_o     (harq_end_n_o)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .cfg_i           (cfg_i),
+    .new_valid_i     (new_valid),
+    .new_desc_i      (new_desc),
+    .new_class_i     (new_class),
+    .new_hdr_i       (new_hdr),
+    .chk_valid_i     (chk_valid),
+    .chk_slot_i      (chk_slot),
+    .chk_bad_i       (chk_bad),
+    .slot_free_o     (slot_free),
+    .code_lock_o     (table_lock),
+    .idle_o          (idle),
+    .ctx_busy_o      (ctx_busy),
+    .drop_o          (drop),
+    .frm_head_valid_i(frm_head_valid_i),
+    .frm_slot_i      (frm_slot_i),
+    .frm_seq_i       (frm_seq_i),
+    .frm_act_valid_o (frm_act_valid_o),
+    .frm_act_o       (frm_act_o),
+    .frm_last_i      (frm_last_i),
+    .frm_done_valid_i(frm_done_valid_i),
+    .frm_done_i      (frm_done_i),
+    .dec_cmd_valid_o (dec_cmd_valid_o),
+    .dec_cmd_ready_i (dec_cmd_ready_i),
+    .dec_cmd_o       (dec_cmd_o),
+    .dec_done_valid_i(dec_done_valid_i),
+    .dec_done_i      (dec_done_i),
+    .out_cmd_valid_o (out_cmd_valid_o),
+    .out_cmd_ready_i (out_cmd_ready_i),
+    .out_cmd_o       (out_cmd_o),
+    .out_done_valid_i(out_done_valid_i),
+    .out_done_i      (out_done_i),
+    .enc_ready_i     (enc_ready_i),
+    .push_valid_o    (push_valid),
+    .push_o          (push),
+    .push_ready_i    (push_ready),
+    .free_valid_i    (free_valid),
+    .free_slot_i     (free_slot),
+    .harq_valid_i    (harq_valid_i),
+    .harq_q32_i      (harq_q32_i),
+    .harq_n_i        (harq_n_i),
+    .harq_ready_o    (harq_ready),
+    .hl_start_o      (hl_start_o),
+    .hl_proc_o       (hl_proc_o),
+    .hl_rows_o       (hl_rows_o),
+    .hl_ctx_o        (hl_ctx_o),
+    .hl_q32_o        (hl_q32_o),
+    .hl_done_i       (hl_done_i),
+    .harq_end_o      (harq_end_o),
+    .harq_end_proc_o (harq_end_proc_o),
+    .harq_end_ok_o   (harq_end_ok_o),
+    .harq_end_q32_o  (harq_end_q32_o),
+    .harq_end_n_o    (harq_end_n_o)
   );
 
   erw_jobq_cpl u_cpl (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .push_valid_i  (push_valid),
-    .push_i        (push),
-    .push_ready_o  (push_ready),
-    .aw_valid_o    (m_axi_awvalid_o),
-    .aw_ready_i    (m_axi_awready_i),
-    .aw_addr_o     (m_axi_awaddr_o),
-    .w_valid_o     (m_axi_wvalid_o),
-    .w_ready_i     (m_axi_wready_i),
-    .w_data_o      (m_axi_wdata_o),
-    .b_valid_i     (m_axi_bvalid_i),
-    .b_ready_o     (m_axi_bready_o),
-    .b_resp_i      (m_axi_bresp_i),
-    .cfg_i         (cfg_i),
-    .halted_i      (halted_q),
-    .tail_o        (cpl_tail),
-    .wr_err_o      (wr_err),
-    .wr_err_resp_o (wr_err_resp),
-    .free_valid_o  (free_valid),
-    .free_slot_o   (free_slot),
-    .written_o     (written),
-    .written_rec_o (written_rec)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .push_valid_i (push_valid),
+    .push_i       (push),
+    .push_ready_o (push_ready),
+    .aw_valid_o   (m_axi_awvalid_o),
+    .aw_ready_i   (m_axi_awready_i),
+    .aw_addr_o    (m_axi_awaddr_o),
+    .w_valid_o    (m_axi_wvalid_o),
+    .w_ready_i    (m_axi_wready_i),
+    .w_data_o     (m_axi_wdata_o),
+    .b_valid_i    (m_axi_bvalid_i),
+    .b_ready_o    (m_axi_bready_o),
+    .b_resp_i     (m_axi_bresp_i),
+    .cfg_i        (cfg_i),
+    .halted_i     (halted_q),
+    .tail_o       (cpl_tail),
+    .wr_err_o     (wr_err),
+    .wr_err_resp_o(wr_err_resp),
+    .free_valid_o (free_valid),
+    .free_slot_o  (free_slot),
+    .written_o    (written),
+    .written_rec_o(written_rec)
   );
 
   assign code_lock_o = entry_lock | table_lock;
@@ -295,10 +295,10 @@ module erw_jobq
   // Status and events
   // ===========================================================================
 
-  logic [15:0] err_info_q;
-  jobq_evt_t   evt_q;
-  logic        rec_error;
-  logic        rec_decoded;
+  logic      [15:0] err_info_q;
+  jobq_evt_t        evt_q;
+  logic             rec_error;
+  logic             rec_decoded;
 
   assign rec_error   = written_rec.status >= ST_DESC_INVALID;
   assign rec_decoded = written_rec.status inside {ST_OK, ST_DECODE_FAIL};
@@ -333,9 +333,9 @@ module erw_jobq
 
   // Tail, idle and error info are delayed to change at the edge where the
   // counters and IRQ_STATUS change, two edges after the write response.
-  logic [1:0][RING_PTR_W-1:0] cpl_tail_q;
-  logic [1:0]                 idle_q;
-  logic [15:0]                err_info_late_q;
+  logic [ 1:0][RING_PTR_W-1:0] cpl_tail_q;
+  logic [ 1:0]                 idle_q;
+  logic [15:0]                 err_info_late_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -9,33 +9,33 @@ module erw_jobq_cpl
 #(
   parameter int DEPTH = 4
 ) (
-  input  logic                    clk_i,
-  input  logic                    rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  logic                    push_valid_i,
-  input  cpl_t                    push_i,
-  output logic                    push_ready_o,
+  input  logic push_valid_i,
+  input  cpl_t push_i,
+  output logic push_ready_o,
 
-  output logic                    aw_valid_o,
-  input  logic                    aw_ready_i,
-  output logic [AXI_ADDR_W-1:0]   aw_addr_o,
-  output logic                    w_valid_o,
-  input  logic                    w_ready_i,
-  output logic [AXI_DATA_W-1:0]   w_data_o,
-  input  logic                    b_valid_i,
-  output logic                    b_ready_o,
-  input  logic [1:0]              b_resp_i,
+  output logic                  aw_valid_o,
+  input  logic                  aw_ready_i,
+  output logic [AXI_ADDR_W-1:0] aw_addr_o,
+  output logic                  w_valid_o,
+  input  logic                  w_ready_i,
+  output logic [AXI_DATA_W-1:0] w_data_o,
+  input  logic                  b_valid_i,
+  output logic                  b_ready_o,
+  input  logic [           1:0] b_resp_i,
 
-  input  csr_cfg_t                cfg_i,
-  input  logic                    halted_i,
-  output logic [RING_PTR_W-1:0]   tail_o,
-  output logic                    wr_err_o,
-  output logic [1:0]              wr_err_resp_o,
+  input  csr_cfg_t                  cfg_i,
+  input  logic                      halted_i,
+  output logic     [RING_PTR_W-1:0] tail_o,
+  output logic                      wr_err_o,
+  output logic     [           1:0] wr_err_resp_o,
 
-  output logic                    free_valid_o,
-  output logic [SLOT_W-1:0]       free_slot_o,
-  output logic                    written_o,
-  output cpl_t                    written_rec_o
+  output logic              free_valid_o,
+  output logic [SLOT_W-1:0] free_slot_o,
+  output logic              written_o,
+  output cpl_t              written_rec_o
 );
 
   localparam int PtrW = $clog2(DEPTH);
@@ -53,9 +53,9 @@ module erw_jobq_cpl
   // Completion queue
   // ===========================================================================
 
-  cpl_t [DEPTH-1:0]  fifo_q;
-  logic [PtrW-1:0]   fifo_wr_q;
-  logic [PtrW-1:0]   fifo_rd_q;
+  cpl_t [ DEPTH-1:0] fifo_q;
+  logic [  PtrW-1:0] fifo_wr_q;
+  logic [  PtrW-1:0] fifo_rd_q;
   logic [CountW-1:0] fifo_count_q;
   logic              fifo_full;
   logic              fifo_empty;
@@ -89,30 +89,30 @@ module erw_jobq_cpl
   // Ring writer
   // ===========================================================================
 
-  wr_state_e             wr_state_q;
-  logic                  aw_valid_q;
-  logic                  w_valid_q;
-  logic [AXI_ADDR_W-1:0] aw_addr_q;
-  cpl_t                  rec_q;
-  logic [RING_PTR_W-1:0] tail_q;
-  logic [RING_PTR_W-1:0] tail_next;
-  logic                  ring_full;
-  logic                  wr_reset_q;
-  logic                  wr_start;
-  logic                  discard;
-  logic                  b_fire;
-  logic                  b_okay;
+  wr_state_e                  wr_state_q;
+  logic                       aw_valid_q;
+  logic                       w_valid_q;
+  logic      [AXI_ADDR_W-1:0] aw_addr_q;
+  cpl_t                       rec_q;
+  logic      [RING_PTR_W-1:0] tail_q;
+  logic      [RING_PTR_W-1:0] tail_next;
+  logic                       ring_full;
+  logic                       wr_reset_q;
+  logic                       wr_start;
+  logic                       discard;
+  logic                       b_fire;
+  logic                       b_okay;
 
   assign tail_next = (tail_q + 1'b1 == cfg_i.ring_size[CplRing]) ? '0 : tail_q + 1'b1;
   assign ring_full = tail_next == cfg_i.cpl_head;
 
   // While halted the queue drains without writes, so jobs in progress finish
-  assign discard  = wr_state_q == WR_IDLE && !fifo_empty && halted_i;
+  assign discard = wr_state_q == WR_IDLE && !fifo_empty && halted_i;
   assign wr_start = wr_state_q == WR_IDLE && !fifo_empty && !halted_i && !ring_full &&
                     !cfg_i.ring_reset[CplRing];
   assign fifo_pop = discard || wr_start;
-  assign b_fire   = b_valid_i && b_ready_o;
-  assign b_okay   = b_resp_i == RespOkay;
+  assign b_fire = b_valid_i && b_ready_o;
+  assign b_okay = b_resp_i == RespOkay;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -128,10 +128,11 @@ module erw_jobq_cpl
           if (wr_start) begin
             wr_state_q <= WR_SEND;
             aw_valid_q <= 1'b1;
-            w_valid_q  <= 1'b1;
-            aw_addr_q  <= {cfg_i.ring_base[CplRing][AXI_ADDR_W-1:4] + (AXI_ADDR_W - 4)'(tail_q),
-                           4'b0000};
-            rec_q      <= fifo_head;
+            w_valid_q <= 1'b1;
+            aw_addr_q <= {
+              cfg_i.ring_base[CplRing][AXI_ADDR_W-1:4] + (AXI_ADDR_W - 4)'(tail_q), 4'b0000
+            };
+            rec_q <= fifo_head;
             wr_reset_q <= 1'b0;
           end
         end

@@ -7,37 +7,37 @@
 module erw_jobq_fetch
   import erw_pkg::*;
 (
-  input  logic                                 clk_i,
-  input  logic                                 rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  output logic                                 ar_valid_o,
-  input  logic                                 ar_ready_i,
-  output logic [AXI_ADDR_W-1:0]                ar_addr_o,
-  input  logic                                 r_valid_i,
-  output logic                                 r_ready_o,
-  input  logic [AXI_DATA_W-1:0]                r_data_i,
-  input  logic [1:0]                           r_resp_i,
+  output logic                  ar_valid_o,
+  input  logic                  ar_ready_i,
+  output logic [AXI_ADDR_W-1:0] ar_addr_o,
+  input  logic                  r_valid_i,
+  output logic                  r_ready_o,
+  input  logic [AXI_DATA_W-1:0] r_data_i,
+  input  logic [           1:0] r_resp_i,
 
-  input  csr_cfg_t                             cfg_i,
-  input  logic                                 halted_i,
-  output logic [NUM_RINGS-1:0][RING_PTR_W-1:0] head_o,
-  output logic                                 rd_err_o,
-  output logic [1:0]                           rd_err_ring_o,
-  output logic [1:0]                           rd_err_resp_o,
+  input  csr_cfg_t                                 cfg_i,
+  input  logic                                     halted_i,
+  output logic     [NUM_RINGS-1:0][RING_PTR_W-1:0] head_o,
+  output logic                                     rd_err_o,
+  output logic     [          1:0]                 rd_err_ring_o,
+  output logic     [          1:0]                 rd_err_resp_o,
 
-  input  logic [NUM_CODES-1:0]                 code_valid_i,
-  input  code_hdr_t [NUM_CODES-1:0]            code_hdr_i,
-  input  logic [NUM_CODES-1:0]                 code_enc_ok_i,
-  output logic [NUM_CODES-1:0]                 code_lock_o,
+  input  logic      [NUM_CODES-1:0] code_valid_i,
+  input  code_hdr_t [NUM_CODES-1:0] code_hdr_i,
+  input  logic      [NUM_CODES-1:0] code_enc_ok_i,
+  output logic      [NUM_CODES-1:0] code_lock_o,
 
-  input  logic [NUM_SLOTS-1:0]                 slot_free_i,
-  output logic                                 new_valid_o,
-  output desc_t                                new_desc_o,
-  output class_e                               new_class_o,
-  output code_hdr_t                            new_hdr_o,
-  output logic                                 chk_valid_o,
-  output logic [SLOT_W-1:0]                    chk_slot_o,
-  output logic                                 chk_bad_o
+  input  logic      [NUM_SLOTS-1:0] slot_free_i,
+  output logic                      new_valid_o,
+  output desc_t                     new_desc_o,
+  output class_e                    new_class_o,
+  output code_hdr_t                 new_hdr_o,
+  output logic                      chk_valid_o,
+  output logic      [   SLOT_W-1:0] chk_slot_o,
+  output logic                      chk_bad_o
 );
 
   localparam logic [1:0] RespOkay = 2'b00;
@@ -47,16 +47,16 @@ module erw_jobq_fetch
   // Ring heads and head buffers
   // ===========================================================================
 
-  logic [NUM_RINGS-1:0][RING_PTR_W-1:0] head_q;
-  logic [NUM_RINGS-1:0]                 buf_valid_q;
-  desc_t [NUM_RINGS-1:0]                buf_q;
+  logic  [NUM_RINGS-1:0][RING_PTR_W-1:0] head_q;
+  logic  [NUM_RINGS-1:0]                 buf_valid_q;
+  desc_t [NUM_RINGS-1:0]                 buf_q;
 
-  logic                                 run;
-  logic [NUM_RINGS-1:0]                 pending;
-  logic [NUM_RINGS-1:0]                 slot_busy;
-  logic [NUM_RINGS-1:0]                 candidate;
-  logic [NUM_RINGS-1:0]                 enter;
-  logic [NUM_RINGS-1:0][RING_PTR_W-1:0] head_next;
+  logic                                  run;
+  logic  [NUM_RINGS-1:0]                 pending;
+  logic  [NUM_RINGS-1:0]                 slot_busy;
+  logic  [NUM_RINGS-1:0]                 candidate;
+  logic  [NUM_RINGS-1:0]                 enter;
+  logic  [NUM_RINGS-1:0][RING_PTR_W-1:0] head_next;
 
   assign run = cfg_i.enable && !halted_i;
 
@@ -98,7 +98,7 @@ module erw_jobq_fetch
   // The entry of a descriptor under check is locked in the cycle its code is
   // sampled, so a code table write in that cycle gets SLVERR.
   always_comb begin
-    code_lock_o = '0;
+    code_lock_o                  = '0;
     code_lock_o[new_desc_o.code] = new_valid_o;
   end
 
@@ -106,16 +106,16 @@ module erw_jobq_fetch
   // Descriptor reads
   // ===========================================================================
 
-  logic                 rd_busy_q;
-  logic                 rd_drop_q;
-  logic [1:0]           rd_ring_q;
-  logic                 ar_valid_q;
+  logic                  rd_busy_q;
+  logic                  rd_drop_q;
+  logic [           1:0] rd_ring_q;
+  logic                  ar_valid_q;
   logic [AXI_ADDR_W-1:0] ar_addr_q;
-  logic [NUM_RINGS-1:0] want_rd;
-  logic                 rd_start;
-  logic [1:0]           rd_ring;
-  logic                 r_fire;
-  logic                 r_keep;
+  logic [ NUM_RINGS-1:0] want_rd;
+  logic                  rd_start;
+  logic [           1:0] rd_ring;
+  logic                  r_fire;
+  logic                  r_keep;
 
   for (genvar r = 0; r < NUM_RINGS; r++) begin : g_want
     assign want_rd[r] = run && pending[r] && !buf_valid_q[r] && !cfg_i.ring_reset[r];
@@ -151,12 +151,13 @@ module erw_jobq_fetch
       ar_addr_q  <= '0;
     end else begin
       if (rd_start) begin
-        rd_busy_q  <= 1'b1;
-        rd_drop_q  <= 1'b0;
-        rd_ring_q  <= rd_ring;
+        rd_busy_q <= 1'b1;
+        rd_drop_q <= 1'b0;
+        rd_ring_q <= rd_ring;
         ar_valid_q <= 1'b1;
-        ar_addr_q  <= {cfg_i.ring_base[rd_ring][AXI_ADDR_W-1:4] + (AXI_ADDR_W - 4)'(rd_head),
-                       4'b0000};
+        ar_addr_q <= {
+          cfg_i.ring_base[rd_ring][AXI_ADDR_W-1:4] + (AXI_ADDR_W - 4)'(rd_head), 4'b0000
+        };
       end else begin
         if (ar_valid_q && ar_ready_i) begin
           ar_valid_q <= 1'b0;
@@ -211,53 +212,53 @@ module erw_jobq_fetch
 
   // Stage 1: fields that need no arithmetic
 
-  logic                  nc_bad;
-  logic                  slot_kind_bad;
-  logic                  e_bad;
-  logic                  encode_not_built;
-  logic                  gf32_not_built;
-  logic                  first_bad;
+  logic nc_bad;
+  logic slot_kind_bad;
+  logic e_bad;
+  logic encode_not_built;
+  logic gf32_not_built;
+  logic first_bad;
 
-  assign nc_bad        = new_desc_o.nc != 2'd1 && new_desc_o.nc != 2'd2;
+  assign nc_bad = new_desc_o.nc != 2'd1 && new_desc_o.nc != 2'd2;
   assign slot_kind_bad = new_desc_o.encode != new_desc_o.slot[SLOT_W-1];
-  assign e_bad         = new_desc_o.e == '0 || new_desc_o.e > E_W'(E_MAX);
+  assign e_bad = new_desc_o.e == '0 || new_desc_o.e > E_W'(E_MAX);
 
   assign encode_not_built = new_desc_o.encode && (!HAS_ENC || !code_enc_ok_i[new_desc_o.code]);
-  assign gf32_not_built   = new_hdr_o.q32 && !HAS_GF32;
+  assign gf32_not_built = new_hdr_o.q32 && !HAS_GF32;
 
   // An encode job has no use for nc, cap, E, k0 or P
   assign first_bad = !code_valid_i[new_desc_o.code] || gf32_not_built || encode_not_built ||
                      slot_kind_bad ||
                      (!new_desc_o.encode && (nc_bad || new_desc_o.cap == '0 || e_bad));
 
-  logic              s1_valid_q;
-  logic [SLOT_W-1:0] s1_slot_q;
-  logic              s1_bad_q;
-  code_hdr_t         s1_hdr_q;
-  logic [15:0]       s1_s_q;
-  logic [15:0]       s1_p_q;
-  logic [15:0]       s1_k0_q;
-  logic              s1_encode_q;
+  logic                   s1_valid_q;
+  logic      [SLOT_W-1:0] s1_slot_q;
+  logic                   s1_bad_q;
+  code_hdr_t              s1_hdr_q;
+  logic      [      15:0] s1_s_q;
+  logic      [      15:0] s1_p_q;
+  logic      [      15:0] s1_k0_q;
+  logic                   s1_encode_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s1_valid_q <= 1'b0;
-      s1_slot_q  <= '0;
-      s1_bad_q   <= 1'b0;
-      s1_hdr_q   <= '0;
-      s1_s_q     <= '0;
-      s1_p_q     <= '0;
-      s1_k0_q    <= '0;
+      s1_valid_q  <= 1'b0;
+      s1_slot_q   <= '0;
+      s1_bad_q    <= 1'b0;
+      s1_hdr_q    <= '0;
+      s1_s_q      <= '0;
+      s1_p_q      <= '0;
+      s1_k0_q     <= '0;
       s1_encode_q <= 1'b0;
     end else begin
       s1_valid_q <= new_valid_o;
       if (new_valid_o) begin
-        s1_slot_q <= new_desc_o.slot;
-        s1_bad_q  <= first_bad;
-        s1_hdr_q  <= new_hdr_o;
-        s1_s_q    <= new_desc_o.s;
-        s1_p_q    <= new_desc_o.p;
-        s1_k0_q   <= new_desc_o.k0;
+        s1_slot_q   <= new_desc_o.slot;
+        s1_bad_q    <= first_bad;
+        s1_hdr_q    <= new_hdr_o;
+        s1_s_q      <= new_desc_o.s;
+        s1_p_q      <= new_desc_o.p;
+        s1_k0_q     <= new_desc_o.k0;
         s1_encode_q <= new_desc_o.encode;
       end
     end
@@ -265,7 +266,7 @@ module erw_jobq_fetch
 
   // Stage 2: mother code sizes, Km = (nb - mb) Z and N = nb Z
 
-  logic [5:0]     info_cols;
+  logic [    5:0] info_cols;
   logic [KmW-1:0] km;
   logic [KmW-1:0] n;
 
@@ -276,34 +277,34 @@ module erw_jobq_fetch
   logic              s2_valid_q;
   logic [SLOT_W-1:0] s2_slot_q;
   logic              s2_bad_q;
-  logic [KmW-1:0]    s2_km_q;
-  logic [KmW-1:0]    s2_n_q;
-  logic [15:0]       s2_s_q;
-  logic [16:0]       s2_sp_q;
-  logic [15:0]       s2_k0_q;
+  logic [   KmW-1:0] s2_km_q;
+  logic [   KmW-1:0] s2_n_q;
+  logic [      15:0] s2_s_q;
+  logic [      16:0] s2_sp_q;
+  logic [      15:0] s2_k0_q;
   logic              s2_encode_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s2_valid_q <= 1'b0;
-      s2_slot_q  <= '0;
-      s2_bad_q   <= 1'b0;
-      s2_km_q    <= '0;
-      s2_n_q     <= '0;
-      s2_s_q     <= '0;
-      s2_sp_q    <= '0;
-      s2_k0_q    <= '0;
+      s2_valid_q  <= 1'b0;
+      s2_slot_q   <= '0;
+      s2_bad_q    <= 1'b0;
+      s2_km_q     <= '0;
+      s2_n_q      <= '0;
+      s2_s_q      <= '0;
+      s2_sp_q     <= '0;
+      s2_k0_q     <= '0;
       s2_encode_q <= 1'b0;
     end else begin
       s2_valid_q <= s1_valid_q;
       if (s1_valid_q) begin
-        s2_slot_q <= s1_slot_q;
-        s2_bad_q  <= s1_bad_q;
-        s2_km_q   <= km;
-        s2_n_q    <= n;
-        s2_s_q    <= s1_s_q;
-        s2_sp_q   <= 17'(s1_s_q) + 17'(s1_p_q);
-        s2_k0_q   <= s1_k0_q;
+        s2_slot_q   <= s1_slot_q;
+        s2_bad_q    <= s1_bad_q;
+        s2_km_q     <= km;
+        s2_n_q      <= n;
+        s2_s_q      <= s1_s_q;
+        s2_sp_q     <= 17'(s1_s_q) + 17'(s1_p_q);
+        s2_k0_q     <= s1_k0_q;
         s2_encode_q <= s1_encode_q;
       end
     end
@@ -315,9 +316,9 @@ module erw_jobq_fetch
   logic p_bad;
   logic k0_bad;
 
-  assign s_bad  = s2_s_q >= 16'(s2_km_q);
-  assign p_bad  = s2_sp_q > 17'(s2_km_q);
-  assign k0_bad = 18'(s2_k0_q) + 18'(s2_sp_q) >= 18'(s2_n_q);
+  assign s_bad       = s2_s_q >= 16'(s2_km_q);
+  assign p_bad       = s2_sp_q > 17'(s2_km_q);
+  assign k0_bad      = 18'(s2_k0_q) + 18'(s2_sp_q) >= 18'(s2_n_q);
 
   assign chk_valid_o = s2_valid_q;
   assign chk_slot_o  = s2_slot_q;

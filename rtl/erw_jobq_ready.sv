@@ -7,17 +7,17 @@
 module erw_jobq_ready
   import erw_pkg::*;
 (
-  input  logic                        clk_i,
-  input  logic                        rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  logic [NUM_PROC-1:0]         ready_i,
-  input  logic [NUM_PROC-1:0]         set_i,
-  input  class_e [NUM_PROC-1:0]       class_i,
-  input  logic                        hold_i,
+  input logic   [NUM_PROC-1:0] ready_i,
+  input logic   [NUM_PROC-1:0] set_i,
+  input class_e [NUM_PROC-1:0] class_i,
+  input logic                  hold_i,
 
-  output logic                        sel_valid_o,
-  output logic [PROC_W-1:0]           sel_proc_o,
-  output class_e                      sel_class_o
+  output logic                sel_valid_o,
+  output logic   [PROC_W-1:0] sel_proc_o,
+  output class_e              sel_class_o
 );
 
   // ===========================================================================
@@ -53,12 +53,12 @@ module erw_jobq_ready
   // Urgent first, then the oldest of the class. The choice is registered and
   // held back for a cycle after a grant, because a granted job leaves the
   // ready set one edge later.
-  logic [NUM_PROC-1:0] in_class;
-  logic [NUM_PROC-1:0] first;
-  class_e              best;
-  logic                sel_valid_q;
-  logic [PROC_W-1:0]   sel_proc_q;
-  class_e              sel_class_q;
+  logic   [NUM_PROC-1:0] in_class;
+  logic   [NUM_PROC-1:0] first;
+  class_e                best;
+  logic                  sel_valid_q;
+  logic   [  PROC_W-1:0] sel_proc_q;
+  class_e                sel_class_q;
 
   always_comb begin
     best = CLASS_BACKGROUND;

@@ -7,68 +7,68 @@
 module erw_jobq_table
   import erw_pkg::*;
 (
-  input  logic                        clk_i,
-  input  logic                        rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  csr_cfg_t                    cfg_i,
+  input csr_cfg_t cfg_i,
 
-  input  logic                        new_valid_i,
-  input  desc_t                       new_desc_i,
-  input  class_e                      new_class_i,
-  input  code_hdr_t                   new_hdr_i,
-  input  logic                        chk_valid_i,
-  input  logic [SLOT_W-1:0]           chk_slot_i,
-  input  logic                        chk_bad_i,
-  output logic [NUM_SLOTS-1:0]        slot_free_o,
-  output logic [NUM_CODES-1:0]        code_lock_o,
-  output logic                        idle_o,
-  output logic [NUM_CTX-1:0]          ctx_busy_o,
-  output logic                        drop_o,
+  input  logic                      new_valid_i,
+  input  desc_t                     new_desc_i,
+  input  class_e                    new_class_i,
+  input  code_hdr_t                 new_hdr_i,
+  input  logic                      chk_valid_i,
+  input  logic      [   SLOT_W-1:0] chk_slot_i,
+  input  logic                      chk_bad_i,
+  output logic      [NUM_SLOTS-1:0] slot_free_o,
+  output logic      [NUM_CODES-1:0] code_lock_o,
+  output logic                      idle_o,
+  output logic      [  NUM_CTX-1:0] ctx_busy_o,
+  output logic                      drop_o,
 
-  input  logic                        frm_head_valid_i,
-  input  logic [SLOT_W-1:0]           frm_slot_i,
-  input  logic [SEQ_W-1:0]            frm_seq_i,
-  output logic                        frm_act_valid_o,
-  output frm_act_t                    frm_act_o,
-  input  logic                        frm_last_i,
-  input  logic                        frm_done_valid_i,
-  input  frm_done_t                   frm_done_i,
+  input  logic                   frm_head_valid_i,
+  input  logic      [SLOT_W-1:0] frm_slot_i,
+  input  logic      [ SEQ_W-1:0] frm_seq_i,
+  output logic                   frm_act_valid_o,
+  output frm_act_t               frm_act_o,
+  input  logic                   frm_last_i,
+  input  logic                   frm_done_valid_i,
+  input  frm_done_t              frm_done_i,
 
-  output logic                        dec_cmd_valid_o,
-  input  logic                        dec_cmd_ready_i,
-  output dec_cmd_t                    dec_cmd_o,
-  input  logic                        dec_done_valid_i,
-  input  dec_done_t                   dec_done_i,
+  output logic      dec_cmd_valid_o,
+  input  logic      dec_cmd_ready_i,
+  output dec_cmd_t  dec_cmd_o,
+  input  logic      dec_done_valid_i,
+  input  dec_done_t dec_done_i,
 
-  output logic                        out_cmd_valid_o,
-  input  logic                        out_cmd_ready_i,
-  output out_cmd_t                    out_cmd_o,
-  input  logic                        out_done_valid_i,
-  input  out_done_t                   out_done_i,
+  output logic      out_cmd_valid_o,
+  input  logic      out_cmd_ready_i,
+  output out_cmd_t  out_cmd_o,
+  input  logic      out_done_valid_i,
+  input  out_done_t out_done_i,
 
-  input  logic                        enc_ready_i,
+  input logic enc_ready_i,
 
-  output logic                        push_valid_o,
-  output cpl_t                        push_o,
-  input  logic                        push_ready_i,
-  input  logic                        free_valid_i,
-  input  logic [SLOT_W-1:0]           free_slot_i,
+  output logic              push_valid_o,
+  output cpl_t              push_o,
+  input  logic              push_ready_i,
+  input  logic              free_valid_i,
+  input  logic [SLOT_W-1:0] free_slot_i,
 
-  input  logic [NUM_PROC-1:0]         harq_valid_i,
-  input  logic [NUM_PROC-1:0]         harq_q32_i,
-  input  logic [NUM_PROC-1:0][POS_W-1:0] harq_n_i,
-  output logic [NUM_PROC-1:0]         harq_ready_o,
-  output logic                        hl_start_o,
-  output logic [PROC_W-1:0]           hl_proc_o,
-  output logic [HARQ_ROW_AW:0]        hl_rows_o,
-  output logic                        hl_ctx_o,
-  output logic                        hl_q32_o,
-  input  logic                        hl_done_i,
-  output logic                        harq_end_o,
-  output logic [PROC_W-1:0]           harq_end_proc_o,
-  output logic                        harq_end_ok_o,
-  output logic                        harq_end_q32_o,
-  output logic [POS_W-1:0]            harq_end_n_o
+  input  logic [ NUM_PROC-1:0]            harq_valid_i,
+  input  logic [ NUM_PROC-1:0]            harq_q32_i,
+  input  logic [ NUM_PROC-1:0][POS_W-1:0] harq_n_i,
+  output logic [ NUM_PROC-1:0]            harq_ready_o,
+  output logic                            hl_start_o,
+  output logic [   PROC_W-1:0]            hl_proc_o,
+  output logic [HARQ_ROW_AW:0]            hl_rows_o,
+  output logic                            hl_ctx_o,
+  output logic                            hl_q32_o,
+  input  logic                            hl_done_i,
+  output logic                            harq_end_o,
+  output logic [   PROC_W-1:0]            harq_end_proc_o,
+  output logic                            harq_end_ok_o,
+  output logic                            harq_end_q32_o,
+  output logic [    POS_W-1:0]            harq_end_n_o
 );
 
   // A job holds its slot from entry until its record is written or dropped
@@ -113,99 +113,99 @@ module erw_jobq_table
   // Job table
   // ===========================================================================
 
-  job_state_e [NUM_SLOTS-1:0]                 job_state_q;
-  logic [NUM_SLOTS-1:0]                       job_bad_q;
-  class_e [NUM_SLOTS-1:0]                     job_class_q;
-  logic [NUM_SLOTS-1:0][31:0]                 job_tag_q;
-  logic [NUM_SLOTS-1:0][SEQ_W-1:0]            job_seq_q;
-  logic [NUM_SLOTS-1:0][CODE_W-1:0]           job_code_q;
-  code_hdr_t [NUM_SLOTS-1:0]                  job_hdr_q;
-  logic [NUM_SLOTS-1:0]                       job_nc2_q;
-  logic [NUM_SLOTS-1:0][ITER_W-1:0]           job_cap_q;
-  logic [NUM_SLOTS-1:0]                       job_et_disable_q;
-  logic [NUM_SLOTS-1:0][E_W-1:0]              job_e_q;
-  logic [NUM_SLOTS-1:0][15:0]                 job_k0_q;
-  logic [NUM_SLOTS-1:0][15:0]                 job_s_q;
-  logic [NUM_SLOTS-1:0][15:0]                 job_p_q;
-  logic [NUM_SLOTS-1:0][TIMEOUT_W-1:0]        job_wait_q;
-  logic [NUM_SLOTS-1:0]                       job_combine_q;
-  logic [NUM_SLOTS-1:0][POS_W-1:0]            job_n_q;
-  logic [NUM_SLOTS-1:0]                       job_harq_reset_q;
-  logic [NUM_PROC-1:0][LAT_W-1:0]             job_last_q;
+  job_state_e [NUM_SLOTS-1:0]                job_state_q;
+  logic       [NUM_SLOTS-1:0]                job_bad_q;
+  class_e     [NUM_SLOTS-1:0]                job_class_q;
+  logic       [NUM_SLOTS-1:0][         31:0] job_tag_q;
+  logic       [NUM_SLOTS-1:0][    SEQ_W-1:0] job_seq_q;
+  logic       [NUM_SLOTS-1:0][   CODE_W-1:0] job_code_q;
+  code_hdr_t  [NUM_SLOTS-1:0]                job_hdr_q;
+  logic       [NUM_SLOTS-1:0]                job_nc2_q;
+  logic       [NUM_SLOTS-1:0][   ITER_W-1:0] job_cap_q;
+  logic       [NUM_SLOTS-1:0]                job_et_disable_q;
+  logic       [NUM_SLOTS-1:0][      E_W-1:0] job_e_q;
+  logic       [NUM_SLOTS-1:0][         15:0] job_k0_q;
+  logic       [NUM_SLOTS-1:0][         15:0] job_s_q;
+  logic       [NUM_SLOTS-1:0][         15:0] job_p_q;
+  logic       [NUM_SLOTS-1:0][TIMEOUT_W-1:0] job_wait_q;
+  logic       [NUM_SLOTS-1:0]                job_combine_q;
+  logic       [NUM_SLOTS-1:0][    POS_W-1:0] job_n_q;
+  logic       [NUM_SLOTS-1:0]                job_harq_reset_q;
+  logic       [ NUM_PROC-1:0][    LAT_W-1:0] job_last_q;
 
   // ===========================================================================
   // Contexts
   // ===========================================================================
 
-  ctx_state_e [NUM_CTX-1:0]                   ctx_state_q;
-  logic [NUM_CTX-1:0][SLOT_W-1:0]             ctx_slot_q;
-  class_e [NUM_CTX-1:0]                       ctx_class_q;
-  status_e [NUM_CTX-1:0]                      ctx_status_q;
-  logic [NUM_CTX-1:0][ITER_W-1:0]             ctx_iters_q;
-  logic [NUM_CTX-1:0][LAT_W-1:0]              ctx_lat_q;
-  logic [NUM_CTX-1:0]                         ctx_lat_run_q;
-  logic                                       recv_proc_q;
-  logic [SLOT_W-1:0]                          recv_slot_q;
-  logic                                       recv_resv_q;
-  logic [LAT_W-1:0]                           now_q;
-  logic                                       load_busy_q;
-  logic                                       load_ctx_q;
-  logic                                       bind_older_q;
-  logic                                       out_older_q;
-  logic                                       recv_ctx_q;
+  ctx_state_e [  NUM_CTX-1:0]                ctx_state_q;
+  logic       [  NUM_CTX-1:0][   SLOT_W-1:0] ctx_slot_q;
+  class_e     [  NUM_CTX-1:0]                ctx_class_q;
+  status_e    [  NUM_CTX-1:0]                ctx_status_q;
+  logic       [  NUM_CTX-1:0][   ITER_W-1:0] ctx_iters_q;
+  logic       [  NUM_CTX-1:0][    LAT_W-1:0] ctx_lat_q;
+  logic       [  NUM_CTX-1:0]                ctx_lat_run_q;
+  logic                                      recv_proc_q;
+  logic       [   SLOT_W-1:0]                recv_slot_q;
+  logic                                      recv_resv_q;
+  logic       [    LAT_W-1:0]                now_q;
+  logic                                      load_busy_q;
+  logic                                      load_ctx_q;
+  logic                                      bind_older_q;
+  logic                                      out_older_q;
+  logic                                      recv_ctx_q;
 
   // ===========================================================================
   // Encoder
   // ===========================================================================
 
-  enc_state_e                                 enc_state_q;
-  logic [SLOT_W-1:0]                          enc_slot_q;
-  status_e                                    enc_status_q;
-  logic [LAT_W-1:0]                           enc_lat_q;
-  logic                                       enc_lat_run_q;
-  logic                                       recv_enc_q;
-  logic                                       enc_cand;
-  logic                                       enc_cand_q;
-  logic [NUM_CTX-1:0]                         enc_older_q;
-  logic [NUM_CTX-1:0]                         enc_older_d;
-  logic [NUM_CTX-1:0]                         ctx_decoded_q;
-  logic                                       enc_first;
-  logic                                       head_enc;
-  logic                                       enc_wait;
+  enc_state_e                                enc_state_q;
+  logic       [   SLOT_W-1:0]                enc_slot_q;
+  status_e                                   enc_status_q;
+  logic       [    LAT_W-1:0]                enc_lat_q;
+  logic                                      enc_lat_run_q;
+  logic                                      recv_enc_q;
+  logic                                      enc_cand;
+  logic                                      enc_cand_q;
+  logic       [  NUM_CTX-1:0]                enc_older_q;
+  logic       [  NUM_CTX-1:0]                enc_older_d;
+  logic       [  NUM_CTX-1:0]                ctx_decoded_q;
+  logic                                      enc_first;
+  logic                                      head_enc;
+  logic                                      enc_wait;
 
   // ===========================================================================
   // Frame at the stream head
   // ===========================================================================
 
-  job_state_e           head_state;
-  class_e               head_class;
-  logic [SEQ_W-1:0]     head_seq_gap;
-  logic                 head_matched;
-  logic                 head_older;
-  logic                 head_bad;
-  logic [NUM_SLOTS-1:0] urgent_waiting;
-  logic [NUM_CTX-1:0]   ctx_free;
-  logic [NUM_CTX-1:0]   preemptable;
-  logic [NUM_CTX-1:0]   dispatch;
-  logic                 any_free;
-  logic                 any_preempt;
-  logic                 free_ctx;
-  logic                 victim_ctx;
-  logic                 ctx_wait;
-  logic                 head_expired;
-  logic [TIMEOUT_W-1:0] head_wait_q;
+  job_state_e                                head_state;
+  class_e                                    head_class;
+  logic       [    SEQ_W-1:0]                head_seq_gap;
+  logic                                      head_matched;
+  logic                                      head_older;
+  logic                                      head_bad;
+  logic       [NUM_SLOTS-1:0]                urgent_waiting;
+  logic       [  NUM_CTX-1:0]                ctx_free;
+  logic       [  NUM_CTX-1:0]                preemptable;
+  logic       [  NUM_CTX-1:0]                dispatch;
+  logic                                      any_free;
+  logic                                      any_preempt;
+  logic                                      free_ctx;
+  logic                                      victim_ctx;
+  logic                                      ctx_wait;
+  logic                                      head_expired;
+  logic       [TIMEOUT_W-1:0]                head_wait_q;
 
-  head_act_e            head_act;
-  logic                 head_ctx;
-  logic                 head_preempt;
-  status_e              head_status;
-  logic                 head_push;
-  logic                 head_drop_count;
-  logic                 decide;
-  logic                 head_harq;
-  logic                 head_proc_only;
-  logic                 head_combine;
-  logic                 head_harq_reset;
+  head_act_e                                 head_act;
+  logic                                      head_ctx;
+  logic                                      head_preempt;
+  status_e                                   head_status;
+  logic                                      head_push;
+  logic                                      head_drop_count;
+  logic                                      decide;
+  logic                                      head_harq;
+  logic                                      head_proc_only;
+  logic                                      head_combine;
+  logic                                      head_harq_reset;
 
   assign head_state   = job_state_q[frm_slot_i];
   assign head_class   = job_class_q[frm_slot_i];
@@ -226,22 +226,21 @@ module erw_jobq_table
   // A free context goes first to a reserving urgent frame, then to the first
   // ready job unless a frame of a higher class starts. A ready urgent job
   // without one preempts a loaded job of a lower class.
-  logic               sel_valid;
-  logic [PROC_W-1:0]  sel_proc;
-  class_e             sel_class;
-  logic [NUM_CTX-1:0] ctx_loaded;
-  logic [NUM_CTX-1:0] ready_victims;
-  logic               head_start;
-  logic               claim_resv;
-  logic               claim_ready;
-  logic               claim_preempt;
-  logic               claim_ctx;
-  logic [NUM_CTX-1:0] claim_mask;
-  logic               ready_victim;
+  logic                 sel_valid;
+  logic   [ PROC_W-1:0] sel_proc;
+  class_e               sel_class;
+  logic   [NUM_CTX-1:0] ctx_loaded;
+  logic   [NUM_CTX-1:0] ready_victims;
+  logic                 head_start;
+  logic                 claim_resv;
+  logic                 claim_ready;
+  logic                 claim_preempt;
+  logic                 claim_ctx;
+  logic   [NUM_CTX-1:0] claim_mask;
+  logic                 ready_victim;
 
   function automatic logic pick_victim(input logic [NUM_CTX-1:0] cand,
-                                       input class_e [NUM_CTX-1:0] cls,
-                                       input logic older);
+                                       input class_e [NUM_CTX-1:0] cls, input logic older);
     if (&cand) begin
       if (cls[0] != cls[1]) return cls[1] > cls[0];
       return !older;
@@ -252,7 +251,7 @@ module erw_jobq_table
   // With HARQ built a preempted job returns to its process, so an encode
   // slot, which has none, is never preempted
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_ctx_free
-    assign ctx_free[c]      = ctx_state_q[c] == CTX_FREE;
+    assign ctx_free[c] = ctx_state_q[c] == CTX_FREE;
     assign ctx_loaded[c]    = ctx_state_q[c] == CTX_READY && !dispatch[c] &&
                               !(HAS_HARQ && ctx_slot_q[c][SLOT_W-1]);
     assign ready_victims[c] = ctx_loaded[c] && ctx_class_q[c] != CLASS_URGENT;
@@ -280,18 +279,17 @@ module erw_jobq_table
   end
 
   assign claim_ctx  = claim_preempt ? ready_victim : !ctx_free[0];
-  assign claim_mask = (claim_resv || claim_ready || claim_preempt) ? NUM_CTX'(1) << claim_ctx :
-                                                                     '0;
+  assign claim_mask = (claim_resv || claim_ready || claim_preempt) ? NUM_CTX'(1) << claim_ctx : '0;
 
   // A context handed to the decoder in this cycle cannot be preempted
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_ctx_avail
     assign preemptable[c] = ctx_loaded[c] && ctx_class_q[c] > head_class && !claim_mask[c];
   end
 
-  assign any_free    = |(ctx_free & ~claim_mask);
+  assign any_free = |(ctx_free & ~claim_mask);
   assign any_preempt = |preemptable;
-  assign free_ctx    = !(ctx_free[0] && !claim_mask[0]);
-  assign victim_ctx  = pick_victim(preemptable, ctx_class_q, bind_older_q);
+  assign free_ctx = !(ctx_free[0] && !claim_mask[0]);
+  assign victim_ctx = pick_victim(preemptable, ctx_class_q, bind_older_q);
 
   // Encode frames wait for the encoder only, never for a context. With HARQ
   // built a decode frame never waits either.
@@ -307,8 +305,8 @@ module erw_jobq_table
   if (HAS_HARQ) begin : g_head_harq
     logic [PROC_W-1:0] head_proc;
 
-    assign head_proc       = frm_slot_i[PROC_W-1:0];
-    assign head_harq       = !frm_slot_i[SLOT_W-1] && job_combine_q[frm_slot_i];
+    assign head_proc = frm_slot_i[PROC_W-1:0];
+    assign head_harq = !frm_slot_i[SLOT_W-1] && job_combine_q[frm_slot_i];
     assign head_combine    = head_harq && harq_valid_i[head_proc] &&
                              harq_q32_i[head_proc] == job_hdr_q[frm_slot_i].q32 &&
                              harq_n_i[head_proc] == job_n_q[frm_slot_i];
@@ -391,17 +389,17 @@ module erw_jobq_table
     end else begin
       frm_act_valid_q <= decide;
       if (decide) begin
-        frm_act_q.act <= head_act == HEAD_ACCEPT ? FRM_ACCEPT : FRM_DROP;
+        frm_act_q.act     <= head_act == HEAD_ACCEPT ? FRM_ACCEPT : FRM_DROP;
         frm_act_q.ctx     <= head_ctx;
         frm_act_q.combine <= head_combine;
         frm_act_q.ctx_off <= head_proc_only;
-        frm_act_q.hdr <= job_hdr_q[frm_slot_i];
-        frm_act_q.enc  <= head_enc;
-        frm_act_q.code <= job_code_q[frm_slot_i];
-        frm_act_q.e   <= job_e_q[frm_slot_i];
-        frm_act_q.k0  <= job_k0_q[frm_slot_i];
-        frm_act_q.s   <= job_s_q[frm_slot_i];
-        frm_act_q.p   <= job_p_q[frm_slot_i];
+        frm_act_q.hdr     <= job_hdr_q[frm_slot_i];
+        frm_act_q.enc     <= head_enc;
+        frm_act_q.code    <= job_code_q[frm_slot_i];
+        frm_act_q.e       <= job_e_q[frm_slot_i];
+        frm_act_q.k0      <= job_k0_q[frm_slot_i];
+        frm_act_q.s       <= job_s_q[frm_slot_i];
+        frm_act_q.p       <= job_p_q[frm_slot_i];
       end
     end
   end
@@ -425,13 +423,13 @@ module erw_jobq_table
   // Decode dispatch
   // ===========================================================================
 
-  logic [NUM_CTX-1:0] ctx_ready;
-  logic [NUM_CTX-1:0] ctx_urgent;
-  logic [NUM_CTX-1:0] ctx_decoding;
-  logic               dec_ctx;
-  logic               dec_offer;
-  logic               dec_valid_q;
-  dec_cmd_t           dec_cmd_q;
+  logic     [NUM_CTX-1:0] ctx_ready;
+  logic     [NUM_CTX-1:0] ctx_urgent;
+  logic     [NUM_CTX-1:0] ctx_decoding;
+  logic                   dec_ctx;
+  logic                   dec_offer;
+  logic                   dec_valid_q;
+  dec_cmd_t               dec_cmd_q;
 
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_dec
     assign ctx_ready[c]    = ctx_state_q[c] == CTX_READY;
@@ -483,12 +481,12 @@ module erw_jobq_table
   // Output dispatch
   // ===========================================================================
 
-  logic               out_cmd_valid_q;
-  out_cmd_t           out_cmd_q;
-  logic [NUM_CTX-1:0] ctx_decoded;
-  logic               out_ctx;
-  logic               out_start;
-  logic               out_fire;
+  logic                   out_cmd_valid_q;
+  out_cmd_t               out_cmd_q;
+  logic     [NUM_CTX-1:0] ctx_decoded;
+  logic                   out_ctx;
+  logic                   out_start;
+  logic                   out_fire;
 
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_out
     assign ctx_decoded[c] = ctx_state_q[c] == CTX_DECODED;
@@ -500,7 +498,7 @@ module erw_jobq_table
 
   // The encoder goes ahead of a context only when it became ready in an
   // earlier cycle; in the same cycle the contexts go first
-  assign enc_cand = HAS_ENC && enc_state_q == ENC_BUSY && enc_ready_i;
+  assign enc_cand  = HAS_ENC && enc_state_q == ENC_BUSY && enc_ready_i;
 
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_enc_order
     assign enc_older_d[c] = (enc_cand && !enc_cand_q) ? !ctx_decoded[c] :
@@ -556,24 +554,24 @@ module erw_jobq_table
   // Completions
   // ===========================================================================
 
-  logic [NUM_CTX-1:0]   ctx_finish;
+  logic [  NUM_CTX-1:0] ctx_finish;
   logic [NUM_SLOTS-1:0] wait_over;
   logic [NUM_SLOTS-1:0] job_expired;
   logic                 expired_any;
-  logic [SLOT_W-1:0]    expired_slot;
+  logic [   SLOT_W-1:0] expired_slot;
   logic                 push_head;
   logic                 push_ctx;
   logic                 push_ctx_sel;
   logic                 push_timeout;
   logic                 push_enc;
-  logic [SLOT_W-1:0]    push_slot;
+  logic [   SLOT_W-1:0] push_slot;
 
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_finish
     assign ctx_finish[c] = ctx_state_q[c] == CTX_FINISH;
   end
 
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_expired
-    assign wait_over[s]   = cfg_i.frame_timeout != '0 && job_wait_q[s] >= cfg_i.frame_timeout;
+    assign wait_over[s] = cfg_i.frame_timeout != '0 && job_wait_q[s] >= cfg_i.frame_timeout;
     assign job_expired[s] = (job_state_q[s] == JOB_WAIT && wait_over[s]) ||
                             job_state_q[s] == JOB_FAILED;
   end
@@ -587,7 +585,7 @@ module erw_jobq_table
     end
   end
 
-  assign expired_any = |job_expired;
+  assign expired_any  = |job_expired;
 
   // One record per cycle: frame answer, then contexts, then timeouts
   assign push_head    = decide && head_push;
@@ -615,9 +613,9 @@ module erw_jobq_table
     if (push_head) begin
       push_o.status = head_status;
     end else if (push_ctx) begin
-      push_o.status  = ctx_status_q[push_ctx_sel];
-      push_o.iters   = ctx_iters_q[push_ctx_sel];
-      push_o.unsat   = ctx_status_q[push_ctx_sel] == ST_DECODE_FAIL;
+      push_o.status = ctx_status_q[push_ctx_sel];
+      push_o.iters = ctx_iters_q[push_ctx_sel];
+      push_o.unsat = ctx_status_q[push_ctx_sel] == ST_DECODE_FAIL;
       push_o.harq_reset = job_harq_reset_q[push_slot];
       push_o.latency = ctx_status_q[push_ctx_sel] inside {ST_OK, ST_DECODE_FAIL} ?
                        ctx_lat_q[push_ctx_sel] : '0;
@@ -642,13 +640,13 @@ module erw_jobq_table
   // HARQ jobs waiting for a context
   // ===========================================================================
 
-  logic [NUM_PROC-1:0]   ready_now;
-  logic [NUM_PROC-1:0]   ready_set;
+  logic   [NUM_PROC-1:0] ready_now;
+  logic   [NUM_PROC-1:0] ready_set;
   class_e [NUM_PROC-1:0] ready_class;
   logic                  resv_ctx;
   logic                  proc_end;
-  logic [SLOT_W-1:0]     head_victim_slot;
-  logic [SLOT_W-1:0]     claim_victim_slot;
+  logic   [  SLOT_W-1:0] head_victim_slot;
+  logic   [  SLOT_W-1:0] claim_victim_slot;
 
   assign resv_ctx          = ctx_state_q[1] == CTX_RESERVE;
   assign proc_end          = frm_done_valid_i && !frm_done_i.dropped && recv_proc_q;
@@ -676,15 +674,15 @@ module erw_jobq_table
 
   if (HAS_HARQ) begin : g_ready
     erw_jobq_ready u_ready (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .ready_i     (ready_now),
-      .set_i       (ready_set),
-      .class_i     (ready_class),
-      .hold_i      (claim_ready || claim_preempt),
-      .sel_valid_o (sel_valid),
-      .sel_proc_o  (sel_proc),
-      .sel_class_o (sel_class)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .ready_i    (ready_now),
+      .set_i      (ready_set),
+      .class_i    (ready_class),
+      .hold_i     (claim_ready || claim_preempt),
+      .sel_valid_o(sel_valid),
+      .sel_proc_o (sel_proc),
+      .sel_class_o(sel_class)
     );
   end else begin : g_no_ready
     assign sel_valid = 1'b0;
@@ -873,7 +871,7 @@ module erw_jobq_table
         ctx_iters_q[head_ctx]   <= '0;
         ctx_lat_q[head_ctx]     <= '0;
         ctx_lat_run_q[head_ctx] <= 1'b0;
-                bind_older_q            <= !head_ctx;
+        bind_older_q            <= !head_ctx;
         recv_ctx_q              <= head_ctx;
       end
 
@@ -899,11 +897,10 @@ module erw_jobq_table
       end
 
       if (dec_done_valid_i && ctx_state_q[dec_done_i.ctx] == CTX_DECODE) begin
-        ctx_state_q[dec_done_i.ctx]  <= CTX_DECODED;
-        ctx_iters_q[dec_done_i.ctx]  <= dec_done_i.iters;
+        ctx_state_q[dec_done_i.ctx] <= CTX_DECODED;
+        ctx_iters_q[dec_done_i.ctx] <= dec_done_i.iters;
         ctx_status_q[dec_done_i.ctx] <= dec_done_i.ok ? ST_OK : ST_DECODE_FAIL;
-        out_older_q                  <= ctx_decoded[!dec_done_i.ctx] ? !dec_done_i.ctx :
-                                                                       dec_done_i.ctx;
+        out_older_q <= ctx_decoded[!dec_done_i.ctx] ? !dec_done_i.ctx : dec_done_i.ctx;
       end
 
       if (out_fire && !out_cmd_q.enc) begin
@@ -928,14 +925,14 @@ module erw_jobq_table
 
   // One load at a time. A context claimed while another loads waits in
   // CTX_FILL for its turn.
-  logic [NUM_CTX-1:0]   fill_wait;
-  logic                 load_go;
-  logic                 load_pick;
-  logic                 hl_start_q;
-  logic [PROC_W-1:0]    hl_proc_q;
-  logic [HARQ_ROW_AW:0] hl_rows_q;
-  logic                 hl_q32_q;
-  code_hdr_t            load_hdr;
+  logic      [  NUM_CTX-1:0] fill_wait;
+  logic                      load_go;
+  logic                      load_pick;
+  logic                      hl_start_q;
+  logic      [   PROC_W-1:0] hl_proc_q;
+  logic      [HARQ_ROW_AW:0] hl_rows_q;
+  logic                      hl_q32_q;
+  code_hdr_t                 load_hdr;
 
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_fill
     assign fill_wait[c] = ctx_state_q[c] == CTX_FILL && !(load_busy_q && load_ctx_q == 1'(c));
@@ -957,9 +954,9 @@ module erw_jobq_table
       hl_start_q <= load_go;
       if (load_go) begin
         load_busy_q <= 1'b1;
-        load_ctx_q  <= load_pick;
-        hl_proc_q   <= ctx_slot_q[load_pick][PROC_W-1:0];
-        hl_q32_q    <= HAS_GF32 && load_hdr.q32;
+        load_ctx_q <= load_pick;
+        hl_proc_q <= ctx_slot_q[load_pick][PROC_W-1:0];
+        hl_q32_q <= HAS_GF32 && load_hdr.q32;
         hl_rows_q   <= (HAS_GF32 && load_hdr.q32) ?
                        (HARQ_ROW_AW + 1)'(load_hdr.nb) * (HARQ_ROW_AW + 1)'(MAX_Z32) :
                        (HARQ_ROW_AW + 1)'(load_hdr.nb) * (HARQ_ROW_AW + 1)'(BANK_WORDS);
@@ -1046,7 +1043,7 @@ module erw_jobq_table
   logic [PROC_W-1:0] harq_end_proc_q;
   logic              harq_end_ok_q;
   logic              harq_end_q32_q;
-  logic [POS_W-1:0]  harq_end_n_q;
+  logic [ POS_W-1:0] harq_end_n_q;
   logic [SLOT_W-1:0] done_slot;
 
   assign done_slot = recv_proc_q ? recv_slot_q : ctx_slot_q[frm_done_i.ctx];
@@ -1131,8 +1128,8 @@ module erw_jobq_table
   end
 
   `ERW_ASSERT(
-      a_ctx_one_owner,
-      !(ctx_state_q[0] != CTX_FREE && ctx_state_q[1] != CTX_FREE && ctx_slot_q[0] == ctx_slot_q[1]))
+    a_ctx_one_owner,
+    !(ctx_state_q[0] != CTX_FREE && ctx_state_q[1] != CTX_FREE && ctx_slot_q[0] == ctx_slot_q[1]))
   `ERW_ASSERT(a_job_one_place, job_one_place)
   `ERW_ASSERT(a_job_state_known, !$isunknown(job_state_q))
   `ERW_ASSERT(a_new_slot_free, new_valid_i |-> job_state_q[new_desc_i.slot] == JOB_FREE)
@@ -1141,9 +1138,9 @@ module erw_jobq_table
   `ERW_ASSERT(a_push_ready, push_valid_o |-> push_ready_i)
   `ERW_ASSERT(a_push_live,
               push_valid_o |-> job_state_q[push_slot] inside {JOB_WAIT, JOB_BOUND, JOB_FAILED})
-  `ERW_ASSERT(a_frm_done_loading,
-              frm_done_valid_i && !frm_done_i.dropped && !recv_proc_q |->
-              (frm_done_i.enc ? enc_state_q == ENC_LOAD : ctx_state_q[frm_done_i.ctx] == CTX_LOAD))
+  `ERW_ASSERT(
+    a_frm_done_loading,
+    frm_done_valid_i && !frm_done_i.dropped && !recv_proc_q |-> (frm_done_i.enc ? enc_state_q == ENC_LOAD : ctx_state_q[frm_done_i.ctx] == CTX_LOAD))
   `ERW_ASSERT(a_one_reserve, !(ctx_state_q[0] == CTX_RESERVE && ctx_state_q[1] == CTX_RESERVE))
   `ERW_ASSERT(a_reserve_proc, ctx_state_q[resv_ctx] == CTX_RESERVE |-> recv_proc_q && recv_resv_q)
   `ERW_ASSERT(a_load_done_fill, hl_done_i |-> load_busy_q && ctx_state_q[load_ctx_q] == CTX_FILL)
@@ -1151,18 +1148,18 @@ module erw_jobq_table
     `ERW_ASSERT(a_no_preempted_harq, push_valid_o |-> push_o.status != ST_PREEMPTED)
   end
   `ERW_ASSERT(a_dec_done_decoding, dec_done_valid_i |-> ctx_state_q[dec_done_i.ctx] == CTX_DECODE)
-  `ERW_ASSERT(a_out_done_output, out_done_valid_i |->
-              (out_done_i.slot[SLOT_W-1] ? enc_state_q == ENC_OUTPUT :
-                                           ctx_state_q[out_done_i.ctx] == CTX_OUTPUT))
+  `ERW_ASSERT(
+    a_out_done_output,
+    out_done_valid_i |-> (out_done_i.slot[SLOT_W-1] ? enc_state_q == ENC_OUTPUT : ctx_state_q[out_done_i.ctx] == CTX_OUTPUT))
   `ERW_ASSERT_HANDSHAKE(a_head_stable, frm_head_valid_i, frm_act_valid_o, {frm_slot_i, frm_seq_i})
   `ERW_ASSERT_HANDSHAKE(a_out_cmd_stable, out_cmd_valid_o, out_cmd_ready_i, out_cmd_o)
   `ERW_ASSERT_HANDSHAKE(a_dec_cmd_stable, dec_cmd_valid_o, dec_cmd_ready_i, dec_cmd_o)
   `ERW_ASSERT(a_dec_offer_alone, $rose(dec_cmd_valid_o) |-> $past(!(|ctx_decoding)))
-  `ERW_ASSERT(a_dec_offered_decoding,
-              dec_cmd_valid_o |-> ctx_state_q[dec_cmd_o.ctx] == CTX_DECODE)
+  `ERW_ASSERT(a_dec_offered_decoding, dec_cmd_valid_o |-> ctx_state_q[dec_cmd_o.ctx] == CTX_DECODE)
   `ERW_ASSERT(a_dec_done_slot, dec_done_valid_i |-> dec_done_i.slot == ctx_slot_q[dec_done_i.ctx])
-  `ERW_ASSERT(a_out_done_slot, out_done_valid_i |->
-              out_done_i.slot == (out_done_i.slot[SLOT_W-1] ? enc_slot_q : ctx_slot_q[out_done_i.ctx]))
+  `ERW_ASSERT(
+    a_out_done_slot,
+    out_done_valid_i |-> out_done_i.slot == (out_done_i.slot[SLOT_W-1] ? enc_slot_q : ctx_slot_q[out_done_i.ctx]))
   `ERW_ASSERT(a_act_on_head, frm_act_valid_o |-> frm_head_valid_i)
 `endif
 

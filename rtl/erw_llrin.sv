@@ -7,67 +7,67 @@
 module erw_llrin
   import erw_pkg::*;
 (
-  input  logic                              clk_i,
-  input  logic                              rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  logic                              s_axis_tvalid_i,
-  output logic                              s_axis_tready_o,
-  input  logic [LLR_DATA_W-1:0]             s_axis_tdata_i,
-  input  logic [TUSER_W-1:0]                s_axis_tuser_i,
-  input  logic                              s_axis_tlast_i,
+  input  logic                  s_axis_tvalid_i,
+  output logic                  s_axis_tready_o,
+  input  logic [LLR_DATA_W-1:0] s_axis_tdata_i,
+  input  logic [   TUSER_W-1:0] s_axis_tuser_i,
+  input  logic                  s_axis_tlast_i,
 
-  output logic                              frm_head_valid_o,
-  output logic [SLOT_W-1:0]                 frm_slot_o,
-  output logic [SEQ_W-1:0]                  frm_seq_o,
-  input  logic                              frm_act_valid_i,
-  input  frm_act_t                          frm_act_i,
-  output logic                              frm_last_o,
-  output logic                              frm_done_valid_o,
-  output frm_done_t                         frm_done_o,
+  output logic                   frm_head_valid_o,
+  output logic      [SLOT_W-1:0] frm_slot_o,
+  output logic      [ SEQ_W-1:0] frm_seq_o,
+  input  logic                   frm_act_valid_i,
+  input  frm_act_t               frm_act_i,
+  output logic                   frm_last_o,
+  output logic                   frm_done_valid_o,
+  output frm_done_t              frm_done_o,
 
   output logic [1:0]                        ld_valid_o,
   output logic                              ld_ctx_o,
   output logic                              ld_q32_o,
-  output logic [1:0][COL_W-1:0]             ld_bank_o,
+  output logic [1:0][ COL_W-1:0]            ld_bank_o,
   output logic [1:0][WORD_W-1:0]            ld_word_o,
-  output logic [1:0][LANES-1:0]             ld_lane_en_o,
-  output logic [1:0][LANES-1:0][SYM_W-1:0]  ld_data_o,
+  output logic [1:0][ LANES-1:0]            ld_lane_en_o,
+  output logic [1:0][ LANES-1:0][SYM_W-1:0] ld_data_o,
 
   output logic [1:0]                        lr_valid_o,
   output logic                              lr_ctx_o,
-  output logic [1:0][COL_W-1:0]             lr_bank_o,
+  output logic [1:0][ COL_W-1:0]            lr_bank_o,
   output logic [1:0][WORD_W-1:0]            lr_word_o,
-  input  logic [1:0][LANES-1:0][SYM_W-1:0]  lr_data_i,
+  input  logic [1:0][ LANES-1:0][SYM_W-1:0] lr_data_i,
 
-  output logic [1:0]                        hw_valid_o,
-  input  logic [1:0]                        hw_ready_i,
-  output logic [PROC_W-1:0]                 hw_proc_o,
-  output logic                              hw_q32_o,
-  output logic [1:0][HARQ_ROW_AW-1:0]       hw_row_o,
-  output logic [1:0][LANES-1:0]             hw_lane_en_o,
-  output logic [1:0][LANES-1:0]             hw_add_o,
-  output logic [1:0][HARQ_ROW_W-1:0]        hw_data_o,
-  input  logic [1:0]                        hc_valid_i,
-  input  logic [1:0][LANES-1:0]             hc_lane_en_i,
-  input  logic [1:0][HARQ_ROW_W-1:0]        hc_data_i,
-  output logic                              enc_start_o,
-  output logic                              enc_valid_o,
-  input  logic                              enc_ready_i,
-  output logic [LLR_DATA_W-1:0]             enc_data_o,
-  output logic                              enc_last_o,
-  input  logic                              enc_done_i,
-  input  logic                              enc_len_err_i
+  output logic [           1:0]                  hw_valid_o,
+  input  logic [           1:0]                  hw_ready_i,
+  output logic [    PROC_W-1:0]                  hw_proc_o,
+  output logic                                   hw_q32_o,
+  output logic [           1:0][HARQ_ROW_AW-1:0] hw_row_o,
+  output logic [           1:0][      LANES-1:0] hw_lane_en_o,
+  output logic [           1:0][      LANES-1:0] hw_add_o,
+  output logic [           1:0][ HARQ_ROW_W-1:0] hw_data_o,
+  input  logic [           1:0]                  hc_valid_i,
+  input  logic [           1:0][      LANES-1:0] hc_lane_en_i,
+  input  logic [           1:0][ HARQ_ROW_W-1:0] hc_data_i,
+  output logic                                   enc_start_o,
+  output logic                                   enc_valid_o,
+  input  logic                                   enc_ready_i,
+  output logic [LLR_DATA_W-1:0]                  enc_data_o,
+  output logic                                   enc_last_o,
+  input  logic                                   enc_done_i,
+  input  logic                                   enc_len_err_i
 );
 
-  localparam int BEAT_SYMS  = SYMS_PER_BEAT4;
+  localparam int BEAT_SYMS = SYMS_PER_BEAT4;
   localparam int RING_DEPTH = 2 * BEAT_SYMS;
-  localparam int RING_W     = $clog2(RING_DEPTH);
-  localparam int CNT_W      = RING_W + 1;
-  localparam int LEN_W      = 5;
+  localparam int RING_W = $clog2(RING_DEPTH);
+  localparam int CNT_W = RING_W + 1;
+  localparam int LEN_W = 5;
 
   // At q = 32 the same ring flops hold four 256-bit symbols
   localparam int RING32_DEPTH = RING_DEPTH * SYM4_W / SYM32_W;
-  localparam int RING32_W     = $clog2(RING32_DEPTH);
+  localparam int RING32_W = $clog2(RING32_DEPTH);
 
   typedef enum logic [2:0] {
     ST_HEAD,
@@ -113,24 +113,24 @@ module erw_llrin
 
   // The port ready is a flop. A beat that arrives while the intake cannot
   // take it waits in the skid register, and ready falls for the next cycle.
-  logic                     in_valid;
-  logic                     in_ready;
-  logic [LLR_DATA_W-1:0]    in_data;
-  logic [TUSER_W-1:0]       in_user;
-  logic                     in_last;
-  logic                     tready_q;
-  logic                     skid_valid_q;
-  logic                     skid_valid_d;
-  logic [LLR_DATA_W-1:0]    skid_data_q;
-  logic [TUSER_W-1:0]       skid_user_q;
-  logic                     skid_last_q;
-  logic                     port_beat;
+  logic                  in_valid;
+  logic                  in_ready;
+  logic [LLR_DATA_W-1:0] in_data;
+  logic [   TUSER_W-1:0] in_user;
+  logic                  in_last;
+  logic                  tready_q;
+  logic                  skid_valid_q;
+  logic                  skid_valid_d;
+  logic [LLR_DATA_W-1:0] skid_data_q;
+  logic [   TUSER_W-1:0] skid_user_q;
+  logic                  skid_last_q;
+  logic                  port_beat;
 
-  assign port_beat = s_axis_tvalid_i && tready_q;
-  assign in_valid  = skid_valid_q || port_beat;
-  assign in_data   = skid_valid_q ? skid_data_q : s_axis_tdata_i;
-  assign in_user   = skid_valid_q ? skid_user_q : s_axis_tuser_i;
-  assign in_last   = skid_valid_q ? skid_last_q : s_axis_tlast_i;
+  assign port_beat    = s_axis_tvalid_i && tready_q;
+  assign in_valid     = skid_valid_q || port_beat;
+  assign in_data      = skid_valid_q ? skid_data_q : s_axis_tdata_i;
+  assign in_user      = skid_valid_q ? skid_user_q : s_axis_tuser_i;
+  assign in_last      = skid_valid_q ? skid_last_q : s_axis_tlast_i;
 
   assign skid_valid_d = skid_valid_q ? !in_ready : (port_beat && !in_ready);
 
@@ -158,40 +158,40 @@ module erw_llrin
   // Frame control
   // ===========================================================================
 
-  state_e            state_q;
-  state_e            state_d;
-  logic              head_valid_q;
-  logic [SLOT_W-1:0] slot_q;
-  logic [SEQ_W-1:0]  seq_q;
-  logic              ctx_q;
-  logic              q32_q;
-  logic              combine_q;
-  logic              ctx_off_q;
-  logic [E_W-1:0]    beat_syms;
-  logic [E_W-1:0]    in_rem_q;
-  logic              in_open_q;
-  logic              done_valid_q;
-  frm_done_t         done_q;
+  state_e                    state_q;
+  state_e                    state_d;
+  logic                      head_valid_q;
+  logic      [   SLOT_W-1:0] slot_q;
+  logic      [    SEQ_W-1:0] seq_q;
+  logic                      ctx_q;
+  logic                      q32_q;
+  logic                      combine_q;
+  logic                      ctx_off_q;
+  logic      [      E_W-1:0] beat_syms;
+  logic      [      E_W-1:0] in_rem_q;
+  logic                      in_open_q;
+  logic                      done_valid_q;
+  frm_done_t                 done_q;
 
-  logic              act_take;
-  logic              beat;
-  logic              beat_last_exp;
-  logic              len_early;
-  logic              len_missing;
-  logic              hold_load;
-  logic              walk_busy;
-  logic              pipe_empty;
-  logic              run_done;
-  logic              end_done;
-  logic              drop_done;
-  logic              enc_frame;
+  logic                      act_take;
+  logic                      beat;
+  logic                      beat_last_exp;
+  logic                      len_early;
+  logic                      len_missing;
+  logic                      hold_load;
+  logic                      walk_busy;
+  logic                      pipe_empty;
+  logic                      run_done;
+  logic                      end_done;
+  logic                      drop_done;
+  logic                      enc_frame;
 
-  logic                  hold_valid_q;
-  logic [LEN_W-1:0]      hold_cnt_q;
-  sym4_t [BEAT_SYMS-1:0] hold_sym_q;
-  logic                  hold_push;
+  logic                      hold_valid_q;
+  logic      [    LEN_W-1:0] hold_cnt_q;
+  sym4_t     [BEAT_SYMS-1:0] hold_sym_q;
+  logic                      hold_push;
 
-  assign beat_syms = q32_q ? E_W'(SYMS_PER_BEAT32) : E_W'(BEAT_SYMS);
+  assign beat_syms     = q32_q ? E_W'(SYMS_PER_BEAT32) : E_W'(BEAT_SYMS);
 
   assign act_take      = (state_q == ST_HEAD) && head_valid_q && frm_act_valid_i;
   assign beat          = in_valid && in_ready;
@@ -305,20 +305,20 @@ module erw_llrin
   end
 
   assign frm_head_valid_o = head_valid_q;
-  assign frm_slot_o       = slot_q;
-  assign frm_seq_o        = seq_q;
+  assign frm_slot_o = slot_q;
+  assign frm_seq_o = seq_q;
   assign frm_last_o       = beat && in_last &&
                             (state_q == ST_RUN || state_q == ST_DRAIN || state_q == ST_ENC);
   assign frm_done_valid_o = done_valid_q;
-  assign frm_done_o       = done_q;
+  assign frm_done_o = done_q;
 
   // ===========================================================================
   // Held beat, normalized vectors
   // ===========================================================================
 
-  logic [CNT_W-1:0] count_q;
-  logic [LEN_W-1:0] pop_len;
-  logic             fits32;
+  logic  [    CNT_W-1:0] count_q;
+  logic  [    LEN_W-1:0] pop_len;
+  logic                  fits32;
   sym4_t [BEAT_SYMS-1:0] hold_next;
 
   assign fits32    = (CNT_W + 1)'(count_q) - (CNT_W + 1)'(pop_len) + (CNT_W + 1)'(hold_cnt_q) <=
@@ -369,23 +369,23 @@ module erw_llrin
   // Symbol ring
   // ===========================================================================
 
-  logic [RING_DEPTH-1:0][SYM4_W-1:0] ring_q;
-  logic [RING_W-1:0]                 ring_head_q;
-  logic [RING_W-1:0]                 ring_tail_q;
-  logic [RING_W-1:0]                 window_base;
-  sym4_t [2*LANES-1:0]               window;
+  logic  [RING_DEPTH-1:0][SYM4_W-1:0] ring_q;
+  logic  [    RING_W-1:0]             ring_head_q;
+  logic  [    RING_W-1:0]             ring_tail_q;
+  logic  [    RING_W-1:0]             window_base;
+  sym4_t [   2*LANES-1:0]             window;
 
-  logic              walk_issue;
-  logic              walk_new;
-  logic              walk_add;
-  logic              walk_sure;
-  logic [LANE_W-1:0] walk_lane;
-  logic [LEN_W-1:0]  walk_len;
-  logic [1:0]        walk_word_en;
-  logic [1:0][COL_W-1:0]  walk_bank;
-  logic [1:0][WORD_W-1:0] walk_word;
-  logic              walk_stall;
-  logic              harq_bypass;
+  logic                               walk_issue;
+  logic                               walk_new;
+  logic                               walk_add;
+  logic                               walk_sure;
+  logic  [    LANE_W-1:0]             walk_lane;
+  logic  [     LEN_W-1:0]             walk_len;
+  logic  [           1:0]             walk_word_en;
+  logic  [           1:0][ COL_W-1:0] walk_bank;
+  logic  [           1:0][WORD_W-1:0] walk_word;
+  logic                               walk_stall;
+  logic                               harq_bypass;
 
   assign pop_len = (walk_issue && walk_new) ? walk_len : '0;
 
@@ -453,79 +453,79 @@ module erw_llrin
   // ===========================================================================
 
   erw_llrin_walk u_walk (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .start_i   (act_take && frm_act_i.act == FRM_ACCEPT && !enc_frame),
-    .act_i     (frm_act_i),
-    .abort_i   (state_q == ST_DRAIN || state_q == ST_END),
-    .stall_i   (walk_stall),
-    .avail_i   (count_q),
-    .busy_o    (walk_busy),
-    .issue_o   (walk_issue),
-    .new_o     (walk_new),
-    .add_o     (walk_add),
-    .sure_o    (walk_sure),
-    .lane_o    (walk_lane),
-    .len_o     (walk_len),
-    .word_en_o (walk_word_en),
-    .bank_o    (walk_bank),
-    .word_o    (walk_word)
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .start_i  (act_take && frm_act_i.act == FRM_ACCEPT && !enc_frame),
+    .act_i    (frm_act_i),
+    .abort_i  (state_q == ST_DRAIN || state_q == ST_END),
+    .stall_i  (walk_stall),
+    .avail_i  (count_q),
+    .busy_o   (walk_busy),
+    .issue_o  (walk_issue),
+    .new_o    (walk_new),
+    .add_o    (walk_add),
+    .sure_o   (walk_sure),
+    .lane_o   (walk_lane),
+    .len_o    (walk_len),
+    .word_en_o(walk_word_en),
+    .bank_o   (walk_bank),
+    .word_o   (walk_word)
   );
 
-  logic                             upd4_empty;
-  logic [1:0]                       upd4_valid;
-  logic [1:0][COL_W-1:0]            upd4_bank;
-  logic [1:0][WORD_W-1:0]           upd4_word;
-  logic [1:0][LANES-1:0]            upd4_lane_en;
-  logic [1:0][LANES-1:0][SYM_W-1:0] upd4_data;
-  logic                             upd32_empty;
-  logic [1:0]                       upd32_valid;
-  logic [1:0][COL_W-1:0]            upd32_bank;
-  logic [1:0][WORD_W-1:0]           upd32_word;
-  logic [1:0][LANES-1:0]            upd32_lane_en;
-  logic [1:0][LANES-1:0][SYM_W-1:0] upd32_data;
+  logic                              upd4_empty;
+  logic [1:0]                        upd4_valid;
+  logic [1:0][ COL_W-1:0]            upd4_bank;
+  logic [1:0][WORD_W-1:0]            upd4_word;
+  logic [1:0][ LANES-1:0]            upd4_lane_en;
+  logic [1:0][ LANES-1:0][SYM_W-1:0] upd4_data;
+  logic                              upd32_empty;
+  logic [1:0]                        upd32_valid;
+  logic [1:0][ COL_W-1:0]            upd32_bank;
+  logic [1:0][WORD_W-1:0]            upd32_word;
+  logic [1:0][ LANES-1:0]            upd32_lane_en;
+  logic [1:0][ LANES-1:0][SYM_W-1:0] upd32_data;
 
   erw_llrin_upd u_upd (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .issue_i      (walk_issue && !q32_q),
-    .new_i        (walk_new),
-    .add_i        (walk_add && harq_bypass),
-    .sure_i       (walk_sure),
-    .lane_i       (walk_lane),
-    .len_i        (walk_len),
-    .bank_i       (walk_bank),
-    .word_i       (walk_word),
-    .sym_i        (window),
-    .lr_data_i    (lr_data_i),
-    .empty_o      (upd4_empty),
-    .ld_valid_o   (upd4_valid),
-    .ld_bank_o    (upd4_bank),
-    .ld_word_o    (upd4_word),
-    .ld_lane_en_o (upd4_lane_en),
-    .ld_data_o    (upd4_data)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .issue_i     (walk_issue && !q32_q),
+    .new_i       (walk_new),
+    .add_i       (walk_add && harq_bypass),
+    .sure_i      (walk_sure),
+    .lane_i      (walk_lane),
+    .len_i       (walk_len),
+    .bank_i      (walk_bank),
+    .word_i      (walk_word),
+    .sym_i       (window),
+    .lr_data_i   (lr_data_i),
+    .empty_o     (upd4_empty),
+    .ld_valid_o  (upd4_valid),
+    .ld_bank_o   (upd4_bank),
+    .ld_word_o   (upd4_word),
+    .ld_lane_en_o(upd4_lane_en),
+    .ld_data_o   (upd4_data)
   );
 
   if (HAS_GF32) begin : g_upd32
     erw_llrin_upd32 u_upd32 (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .issue_i      (walk_issue && q32_q),
-      .new_i        (walk_new),
-      .add_i        (walk_add && harq_bypass),
-      .sure_i       (walk_sure),
-      .lane_i       (walk_lane),
-      .len_i        (walk_len),
-      .bank_i       (walk_bank),
-      .word_i       (walk_word),
-      .sym_i        (window32),
-      .lr_data_i    (lr_data_i),
-      .empty_o      (upd32_empty),
-      .ld_valid_o   (upd32_valid),
-      .ld_bank_o    (upd32_bank),
-      .ld_word_o    (upd32_word),
-      .ld_lane_en_o (upd32_lane_en),
-      .ld_data_o    (upd32_data)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .issue_i     (walk_issue && q32_q),
+      .new_i       (walk_new),
+      .add_i       (walk_add && harq_bypass),
+      .sure_i      (walk_sure),
+      .lane_i      (walk_lane),
+      .len_i       (walk_len),
+      .bank_i      (walk_bank),
+      .word_i      (walk_word),
+      .sym_i       (window32),
+      .lr_data_i   (lr_data_i),
+      .empty_o     (upd32_empty),
+      .ld_valid_o  (upd32_valid),
+      .ld_bank_o   (upd32_bank),
+      .ld_word_o   (upd32_word),
+      .ld_lane_en_o(upd32_lane_en),
+      .ld_data_o   (upd32_data)
     );
   end else begin : g_no_upd32
     assign upd32_empty   = 1'b1;
@@ -541,12 +541,12 @@ module erw_llrin
 
   // Only one of the two pipelines runs in a frame, and a frame starts only
   // after the previous one has drained
-  logic [1:0]                       up_valid;
-  logic [1:0][COL_W-1:0]            up_bank;
-  logic [1:0][WORD_W-1:0]           up_word;
-  logic [1:0][LANES-1:0]            up_lane_en;
-  logic [1:0][LANES-1:0][SYM_W-1:0] up_data;
-  logic                             harq_empty;
+  logic [1:0]                        up_valid;
+  logic [1:0][ COL_W-1:0]            up_bank;
+  logic [1:0][WORD_W-1:0]            up_word;
+  logic [1:0][ LANES-1:0]            up_lane_en;
+  logic [1:0][ LANES-1:0][SYM_W-1:0] up_data;
+  logic                              harq_empty;
 
   assign up_valid   = upd4_valid | upd32_valid;
   assign up_bank    = q32_q ? upd32_bank : upd4_bank;
@@ -567,37 +567,37 @@ module erw_llrin
     // frame without a context can be taken. A first visit adds only when
     // combining, and a shortened position is always written as it is.
     erw_llrin_harq u_harq (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .q32_i        (q32_q),
-      .bypass_i     (harq_bypass),
-      .ctx_off_i    (ctx_off_q),
-      .proc_i       (slot_q[PROC_W-1:0]),
-      .issue_i      (walk_issue),
-      .issue_add_i  (walk_add || (combine_q && !walk_sure)),
-      .full_o       (harq_full),
-      .empty_o      (harq_empty),
-      .up_valid_i   (up_valid),
-      .up_bank_i    (up_bank),
-      .up_word_i    (up_word),
-      .up_lane_en_i (up_lane_en),
-      .up_data_i    (up_data),
-      .ld_valid_o   (ld_valid_o),
-      .ld_bank_o    (ld_bank_o),
-      .ld_word_o    (ld_word_o),
-      .ld_lane_en_o (ld_lane_en_o),
-      .ld_data_o    (ld_data_o),
-      .w_valid_o    (hw_valid_o),
-      .w_ready_i    (hw_ready_i),
-      .w_proc_o     (hw_proc_o),
-      .w_q32_o      (hw_q32_o),
-      .w_row_o      (hw_row_o),
-      .w_lane_en_o  (hw_lane_en_o),
-      .w_add_o      (hw_add_o),
-      .w_data_o     (hw_data_o),
-      .c_valid_i    (hc_valid_i),
-      .c_lane_en_i  (hc_lane_en_i),
-      .c_data_i     (hc_data_i)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .q32_i       (q32_q),
+      .bypass_i    (harq_bypass),
+      .ctx_off_i   (ctx_off_q),
+      .proc_i      (slot_q[PROC_W-1:0]),
+      .issue_i     (walk_issue),
+      .issue_add_i (walk_add || (combine_q && !walk_sure)),
+      .full_o      (harq_full),
+      .empty_o     (harq_empty),
+      .up_valid_i  (up_valid),
+      .up_bank_i   (up_bank),
+      .up_word_i   (up_word),
+      .up_lane_en_i(up_lane_en),
+      .up_data_i   (up_data),
+      .ld_valid_o  (ld_valid_o),
+      .ld_bank_o   (ld_bank_o),
+      .ld_word_o   (ld_word_o),
+      .ld_lane_en_o(ld_lane_en_o),
+      .ld_data_o   (ld_data_o),
+      .w_valid_o   (hw_valid_o),
+      .w_ready_i   (hw_ready_i),
+      .w_proc_o    (hw_proc_o),
+      .w_q32_o     (hw_q32_o),
+      .w_row_o     (hw_row_o),
+      .w_lane_en_o (hw_lane_en_o),
+      .w_add_o     (hw_add_o),
+      .w_data_o    (hw_data_o),
+      .c_valid_i   (hc_valid_i),
+      .c_lane_en_i (hc_lane_en_i),
+      .c_data_i    (hc_data_i)
     );
 
     assign harq_bypass = slot_q[SLOT_W-1];
@@ -623,11 +623,11 @@ module erw_llrin
     assign unused_harq = ^{hw_ready_i, hc_valid_i, hc_lane_en_i, hc_data_i, combine_q, ctx_off_q};
   end
 
-  assign ld_ctx_o   = ctx_q;
-  assign lr_ctx_o   = ctx_q;
-  assign lr_valid_o = (walk_issue && walk_add && harq_bypass) ? walk_word_en : 2'b00;
-  assign lr_bank_o  = walk_bank;
-  assign lr_word_o  = walk_word;
+  assign ld_ctx_o    = ctx_q;
+  assign lr_ctx_o    = ctx_q;
+  assign lr_valid_o  = (walk_issue && walk_add && harq_bypass) ? walk_word_en : 2'b00;
+  assign lr_bank_o   = walk_bank;
+  assign lr_word_o   = walk_word;
 
   // ===========================================================================
   // Encoder frames
@@ -642,8 +642,8 @@ module erw_llrin
   // Assertions
   // ===========================================================================
 
-  `ERW_ASSERT_HANDSHAKE(a_llr_hold, s_axis_tvalid_i, s_axis_tready_o,
-                        {s_axis_tdata_i, s_axis_tuser_i, s_axis_tlast_i})
+  `ERW_ASSERT_HANDSHAKE(a_llr_hold, s_axis_tvalid_i, s_axis_tready_o, {
+                        s_axis_tdata_i, s_axis_tuser_i, s_axis_tlast_i})
   `ERW_ASSERT(a_llr_beat_kept,
               (beat && state_q == ST_RUN) |-> (hold_load || len_early || len_missing))
   `ERW_ASSERT(a_llr_reg_free, hold_load |-> (!hold_valid_q || hold_push))

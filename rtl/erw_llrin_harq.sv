@@ -7,52 +7,52 @@
 module erw_llrin_harq
   import erw_pkg::*;
 (
-  input  logic                              clk_i,
-  input  logic                              rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  logic                              q32_i,
-  input  logic                              bypass_i,
-  input  logic                              ctx_off_i,
-  input  logic [PROC_W-1:0]                 proc_i,
+  input logic              q32_i,
+  input logic              bypass_i,
+  input logic              ctx_off_i,
+  input logic [PROC_W-1:0] proc_i,
 
-  input  logic                              issue_i,
-  input  logic                              issue_add_i,
-  output logic                              full_o,
-  output logic                              empty_o,
+  input  logic issue_i,
+  input  logic issue_add_i,
+  output logic full_o,
+  output logic empty_o,
 
-  input  logic [1:0]                        up_valid_i,
-  input  logic [1:0][COL_W-1:0]             up_bank_i,
-  input  logic [1:0][WORD_W-1:0]            up_word_i,
-  input  logic [1:0][LANES-1:0]             up_lane_en_i,
-  input  logic [1:0][LANES-1:0][SYM_W-1:0]  up_data_i,
+  input logic [1:0]                        up_valid_i,
+  input logic [1:0][ COL_W-1:0]            up_bank_i,
+  input logic [1:0][WORD_W-1:0]            up_word_i,
+  input logic [1:0][ LANES-1:0]            up_lane_en_i,
+  input logic [1:0][ LANES-1:0][SYM_W-1:0] up_data_i,
 
   output logic [1:0]                        ld_valid_o,
-  output logic [1:0][COL_W-1:0]             ld_bank_o,
+  output logic [1:0][ COL_W-1:0]            ld_bank_o,
   output logic [1:0][WORD_W-1:0]            ld_word_o,
-  output logic [1:0][LANES-1:0]             ld_lane_en_o,
-  output logic [1:0][LANES-1:0][SYM_W-1:0]  ld_data_o,
+  output logic [1:0][ LANES-1:0]            ld_lane_en_o,
+  output logic [1:0][ LANES-1:0][SYM_W-1:0] ld_data_o,
 
-  output logic [1:0]                        w_valid_o,
-  input  logic [1:0]                        w_ready_i,
-  output logic [PROC_W-1:0]                 w_proc_o,
-  output logic                              w_q32_o,
-  output logic [1:0][HARQ_ROW_AW-1:0]       w_row_o,
-  output logic [1:0][LANES-1:0]             w_lane_en_o,
-  output logic [1:0][LANES-1:0]             w_add_o,
-  output logic [1:0][HARQ_ROW_W-1:0]        w_data_o,
+  output logic [       1:0]                  w_valid_o,
+  input  logic [       1:0]                  w_ready_i,
+  output logic [PROC_W-1:0]                  w_proc_o,
+  output logic                               w_q32_o,
+  output logic [       1:0][HARQ_ROW_AW-1:0] w_row_o,
+  output logic [       1:0][      LANES-1:0] w_lane_en_o,
+  output logic [       1:0][      LANES-1:0] w_add_o,
+  output logic [       1:0][ HARQ_ROW_W-1:0] w_data_o,
 
-  input  logic [1:0]                        c_valid_i,
-  input  logic [1:0][LANES-1:0]             c_lane_en_i,
-  input  logic [1:0][HARQ_ROW_W-1:0]        c_data_i
+  input logic [1:0]                 c_valid_i,
+  input logic [1:0][     LANES-1:0] c_lane_en_i,
+  input logic [1:0][HARQ_ROW_W-1:0] c_data_i
 );
 
   // Issue to write port is three cycles at q = 4 and four at q = 32. The
   // walker is held while the queue could not take every issue in flight.
-  localparam int DEPTH   = 6;
-  localparam int PTR_W   = $clog2(DEPTH);
-  localparam int CNT_W   = PTR_W + 1;
-  localparam int FLIGHT  = 4;
-  localparam int WR_LAT  = 5;
+  localparam int DEPTH = 6;
+  localparam int PTR_W = $clog2(DEPTH);
+  localparam int CNT_W = PTR_W + 1;
+  localparam int FLIGHT = 4;
+  localparam int WR_LAT = 5;
 
   typedef struct packed {
     logic                        add;
@@ -78,7 +78,7 @@ module erw_llrin_harq
   logic [FLIGHT-1:0] issue_q;
   logic [FLIGHT-1:0] add_q;
   logic              up_add;
-  logic [CNT_W:0]    flight;
+  logic [   CNT_W:0] flight;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -103,10 +103,10 @@ module erw_llrin_harq
   // Row addresses
   // ===========================================================================
 
-  entry_t            push_entry;
-  logic [1:0]        push_valid;
-  logic [LANE_W-1:0] first_lane;
-  logic              second_in_word;
+  entry_t              push_entry;
+  logic   [       1:0] push_valid;
+  logic   [LANE_W-1:0] first_lane;
+  logic                second_in_word;
 
   always_comb begin
     first_lane = '0;
@@ -121,7 +121,7 @@ module erw_llrin_harq
     push_valid     = '0;
     push_entry.add = up_add;
     if (q32_i) begin
-      push_valid[0]   = up_valid_i[0];
+      push_valid[0]         = up_valid_i[0];
       push_entry.row[0]     = harq_row32(up_bank_i[0], up_word_i[0], first_lane);
       push_entry.lane_en[0] = LANES'(1);
       push_entry.bank[0]    = up_bank_i[0];
@@ -130,14 +130,14 @@ module erw_llrin_harq
       push_entry.data[0]    = HARQ_ROW_W'(up_data_i[0][first_lane]);
       push_entry.lane_en[1] = LANES'(1);
       if (second_in_word) begin
-        push_valid[1]  = up_valid_i[0];
+        push_valid[1]        = up_valid_i[0];
         push_entry.row[1]    = harq_row32(up_bank_i[0], up_word_i[0], first_lane + 1'b1);
         push_entry.bank[1]   = up_bank_i[0];
         push_entry.word[1]   = up_word_i[0];
         push_entry.ctx_en[1] = LANES'(1) << (first_lane + 1'b1);
         push_entry.data[1]   = HARQ_ROW_W'(up_data_i[0][first_lane+1'b1]);
       end else begin
-        push_valid[1]  = up_valid_i[1];
+        push_valid[1]        = up_valid_i[1];
         push_entry.row[1]    = harq_row32(up_bank_i[1], up_word_i[1], LANE_W'(0));
         push_entry.bank[1]   = up_bank_i[1];
         push_entry.word[1]   = up_word_i[1];
@@ -146,7 +146,7 @@ module erw_llrin_harq
       end
     end else begin
       for (int k = 0; k < 2; k++) begin
-        push_valid[k]   = up_valid_i[k];
+        push_valid[k]         = up_valid_i[k];
         push_entry.row[k]     = harq_row4(up_bank_i[k], up_word_i[k]);
         push_entry.lane_en[k] = up_lane_en_i[k];
         push_entry.bank[k]    = up_bank_i[k];
@@ -163,22 +163,22 @@ module erw_llrin_harq
   // Write queue
   // ===========================================================================
 
-  entry_t [DEPTH-1:0]    queue_q;
-  logic [DEPTH-1:0][1:0] queue_valid_q;
-  logic [PTR_W-1:0]   head_q;
-  logic [PTR_W-1:0]   tail_q;
-  logic [CNT_W-1:0]   count_q;
-  logic               push;
-  logic               pop;
-  logic [1:0]         accept;
-  entry_t             head;
-  logic [1:0]         head_valid;
+  entry_t [DEPTH-1:0]      queue_q;
+  logic   [DEPTH-1:0][1:0] queue_valid_q;
+  logic   [PTR_W-1:0]      head_q;
+  logic   [PTR_W-1:0]      tail_q;
+  logic   [CNT_W-1:0]      count_q;
+  logic                    push;
+  logic                    pop;
+  logic   [      1:0]      accept;
+  entry_t                  head;
+  logic   [      1:0]      head_valid;
 
   assign head       = queue_q[head_q];
   assign head_valid = queue_valid_q[head_q];
-  assign push   = !bypass_i && |up_valid_i;
-  assign accept = w_valid_o & w_ready_i;
-  assign pop    = count_q != '0 && (head_valid & ~accept) == '0;
+  assign push       = !bypass_i && |up_valid_i;
+  assign accept     = w_valid_o & w_ready_i;
+  assign pop        = count_q != '0 && (head_valid & ~accept) == '0;
 
   function automatic logic [PTR_W-1:0] ptr_next(input logic [PTR_W-1:0] ptr);
     return (ptr == PTR_W'(DEPTH - 1)) ? '0 : ptr + 1'b1;
@@ -186,9 +186,9 @@ module erw_llrin_harq
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_q  <= '0;
-      tail_q  <= '0;
-      count_q <= '0;
+      head_q        <= '0;
+      tail_q        <= '0;
+      count_q       <= '0;
       queue_valid_q <= '0;
     end else begin
       if (push) begin
@@ -224,7 +224,7 @@ module erw_llrin_harq
     end
   end
 
-  assign full_o = (CNT_W + 1)'(count_q) + flight + 1'b1 > (CNT_W + 1)'(DEPTH);
+  assign full_o      = (CNT_W + 1)'(count_q) + flight + 1'b1 > (CNT_W + 1)'(DEPTH);
 
   assign w_valid_o   = count_q != '0 ? head_valid : 2'b00;
   assign w_proc_o    = proc_i;
@@ -260,11 +260,11 @@ module erw_llrin_harq
   // Context writes
   // ===========================================================================
 
-  logic [1:0]                       ctx_valid_q;
-  logic [1:0][COL_W-1:0]            ctx_bank_q;
-  logic [1:0][WORD_W-1:0]           ctx_word_q;
-  logic [1:0][LANES-1:0]            ctx_en_q;
-  logic [1:0][LANES-1:0][SYM_W-1:0] ctx_data_q;
+  logic [1:0]                        ctx_valid_q;
+  logic [1:0][ COL_W-1:0]            ctx_bank_q;
+  logic [1:0][WORD_W-1:0]            ctx_word_q;
+  logic [1:0][ LANES-1:0]            ctx_en_q;
+  logic [1:0][ LANES-1:0][SYM_W-1:0] ctx_data_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

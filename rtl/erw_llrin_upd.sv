@@ -7,27 +7,27 @@
 module erw_llrin_upd
   import erw_pkg::*;
 (
-  input  logic                              clk_i,
-  input  logic                              rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  logic                              issue_i,
-  input  logic                              new_i,
-  input  logic                              add_i,
-  input  logic                              sure_i,
-  input  logic [LANE_W-1:0]                 lane_i,
-  input  logic [4:0]                        len_i,
-  input  logic [1:0][COL_W-1:0]             bank_i,
-  input  logic [1:0][WORD_W-1:0]            word_i,
-  input  sym4_t [2*LANES-1:0]               sym_i,
+  input logic                            issue_i,
+  input logic                            new_i,
+  input logic                            add_i,
+  input logic                            sure_i,
+  input logic  [ LANE_W-1:0]             lane_i,
+  input logic  [        4:0]             len_i,
+  input logic  [        1:0][ COL_W-1:0] bank_i,
+  input logic  [        1:0][WORD_W-1:0] word_i,
+  input sym4_t [2*LANES-1:0]             sym_i,
 
-  input  logic [1:0][LANES-1:0][SYM_W-1:0]  lr_data_i,
+  input logic [1:0][LANES-1:0][SYM_W-1:0] lr_data_i,
 
   output logic                              empty_o,
   output logic [1:0]                        ld_valid_o,
-  output logic [1:0][COL_W-1:0]             ld_bank_o,
+  output logic [1:0][ COL_W-1:0]            ld_bank_o,
   output logic [1:0][WORD_W-1:0]            ld_word_o,
-  output logic [1:0][LANES-1:0]             ld_lane_en_o,
-  output logic [1:0][LANES-1:0][SYM_W-1:0]  ld_data_o
+  output logic [1:0][ LANES-1:0]            ld_lane_en_o,
+  output logic [1:0][ LANES-1:0][SYM_W-1:0] ld_data_o
 );
 
   localparam int SLOTS = 2 * LANES;
@@ -37,12 +37,12 @@ module erw_llrin_upd
 
   // Cost vector of a stored symbol
   function automatic sym4_t sym_unpack(input logic [SYM4_W-1:0] stored);
-    sym4_t            cost;
-    logic [GF4_W-1:0] z;
-    logic [GF4_W-1:0] e;
+    sym4_t             cost;
+    logic  [GF4_W-1:0] z;
+    logic  [GF4_W-1:0] e;
     z = stored[GF4_W-1:0];
     for (int a = 0; a < Q4; a++) begin
-      e = GF4_W'(a) ^ z;
+      e       = GF4_W'(a) ^ z;
       cost[a] = (e == '0) ? '0 : stored[COST_W*e+:COST_W];
     end
     return cost;
@@ -50,7 +50,7 @@ module erw_llrin_upd
 
   // Hard decision and deltas of a normalized cost vector
   function automatic logic [SYM4_W-1:0] sym_pack(input sym4_t cost);
-    logic [GF4_W-1:0]  z;
+    logic [ GF4_W-1:0] z;
     logic [SYM4_W-1:0] stored;
     z = GF4_W'(Q4 - 1);
     for (int a = Q4 - 1; a >= 0; a--) begin
@@ -58,7 +58,7 @@ module erw_llrin_upd
         z = GF4_W'(a);
       end
     end
-    stored = '0;
+    stored            = '0;
     stored[GF4_W-1:0] = z;
     for (int e = 1; e < Q4; e++) begin
       stored[COST_W*e+:COST_W] = cost[GF4_W'(e)^z];
@@ -70,15 +70,15 @@ module erw_llrin_upd
   // Stage B: incoming and stored vectors, read data arrives
   // ===========================================================================
 
-  logic                            b_valid_q;
-  logic                            b_new_q;
-  logic                            b_add_q;
-  logic                            b_sure_q;
-  logic [SLOTS-1:0]                b_mask_q;
-  logic [1:0][COL_W-1:0]           b_bank_q;
-  logic [1:0][WORD_W-1:0]          b_word_q;
-  sym4_t [SLOTS-1:0]               b_sym_q;
-  logic [SLOTS-1:0]                mask;
+  logic                          b_valid_q;
+  logic                          b_new_q;
+  logic                          b_add_q;
+  logic                          b_sure_q;
+  logic  [SLOTS-1:0]             b_mask_q;
+  logic  [      1:0][ COL_W-1:0] b_bank_q;
+  logic  [      1:0][WORD_W-1:0] b_word_q;
+  sym4_t [SLOTS-1:0]             b_sym_q;
+  logic  [SLOTS-1:0]             mask;
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
@@ -111,10 +111,10 @@ module erw_llrin_upd
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      sym4_t                  old;
-      sym4_t                  inc;
-      logic [SUM_W-1:0]       m01;
-      logic [SUM_W-1:0]       m23;
+      sym4_t             old;
+      sym4_t             inc;
+      logic  [SUM_W-1:0] m01;
+      logic  [SUM_W-1:0] m23;
       old = b_add_q ? sym_unpack(lr_data_i[s/LANES][s%LANES][SYM4_W-1:0]) : '0;
       if (b_sure_q) begin
         inc    = '1;
@@ -127,8 +127,8 @@ module erw_llrin_upd
       for (int a = 0; a < Q4; a++) begin
         b_sum[s][a] = SUM_W'(old[a]) + SUM_W'(inc[a]);
       end
-      m01 = (b_sum[s][0] < b_sum[s][1]) ? b_sum[s][0] : b_sum[s][1];
-      m23 = (b_sum[s][2] < b_sum[s][3]) ? b_sum[s][2] : b_sum[s][3];
+      m01      = (b_sum[s][0] < b_sum[s][1]) ? b_sum[s][0] : b_sum[s][1];
+      m23      = (b_sum[s][2] < b_sum[s][3]) ? b_sum[s][2] : b_sum[s][3];
       b_min[s] = (m01 < m23) ? m01 : m23;
     end
   end
@@ -137,12 +137,12 @@ module erw_llrin_upd
   // Stage C: normalize, saturate, convert
   // ===========================================================================
 
-  logic                            c_valid_q;
-  logic [SLOTS-1:0]                c_mask_q;
-  logic [1:0][COL_W-1:0]           c_bank_q;
-  logic [1:0][WORD_W-1:0]          c_word_q;
-  sum4_t [SLOTS-1:0]               c_sum_q;
-  logic  [SLOTS-1:0][SUM_W-1:0]    c_min_q;
+  logic                          c_valid_q;
+  logic  [SLOTS-1:0]             c_mask_q;
+  logic  [      1:0][ COL_W-1:0] c_bank_q;
+  logic  [      1:0][WORD_W-1:0] c_word_q;
+  sum4_t [SLOTS-1:0]             c_sum_q;
+  logic  [SLOTS-1:0][ SUM_W-1:0] c_min_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -166,8 +166,8 @@ module erw_llrin_upd
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      sym4_t            cost;
-      logic [SUM_W-1:0] diff;
+      sym4_t             cost;
+      logic  [SUM_W-1:0] diff;
       for (int a = 0; a < Q4; a++) begin
         diff    = c_sum_q[s][a] - c_min_q[s];
         cost[a] = diff[SUM_W-1] ? COST_MAX : diff[COST_W-1:0];

@@ -7,45 +7,45 @@
 module erw_llrin_upd32
   import erw_pkg::*;
 (
-  input  logic                                    clk_i,
-  input  logic                                    rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  logic                                    issue_i,
-  input  logic                                    new_i,
-  input  logic                                    add_i,
-  input  logic                                    sure_i,
-  input  logic [LANE_W-1:0]                       lane_i,
-  input  logic [4:0]                              len_i,
-  input  logic [1:0][COL_W-1:0]                   bank_i,
-  input  logic [1:0][WORD_W-1:0]                  word_i,
-  input  logic [SYMS_PER_BEAT32-1:0][SYM32_W-1:0] sym_i,
+  input logic                                    issue_i,
+  input logic                                    new_i,
+  input logic                                    add_i,
+  input logic                                    sure_i,
+  input logic [         LANE_W-1:0]              lane_i,
+  input logic [                4:0]              len_i,
+  input logic [                1:0][  COL_W-1:0] bank_i,
+  input logic [                1:0][ WORD_W-1:0] word_i,
+  input logic [SYMS_PER_BEAT32-1:0][SYM32_W-1:0] sym_i,
 
-  input  logic [1:0][LANES-1:0][SYM_W-1:0]        lr_data_i,
+  input logic [1:0][LANES-1:0][SYM_W-1:0] lr_data_i,
 
-  output logic                                    empty_o,
-  output logic [1:0]                              ld_valid_o,
-  output logic [1:0][COL_W-1:0]                   ld_bank_o,
-  output logic [1:0][WORD_W-1:0]                  ld_word_o,
-  output logic [1:0][LANES-1:0]                   ld_lane_en_o,
-  output logic [1:0][LANES-1:0][SYM_W-1:0]        ld_data_o
+  output logic                              empty_o,
+  output logic [1:0]                        ld_valid_o,
+  output logic [1:0][ COL_W-1:0]            ld_bank_o,
+  output logic [1:0][WORD_W-1:0]            ld_word_o,
+  output logic [1:0][ LANES-1:0]            ld_lane_en_o,
+  output logic [1:0][ LANES-1:0][SYM_W-1:0] ld_data_o
 );
 
   localparam int SLOTS = 2 * LANES;
-  localparam int SYMS  = SYMS_PER_BEAT32;
+  localparam int SYMS = SYMS_PER_BEAT32;
   localparam int SUM_W = COST_W + 1;
   localparam int SLOT_IDX_W = $clog2(SLOTS);
 
   typedef logic [Q32-1:0][COST_W-1:0] vec32_t;
-  typedef logic [Q32-1:0][SUM_W-1:0]  sum32_t;
+  typedef logic [Q32-1:0][SUM_W-1:0] sum32_t;
 
   // Cost vector of a stored symbol
   function automatic vec32_t sym_unpack(input logic [SYM32_W-1:0] stored);
-    vec32_t            cost;
-    logic [GF32_W-1:0] z;
-    logic [GF32_W-1:0] e;
+    vec32_t              cost;
+    logic   [GF32_W-1:0] z;
+    logic   [GF32_W-1:0] e;
     z = stored[GF32_W-1:0];
     for (int a = 0; a < Q32; a++) begin
-      e = GF32_W'(a) ^ z;
+      e       = GF32_W'(a) ^ z;
       cost[a] = (e == '0) ? '0 : stored[COST_W*e+:COST_W];
     end
     return cost;
@@ -53,7 +53,7 @@ module erw_llrin_upd32
 
   // Hard decision and deltas of a normalized cost vector
   function automatic logic [SYM32_W-1:0] sym_pack(input vec32_t cost);
-    logic [GF32_W-1:0]  z;
+    logic [ GF32_W-1:0] z;
     logic [SYM32_W-1:0] stored;
     z = GF32_W'(Q32 - 1);
     for (int a = Q32 - 1; a >= 0; a--) begin
@@ -61,7 +61,7 @@ module erw_llrin_upd32
         z = GF32_W'(a);
       end
     end
-    stored = '0;
+    stored             = '0;
     stored[GF32_W-1:0] = z;
     for (int e = 1; e < Q32; e++) begin
       stored[COST_W*e+:COST_W] = cost[GF32_W'(e)^z];
@@ -73,16 +73,16 @@ module erw_llrin_upd32
   // Stage B: read data arrives, unpack and add
   // ===========================================================================
 
-  logic                            b_valid_q;
-  logic                            b_new_q;
-  logic                            b_add_q;
-  logic                            b_sure_q;
-  logic [LANE_W-1:0]               b_lane_q;
-  logic [SLOTS-1:0]                b_mask_q;
-  logic [1:0][COL_W-1:0]           b_bank_q;
-  logic [1:0][WORD_W-1:0]          b_word_q;
-  logic [SYMS-1:0][SYM32_W-1:0]    b_sym_q;
-  logic [SLOTS-1:0]                mask;
+  logic                           b_valid_q;
+  logic                           b_new_q;
+  logic                           b_add_q;
+  logic                           b_sure_q;
+  logic [LANE_W-1:0]              b_lane_q;
+  logic [ SLOTS-1:0]              b_mask_q;
+  logic [       1:0][  COL_W-1:0] b_bank_q;
+  logic [       1:0][ WORD_W-1:0] b_word_q;
+  logic [  SYMS-1:0][SYM32_W-1:0] b_sym_q;
+  logic [ SLOTS-1:0]              mask;
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
@@ -115,11 +115,11 @@ module erw_llrin_upd32
 
   always_comb begin
     for (int i = 0; i < SYMS; i++) begin
-      logic [SLOT_IDX_W-1:0] slot;
-      vec32_t            old;
-      vec32_t            inc;
+      logic   [SLOT_IDX_W-1:0] slot;
+      vec32_t                  old;
+      vec32_t                  inc;
       slot = SLOT_IDX_W'(b_lane_q) + SLOT_IDX_W'(i);
-      old  = b_add_q ? sym_unpack(lr_data_i[slot[SLOT_IDX_W-1]][slot[LANE_W-1:0]][SYM32_W-1:0]) : '0;
+      old = b_add_q ? sym_unpack(lr_data_i[slot[SLOT_IDX_W-1]][slot[LANE_W-1:0]][SYM32_W-1:0]) : '0;
       if (b_sure_q) begin
         inc    = '1;
         inc[0] = '0;
@@ -139,11 +139,11 @@ module erw_llrin_upd32
   // ===========================================================================
 
   logic                            c_valid_q;
-  logic [LANE_W-1:0]               c_lane_q;
-  logic [SLOTS-1:0]                c_mask_q;
-  logic [1:0][COL_W-1:0]           c_bank_q;
-  logic [1:0][WORD_W-1:0]          c_word_q;
-  sum32_t [SYMS-1:0]               c_sum_q;
+  logic   [LANE_W-1:0]             c_lane_q;
+  logic   [ SLOTS-1:0]             c_mask_q;
+  logic   [       1:0][ COL_W-1:0] c_bank_q;
+  logic   [       1:0][WORD_W-1:0] c_word_q;
+  sum32_t [  SYMS-1:0]             c_sum_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -183,12 +183,12 @@ module erw_llrin_upd32
   // ===========================================================================
 
   logic                            d_valid_q;
-  logic [LANE_W-1:0]               d_lane_q;
-  logic [SLOTS-1:0]                d_mask_q;
-  logic [1:0][COL_W-1:0]           d_bank_q;
-  logic [1:0][WORD_W-1:0]          d_word_q;
-  sum32_t [SYMS-1:0]               d_sum_q;
-  logic [SYMS-1:0][SUM_W-1:0]      d_min_q;
+  logic   [LANE_W-1:0]             d_lane_q;
+  logic   [ SLOTS-1:0]             d_mask_q;
+  logic   [       1:0][ COL_W-1:0] d_bank_q;
+  logic   [       1:0][WORD_W-1:0] d_word_q;
+  sum32_t [  SYMS-1:0]             d_sum_q;
+  logic   [  SYMS-1:0][ SUM_W-1:0] d_min_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -213,8 +213,8 @@ module erw_llrin_upd32
 
   always_comb begin
     for (int i = 0; i < SYMS; i++) begin
-      vec32_t           cost;
-      logic [SUM_W-1:0] diff;
+      vec32_t             cost;
+      logic   [SUM_W-1:0] diff;
       for (int a = 0; a < Q32; a++) begin
         diff    = d_sum_q[i][a] - d_min_q[i];
         cost[a] = diff[SUM_W-1] ? COST_MAX : diff[COST_W-1:0];

@@ -7,34 +7,34 @@
 module erw_llrin_walk
   import erw_pkg::*;
 (
-  input  logic                        clk_i,
-  input  logic                        rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  logic                        start_i,
-  input  frm_act_t                    act_i,
-  input  logic                        abort_i,
-  input  logic                        stall_i,
-  input  logic [5:0]                  avail_i,
-  output logic                        busy_o,
+  input  logic           start_i,
+  input  frm_act_t       act_i,
+  input  logic           abort_i,
+  input  logic           stall_i,
+  input  logic     [5:0] avail_i,
+  output logic           busy_o,
 
-  output logic                        issue_o,
-  output logic                        new_o,
-  output logic                        add_o,
-  output logic                        sure_o,
-  output logic [LANE_W-1:0]           lane_o,
-  output logic [4:0]                  len_o,
-  output logic [1:0]                  word_en_o,
-  output logic [1:0][COL_W-1:0]       bank_o,
-  output logic [1:0][WORD_W-1:0]      word_o
+  output logic                          issue_o,
+  output logic                          new_o,
+  output logic                          add_o,
+  output logic                          sure_o,
+  output logic [LANE_W-1:0]             lane_o,
+  output logic [       4:0]             len_o,
+  output logic [       1:0]             word_en_o,
+  output logic [       1:0][ COL_W-1:0] bank_o,
+  output logic [       1:0][WORD_W-1:0] word_o
 );
 
-  localparam int PW        = POS_W + 1;
-  localparam int LEN_W     = 5;
+  localparam int PW = POS_W + 1;
+  localparam int LEN_W = 5;
   localparam int BEAT_SYMS = SYMS_PER_BEAT4;
   // GF(4) writes land three cycles after issue and GF(32) writes four. One
   // more cycle of history covers a memory that shows a write to reads only a
   // cycle later.
-  localparam int HIST      = 5;
+  localparam int HIST = 5;
 
   typedef enum logic [1:0] {
     RG_PUNCT,
@@ -58,27 +58,27 @@ module erw_llrin_walk
   // Frame parameters
   // ===========================================================================
 
-  wstate_e           state_q;
-  logic [2:0]        step_q;
-  logic [Z_W-1:0]    z_q;
-  logic [5:0]        nb_q;
-  logic [ROW_W-1:0]  mb_q;
-  logic [PW-1:0]     s_q;
-  logic [PW-1:0]     p_q;
-  logic [PW-1:0]     k0_q;
-  logic [PW-1:0]     n_q;
-  logic [PW-1:0]     km_q;
-  logic [PW-1:0]     data1_len_q;
-  logic [PW-1:0]     data2_len_q;
-  logic [WORD_W-1:0] word_last_q;
-  logic [COL_W-1:0]  km_bank_q;
+  wstate_e              state_q;
+  logic    [       2:0] step_q;
+  logic    [   Z_W-1:0] z_q;
+  logic    [       5:0] nb_q;
+  logic    [ ROW_W-1:0] mb_q;
+  logic    [    PW-1:0] s_q;
+  logic    [    PW-1:0] p_q;
+  logic    [    PW-1:0] k0_q;
+  logic    [    PW-1:0] n_q;
+  logic    [    PW-1:0] km_q;
+  logic    [    PW-1:0] data1_len_q;
+  logic    [    PW-1:0] data2_len_q;
+  logic    [WORD_W-1:0] word_last_q;
+  logic    [ COL_W-1:0] km_bank_q;
 
-  logic [PW-1:0]     rem_n_q;
-  logic [PW-1:0]     rem_p_q;
-  logic [COL_W-2:0]  quo_n_q;
-  logic [COL_W-2:0]  quo_p_q;
-  logic              q32_q;
-  logic              unused_act;
+  logic    [    PW-1:0] rem_n_q;
+  logic    [    PW-1:0] rem_p_q;
+  logic    [ COL_W-2:0] quo_n_q;
+  logic    [ COL_W-2:0] quo_p_q;
+  logic                 q32_q;
+  logic                 unused_act;
 
   assign unused_act = ^{act_i.act, act_i.ctx, act_i.combine, act_i.ctx_off, act_i.enc, act_i.code};
 
@@ -86,19 +86,19 @@ module erw_llrin_walk
   // Walk state
   // ===========================================================================
 
-  region_e           region_q;
-  logic              circle_q;
-  logic [PW-1:0]     region_left_q;
-  logic [PW-1:0]     circle_left_q;
-  logic [E_W-1:0]    data_left_q;
-  waddr_t            pos_q;
-  logic [LANE_W-1:0] lane_q;
-  waddr_t            pos_p_q;
-  logic [LANE_W-1:0] lane_p_q;
+  region_e                               region_q;
+  logic                                  circle_q;
+  logic    [    PW-1:0]                  region_left_q;
+  logic    [    PW-1:0]                  circle_left_q;
+  logic    [   E_W-1:0]                  data_left_q;
+  waddr_t                                pos_q;
+  logic    [LANE_W-1:0]                  lane_q;
+  waddr_t                                pos_p_q;
+  logic    [LANE_W-1:0]                  lane_p_q;
 
-  logic [HIST-1:0][1:0]              hist_en_q;
-  logic [HIST-1:0][1:0][COL_W-1:0]   hist_bank_q;
-  logic [HIST-1:0][1:0][WORD_W-1:0]  hist_word_q;
+  logic    [  HIST-1:0][1:0]             hist_en_q;
+  logic    [  HIST-1:0][1:0][ COL_W-1:0] hist_bank_q;
+  logic    [  HIST-1:0][1:0][WORD_W-1:0] hist_word_q;
 
   // ===========================================================================
   // Chunk selection
@@ -123,8 +123,7 @@ module erw_llrin_walk
   endfunction
 
   function automatic logic [PW-1:0] region_len(input region_e r, input logic [PW-1:0] p,
-                                               input logic [PW-1:0] data1,
-                                               input logic [PW-1:0] s,
+                                               input logic [PW-1:0] data1, input logic [PW-1:0] s,
                                                input logic [PW-1:0] data2);
     unique case (r)
       RG_PUNCT: return p;
@@ -134,16 +133,16 @@ module erw_llrin_walk
     endcase
   endfunction
 
-  waddr_t            addr0;
-  waddr_t            addr1;
-  waddr_t            addr2;
-  logic              data_region;
-  logic              take_new;
-  logic [LEN_W-1:0]  len;
-  logic [LEN_W-1:0]  end_lane;
-  logic [1:0]        word_en;
-  logic              hazard;
-  logic              issue;
+  waddr_t             addr0;
+  waddr_t             addr1;
+  waddr_t             addr2;
+  logic               data_region;
+  logic               take_new;
+  logic   [LEN_W-1:0] len;
+  logic   [LEN_W-1:0] end_lane;
+  logic   [      1:0] word_en;
+  logic               hazard;
+  logic               issue;
 
   assign addr0       = pos_q;
   assign addr1       = next_word(addr0, word_last_q);
@@ -186,29 +185,29 @@ module erw_llrin_walk
   assign issue = (state_q == WK_RUN) && !abort_i && !stall_i &&
                  (!take_new || avail_i >= 6'(len)) && (circle_q || !hazard);
 
-  assign busy_o    = state_q != WK_IDLE;
-  assign issue_o   = issue;
-  assign new_o     = take_new;
-  assign add_o     = !circle_q;
-  assign sure_o    = circle_q && (region_q == RG_SHORT);
-  assign lane_o    = lane_q;
-  assign len_o     = len;
+  assign busy_o = state_q != WK_IDLE;
+  assign issue_o = issue;
+  assign new_o = take_new;
+  assign add_o = !circle_q;
+  assign sure_o = circle_q && (region_q == RG_SHORT);
+  assign lane_o = lane_q;
+  assign len_o = len;
   assign word_en_o = word_en;
-  assign bank_o    = {addr1.bank, addr0.bank};
-  assign word_o    = {addr1.word, addr0.word};
+  assign bank_o = {addr1.bank, addr0.bank};
+  assign word_o = {addr1.word, addr0.word};
 
   // ===========================================================================
   // Next walk state
   // ===========================================================================
 
-  region_e           region_d;
-  logic [PW-1:0]     region_left_d;
-  logic [PW-1:0]     region_rest;
-  logic [PW-1:0]     circle_left_d;
-  logic [E_W-1:0]    data_left_d;
-  logic              circle_d;
-  waddr_t            pos_d;
-  logic [LANE_W-1:0] lane_d;
+  region_e              region_d;
+  logic    [    PW-1:0] region_left_d;
+  logic    [    PW-1:0] region_rest;
+  logic    [    PW-1:0] circle_left_d;
+  logic    [   E_W-1:0] data_left_d;
+  logic                 circle_d;
+  waddr_t               pos_d;
+  logic    [LANE_W-1:0] lane_d;
 
   always_comb begin
     region_rest   = region_left_q - PW'(len);
@@ -241,8 +240,8 @@ module erw_llrin_walk
           default: begin
             region_d = (p_q != '0) ? RG_PUNCT : (data1_len_q != '0) ? RG_DATA1 :
                        (s_q != '0) ? RG_SHORT : RG_DATA2;
-            pos_d    = '0;
-            lane_d   = '0;
+            pos_d = '0;
+            lane_d = '0;
           end
         endcase
         region_left_d = region_len(region_d, p_q, data1_len_q, s_q, data2_len_q);
@@ -265,14 +264,14 @@ module erw_llrin_walk
   // Setup and walk registers
   // ===========================================================================
 
-  logic [PW-1:0] divisor;
-  logic [PW-1:0] rem_n_d;
-  logic [PW-1:0] rem_p_d;
-  logic          fits_n;
-  logic          fits_p;
-  logic [PW-1:0] start_n;
-  region_e       start_region;
-  logic [PW-1:0] start_left;
+  logic    [PW-1:0] divisor;
+  logic    [PW-1:0] rem_n_d;
+  logic    [PW-1:0] rem_p_d;
+  logic             fits_n;
+  logic             fits_p;
+  logic    [PW-1:0] start_n;
+  region_e          start_region;
+  logic    [PW-1:0] start_left;
 
   assign divisor = PW'(z_q) << (3'd7 - step_q);
   assign fits_n  = rem_n_q >= divisor;

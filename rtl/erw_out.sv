@@ -7,40 +7,40 @@
 module erw_out
   import erw_pkg::*;
 (
-  input  logic                        clk_i,
-  input  logic                        rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  logic                        out_cmd_valid_i,
-  output logic                        out_cmd_ready_o,
-  input  out_cmd_t                    out_cmd_i,
-  output logic                        out_done_valid_o,
-  output out_done_t                   out_done_o,
+  input  logic      out_cmd_valid_i,
+  output logic      out_cmd_ready_o,
+  input  out_cmd_t  out_cmd_i,
+  output logic      out_done_valid_o,
+  output out_done_t out_done_o,
 
-  output logic                        dr_valid_o,
-  output logic                        dr_ctx_o,
-  output logic [COL_W-1:0]            dr_bank_o,
-  input  logic [MAX_Z-1:0][GF_W-1:0]  dr_hd_i,
+  output logic                       dr_valid_o,
+  output logic                       dr_ctx_o,
+  output logic [COL_W-1:0]           dr_bank_o,
+  input  logic [MAX_Z-1:0][GF_W-1:0] dr_hd_i,
 
-  output logic                        m_axis_tvalid_o,
-  input  logic                        m_axis_tready_i,
-  output logic [OUT_DATA_W-1:0]       m_axis_tdata_o,
-  output logic [TUSER_W-1:0]          m_axis_tuser_o,
-  output logic                        m_axis_tlast_o,
+  output logic                  m_axis_tvalid_o,
+  input  logic                  m_axis_tready_i,
+  output logic [OUT_DATA_W-1:0] m_axis_tdata_o,
+  output logic [   TUSER_W-1:0] m_axis_tuser_o,
+  output logic                  m_axis_tlast_o,
 
-  input  logic                        enc_valid_i,
-  output logic                        enc_ready_o,
-  input  logic [OUT_DATA_W-1:0]       enc_data_i,
-  input  logic                        enc_last_i
+  input  logic                  enc_valid_i,
+  output logic                  enc_ready_o,
+  input  logic [OUT_DATA_W-1:0] enc_data_i,
+  input  logic                  enc_last_i
 );
 
   // The accumulator counts bits, because a GF(32) beat ends inside a symbol
-  localparam int BANK_W    = MAX_Z * GF4_W;
-  localparam int ACC_W     = OUT_DATA_W + BANK_W;
-  localparam int ACNT_W    = $clog2(ACC_W + 1);
-  localparam int K_W       = POS_W + 1;
-  localparam int FIFO_D    = 4;
-  localparam int FPTR_W    = $clog2(FIFO_D);
-  localparam int FCNT_W    = FPTR_W + 1;
+  localparam int BANK_W = MAX_Z * GF4_W;
+  localparam int ACC_W = OUT_DATA_W + BANK_W;
+  localparam int ACNT_W = $clog2(ACC_W + 1);
+  localparam int K_W = POS_W + 1;
+  localparam int FIFO_D = 4;
+  localparam int FPTR_W = $clog2(FIFO_D);
+  localparam int FCNT_W = FPTR_W + 1;
 
   typedef enum logic [2:0] {
     OS_INIT,
@@ -59,22 +59,22 @@ module erw_out
   // Command
   // ===========================================================================
 
-  state_e            state_q;
-  logic              ctx_q;
-  logic              q32_q;
-  logic [SLOT_W-1:0] slot_q;
-  logic [SEQ_W-1:0]  seq_q;
-  logic [Z_W-1:0]    z_q;
-  logic [5:0]        info_cols_q;
-  logic [K_W-1:0]    s_q;
-  logic [K_W-1:0]    k_read_q;
-  logic [COL_W-1:0]  bank_q;
-  logic              last_sent;
-  logic              enc_sent;
-  logic              done_valid_q;
-  logic [FCNT_W-1:0] fifo_cnt_q;
+  state_e              state_q;
+  logic                ctx_q;
+  logic                q32_q;
+  logic   [SLOT_W-1:0] slot_q;
+  logic   [ SEQ_W-1:0] seq_q;
+  logic   [   Z_W-1:0] z_q;
+  logic   [       5:0] info_cols_q;
+  logic   [   K_W-1:0] s_q;
+  logic   [   K_W-1:0] k_read_q;
+  logic   [ COL_W-1:0] bank_q;
+  logic                last_sent;
+  logic                enc_sent;
+  logic                done_valid_q;
+  logic   [FCNT_W-1:0] fifo_cnt_q;
 
-  logic cmd_take;
+  logic                cmd_take;
 
   // TUSER comes from the command, so a new one waits until the stream is empty
   assign out_cmd_ready_o = (state_q == OS_IDLE) && (fifo_cnt_q == '0);
@@ -134,18 +134,18 @@ module erw_out
   logic [ACNT_W-1:0] acc_cnt_q;
   logic [ACNT_W-1:0] acc_cnt_d;
   logic [ACNT_W-1:0] acc_base;
-  logic [ACC_W-1:0]  acc_q;
+  logic [ ACC_W-1:0] acc_q;
   logic              rd_pend_q;
   logic [ACNT_W-1:0] rd_bits_q;
-  logic [Z_W-1:0]    rd_len;
-  logic [MAX_Z-1:0]  rd_mask_q;
+  logic [   Z_W-1:0] rd_len;
+  logic [ MAX_Z-1:0] rd_mask_q;
   logic              all_read;
   logic              emit;
   logic              emit_last;
   logic              rd_issue;
 
   assign all_read = (k_read_q == '0) && !rd_pend_q;
-  assign rd_len   = (k_read_q < K_W'(z_q)) ? Z_W'(k_read_q) : z_q;
+  assign rd_len = (k_read_q < K_W'(z_q)) ? Z_W'(k_read_q) : z_q;
 
   // A read lands next cycle; keep room for a whole bank behind at most one beat
   assign rd_issue = (state_q == OS_RUN) && (k_read_q != '0) &&
@@ -166,8 +166,8 @@ module erw_out
       k_read_q <= K_W'(info_cols_q) * K_W'(z_q) - s_q;
       bank_q   <= '0;
     end else if (rd_issue) begin
-      k_read_q <= k_read_q - K_W'(rd_len);
-      bank_q   <= bank_q + COL_W'(1);
+      k_read_q  <= k_read_q - K_W'(rd_len);
+      bank_q    <= bank_q + COL_W'(1);
       rd_bits_q <= q32_q ? ACNT_W'(rd_len) * ACNT_W'(GF32_W) : ACNT_W'(rd_len) * ACNT_W'(GF4_W);
       for (int i = 0; i < MAX_Z; i++) begin
         rd_mask_q[i] <= Z_W'(i) < rd_len;
@@ -185,7 +185,7 @@ module erw_out
 
   // Decisions of one bank packed LSB first, log2(q) bits each
   logic [BANK_W-1:0] bank_bits;
-  logic [ACC_W-1:0]  acc_shifted;
+  logic [ ACC_W-1:0] acc_shifted;
 
   if (HAS_GF32) begin : g_pack32
     always_comb begin
@@ -255,8 +255,8 @@ module erw_out
   // ===========================================================================
 
   beat_t [FIFO_D-1:0] fifo_q;
-  logic [FPTR_W-1:0]  fifo_rd_q;
-  logic [FPTR_W-1:0]  fifo_wr_q;
+  logic  [FPTR_W-1:0] fifo_rd_q;
+  logic  [FPTR_W-1:0] fifo_wr_q;
   logic               pop;
   beat_t              head;
 
@@ -295,8 +295,8 @@ module erw_out
   // Assertions
   // ===========================================================================
 
-  `ERW_ASSERT_HANDSHAKE(a_out_hold, m_axis_tvalid_o, m_axis_tready_i,
-                        {m_axis_tdata_o, m_axis_tuser_o, m_axis_tlast_o})
+  `ERW_ASSERT_HANDSHAKE(a_out_hold, m_axis_tvalid_o, m_axis_tready_i, {
+                        m_axis_tdata_o, m_axis_tuser_o, m_axis_tlast_o})
   `ERW_ASSERT_FIFO(a_out_fifo, emit, pop, fifo_cnt_q == FCNT_W'(FIFO_D), fifo_cnt_q == '0)
   `ERW_ASSERT(a_out_acc_room, acc_cnt_d <= ACNT_W'(ACC_W))
   `ERW_ASSERT(a_out_z32, state_q == OS_RUN && q32_q |-> z_q <= Z_W'(MAX_Z32))

@@ -13,14 +13,14 @@ package erw_pkg;
 `ifdef ERW_MIN_BUILD
   localparam bit HAS_GF32 = 1'b0;
   localparam bit HAS_HARQ = 1'b0;
-  localparam bit HAS_ENC  = 1'b0;
+  localparam bit HAS_ENC = 1'b0;
 `else
   localparam bit HAS_GF32 = 1'b1;
   localparam bit HAS_HARQ = 1'b1;
-  localparam bit HAS_ENC  = 1'b1;
+  localparam bit HAS_ENC = 1'b1;
 `endif
 
-  localparam logic [7:0] ID_MAGIC   = 8'hE7;
+  localparam logic [7:0] ID_MAGIC = 8'hE7;
   localparam logic [7:0] ID_VERSION = 8'h01;
 
   // ===========================================================================
@@ -29,49 +29,49 @@ package erw_pkg;
 
   localparam int AXIL_ADDR_W = 16;
   localparam int AXIL_DATA_W = 32;
-  localparam int AXI_ADDR_W  = 32;
-  localparam int AXI_DATA_W  = 128;
-  localparam int AXI_STRB_W  = AXI_DATA_W / 8;
-  localparam int AXI_ID_W    = 4;
-  localparam int LLR_DATA_W  = 512;
-  localparam int OUT_DATA_W  = 256;
-  localparam int TUSER_W     = 8;
+  localparam int AXI_ADDR_W = 32;
+  localparam int AXI_DATA_W = 128;
+  localparam int AXI_STRB_W = AXI_DATA_W / 8;
+  localparam int AXI_ID_W = 4;
+  localparam int LLR_DATA_W = 512;
+  localparam int OUT_DATA_W = 256;
+  localparam int TUSER_W = 8;
 
   // ===========================================================================
   // Code and memory geometry
   // ===========================================================================
 
-  localparam int NUM_CODES   = 16;
-  localparam int CODE_W      = 4;
-  localparam int MAX_COLS    = 32;
-  localparam int COL_W       = 5;
-  localparam int MAX_ROWS    = 6;
-  localparam int ROW_W       = 3;
-  localparam int MAX_Z       = 160;
-  localparam int Z_W         = 8;
-  localparam int MAX_Z32     = 32;
-  localparam int MAX_N4      = 3888;
-  localparam int MAX_N32     = 1024;
-  localparam int POS_W       = 12;
-  localparam int LANES       = 8;
-  localparam int LANE_W      = 3;
-  localparam int NUM_CNU     = LANES;
-  localparam int BANK_WORDS  = MAX_Z / LANES;
-  localparam int WORD_W      = 5;
-  localparam int MAX_GROUPS  = MAX_ROWS * BANK_WORDS;
-  localparam int GROUP_W     = 7;
-  localparam int NUM_CTX     = 2;
-  localparam int NUM_SLOTS   = 16;
-  localparam int SLOT_W      = 4;
-  localparam int SEQ_W       = 4;
-  localparam int NUM_RINGS   = 3;
-  localparam int RING_PTR_W  = 16;
-  localparam int ITER_W      = 5;
-  localparam int MAX_ITER    = 31;
-  localparam int E_W         = 16;
-  localparam int E_MAX       = 16384;
-  localparam int TIMEOUT_W   = 24;
-  localparam int LAT_W       = 32;
+  localparam int NUM_CODES = 16;
+  localparam int CODE_W = 4;
+  localparam int MAX_COLS = 32;
+  localparam int COL_W = 5;
+  localparam int MAX_ROWS = 6;
+  localparam int ROW_W = 3;
+  localparam int MAX_Z = 160;
+  localparam int Z_W = 8;
+  localparam int MAX_Z32 = 32;
+  localparam int MAX_N4 = 3888;
+  localparam int MAX_N32 = 1024;
+  localparam int POS_W = 12;
+  localparam int LANES = 8;
+  localparam int LANE_W = 3;
+  localparam int NUM_CNU = LANES;
+  localparam int BANK_WORDS = MAX_Z / LANES;
+  localparam int WORD_W = 5;
+  localparam int MAX_GROUPS = MAX_ROWS * BANK_WORDS;
+  localparam int GROUP_W = 7;
+  localparam int NUM_CTX = 2;
+  localparam int NUM_SLOTS = 16;
+  localparam int SLOT_W = 4;
+  localparam int SEQ_W = 4;
+  localparam int NUM_RINGS = 3;
+  localparam int RING_PTR_W = 16;
+  localparam int ITER_W = 5;
+  localparam int MAX_ITER = 31;
+  localparam int E_W = 16;
+  localparam int E_MAX = 16384;
+  localparam int TIMEOUT_W = 24;
+  localparam int LAT_W = 32;
 
   // ===========================================================================
   // HARQ processes
@@ -80,26 +80,25 @@ package erw_pkg;
   // A row holds eight GF(4) symbols (one bank word) or one GF(32) symbol.
   // Eight macros per process leave room for a read and a write of every row
   // that both intake ports touch in a cycle.
-  localparam int NUM_PROC      = 8;
-  localparam int PROC_W        = 3;
-  localparam int HARQ_ROW_W    = 256;
-  localparam int HARQ_ROWS     = 1024;
-  localparam int HARQ_ROW_AW   = 10;
-  localparam int HARQ_MACROS   = 8;
+  localparam int NUM_PROC = 8;
+  localparam int PROC_W = 3;
+  localparam int HARQ_ROW_W = 256;
+  localparam int HARQ_ROWS = 1024;
+  localparam int HARQ_ROW_AW = 10;
+  localparam int HARQ_MACROS = 8;
   localparam int HARQ_MACRO_AW = 7;
-  localparam int HARQ_GROUP_W  = HARQ_ROW_AW - 3;
+  localparam int HARQ_GROUP_W = HARQ_ROW_AW - 3;
 
   // Process rows follow the APP banks at a fixed stride, so a load group of
   // eight rows lands on cells known at elaboration: a GF(4) word takes row
   // bank * BANK_WORDS + word, a GF(32) symbol row bank * MAX_Z32 + word * 8 + lane
-  function automatic logic [HARQ_ROW_AW-1:0] harq_row4(input logic [COL_W-1:0]  bank,
-                                                      input logic [WORD_W-1:0] word);
+  function automatic logic [HARQ_ROW_AW-1:0] harq_row4(input logic [COL_W-1:0] bank,
+                                                       input logic [WORD_W-1:0] word);
     return HARQ_ROW_AW'(bank) * HARQ_ROW_AW'(BANK_WORDS) + HARQ_ROW_AW'(word);
   endfunction
 
-  function automatic logic [HARQ_ROW_AW-1:0] harq_row32(input logic [COL_W-1:0]  bank,
-                                                       input logic [WORD_W-1:0] word,
-                                                       input logic [LANE_W-1:0] lane);
+  function automatic logic [HARQ_ROW_AW-1:0] harq_row32(
+    input logic [COL_W-1:0] bank, input logic [WORD_W-1:0] word, input logic [LANE_W-1:0] lane);
     return HARQ_ROW_AW'(bank) * HARQ_ROW_AW'(MAX_Z32) + HARQ_ROW_AW'(word) * HARQ_ROW_AW'(LANES) +
            HARQ_ROW_AW'(lane);
   endfunction
@@ -108,25 +107,25 @@ package erw_pkg;
   // Number formats
   // ===========================================================================
 
-  localparam int COST_W   = 8;
-  localparam int C2V_W    = 6;
+  localparam int COST_W = 8;
+  localparam int C2V_W = 6;
   localparam int OFFSET_W = 6;
   localparam logic [COST_W-1:0] COST_MAX = '1;
   localparam logic [C2V_W-1:0] C2V_MAX = '1;
 
-  localparam int Q4       = 4;
-  localparam int Q32      = 32;
-  localparam int GF4_W    = 2;
-  localparam int GF32_W   = 5;
-  localparam int GF_W     = 5;
+  localparam int Q4 = 4;
+  localparam int Q32 = 32;
+  localparam int GF4_W = 2;
+  localparam int GF32_W = 5;
+  localparam int GF_W = 5;
 
   // A stored symbol is q bytes: byte 0 holds z, byte e holds the delta of
   // z xor e. GF(4) symbols use the low four bytes of a slot.
-  localparam int SYM4_W   = Q4 * COST_W;
-  localparam int SYM32_W  = Q32 * COST_W;
-  localparam int SYM_W    = HAS_GF32 ? SYM32_W : SYM4_W;
+  localparam int SYM4_W = Q4 * COST_W;
+  localparam int SYM32_W = Q32 * COST_W;
+  localparam int SYM_W = HAS_GF32 ? SYM32_W : SYM4_W;
   localparam int APP_SLOT_W = SYM4_W;
-  localparam int SYMS_PER_BEAT4  = LLR_DATA_W / SYM4_W;
+  localparam int SYMS_PER_BEAT4 = LLR_DATA_W / SYM4_W;
   localparam int SYMS_PER_BEAT32 = LLR_DATA_W / SYM32_W;
 
   typedef logic [COST_W-1:0] cost_t;
@@ -142,11 +141,11 @@ package erw_pkg;
   // Issue in cycle 0, CNU inputs in cycle APP_RD_LAT, CNU outputs and the
   // APP and C2V writes in cycle APP_RD_LAT + CNU4_LAT. A group issued
   // DEC4_DEPTH cycles after another sees all of its writes.
-  localparam int APP_RD_LAT  = 3;
-  localparam int CNU4_LAT    = 8;
-  localparam int DEC4_WB     = APP_RD_LAT + CNU4_LAT;
-  localparam int DEC4_DEPTH  = DEC4_WB + 1;
-  localparam int CT_RD_LAT   = 1;
+  localparam int APP_RD_LAT = 3;
+  localparam int CNU4_LAT = 8;
+  localparam int DEC4_WB = APP_RD_LAT + CNU4_LAT;
+  localparam int DEC4_DEPTH = DEC4_WB + 1;
+  localparam int CT_RD_LAT = 1;
 
   // ===========================================================================
   // Decode pipeline timing (GF(32))
@@ -156,14 +155,14 @@ package erw_pkg;
   // carrying block columns 8b to 8b+7. Beat b of the permuted APP and of the
   // regenerated old C2V reaches the CNU APP_RD_LAT32 cycles after its issue,
   // and leaves the CNU CNU32_LAT cycles later as the APP write of beat b.
-  localparam int BEATS32      = 4;
-  localparam int BEAT_W       = 2;
+  localparam int BEATS32 = 4;
+  localparam int BEAT_W = 2;
   localparam int COLS_PER_BEAT = MAX_COLS / BEATS32;
-  localparam int ROWS32       = Q32 - 1;
+  localparam int ROWS32 = Q32 - 1;
   localparam int APP_RD_LAT32 = 4;
-  localparam int CNU32_LAT    = 16;
-  localparam int DEC32_WB     = APP_RD_LAT32 + CNU32_LAT;
-  localparam int DEC32_DEPTH  = DEC32_WB + 1;
+  localparam int CNU32_LAT = 16;
+  localparam int DEC32_WB = APP_RD_LAT32 + CNU32_LAT;
+  localparam int DEC32_DEPTH = DEC32_WB + 1;
 
   // ===========================================================================
   // Field tables
@@ -175,16 +174,71 @@ package erw_pkg;
 
   // GF(32), x^5 + x^2 + 1, alpha = x
   localparam logic [GF32_W-1:0] GF32_EXP[31] = '{
-    5'd1,  5'd2,  5'd4,  5'd8,  5'd16, 5'd5,  5'd10, 5'd20,
-    5'd13, 5'd26, 5'd17, 5'd7,  5'd14, 5'd28, 5'd29, 5'd31,
-    5'd27, 5'd19, 5'd3,  5'd6,  5'd12, 5'd24, 5'd21, 5'd15,
-    5'd30, 5'd25, 5'd23, 5'd11, 5'd22, 5'd9,  5'd18
+    5'd1,
+    5'd2,
+    5'd4,
+    5'd8,
+    5'd16,
+    5'd5,
+    5'd10,
+    5'd20,
+    5'd13,
+    5'd26,
+    5'd17,
+    5'd7,
+    5'd14,
+    5'd28,
+    5'd29,
+    5'd31,
+    5'd27,
+    5'd19,
+    5'd3,
+    5'd6,
+    5'd12,
+    5'd24,
+    5'd21,
+    5'd15,
+    5'd30,
+    5'd25,
+    5'd23,
+    5'd11,
+    5'd22,
+    5'd9,
+    5'd18
   };
   localparam logic [4:0] GF32_LOG[32] = '{
-    5'd0,  5'd0,  5'd1,  5'd18, 5'd2,  5'd5,  5'd19, 5'd11,
-    5'd3,  5'd29, 5'd6,  5'd27, 5'd20, 5'd8,  5'd12, 5'd23,
-    5'd4,  5'd10, 5'd30, 5'd17, 5'd7,  5'd22, 5'd28, 5'd26,
-    5'd21, 5'd25, 5'd9,  5'd16, 5'd13, 5'd14, 5'd24, 5'd15
+    5'd0,
+    5'd0,
+    5'd1,
+    5'd18,
+    5'd2,
+    5'd5,
+    5'd19,
+    5'd11,
+    5'd3,
+    5'd29,
+    5'd6,
+    5'd27,
+    5'd20,
+    5'd8,
+    5'd12,
+    5'd23,
+    5'd4,
+    5'd10,
+    5'd30,
+    5'd17,
+    5'd7,
+    5'd22,
+    5'd28,
+    5'd26,
+    5'd21,
+    5'd25,
+    5'd9,
+    5'd16,
+    5'd13,
+    5'd14,
+    5'd24,
+    5'd15
   };
 
   // Exponents add modulo q - 1 by one conditional subtract, so no divider is
@@ -201,7 +255,7 @@ package erw_pkg;
   function automatic logic [GF4_W-1:0] gf4_inv(input logic [GF4_W-1:0] a);
     if (a == '0) return '0;
     if (GF4_LOG[a] == '0) return GF4_EXP[0];
-    return GF4_EXP[2'd3 - GF4_LOG[a]];
+    return GF4_EXP[2'd3-GF4_LOG[a]];
   endfunction
 
   function automatic logic [GF32_W-1:0] gf32_mul(input logic [GF32_W-1:0] a,
@@ -216,7 +270,7 @@ package erw_pkg;
   function automatic logic [GF32_W-1:0] gf32_inv(input logic [GF32_W-1:0] a);
     if (a == '0) return '0;
     if (GF32_LOG[a] == '0) return GF32_EXP[0];
-    return GF32_EXP[5'd31 - GF32_LOG[a]];
+    return GF32_EXP[5'd31-GF32_LOG[a]];
   endfunction
 
   // ===========================================================================
@@ -224,27 +278,27 @@ package erw_pkg;
   // ===========================================================================
 
   typedef struct packed {
-    logic            q32;
-    logic [Z_W-1:0]  z;
-    logic [5:0]      nb;
+    logic             q32;
+    logic [Z_W-1:0]   z;
+    logic [5:0]       nb;
     logic [ROW_W-1:0] mb;
   } code_hdr_t;
 
   typedef struct packed {
-    logic              present;
-    logic [GF_W-1:0]   coef;
-    logic [Z_W-1:0]    shift;
+    logic            present;
+    logic [GF_W-1:0] coef;
+    logic [Z_W-1:0]  shift;
   } code_blk_t;
 
   typedef code_blk_t [MAX_COLS-1:0] code_row_t;
 
   // Window words, byte offset from the window base divided by four
-  localparam int CT_WIN_BASE    = 'h4000;
+  localparam int CT_WIN_BASE = 'h4000;
   localparam int CT_ENTRY_BYTES = 'h0400;
-  localparam int CT_ADDR_W      = 12;
-  localparam int CT_WORD_HDR    = 0;
-  localparam int CT_WORD_CMD    = 1;
-  localparam int CT_WORD_BLK    = 64;
+  localparam int CT_ADDR_W = 12;
+  localparam int CT_WORD_HDR = 0;
+  localparam int CT_WORD_CMD = 1;
+  localparam int CT_WORD_BLK = 64;
 
   typedef struct packed {
     logic                   write;
@@ -281,12 +335,12 @@ package erw_pkg;
   } desc_t;
 
   typedef enum logic [7:0] {
-    ST_OK           = 8'd0,
-    ST_DECODE_FAIL  = 8'd1,
-    ST_DESC_INVALID = 8'd2,
-    ST_FRAME_LENGTH = 8'd3,
+    ST_OK            = 8'd0,
+    ST_DECODE_FAIL   = 8'd1,
+    ST_DESC_INVALID  = 8'd2,
+    ST_FRAME_LENGTH  = 8'd3,
     ST_FRAME_MISSING = 8'd4,
-    ST_PREEMPTED    = 8'd5
+    ST_PREEMPTED     = 8'd5
   } status_e;
 
   typedef struct packed {
@@ -312,61 +366,61 @@ package erw_pkg;
   // Registers
   // ===========================================================================
 
-  localparam logic [AXIL_ADDR_W-1:0] REG_ID            = 16'h0000;
-  localparam logic [AXIL_ADDR_W-1:0] REG_CTRL          = 16'h0004;
-  localparam logic [AXIL_ADDR_W-1:0] REG_STATUS        = 16'h0008;
-  localparam logic [AXIL_ADDR_W-1:0] REG_OFFSET        = 16'h000C;
+  localparam logic [AXIL_ADDR_W-1:0] REG_ID = 16'h0000;
+  localparam logic [AXIL_ADDR_W-1:0] REG_CTRL = 16'h0004;
+  localparam logic [AXIL_ADDR_W-1:0] REG_STATUS = 16'h0008;
+  localparam logic [AXIL_ADDR_W-1:0] REG_OFFSET = 16'h000C;
   localparam logic [AXIL_ADDR_W-1:0] REG_FRAME_TIMEOUT = 16'h0010;
-  localparam logic [AXIL_ADDR_W-1:0] REG_IRQ_STATUS    = 16'h0014;
-  localparam logic [AXIL_ADDR_W-1:0] REG_IRQ_ENABLE    = 16'h0018;
-  localparam logic [AXIL_ADDR_W-1:0] REG_ERR_INFO      = 16'h001C;
-  localparam logic [AXIL_ADDR_W-1:0] REG_FATAL_INFO    = 16'h0020;
-  localparam logic [AXIL_ADDR_W-1:0] REG_HARQ_STATUS   = 16'h0024;
-  localparam logic [AXIL_ADDR_W-1:0] REG_HARQ_CLEAR    = 16'h0028;
-  localparam logic [AXIL_ADDR_W-1:0] REG_RING_BASE     = 16'h0040;
-  localparam int                     RING_STRIDE       = 'h0010;
-  localparam logic [AXIL_ADDR_W-1:0] REG_CNT_FRAMES    = 16'h0080;
-  localparam logic [AXIL_ADDR_W-1:0] REG_CNT_ITERS     = 16'h0084;
-  localparam logic [AXIL_ADDR_W-1:0] REG_CNT_FAILS     = 16'h0088;
-  localparam logic [AXIL_ADDR_W-1:0] REG_CNT_LAT_MAX   = 16'h008C;
-  localparam logic [AXIL_ADDR_W-1:0] REG_CNT_DROPS     = 16'h0090;
-  localparam logic [AXIL_ADDR_W-1:0] REG_CNT_ERRORS    = 16'h0094;
+  localparam logic [AXIL_ADDR_W-1:0] REG_IRQ_STATUS = 16'h0014;
+  localparam logic [AXIL_ADDR_W-1:0] REG_IRQ_ENABLE = 16'h0018;
+  localparam logic [AXIL_ADDR_W-1:0] REG_ERR_INFO = 16'h001C;
+  localparam logic [AXIL_ADDR_W-1:0] REG_FATAL_INFO = 16'h0020;
+  localparam logic [AXIL_ADDR_W-1:0] REG_HARQ_STATUS = 16'h0024;
+  localparam logic [AXIL_ADDR_W-1:0] REG_HARQ_CLEAR = 16'h0028;
+  localparam logic [AXIL_ADDR_W-1:0] REG_RING_BASE = 16'h0040;
+  localparam int RING_STRIDE = 'h0010;
+  localparam logic [AXIL_ADDR_W-1:0] REG_CNT_FRAMES = 16'h0080;
+  localparam logic [AXIL_ADDR_W-1:0] REG_CNT_ITERS = 16'h0084;
+  localparam logic [AXIL_ADDR_W-1:0] REG_CNT_FAILS = 16'h0088;
+  localparam logic [AXIL_ADDR_W-1:0] REG_CNT_LAT_MAX = 16'h008C;
+  localparam logic [AXIL_ADDR_W-1:0] REG_CNT_DROPS = 16'h0090;
+  localparam logic [AXIL_ADDR_W-1:0] REG_CNT_ERRORS = 16'h0094;
 
-  localparam logic [OFFSET_W-1:0]  OFFSET_RESET  = 6'd1;
+  localparam logic [OFFSET_W-1:0] OFFSET_RESET = 6'd1;
   localparam logic [TIMEOUT_W-1:0] TIMEOUT_RESET = 24'd65536;
 
-  localparam int IRQ_CPL   = 0;
-  localparam int IRQ_ERR   = 1;
-  localparam int IRQ_FAIL  = 2;
-  localparam int IRQ_DROP  = 3;
+  localparam int IRQ_CPL = 0;
+  localparam int IRQ_ERR = 1;
+  localparam int IRQ_FAIL = 2;
+  localparam int IRQ_DROP = 3;
   localparam int IRQ_FATAL = 4;
-  localparam int IRQ_CODE  = 5;
-  localparam int IRQ_W     = 6;
+  localparam int IRQ_CODE = 5;
+  localparam int IRQ_W = 6;
 
   typedef struct packed {
-    logic                                   enable;
-    logic [OFFSET_W-1:0]                    offset;
-    logic [TIMEOUT_W-1:0]                   frame_timeout;
-    logic [NUM_RINGS:0][AXI_ADDR_W-1:0]     ring_base;
-    logic [NUM_RINGS:0][RING_PTR_W-1:0]     ring_size;
-    logic [NUM_RINGS-1:0][RING_PTR_W-1:0]   desc_tail;
-    logic [RING_PTR_W-1:0]                  cpl_head;
-    logic [NUM_RINGS:0]                     ring_reset;
-    logic                                   fatal_clear;
-    logic [NUM_PROC-1:0]                    harq_clear;
+    logic                                 enable;
+    logic [OFFSET_W-1:0]                  offset;
+    logic [TIMEOUT_W-1:0]                 frame_timeout;
+    logic [NUM_RINGS:0][AXI_ADDR_W-1:0]   ring_base;
+    logic [NUM_RINGS:0][RING_PTR_W-1:0]   ring_size;
+    logic [NUM_RINGS-1:0][RING_PTR_W-1:0] desc_tail;
+    logic [RING_PTR_W-1:0]                cpl_head;
+    logic [NUM_RINGS:0]                   ring_reset;
+    logic                                 fatal_clear;
+    logic [NUM_PROC-1:0]                  harq_clear;
   } csr_cfg_t;
 
   typedef struct packed {
-    logic [NUM_RINGS-1:0][RING_PTR_W-1:0]   desc_head;
-    logic [RING_PTR_W-1:0]                  cpl_tail;
-    logic                                   halted;
-    logic                                   idle;
-    logic [NUM_CTX-1:0]                     ctx_busy;
-    logic [15:0]                            err_info;
-    logic [7:0]                             fatal_info;
-    logic [NUM_PROC-1:0]                    slot_live;
-    logic [NUM_PROC-1:0]                    harq_valid;
-    logic [NUM_PROC-1:0]                    harq_ready;
+    logic [NUM_RINGS-1:0][RING_PTR_W-1:0] desc_head;
+    logic [RING_PTR_W-1:0]                cpl_tail;
+    logic                                 halted;
+    logic                                 idle;
+    logic [NUM_CTX-1:0]                   ctx_busy;
+    logic [15:0]                          err_info;
+    logic [7:0]                           fatal_info;
+    logic [NUM_PROC-1:0]                  slot_live;
+    logic [NUM_PROC-1:0]                  harq_valid;
+    logic [NUM_PROC-1:0]                  harq_ready;
   } jobq_stat_t;
 
   typedef struct packed {
@@ -404,10 +458,10 @@ package erw_pkg;
   } frm_act_t;
 
   typedef struct packed {
-    logic              ctx;
-    logic              enc;
-    logic              dropped;
-    logic              len_err;
+    logic ctx;
+    logic enc;
+    logic dropped;
+    logic len_err;
   } frm_done_t;
 
   typedef struct packed {
@@ -447,40 +501,40 @@ package erw_pkg;
   // ===========================================================================
 
   typedef struct packed {
-    logic [MAX_COLS-1:0]                  col_en;
-    logic [MAX_COLS-1:0][WORD_W-1:0]      word;
-    logic [MAX_COLS-1:0][LANE_W-1:0]      rot;
-    logic [MAX_COLS-1:0][GF_W-1:0]        coef;
-    logic [WORD_W-1:0]                    last_word;
+    logic [MAX_COLS-1:0]             col_en;
+    logic [MAX_COLS-1:0][WORD_W-1:0] word;
+    logic [MAX_COLS-1:0][LANE_W-1:0] rot;
+    logic [MAX_COLS-1:0][GF_W-1:0]   coef;
+    logic [WORD_W-1:0]               last_word;
   } app_addr_t;
 
   // At q = 32 every beat of a group carries the addresses of all the row's
   // columns, and beat selects the eight that it reads.
   typedef struct packed {
-    logic                 valid;
-    logic                 ctx;
-    logic                 q32;
-    logic [BEAT_W-1:0]    beat;
-    app_addr_t            addr;
-    logic [GROUP_W-1:0]   group;
-    logic                 first_iter;
-    logic [OFFSET_W-1:0]  offset;
+    logic                valid;
+    logic                ctx;
+    logic                q32;
+    logic [BEAT_W-1:0]   beat;
+    app_addr_t           addr;
+    logic [GROUP_W-1:0]  group;
+    logic                first_iter;
+    logic [OFFSET_W-1:0] offset;
   } dec_issue_t;
 
   typedef struct packed {
-    logic                 valid;
-    logic [MAX_COLS-1:0]  col_en;
-    logic                 nc2;
-    logic [OFFSET_W-1:0]  offset;
+    logic                valid;
+    logic [MAX_COLS-1:0] col_en;
+    logic                nc2;
+    logic [OFFSET_W-1:0] offset;
   } cnu_ctl_t;
 
   typedef struct packed {
-    logic                 valid;
-    logic                 ctx;
-    logic                 q32;
-    logic [BEAT_W-1:0]    beat;
-    app_addr_t            addr;
-    logic [GROUP_W-1:0]   group;
+    logic               valid;
+    logic               ctx;
+    logic               q32;
+    logic [BEAT_W-1:0]  beat;
+    app_addr_t          addr;
+    logic [GROUP_W-1:0] group;
   } dec_wb_t;
 
   typedef logic [MAX_COLS-1:0][SYM4_W-1:0] cnu_app4_t;
@@ -493,11 +547,11 @@ package erw_pkg;
   typedef logic [COLS_PER_BEAT-1:0][Q32*C2V_W-1:0] cnu_c2v32_t;
 
   typedef struct packed {
-    logic                      valid;
-    logic [BEAT_W-1:0]         beat;
-    logic [COLS_PER_BEAT-1:0]  col_en;
-    logic                      nc2;
-    logic [OFFSET_W-1:0]       offset;
+    logic                     valid;
+    logic [BEAT_W-1:0]        beat;
+    logic [COLS_PER_BEAT-1:0] col_en;
+    logic                     nc2;
+    logic [OFFSET_W-1:0]      offset;
   } cnu32_ctl_t;
 
   // ===========================================================================
@@ -538,8 +592,7 @@ package erw_pkg;
   // One delta-domain output entry of column p for delta row e, before the
   // offset: the extra column where the configuration of e does not deviate
   // in p, else the row minimum that excludes p.
-  function automatic logic [C2V_W-1:0] c2v_select(input c2v_row_t r,
-                                                  input logic [COL_W-1:0] p);
+  function automatic logic [C2V_W-1:0] c2v_select(input c2v_row_t r, input logic [COL_W-1:0] p);
     logic deviates;
     deviates = (r.dev0_valid && r.dev0_col == p) || (r.dev1_valid && r.dev1_col == p);
     if (!deviates) return r.w;
@@ -548,18 +601,17 @@ package erw_pkg;
   endfunction
 
   // Cost vector of column p in the normal domain, offset applied
-  function automatic logic [Q4-1:0][C2V_W-1:0] c2v_regen4(input c2v_rec4_t rec,
-                                                         input logic [COL_W-1:0] p,
-                                                         input logic [OFFSET_W-1:0] offset);
-    logic [Q4-1:0][C2V_W-1:0] vec;
-    logic [GF4_W-1:0] base;
-    logic [C2V_W-1:0] dv;
+  function automatic logic [Q4-1:0][C2V_W-1:0] c2v_regen4(
+    input c2v_rec4_t rec, input logic [COL_W-1:0] p, input logic [OFFSET_W-1:0] offset);
+    logic [   Q4-1:0][C2V_W-1:0] vec;
+    logic [GF4_W-1:0]            base;
+    logic [C2V_W-1:0]            dv;
     base = rec.beta ^ rec.zp[p];
-    vec = '0;
+    vec  = '0;
     for (int e = 1; e < Q4; e++) begin
-      dv = c2v_select(rec.row[e-1], p);
-      dv = (dv > offset) ? dv - offset : '0;
-      vec[base ^ GF4_W'(e)] = dv;
+      dv                  = c2v_select(rec.row[e-1], p);
+      dv                  = (dv > offset) ? dv - offset : '0;
+      vec[base^GF4_W'(e)] = dv;
     end
     return vec;
   endfunction

@@ -7,43 +7,43 @@
 module erw_qmem
   import erw_pkg::*;
 (
-  input  logic                                       clk_i,
-  input  logic                                       rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  dec_issue_t                                 iss_i,
-  output cnu_app4_t [LANES-1:0]                      rd_app_o,
+  input  dec_issue_t             iss_i,
+  output cnu_app4_t  [LANES-1:0] rd_app_o,
 
-  input  dec_wb_t                                    wb_i,
-  input  cnu_app4_t [LANES-1:0]                      wb_app_i,
+  input dec_wb_t               wb_i,
+  input cnu_app4_t [LANES-1:0] wb_app_i,
 
-  output cnu_app32_t [LANES-1:0]                     rd_app32_o,
-  input  cnu_app32_t [LANES-1:0]                     wb_app32_i,
+  output cnu_app32_t [LANES-1:0] rd_app32_o,
+  input  cnu_app32_t [LANES-1:0] wb_app32_i,
 
-  input  logic [1:0]                                 ld_valid_i,
-  input  logic                                       ld_ctx_i,
-  input  logic                                       ld_q32_i,
-  input  logic [1:0][COL_W-1:0]                      ld_bank_i,
-  input  logic [1:0][WORD_W-1:0]                     ld_word_i,
-  input  logic [1:0][LANES-1:0]                      ld_lane_en_i,
-  input  logic [1:0][LANES-1:0][SYM_W-1:0]           ld_data_i,
+  input logic [1:0]                        ld_valid_i,
+  input logic                              ld_ctx_i,
+  input logic                              ld_q32_i,
+  input logic [1:0][ COL_W-1:0]            ld_bank_i,
+  input logic [1:0][WORD_W-1:0]            ld_word_i,
+  input logic [1:0][ LANES-1:0]            ld_lane_en_i,
+  input logic [1:0][ LANES-1:0][SYM_W-1:0] ld_data_i,
 
-  input  logic                                       hl_valid_i,
-  input  logic                                       hl_ctx_i,
-  input  logic                                       hl_q32_i,
-  input  logic [HARQ_GROUP_W-1:0]                    hl_group_i,
-  input  logic [HARQ_MACROS-1:0]                     hl_row_en_i,
-  input  logic [HARQ_MACROS-1:0][HARQ_ROW_W-1:0]     hl_data_i,
+  input logic                                    hl_valid_i,
+  input logic                                    hl_ctx_i,
+  input logic                                    hl_q32_i,
+  input logic [HARQ_GROUP_W-1:0]                 hl_group_i,
+  input logic [ HARQ_MACROS-1:0]                 hl_row_en_i,
+  input logic [ HARQ_MACROS-1:0][HARQ_ROW_W-1:0] hl_data_i,
 
-  input  logic [1:0]                                 lr_valid_i,
-  input  logic                                       lr_ctx_i,
-  input  logic [1:0][COL_W-1:0]                      lr_bank_i,
-  input  logic [1:0][WORD_W-1:0]                     lr_word_i,
-  output logic [1:0][LANES-1:0][SYM_W-1:0]           lr_data_o,
+  input  logic [1:0]                        lr_valid_i,
+  input  logic                              lr_ctx_i,
+  input  logic [1:0][ COL_W-1:0]            lr_bank_i,
+  input  logic [1:0][WORD_W-1:0]            lr_word_i,
+  output logic [1:0][ LANES-1:0][SYM_W-1:0] lr_data_o,
 
-  input  logic                                       dr_valid_i,
-  input  logic                                       dr_ctx_i,
-  input  logic [COL_W-1:0]                           dr_bank_i,
-  output logic [MAX_Z-1:0][GF_W-1:0]                 dr_hd_o
+  input  logic                       dr_valid_i,
+  input  logic                       dr_ctx_i,
+  input  logic [COL_W-1:0]           dr_bank_i,
+  output logic [MAX_Z-1:0][GF_W-1:0] dr_hd_o
 );
 
   // ===========================================================================
@@ -76,7 +76,7 @@ module erw_qmem
   // z' = h*z, D'[e] = D[h^-1 * e]
   function automatic sym4_t permute4(input sym4_t sym, input logic [GF4_W-1:0] h);
     sym4_t perm;
-    perm = '0;
+    perm               = '0;
     perm[0][GF4_W-1:0] = GF4_PRODUCT[h][sym[0][GF4_W-1:0]];
     for (int e = 1; e < Q4; e++) begin
       perm[e] = sym[GF4_PRODUCT[GF4_INVERSE[h]][e]];
@@ -87,7 +87,7 @@ module erw_qmem
   // z = h^-1 * z', D[e] = D'[h*e]
   function automatic sym4_t unpermute4(input sym4_t perm, input logic [GF4_W-1:0] h);
     sym4_t sym;
-    sym = '0;
+    sym               = '0;
     sym[0][GF4_W-1:0] = GF4_PRODUCT[GF4_INVERSE[h]][perm[0][GF4_W-1:0]];
     for (int e = 1; e < Q4; e++) begin
       sym[e] = perm[GF4_PRODUCT[h][e]];
@@ -109,28 +109,28 @@ module erw_qmem
   // array are shared and only the beat and the wider coefficient are added
   localparam int COEF_W = HAS_GF32 ? GF_W : GF4_W;
 
-  logic                                 iss_q32;
-  logic                                 wb_q32;
-  logic                                 iss_rd4_q;
-  logic                                 iss_rd32_q;
-  logic                                 iss_ctx_q;
-  logic [BEAT_W-1:0]                    iss_beat_q;
-  logic [MAX_COLS-1:0][WORD_W-1:0]      iss_word_q;
-  logic [MAX_COLS-1:0][WORD_W-1:0]      iss_word2_q;
-  logic [MAX_COLS-1:0][LANE_W-1:0]      iss_rot_q;
-  logic [MAX_COLS-1:0][COEF_W-1:0]      iss_coef_q;
+  logic                            iss_q32;
+  logic                            wb_q32;
+  logic                            iss_rd4_q;
+  logic                            iss_rd32_q;
+  logic                            iss_ctx_q;
+  logic [  BEAT_W-1:0]             iss_beat_q;
+  logic [MAX_COLS-1:0][WORD_W-1:0] iss_word_q;
+  logic [MAX_COLS-1:0][WORD_W-1:0] iss_word2_q;
+  logic [MAX_COLS-1:0][LANE_W-1:0] iss_rot_q;
+  logic [MAX_COLS-1:0][COEF_W-1:0] iss_coef_q;
 
   assign iss_q32 = HAS_GF32 && iss_i.q32;
   assign wb_q32  = HAS_GF32 && wb_i.q32;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      iss_rd4_q   <= 1'b0;
-      iss_rd32_q  <= 1'b0;
-      iss_ctx_q   <= 1'b0;
+      iss_rd4_q  <= 1'b0;
+      iss_rd32_q <= 1'b0;
+      iss_ctx_q  <= 1'b0;
     end else begin
-      iss_rd4_q   <= iss_i.valid && !iss_q32;
-      iss_rd32_q  <= iss_i.valid && iss_q32;
+      iss_rd4_q  <= iss_i.valid && !iss_q32;
+      iss_rd32_q <= iss_i.valid && iss_q32;
       if (iss_i.valid) begin
         iss_ctx_q <= iss_i.ctx;
       end
@@ -153,16 +153,16 @@ module erw_qmem
   // Context arrays
   // ===========================================================================
 
-  logic [NUM_CTX-1:0][MAX_COLS-1:0][LANES-1:0][SYM_W-1:0] arr_rd_data;
-  logic [NUM_CTX-1:0][MAX_COLS-1:0][LANES-1:0][SYM_W-1:0] arr_rd_data2;
-  logic [NUM_CTX-1:0][1:0][LANES-1:0][SYM_W-1:0]          arr_lr_data;
-  logic [NUM_CTX-1:0][MAX_Z-1:0][GF_W-1:0]                arr_hd;
+  logic [ NUM_CTX-1:0][MAX_COLS-1:0][LANES-1:0][SYM_W-1:0] arr_rd_data;
+  logic [ NUM_CTX-1:0][MAX_COLS-1:0][LANES-1:0][SYM_W-1:0] arr_rd_data2;
+  logic [ NUM_CTX-1:0][         1:0][LANES-1:0][SYM_W-1:0] arr_lr_data;
+  logic [ NUM_CTX-1:0][   MAX_Z-1:0][ GF_W-1:0]            arr_hd;
 
-  logic [MAX_COLS-1:0][WORD_W-1:0]                        wb_word;
-  logic [MAX_COLS-1:0][WORD_W-1:0]                        wb_word2;
-  logic [MAX_COLS-1:0][LANES-1:0]                         wb_en;
-  logic [MAX_COLS-1:0][LANES-1:0]                         wb_en2;
-  logic [MAX_COLS-1:0][LANES-1:0][SYM_W-1:0]              wb_data;
+  logic [MAX_COLS-1:0][  WORD_W-1:0]                       wb_word;
+  logic [MAX_COLS-1:0][  WORD_W-1:0]                       wb_word2;
+  logic [MAX_COLS-1:0][   LANES-1:0]                       wb_en;
+  logic [MAX_COLS-1:0][   LANES-1:0]                       wb_en2;
+  logic [MAX_COLS-1:0][   LANES-1:0][SYM_W-1:0]            wb_data;
 
   for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_ctx
     logic wb_sel;
@@ -172,33 +172,33 @@ module erw_qmem
     assign ld_sel = (ld_ctx_i == 1'(ctx));
 
     erw_app_array u_array (
-      .clk_i        (clk_i),
-      .rd_word_i    (iss_word_q),
-      .rd_word2_i   (iss_word2_q),
-      .rd_data_o    (arr_rd_data[ctx]),
-      .rd_data2_o   (arr_rd_data2[ctx]),
-      .wr_q32_i     (wb_q32),
-      .wr_word_i    (wb_word),
-      .wr_word2_i   (wb_word2),
-      .wr_en_i      (wb_sel ? wb_en : '0),
-      .wr_en2_i     (wb_sel ? wb_en2 : '0),
-      .wr_data_i    (wb_data),
-      .ld_valid_i   (ld_sel ? ld_valid_i : 2'b00),
-      .ld_q32_i     (HAS_GF32 && ld_q32_i),
-      .ld_bank_i    (ld_bank_i),
-      .ld_word_i    (ld_word_i),
-      .ld_lane_en_i (ld_lane_en_i),
-      .ld_data_i    (ld_data_i),
-      .hl_valid_i   (hl_valid_i && hl_ctx_i == 1'(ctx)),
-      .hl_q32_i     (HAS_GF32 && hl_q32_i),
-      .hl_group_i   (hl_group_i),
-      .hl_row_en_i  (hl_row_en_i),
-      .hl_data_i    (hl_data_i),
-      .lr_bank_i    (lr_bank_i),
-      .lr_word_i    (lr_word_i),
-      .lr_data_o    (arr_lr_data[ctx]),
-      .hd_bank_i    (dr_bank_i),
-      .hd_o         (arr_hd[ctx])
+      .clk_i       (clk_i),
+      .rd_word_i   (iss_word_q),
+      .rd_word2_i  (iss_word2_q),
+      .rd_data_o   (arr_rd_data[ctx]),
+      .rd_data2_o  (arr_rd_data2[ctx]),
+      .wr_q32_i    (wb_q32),
+      .wr_word_i   (wb_word),
+      .wr_word2_i  (wb_word2),
+      .wr_en_i     (wb_sel ? wb_en : '0),
+      .wr_en2_i    (wb_sel ? wb_en2 : '0),
+      .wr_data_i   (wb_data),
+      .ld_valid_i  (ld_sel ? ld_valid_i : 2'b00),
+      .ld_q32_i    (HAS_GF32 && ld_q32_i),
+      .ld_bank_i   (ld_bank_i),
+      .ld_word_i   (ld_word_i),
+      .ld_lane_en_i(ld_lane_en_i),
+      .ld_data_i   (ld_data_i),
+      .hl_valid_i  (hl_valid_i && hl_ctx_i == 1'(ctx)),
+      .hl_q32_i    (HAS_GF32 && hl_q32_i),
+      .hl_group_i  (hl_group_i),
+      .hl_row_en_i (hl_row_en_i),
+      .hl_data_i   (hl_data_i),
+      .lr_bank_i   (lr_bank_i),
+      .lr_word_i   (lr_word_i),
+      .lr_data_o   (arr_lr_data[ctx]),
+      .hd_bank_i   (dr_bank_i),
+      .hd_o        (arr_hd[ctx])
     );
   end
 
@@ -206,18 +206,18 @@ module erw_qmem
   // Decode read, stage 1: array read
   // ===========================================================================
 
-  logic [MAX_COLS-1:0][LANES-1:0][SYM_W-1:0]    rd_sel;
-  logic [MAX_COLS-1:0][LANES-1:0][SYM_W-1:0]    rd_sel2;
+  logic [MAX_COLS-1:0][LANES-1:0][SYM_W-1:0] rd_sel;
+  logic [MAX_COLS-1:0][LANES-1:0][SYM_W-1:0] rd_sel2;
 
   assign rd_sel  = arr_rd_data[iss_ctx_q];
   assign rd_sel2 = arr_rd_data2[iss_ctx_q];
 
   // Only the GF(4) part of each slot is kept
-  logic                                          app_valid_q;
-  logic [MAX_COLS-1:0][LANES-1:0][SYM4_W-1:0]    app_lo_q;
-  logic [MAX_COLS-1:0][LANES-1:0][SYM4_W-1:0]    app_hi_q;
-  logic [MAX_COLS-1:0][LANE_W-1:0]               app_rot_q;
-  logic [MAX_COLS-1:0][GF4_W-1:0]                app_coef_q;
+  logic                                        app_valid_q;
+  logic [MAX_COLS-1:0][ LANES-1:0][SYM4_W-1:0] app_lo_q;
+  logic [MAX_COLS-1:0][ LANES-1:0][SYM4_W-1:0] app_hi_q;
+  logic [MAX_COLS-1:0][LANE_W-1:0]             app_rot_q;
+  logic [MAX_COLS-1:0][ GF4_W-1:0]             app_coef_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -279,18 +279,18 @@ module erw_qmem
 
   if (HAS_GF32) begin : g_gf32
     erw_qmem_gf32 u_gf32 (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .rd_valid_i (iss_rd32_q),
-      .rd_beat_i  (iss_beat_q),
-      .rd_rot_i   (iss_rot_q),
-      .rd_coef_i  (iss_coef_q),
-      .rd_data_i  (rd_sel),
-      .rd_data2_i (rd_sel2),
-      .rd_app32_o (rd_app32_o),
-      .wb_i       (wb_i),
-      .wb_app32_i (wb_app32_i),
-      .wr_data_o  (wb_data32)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .rd_valid_i(iss_rd32_q),
+      .rd_beat_i (iss_beat_q),
+      .rd_rot_i  (iss_rot_q),
+      .rd_coef_i (iss_coef_q),
+      .rd_data_i (rd_sel),
+      .rd_data2_i(rd_sel2),
+      .rd_app32_o(rd_app32_o),
+      .wb_i      (wb_i),
+      .wb_app32_i(wb_app32_i),
+      .wr_data_o (wb_data32)
     );
   end else begin : g_no_gf32
     for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
@@ -324,9 +324,9 @@ module erw_qmem
                            && (LANE_W'(slot) >= wb_i.addr.rot[col]);
         wb_en2[col][slot]  = wb_i.valid && wb_i.addr.col_en[col] && in_beat
                            && (LANE_W'(slot) < wb_i.addr.rot[col]);
-        wb_data[col][slot] = wb_q32 ? wb_data32[col][slot]
-                           : SYM_W'(unpermute4(wb_app_i[LANE_W'(slot)-wb_i.addr.rot[col]][col],
-                                               wb_i.addr.coef[col][GF4_W-1:0]));
+        wb_data[col][slot] = wb_q32 ? wb_data32[col][slot] :
+          SYM_W'(unpermute4(wb_app_i[LANE_W'(slot)-wb_i.addr.rot[col]][col],
+                            wb_i.addr.coef[col][GF4_W-1:0]));
       end
     end
   end
@@ -335,8 +335,8 @@ module erw_qmem
   // Load reads and drain
   // ===========================================================================
 
-  logic [1:0][LANES-1:0][SYM_W-1:0] lr_data_q;
-  logic [MAX_Z-1:0][GF_W-1:0]       dr_hd_q;
+  logic [      1:0][LANES-1:0][SYM_W-1:0] lr_data_q;
+  logic [MAX_Z-1:0][ GF_W-1:0]            dr_hd_q;
 
   always_ff @(posedge clk_i) begin
     for (int port = 0; port < 2; port++) begin
@@ -375,23 +375,28 @@ module erw_qmem
   `ERW_ASSERT_KNOWN(a_ld_valid_known, 1'b1, ld_valid_i)
   `ERW_ASSERT_KNOWN(a_lr_valid_known, 1'b1, lr_valid_i)
   `ERW_ASSERT_KNOWN(a_dr_valid_known, 1'b1, dr_valid_i)
-  `ERW_ASSERT_KNOWN(a_iss_known, iss_i.valid, {iss_i.ctx, iss_i.q32, iss_i.addr.col_en, iss_i.addr.last_word})
-  `ERW_ASSERT_KNOWN(a_wb_known, wb_i.valid, {wb_i.ctx, wb_i.q32, wb_i.addr.col_en, wb_i.addr.last_word})
-  `ERW_ASSERT_KNOWN(a_ld_known, |ld_valid_i, {ld_ctx_i, ld_q32_i, ld_bank_i, ld_word_i, ld_lane_en_i})
+  `ERW_ASSERT_KNOWN(a_iss_known, iss_i.valid, {iss_i.ctx, iss_i.q32, iss_i.addr.col_en,
+                                               iss_i.addr.last_word})
+  `ERW_ASSERT_KNOWN(a_wb_known, wb_i.valid, {wb_i.ctx, wb_i.q32, wb_i.addr.col_en,
+                                             wb_i.addr.last_word})
+  `ERW_ASSERT_KNOWN(a_ld_known, |ld_valid_i, {
+                    ld_ctx_i, ld_q32_i, ld_bank_i, ld_word_i, ld_lane_en_i})
   `ERW_ASSERT_KNOWN(a_lr_known, |lr_valid_i, {lr_ctx_i, lr_bank_i, lr_word_i})
   `ERW_ASSERT_KNOWN(a_dr_known, dr_valid_i, {dr_ctx_i, dr_bank_i})
 
   // Addresses inside the bank
   `ERW_ASSERT(a_iss_last_word, iss_i.valid |-> iss_i.addr.last_word < WORD_W'(BANK_WORDS))
   `ERW_ASSERT(a_wb_last_word, wb_i.valid |-> wb_i.addr.last_word < WORD_W'(BANK_WORDS))
-  `ERW_ASSERT(a_iss_last_word32, iss_i.valid && iss_i.q32 |-> iss_i.addr.last_word < WORD_W'(MAX_Z32 / LANES))
-  `ERW_ASSERT(a_wb_last_word32, wb_i.valid && wb_i.q32 |-> wb_i.addr.last_word < WORD_W'(MAX_Z32 / LANES))
+  `ERW_ASSERT(a_iss_last_word32,
+              iss_i.valid && iss_i.q32 |-> iss_i.addr.last_word < WORD_W'(MAX_Z32 / LANES))
+  `ERW_ASSERT(a_wb_last_word32,
+              wb_i.valid && wb_i.q32 |-> wb_i.addr.last_word < WORD_W'(MAX_Z32 / LANES))
 
   // Per-column and per-port checks, with helper nets kept out of synthesis
 `ifndef SYNTHESIS
   for (genvar col = 0; col < MAX_COLS; col++) begin : g_col_check
-    logic iss_present;
-    logic wb_present;
+    logic                          iss_present;
+    logic                          wb_present;
     logic [WORD_W+LANE_W+GF_W-1:0] iss_fields;
     logic [WORD_W+LANE_W+GF_W-1:0] wb_fields;
 
@@ -411,7 +416,8 @@ module erw_qmem
 
   for (genvar port = 0; port < 2; port++) begin : g_port_check
     `ERW_ASSERT(a_ld_word, ld_valid_i[port] |-> ld_word_i[port] < WORD_W'(BANK_WORDS))
-    `ERW_ASSERT(a_ld_word32, ld_valid_i[port] && ld_q32_i |-> ld_word_i[port] < WORD_W'(MAX_Z32 / LANES))
+    `ERW_ASSERT(a_ld_word32,
+                ld_valid_i[port] && ld_q32_i |-> ld_word_i[port] < WORD_W'(MAX_Z32 / LANES))
     `ERW_ASSERT(a_lr_word, lr_valid_i[port] |-> lr_word_i[port] < WORD_W'(BANK_WORDS))
   end
 

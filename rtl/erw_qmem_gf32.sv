@@ -7,23 +7,23 @@
 module erw_qmem_gf32
   import erw_pkg::*;
 (
-  input  logic                                       clk_i,
-  input  logic                                       rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  logic                                       rd_valid_i,
-  input  logic [BEAT_W-1:0]                          rd_beat_i,
-  input  logic [MAX_COLS-1:0][LANE_W-1:0]            rd_rot_i,
-  input  logic [MAX_COLS-1:0][GF_W-1:0]              rd_coef_i,
-  input  logic [MAX_COLS-1:0][LANES-1:0][SYM_W-1:0]  rd_data_i,
-  input  logic [MAX_COLS-1:0][LANES-1:0][SYM_W-1:0]  rd_data2_i,
-  output cnu_app32_t [LANES-1:0]                     rd_app32_o,
+  input  logic                                             rd_valid_i,
+  input  logic       [  BEAT_W-1:0]                        rd_beat_i,
+  input  logic       [MAX_COLS-1:0][LANE_W-1:0]            rd_rot_i,
+  input  logic       [MAX_COLS-1:0][  GF_W-1:0]            rd_coef_i,
+  input  logic       [MAX_COLS-1:0][ LANES-1:0][SYM_W-1:0] rd_data_i,
+  input  logic       [MAX_COLS-1:0][ LANES-1:0][SYM_W-1:0] rd_data2_i,
+  output cnu_app32_t [   LANES-1:0]                        rd_app32_o,
 
-  input  dec_wb_t                                    wb_i,
-  input  cnu_app32_t [LANES-1:0]                     wb_app32_i,
-  output logic [MAX_COLS-1:0][LANES-1:0][SYM_W-1:0]  wr_data_o
+  input  dec_wb_t                                         wb_i,
+  input  cnu_app32_t [   LANES-1:0]                       wb_app32_i,
+  output logic       [MAX_COLS-1:0][LANES-1:0][SYM_W-1:0] wr_data_o
 );
 
-  localparam int COLS    = COLS_PER_BEAT;
+  localparam int COLS = COLS_PER_BEAT;
   localparam int COL32_W = $clog2(COLS_PER_BEAT);
 
   typedef logic [Q32-1:0][COST_W-1:0] sym32_t;
@@ -55,7 +55,7 @@ module erw_qmem_gf32
       t = r;
       if (k[bit_index]) begin
         for (int i = 0; i < ROWS32; i++) begin
-          r[i] = t[(i + ROWS32 - ((1 << bit_index) % ROWS32)) % ROWS32];
+          r[i] = t[(i+ROWS32-((1<<bit_index)%ROWS32))%ROWS32];
         end
       end
     end
@@ -73,7 +73,7 @@ module erw_qmem_gf32
 
   function automatic sym32_t from_power(input ring32_t ring, input logic [GF32_W-1:0] z);
     sym32_t sym;
-    sym = '0;
+    sym                = '0;
     sym[0][GF32_W-1:0] = z;
     for (int e = 1; e < Q32; e++) begin
       sym[e] = ring[GF32_LOG[e]];
@@ -83,8 +83,7 @@ module erw_qmem_gf32
 
   // z' = h*z, D'[e] = D[h^-1 * e], so P'[i] = P[i - log h]
   function automatic sym32_t permute32(input sym32_t sym, input logic [GF32_W-1:0] h);
-    return from_power(rotate_up(to_power(sym), GF32_LOG[h]),
-                      GF32_PRODUCT[h][sym[0][GF32_W-1:0]]);
+    return from_power(rotate_up(to_power(sym), GF32_LOG[h]), GF32_PRODUCT[h][sym[0][GF32_W-1:0]]);
   endfunction
 
   // z = h^-1 * z', D[c] = D'[h * c], so P[i] = P'[i + log h]. The rotation
@@ -92,8 +91,9 @@ module erw_qmem_gf32
   function automatic sym32_t unpermute32(input sym32_t perm, input logic [GF32_W-1:0] h);
     logic [GF32_W-1:0] back;
     back = (GF32_LOG[h] == '0) ? '0 : GF32_W'(ROWS32) - GF32_LOG[h];
-    return from_power(rotate_up(to_power(perm), back),
-                      GF32_PRODUCT[gf32_inv(h)][perm[0][GF32_W-1:0]]);
+    return from_power(
+      rotate_up(to_power(perm), back), GF32_PRODUCT[gf32_inv(h)][perm[0][GF32_W-1:0]]
+    );
   endfunction
 
   // ===========================================================================
@@ -101,10 +101,10 @@ module erw_qmem_gf32
   // ===========================================================================
 
   // Slots at or above rot come from word w, the ones below from w2
-  logic                                 s1_valid_q;
-  logic [COLS-1:0][LANES-1:0][SYM_W-1:0] s1_data_q;
-  logic [COLS-1:0][LANE_W-1:0]          s1_rot_q;
-  logic [COLS-1:0][GF_W-1:0]            s1_coef_q;
+  logic                                   s1_valid_q;
+  logic [COLS-1:0][ LANES-1:0][SYM_W-1:0] s1_data_q;
+  logic [COLS-1:0][LANE_W-1:0]            s1_rot_q;
+  logic [COLS-1:0][  GF_W-1:0]            s1_coef_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -133,9 +133,9 @@ module erw_qmem_gf32
   // Read stage 2: rotate into lanes
   // ===========================================================================
 
-  logic                                 s2_valid_q;
+  logic                                  s2_valid_q;
   logic [COLS-1:0][LANES-1:0][SYM_W-1:0] s2_data_q;
-  logic [COLS-1:0][GF_W-1:0]            s2_coef_q;
+  logic [COLS-1:0][ GF_W-1:0]            s2_coef_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -185,15 +185,15 @@ module erw_qmem_gf32
 
   // Inverse permutation per lane, then slot i takes lane i - rot. Every bank
   // gets the column of its position in the beat and the enables pick the beat.
-  logic [COLS-1:0][LANE_W-1:0]            wb_rot;
-  logic [COLS-1:0][GF_W-1:0]              wb_coef;
-  logic [COLS-1:0][LANES-1:0][SYM32_W-1:0] wb_sym;
-  logic [COLS-1:0][LANES-1:0][SYM32_W-1:0] wb_slot;
+  logic [COLS-1:0][LANE_W-1:0]              wb_rot;
+  logic [COLS-1:0][  GF_W-1:0]              wb_coef;
+  logic [COLS-1:0][ LANES-1:0][SYM32_W-1:0] wb_sym;
+  logic [COLS-1:0][ LANES-1:0][SYM32_W-1:0] wb_slot;
 
   always_comb begin
     for (int col = 0; col < COLS; col++) begin
       logic [COL_W-1:0] bank;
-      bank = {wb_i.beat, COL32_W'(col)};
+      bank         = {wb_i.beat, COL32_W'(col)};
       wb_rot[col]  = wb_i.addr.rot[bank];
       wb_coef[col] = wb_i.addr.coef[bank];
       for (int lane = 0; lane < LANES; lane++) begin

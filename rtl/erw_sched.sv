@@ -10,32 +10,32 @@ module erw_sched
   parameter int unsigned NumCols  = MAX_COLS,
   parameter int unsigned NumWords = BANK_WORDS
 ) (
-  input  logic              clk_i,
-  input  logic              rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  logic              dec_cmd_valid_i,
-  output logic              dec_cmd_ready_o,
-  input  dec_cmd_t          dec_cmd_i,
-  output logic              dec_done_valid_o,
-  output dec_done_t         dec_done_o,
+  input  logic      dec_cmd_valid_i,
+  output logic      dec_cmd_ready_o,
+  input  dec_cmd_t  dec_cmd_i,
+  output logic      dec_done_valid_o,
+  output dec_done_t dec_done_o,
 
-  output logic              row_rd_valid_o,
-  input  logic              row_rd_ready_i,
-  output logic [CODE_W-1:0] row_rd_code_o,
-  output logic [ROW_W-1:0]  row_rd_row_o,
-  input  code_row_t         row_rd_data_i,
+  output logic                   row_rd_valid_o,
+  input  logic                   row_rd_ready_i,
+  output logic      [CODE_W-1:0] row_rd_code_o,
+  output logic      [ ROW_W-1:0] row_rd_row_o,
+  input  code_row_t              row_rd_data_i,
 
-  output dec_issue_t        iss_o,
-  output cnu_ctl_t          cnu_ctl_o,
-  output cnu32_ctl_t        cnu32_ctl_o,
-  output dec_wb_t           wb_o,
+  output dec_issue_t iss_o,
+  output cnu_ctl_t   cnu_ctl_o,
+  output cnu32_ctl_t cnu32_ctl_o,
+  output dec_wb_t    wb_o,
 
-  input  logic [LANES-1:0]  cnu_valid_i,
-  input  logic [LANES-1:0]  cnu_sat_i,
-  input  logic [LANES-1:0]  cnu_changed_i,
-  input  logic [LANES-1:0]  cnu32_valid_i,
-  input  logic [LANES-1:0]  cnu32_sat_i,
-  input  logic [LANES-1:0]  cnu32_changed_i
+  input logic [LANES-1:0] cnu_valid_i,
+  input logic [LANES-1:0] cnu_sat_i,
+  input logic [LANES-1:0] cnu_changed_i,
+  input logic [LANES-1:0] cnu32_valid_i,
+  input logic [LANES-1:0] cnu32_sat_i,
+  input logic [LANES-1:0] cnu32_changed_i
 );
 
   // ===========================================================================
@@ -47,8 +47,8 @@ module erw_sched
   // The pipe is as long as the deeper datapath. A GF(4) group leaves it at
   // DEC4_WB, a GF(32) beat at Wb32, and the minimum build folds Wb32 onto
   // DEC4_WB so that no GF(32) stage is built.
-  localparam int Wb32     = HAS_GF32 ? DEC32_WB : DEC4_WB;
-  localparam int Rd32     = HAS_GF32 ? APP_RD_LAT32 : APP_RD_LAT;
+  localparam int Wb32 = HAS_GF32 ? DEC32_WB : DEC4_WB;
+  localparam int Rd32 = HAS_GF32 ? APP_RD_LAT32 : APP_RD_LAT;
   localparam int PipeLast = Wb32;
 
   typedef logic [NumWords-1:0] word_oh_t;
@@ -76,11 +76,11 @@ module erw_sched
   function automatic col_mask_t read_mask(input logic [WORD_W-1:0] word,
                                           input logic [LANE_W-1:0] rot,
                                           input logic [WORD_W-1:0] last_word);
-    col_mask_t mask;
-    logic [WORD_W-1:0] pair;
-    lane_mask_t hi;
+    col_mask_t               mask;
+    logic       [WORD_W-1:0] pair;
+    lane_mask_t              hi;
     pair = (word == last_word) ? '0 : word + WORD_W'(1);
-    hi = lane_mask_t'('1) << rot;
+    hi   = lane_mask_t'('1) << rot;
     for (int w = 0; w < int'(NumWords); w++) begin
       mask[w] = '0;
       if (word == WORD_W'(w)) mask[w] = mask[w] | hi;
@@ -99,101 +99,101 @@ module erw_sched
   // Declarations
   // ===========================================================================
 
-  front_e                  front_q;
-  logic                    ready_en_q;
-  logic                    cmd_fire;
+  front_e                                front_q;
+  logic                                  ready_en_q;
+  logic                                  cmd_fire;
 
-  logic                    job_tag_q;
-  logic                    job_ctx_q;
-  logic [CODE_W-1:0]       job_code_q;
-  logic                    job_q32_q;
-  logic [ROW_W-1:0]        job_last_row_q;
-  logic [WORD_W-1:0]       job_last_word_q;
-  word_oh_t                job_last_oh_q;
-  logic [MAX_COLS-1:0]     job_col_limit_q;
-  logic                    job_nc2_q;
-  logic [ITER_W-1:0]       job_cap_q;
-  logic [OFFSET_W-1:0]     job_offset_q;
-  logic                    job_qhold_q;
-  logic                    last_q32_q;
+  logic                                  job_tag_q;
+  logic                                  job_ctx_q;
+  logic       [  CODE_W-1:0]             job_code_q;
+  logic                                  job_q32_q;
+  logic       [   ROW_W-1:0]             job_last_row_q;
+  logic       [  WORD_W-1:0]             job_last_word_q;
+  word_oh_t                              job_last_oh_q;
+  logic       [MAX_COLS-1:0]             job_col_limit_q;
+  logic                                  job_nc2_q;
+  logic       [  ITER_W-1:0]             job_cap_q;
+  logic       [OFFSET_W-1:0]             job_offset_q;
+  logic                                  job_qhold_q;
+  logic                                  last_q32_q;
 
-  logic [ROW_W-1:0]        req_row_q;
-  logic                    req_done_q;
-  logic                    rsp_valid_q;
-  logic [ROW_W-1:0]        rsp_row_q;
-  logic                    row_fire;
-  code_row_t [MAX_ROWS-1:0] rows_q;
-  code_row_t               rsp_row;
+  logic       [   ROW_W-1:0]             req_row_q;
+  logic                                  req_done_q;
+  logic                                  rsp_valid_q;
+  logic       [   ROW_W-1:0]             rsp_row_q;
+  logic                                  row_fire;
+  code_row_t  [MAX_ROWS-1:0]             rows_q;
+  code_row_t                             rsp_row;
 
-  logic                    cand_valid_q;
-  logic [ROW_W-1:0]        cand_layer_q;
-  logic [WORD_W-1:0]       cand_index_q;
-  logic [ITER_W-1:0]       cand_iter_q;
-  logic                    cand_check_q;
-  logic [GROUP_W-1:0]      cand_group_q;
-  app_addr_t               cand_addr_q;
-  word_oh_t [NumCols-1:0]  cand_word_oh_q;
-  word_oh_t [NumCols-1:0]  cand_pair_oh_q;
-  lane_mask_t [NumCols-1:0] cand_lane_hi_q;
-  logic                    cand_last_group;
-  logic                    cand_last_layer;
-  logic                    cand_last_iter;
-  logic                    cand_final;
+  logic                                  cand_valid_q;
+  logic       [   ROW_W-1:0]             cand_layer_q;
+  logic       [  WORD_W-1:0]             cand_index_q;
+  logic       [  ITER_W-1:0]             cand_iter_q;
+  logic                                  cand_check_q;
+  logic       [ GROUP_W-1:0]             cand_group_q;
+  app_addr_t                             cand_addr_q;
+  word_oh_t   [ NumCols-1:0]             cand_word_oh_q;
+  word_oh_t   [ NumCols-1:0]             cand_pair_oh_q;
+  lane_mask_t [ NumCols-1:0]             cand_lane_hi_q;
+  logic                                  cand_last_group;
+  logic                                  cand_last_layer;
+  logic                                  cand_last_iter;
+  logic                                  cand_final;
 
-  logic [ROW_W-1:0]        next_layer;
-  code_row_t               start_row;
-  logic                    load_start;
-  app_addr_t               start_addr;
-  word_oh_t [NumCols-1:0]  start_word_oh;
-  word_oh_t [NumCols-1:0]  start_pair_oh;
-  lane_mask_t [NumCols-1:0] start_lane_hi;
-  app_addr_t               step_addr;
-  word_oh_t [NumCols-1:0]  step_word_oh;
-  word_oh_t [NumCols-1:0]  step_pair_oh;
+  logic       [   ROW_W-1:0]             next_layer;
+  code_row_t                             start_row;
+  logic                                  load_start;
+  app_addr_t                             start_addr;
+  word_oh_t   [ NumCols-1:0]             start_word_oh;
+  word_oh_t   [ NumCols-1:0]             start_pair_oh;
+  lane_mask_t [ NumCols-1:0]             start_lane_hi;
+  app_addr_t                             step_addr;
+  word_oh_t   [ NumCols-1:0]             step_word_oh;
+  word_oh_t   [ NumCols-1:0]             step_pair_oh;
 
-  col_mask_t [NumCols-1:0] pend_q;
-  col_mask_t [NumCols-1:0] cand_mask;
-  col_mask_t [NumCols-1:0] clear_mask;
-  logic                    hazard;
-  logic                    pipe_busy;
-  logic                    qhold;
-  logic                    front_stop;
-  logic                    fire;
+  col_mask_t  [ NumCols-1:0]             pend_q;
+  col_mask_t  [ NumCols-1:0]             cand_mask;
+  col_mask_t  [ NumCols-1:0]             clear_mask;
+  logic                                  hazard;
+  logic                                  pipe_busy;
+  logic                                  qhold;
+  logic                                  front_stop;
+  logic                                  fire;
 
-  logic [PipeLast:0]       pipe_valid_q;
-  stage_t [PipeLast:0]     pipe_q;
-  logic [PipeLast:0]       pipe_q32;
-  logic [PipeLast:0]       pipe_live;
-  stage_t                  issue;
-  logic                    issue_valid;
-  logic                    follow;
-  stage_t                  follow_stage;
-  logic                    wb4_sel;
-  logic                    wb32_sel;
-  stage_t                  wb_stage;
-  logic                    wb_group_end;
-  logic                    wb_tag;
-  logic                    wb_last_iter;
-  logic                    wb_check;
-  logic [NumTags-1:0]      tag_in_flight;
+  logic       [  PipeLast:0]             pipe_valid_q;
+  stage_t     [  PipeLast:0]             pipe_q;
+  logic       [  PipeLast:0]             pipe_q32;
+  logic       [  PipeLast:0]             pipe_live;
+  stage_t                                issue;
+  logic                                  issue_valid;
+  logic                                  follow;
+  stage_t                                follow_stage;
+  logic                                  wb4_sel;
+  logic                                  wb32_sel;
+  stage_t                                wb_stage;
+  logic                                  wb_group_end;
+  logic                                  wb_tag;
+  logic                                  wb_last_iter;
+  logic                                  wb_check;
+  logic       [ NumTags-1:0]             tag_in_flight;
 
-  logic [NumTags-1:0]      acct_busy_q;
-  logic [NumTags-1:0]      acct_stop_q;
-  logic [NumTags-1:0]      acct_ok_q;
-  logic [NumTags-1:0]      acct_sat_q;
-  logic [NumTags-1:0]      acct_chg_q;
-  logic [NumTags-1:0]      acct_ctx_q;
-  logic [NumTags-1:0]      acct_et_dis_q;
-  logic [NumTags-1:0][SLOT_W-1:0] acct_slot_q;
-  logic [NumTags-1:0][ITER_W-1:0] acct_cap_q;
-  logic [NumTags-1:0][ITER_W-1:0] acct_iter_q;
-  logic                    wb_live;
-  logic                    grp_sat;
-  logic                    grp_chg;
-  logic                    iter_sat;
-  logic                    iter_chg;
-  logic [NumTags-1:0]      done_ready;
-  logic                    done_pick;
+  logic       [ NumTags-1:0]             acct_busy_q;
+  logic       [ NumTags-1:0]             acct_stop_q;
+  logic       [ NumTags-1:0]             acct_ok_q;
+  logic       [ NumTags-1:0]             acct_sat_q;
+  logic       [ NumTags-1:0]             acct_chg_q;
+  logic       [ NumTags-1:0]             acct_ctx_q;
+  logic       [ NumTags-1:0]             acct_et_dis_q;
+  logic       [ NumTags-1:0][SLOT_W-1:0] acct_slot_q;
+  logic       [ NumTags-1:0][ITER_W-1:0] acct_cap_q;
+  logic       [ NumTags-1:0][ITER_W-1:0] acct_iter_q;
+  logic                                  wb_live;
+  logic                                  grp_sat;
+  logic                                  grp_chg;
+  logic                                  iter_sat;
+  logic                                  iter_chg;
+  logic       [ NumTags-1:0]             done_ready;
+  logic                                  done_pick;
 
   // ===========================================================================
   // Job intake
@@ -202,7 +202,7 @@ module erw_sched
   // Ready rises one cycle after reset and only while the tag that the next
   // job will use has reported its previous job.
   assign dec_cmd_ready_o = ready_en_q && (front_q == FRONT_IDLE) && !acct_busy_q[!job_tag_q];
-  assign cmd_fire = dec_cmd_valid_i && dec_cmd_ready_o;
+  assign cmd_fire        = dec_cmd_valid_i && dec_cmd_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -304,20 +304,20 @@ module erw_sched
   assign cand_last_iter  = cand_last_group && cand_last_layer;
   assign cand_final      = cand_last_iter && cand_check_q;
 
-  assign load_start = (front_q == FRONT_START);
-  assign next_layer = (load_start || cand_last_layer) ? '0 : cand_layer_q + ROW_W'(1);
-  assign start_row  = rows_q[next_layer];
+  assign load_start      = (front_q == FRONT_START);
+  assign next_layer      = (load_start || cand_last_layer) ? '0 : cand_layer_q + ROW_W'(1);
+  assign start_row       = rows_q[next_layer];
 
   // First group of a layer
   always_comb begin
-    start_addr = '0;
+    start_addr           = '0;
     start_addr.last_word = job_last_word_q;
-    start_word_oh = '0;
-    start_pair_oh = '0;
-    start_lane_hi = '0;
+    start_word_oh        = '0;
+    start_pair_oh        = '0;
+    start_lane_hi        = '0;
     for (int j = 0; j < int'(NumCols); j++) begin
       logic [WORD_W-1:0] word;
-      word = start_row[j].shift[Z_W-1:LANE_W];
+      word                 = start_row[j].shift[Z_W-1:LANE_W];
       start_addr.col_en[j] = start_row[j].present;
       start_addr.word[j]   = word;
       start_addr.rot[j]    = start_row[j].shift[LANE_W-1:0];
@@ -331,17 +331,17 @@ module erw_sched
 
   // Following group of the same layer: every word steps by one with wrap
   always_comb begin
-    step_addr = cand_addr_q;
+    step_addr    = cand_addr_q;
     step_word_oh = cand_word_oh_q;
     step_pair_oh = cand_pair_oh_q;
     for (int j = 0; j < int'(NumCols); j++) begin
       logic wrap;
       logic pair_wrap;
-      wrap = |(cand_word_oh_q[j] & job_last_oh_q);
-      pair_wrap = |(cand_pair_oh_q[j] & job_last_oh_q);
+      wrap              = |(cand_word_oh_q[j] & job_last_oh_q);
+      pair_wrap         = |(cand_pair_oh_q[j] & job_last_oh_q);
       step_addr.word[j] = wrap ? '0 : cand_addr_q.word[j] + WORD_W'(1);
-      step_word_oh[j] = wrap ? word_oh_t'(1) : word_oh_t'(cand_word_oh_q[j] << 1);
-      step_pair_oh[j] = pair_wrap ? word_oh_t'(1) : word_oh_t'(cand_pair_oh_q[j] << 1);
+      step_word_oh[j]   = wrap ? word_oh_t'(1) : word_oh_t'(cand_word_oh_q[j] << 1);
+      step_pair_oh[j]   = pair_wrap ? word_oh_t'(1) : word_oh_t'(cand_pair_oh_q[j] << 1);
     end
   end
 
@@ -413,8 +413,8 @@ module erw_sched
   // A GF(32) group holds its bits from beat 0 until beat 0 reaches the stage
   // before its write. Its later beats read and write their columns the same
   // number of cycles later, so no beat of a following group can overtake one.
-  logic       clear_valid;
-  app_addr_t  clear_addr;
+  logic      clear_valid;
+  app_addr_t clear_addr;
 
   always_comb begin
     clear_valid = pipe_valid_q[DEC4_WB-1] && !pipe_q32[DEC4_WB-1];
@@ -536,9 +536,9 @@ module erw_sched
   // Write stage
   // ===========================================================================
 
-  assign wb4_sel  = pipe_valid_q[DEC4_WB] && !pipe_q32[DEC4_WB];
-  assign wb32_sel = pipe_valid_q[Wb32] && pipe_q32[Wb32];
-  assign wb_stage = wb32_sel ? pipe_q[Wb32] : pipe_q[DEC4_WB];
+  assign wb4_sel      = pipe_valid_q[DEC4_WB] && !pipe_q32[DEC4_WB];
+  assign wb32_sel     = pipe_valid_q[Wb32] && pipe_q32[Wb32];
+  assign wb_stage     = wb32_sel ? pipe_q[Wb32] : pipe_q[DEC4_WB];
 
   assign wb_tag       = wb_stage.tag;
   assign wb_last_iter = wb_stage.last_iter;
@@ -550,12 +550,12 @@ module erw_sched
 
   // Writes of the check-only pass and of groups issued after the stop are
   // dropped here, their scoreboard bits having cleared a cycle earlier.
-  assign wb_o.valid = wb_live && !wb_check;
-  assign wb_o.ctx   = wb_stage.iss.ctx;
-  assign wb_o.q32   = wb_stage.iss.q32;
-  assign wb_o.beat  = wb_stage.iss.beat;
-  assign wb_o.addr  = wb_stage.iss.addr;
-  assign wb_o.group = wb_stage.iss.group;
+  assign wb_o.valid   = wb_live && !wb_check;
+  assign wb_o.ctx     = wb_stage.iss.ctx;
+  assign wb_o.q32     = wb_stage.iss.q32;
+  assign wb_o.beat    = wb_stage.iss.beat;
+  assign wb_o.addr    = wb_stage.iss.addr;
+  assign wb_o.group   = wb_stage.iss.group;
 
   // Fields that the write and the scoreboard clear do not need
   logic unused_stage;
@@ -565,10 +565,10 @@ module erw_sched
   // Termination
   // ===========================================================================
 
-  assign grp_sat  = wb32_sel ? &cnu32_sat_i : &cnu_sat_i;
-  assign grp_chg  = wb32_sel ? |cnu32_changed_i : |cnu_changed_i;
-  assign iter_sat = acct_sat_q[wb_tag] && grp_sat;
-  assign iter_chg = acct_chg_q[wb_tag] || grp_chg;
+  assign grp_sat      = wb32_sel ? &cnu32_sat_i : &cnu_sat_i;
+  assign grp_chg      = wb32_sel ? |cnu32_changed_i : |cnu_changed_i;
+  assign iter_sat     = acct_sat_q[wb_tag] && grp_sat;
+  assign iter_chg     = acct_chg_q[wb_tag] || grp_chg;
 
   always_comb begin
     for (int t = 0; t < NumTags; t++) begin
@@ -673,8 +673,8 @@ module erw_sched
 
   // Ready never waits for valid: it is raised whenever the front is idle and
   // the next tag is free, and held until a command is taken
-  `ERW_ASSERT(a_ready_free, (ready_en_q && front_q == FRONT_IDLE && !acct_busy_q[!job_tag_q])
-                            |-> dec_cmd_ready_o)
+  `ERW_ASSERT(a_ready_free,
+              (ready_en_q && front_q == FRONT_IDLE && !acct_busy_q[!job_tag_q]) |-> dec_cmd_ready_o)
   `ERW_ASSERT(a_ready_held, (dec_cmd_ready_o && !dec_cmd_valid_i) |=> dec_cmd_ready_o)
   `ERW_ASSERT(a_done_retired, dec_done_valid_o |-> !wb_o.valid || wb_o.ctx != dec_done_o.ctx)
   `ERW_ASSERT_KNOWN(a_iss_known, iss_o.valid, iss_o)
@@ -691,9 +691,9 @@ module erw_sched
 `endif
 
 `ifdef ERW_SCHED_INVARIANTS
-  col_mask_t [PipeLast:0][NumCols-1:0]  flight_mask;
-  logic [PipeLast:0]                    carrier;
-  logic [PipeLast:0]                    carrier_pending;
+  col_mask_t [ PipeLast:0][NumCols-1:0] flight_mask;
+  logic      [ PipeLast:0]              carrier;
+  logic      [ PipeLast:0]              carrier_pending;
   col_mask_t [NumCols-1:0]              flight_union;
   col_mask_t [NumCols-1:0]              pend_expect;
   logic                                 flight_overlap;
@@ -738,11 +738,9 @@ module erw_sched
         if (carrier_pending[s]) pend_expect[j] = pend_expect[j] | flight_mask[s][j];
       end
     end
-    cand_consistent = (job_last_word_q < WORD_W'(NumWords))
-                   && (job_last_oh_q == word_decode(job_last_word_q))
-                   && (cand_addr_q.last_word == job_last_word_q)
-                   && (job_last_row_q < ROW_W'(MAX_ROWS))
-                   && (cand_layer_q <= job_last_row_q);
+    cand_consistent = (job_last_word_q < WORD_W'(NumWords)) &&
+      (job_last_oh_q == word_decode(job_last_word_q)) && (cand_addr_q.last_word == job_last_word_q)
+      && (job_last_row_q < ROW_W'(MAX_ROWS)) && (cand_layer_q <= job_last_row_q);
     rows_legal = 1'b1;
     for (int l = 0; l < MAX_ROWS; l++) begin
       for (int j = 0; j < int'(NumCols); j++) begin
@@ -752,14 +750,14 @@ module erw_sched
       end
     end
     for (int j = 0; j < int'(NumCols); j++) begin
-      logic [WORD_W-1:0] pair;
-      lane_mask_t lane_hi;
+      logic       [WORD_W-1:0] pair;
+      lane_mask_t              lane_hi;
       lane_hi = lane_mask_t'('1) << cand_addr_q.rot[j];
-      pair = (cand_addr_q.word[j] == job_last_word_q) ? '0 : cand_addr_q.word[j] + WORD_W'(1);
+      pair    = (cand_addr_q.word[j] == job_last_word_q) ? '0 : cand_addr_q.word[j] + WORD_W'(1);
       if (cand_addr_q.col_en[j]) begin
         cand_consistent = cand_consistent && (cand_addr_q.word[j] <= job_last_word_q);
-        cand_consistent = cand_consistent
-                       && (cand_word_oh_q[j] == word_decode(cand_addr_q.word[j]));
+        cand_consistent = cand_consistent &&
+          (cand_word_oh_q[j] == word_decode(cand_addr_q.word[j]));
         cand_consistent = cand_consistent && (cand_pair_oh_q[j] == word_decode(pair));
         cand_consistent = cand_consistent && (cand_lane_hi_q[j] == lane_hi);
       end

@@ -7,8 +7,8 @@ module tb;
   import tb_pkg::*;
 
   localparam int WATCHDOG_DEFAULT = 2000000;
-  localparam int IMPLICIT_RESET   = 10;
-  localparam int END_GRACE        = 200;
+  localparam int IMPLICIT_RESET = 10;
+  localparam int END_GRACE = 200;
 
 `ifdef ERW_MIN_BUILD
   localparam string BUILD_NAME = "min";
@@ -26,67 +26,67 @@ module tb;
   logic                   s_axil_awvalid;
   logic                   s_axil_awready;
   logic [AXIL_ADDR_W-1:0] s_axil_awaddr;
-  logic [2:0]             s_axil_awprot;
+  logic [            2:0] s_axil_awprot;
   logic                   s_axil_wvalid;
   logic                   s_axil_wready;
   logic [AXIL_DATA_W-1:0] s_axil_wdata;
-  logic [3:0]             s_axil_wstrb;
+  logic [            3:0] s_axil_wstrb;
   logic                   s_axil_bvalid;
   logic                   s_axil_bready;
-  logic [1:0]             s_axil_bresp;
+  logic [            1:0] s_axil_bresp;
   logic                   s_axil_arvalid;
   logic                   s_axil_arready;
   logic [AXIL_ADDR_W-1:0] s_axil_araddr;
-  logic [2:0]             s_axil_arprot;
+  logic [            2:0] s_axil_arprot;
   logic                   s_axil_rvalid;
   logic                   s_axil_rready;
   logic [AXIL_DATA_W-1:0] s_axil_rdata;
-  logic [1:0]             s_axil_rresp;
+  logic [            1:0] s_axil_rresp;
 
   logic                   m_axi_awvalid;
   logic                   m_axi_awready;
-  logic [AXI_ID_W-1:0]    m_axi_awid;
-  logic [AXI_ADDR_W-1:0]  m_axi_awaddr;
-  logic [7:0]             m_axi_awlen;
-  logic [2:0]             m_axi_awsize;
-  logic [1:0]             m_axi_awburst;
-  logic [3:0]             m_axi_awcache;
-  logic [2:0]             m_axi_awprot;
+  logic [   AXI_ID_W-1:0] m_axi_awid;
+  logic [ AXI_ADDR_W-1:0] m_axi_awaddr;
+  logic [            7:0] m_axi_awlen;
+  logic [            2:0] m_axi_awsize;
+  logic [            1:0] m_axi_awburst;
+  logic [            3:0] m_axi_awcache;
+  logic [            2:0] m_axi_awprot;
   logic                   m_axi_wvalid;
   logic                   m_axi_wready;
-  logic [AXI_DATA_W-1:0]  m_axi_wdata;
-  logic [AXI_STRB_W-1:0]  m_axi_wstrb;
+  logic [ AXI_DATA_W-1:0] m_axi_wdata;
+  logic [ AXI_STRB_W-1:0] m_axi_wstrb;
   logic                   m_axi_wlast;
   logic                   m_axi_bvalid;
   logic                   m_axi_bready;
-  logic [AXI_ID_W-1:0]    m_axi_bid;
-  logic [1:0]             m_axi_bresp;
+  logic [   AXI_ID_W-1:0] m_axi_bid;
+  logic [            1:0] m_axi_bresp;
   logic                   m_axi_arvalid;
   logic                   m_axi_arready;
-  logic [AXI_ID_W-1:0]    m_axi_arid;
-  logic [AXI_ADDR_W-1:0]  m_axi_araddr;
-  logic [7:0]             m_axi_arlen;
-  logic [2:0]             m_axi_arsize;
-  logic [1:0]             m_axi_arburst;
-  logic [3:0]             m_axi_arcache;
-  logic [2:0]             m_axi_arprot;
+  logic [   AXI_ID_W-1:0] m_axi_arid;
+  logic [ AXI_ADDR_W-1:0] m_axi_araddr;
+  logic [            7:0] m_axi_arlen;
+  logic [            2:0] m_axi_arsize;
+  logic [            1:0] m_axi_arburst;
+  logic [            3:0] m_axi_arcache;
+  logic [            2:0] m_axi_arprot;
   logic                   m_axi_rvalid;
   logic                   m_axi_rready;
-  logic [AXI_ID_W-1:0]    m_axi_rid;
-  logic [AXI_DATA_W-1:0]  m_axi_rdata;
-  logic [1:0]             m_axi_rresp;
+  logic [   AXI_ID_W-1:0] m_axi_rid;
+  logic [ AXI_DATA_W-1:0] m_axi_rdata;
+  logic [            1:0] m_axi_rresp;
   logic                   m_axi_rlast;
 
   logic                   s_axis_tvalid;
   logic                   s_axis_tready;
-  logic [LLR_DATA_W-1:0]  s_axis_tdata;
-  logic [TUSER_W-1:0]     s_axis_tuser;
+  logic [ LLR_DATA_W-1:0] s_axis_tdata;
+  logic [    TUSER_W-1:0] s_axis_tuser;
   logic                   s_axis_tlast;
 
   logic                   m_axis_tvalid;
   logic                   m_axis_tready;
-  logic [OUT_DATA_W-1:0]  m_axis_tdata;
-  logic [TUSER_W-1:0]     m_axis_tuser;
+  logic [ OUT_DATA_W-1:0] m_axis_tdata;
+  logic [    TUSER_W-1:0] m_axis_tuser;
   logic                   m_axis_tlast;
 
   logic                   irq;
@@ -102,71 +102,71 @@ module tb;
   // ===========================================================================
 
   erw_top u_dut (
-    .clk_i            (clk),
-    .rst_ni           (rst_n),
-    .s_axil_awvalid_i (s_axil_awvalid),
-    .s_axil_awready_o (s_axil_awready),
-    .s_axil_awaddr_i  (s_axil_awaddr),
-    .s_axil_awprot_i  (s_axil_awprot),
-    .s_axil_wvalid_i  (s_axil_wvalid),
-    .s_axil_wready_o  (s_axil_wready),
-    .s_axil_wdata_i   (s_axil_wdata),
-    .s_axil_wstrb_i   (s_axil_wstrb),
-    .s_axil_bvalid_o  (s_axil_bvalid),
-    .s_axil_bready_i  (s_axil_bready),
-    .s_axil_bresp_o   (s_axil_bresp),
-    .s_axil_arvalid_i (s_axil_arvalid),
-    .s_axil_arready_o (s_axil_arready),
-    .s_axil_araddr_i  (s_axil_araddr),
-    .s_axil_arprot_i  (s_axil_arprot),
-    .s_axil_rvalid_o  (s_axil_rvalid),
-    .s_axil_rready_i  (s_axil_rready),
-    .s_axil_rdata_o   (s_axil_rdata),
-    .s_axil_rresp_o   (s_axil_rresp),
-    .m_axi_awvalid_o  (m_axi_awvalid),
-    .m_axi_awready_i  (m_axi_awready),
-    .m_axi_awid_o     (m_axi_awid),
-    .m_axi_awaddr_o   (m_axi_awaddr),
-    .m_axi_awlen_o    (m_axi_awlen),
-    .m_axi_awsize_o   (m_axi_awsize),
-    .m_axi_awburst_o  (m_axi_awburst),
-    .m_axi_awcache_o  (m_axi_awcache),
-    .m_axi_awprot_o   (m_axi_awprot),
-    .m_axi_wvalid_o   (m_axi_wvalid),
-    .m_axi_wready_i   (m_axi_wready),
-    .m_axi_wdata_o    (m_axi_wdata),
-    .m_axi_wstrb_o    (m_axi_wstrb),
-    .m_axi_wlast_o    (m_axi_wlast),
-    .m_axi_bvalid_i   (m_axi_bvalid),
-    .m_axi_bready_o   (m_axi_bready),
-    .m_axi_bid_i      (m_axi_bid),
-    .m_axi_bresp_i    (m_axi_bresp),
-    .m_axi_arvalid_o  (m_axi_arvalid),
-    .m_axi_arready_i  (m_axi_arready),
-    .m_axi_arid_o     (m_axi_arid),
-    .m_axi_araddr_o   (m_axi_araddr),
-    .m_axi_arlen_o    (m_axi_arlen),
-    .m_axi_arsize_o   (m_axi_arsize),
-    .m_axi_arburst_o  (m_axi_arburst),
-    .m_axi_arcache_o  (m_axi_arcache),
-    .m_axi_arprot_o   (m_axi_arprot),
-    .m_axi_rvalid_i   (m_axi_rvalid),
-    .m_axi_rready_o   (m_axi_rready),
-    .m_axi_rid_i      (m_axi_rid),
-    .m_axi_rdata_i    (m_axi_rdata),
-    .m_axi_rresp_i    (m_axi_rresp),
-    .m_axi_rlast_i    (m_axi_rlast),
-    .s_axis_tvalid_i  (s_axis_tvalid),
-    .s_axis_tready_o  (s_axis_tready),
-    .s_axis_tdata_i   (s_axis_tdata),
-    .s_axis_tuser_i   (s_axis_tuser),
-    .s_axis_tlast_i   (s_axis_tlast),
-    .m_axis_tvalid_o  (m_axis_tvalid),
-    .m_axis_tready_i  (m_axis_tready),
-    .m_axis_tdata_o   (m_axis_tdata),
-    .m_axis_tuser_o   (m_axis_tuser),
-    .m_axis_tlast_o   (m_axis_tlast),
-    .irq_o            (irq)
+    .clk_i           (clk),
+    .rst_ni          (rst_n),
+    .s_axil_awvalid_i(s_axil_awvalid),
+    .s_axil_awready_o(s_axil_awready),
+    .s_axil_awaddr_i (s_axil_awaddr),
+    .s_axil_awprot_i (s_axil_awprot),
+    .s_axil_wvalid_i (s_axil_wvalid),
+    .s_axil_wready_o (s_axil_wready),
+    .s_axil_wdata_i  (s_axil_wdata),
+    .s_axil_wstrb_i  (s_axil_wstrb),
+    .s_axil_bvalid_o (s_axil_bvalid),
+    .s_axil_bready_i (s_axil_bready),
+    .s_axil_bresp_o  (s_axil_bresp),
+    .s_axil_arvalid_i(s_axil_arvalid),
+    .s_axil_arready_o(s_axil_arready),
+    .s_axil_araddr_i (s_axil_araddr),
+    .s_axil_arprot_i (s_axil_arprot),
+    .s_axil_rvalid_o (s_axil_rvalid),
+    .s_axil_rready_i (s_axil_rready),
+    .s_axil_rdata_o  (s_axil_rdata),
+    .s_axil_rresp_o  (s_axil_rresp),
+    .m_axi_awvalid_o (m_axi_awvalid),
+    .m_axi_awready_i (m_axi_awready),
+    .m_axi_awid_o    (m_axi_awid),
+    .m_axi_awaddr_o  (m_axi_awaddr),
+    .m_axi_awlen_o   (m_axi_awlen),
+    .m_axi_awsize_o  (m_axi_awsize),
+    .m_axi_awburst_o (m_axi_awburst),
+    .m_axi_awcache_o (m_axi_awcache),
+    .m_axi_awprot_o  (m_axi_awprot),
+    .m_axi_wvalid_o  (m_axi_wvalid),
+    .m_axi_wready_i  (m_axi_wready),
+    .m_axi_wdata_o   (m_axi_wdata),
+    .m_axi_wstrb_o   (m_axi_wstrb),
+    .m_axi_wlast_o   (m_axi_wlast),
+    .m_axi_bvalid_i  (m_axi_bvalid),
+    .m_axi_bready_o  (m_axi_bready),
+    .m_axi_bid_i     (m_axi_bid),
+    .m_axi_bresp_i   (m_axi_bresp),
+    .m_axi_arvalid_o (m_axi_arvalid),
+    .m_axi_arready_i (m_axi_arready),
+    .m_axi_arid_o    (m_axi_arid),
+    .m_axi_araddr_o  (m_axi_araddr),
+    .m_axi_arlen_o   (m_axi_arlen),
+    .m_axi_arsize_o  (m_axi_arsize),
+    .m_axi_arburst_o (m_axi_arburst),
+    .m_axi_arcache_o (m_axi_arcache),
+    .m_axi_arprot_o  (m_axi_arprot),
+    .m_axi_rvalid_i  (m_axi_rvalid),
+    .m_axi_rready_o  (m_axi_rready),
+    .m_axi_rid_i     (m_axi_rid),
+    .m_axi_rdata_i   (m_axi_rdata),
+    .m_axi_rresp_i   (m_axi_rresp),
+    .m_axi_rlast_i   (m_axi_rlast),
+    .s_axis_tvalid_i (s_axis_tvalid),
+    .s_axis_tready_o (s_axis_tready),
+    .s_axis_tdata_i  (s_axis_tdata),
+    .s_axis_tuser_i  (s_axis_tuser),
+    .s_axis_tlast_i  (s_axis_tlast),
+    .m_axis_tvalid_o (m_axis_tvalid),
+    .m_axis_tready_i (m_axis_tready),
+    .m_axis_tdata_o  (m_axis_tdata),
+    .m_axis_tuser_o  (m_axis_tuser),
+    .m_axis_tlast_o  (m_axis_tlast),
+    .irq_o           (irq)
   );
 
   // ===========================================================================
@@ -174,109 +174,123 @@ module tb;
   // ===========================================================================
 
   tb_mem u_mem (
-    .clk_i     (clk),
-    .rst_ni    (rst_n),
-    .awvalid_i (m_axi_awvalid),
-    .awready_o (m_axi_awready),
-    .awid_i    (m_axi_awid),
-    .awaddr_i  (m_axi_awaddr),
-    .awlen_i   (m_axi_awlen),
-    .awsize_i  (m_axi_awsize),
-    .awburst_i (m_axi_awburst),
-    .awcache_i (m_axi_awcache),
-    .awprot_i  (m_axi_awprot),
-    .wvalid_i  (m_axi_wvalid),
-    .wready_o  (m_axi_wready),
-    .wdata_i   (m_axi_wdata),
-    .wstrb_i   (m_axi_wstrb),
-    .wlast_i   (m_axi_wlast),
-    .bvalid_o  (m_axi_bvalid),
-    .bready_i  (m_axi_bready),
-    .bid_o     (m_axi_bid),
-    .bresp_o   (m_axi_bresp),
-    .arvalid_i (m_axi_arvalid),
-    .arready_o (m_axi_arready),
-    .arid_i    (m_axi_arid),
-    .araddr_i  (m_axi_araddr),
-    .arlen_i   (m_axi_arlen),
-    .arsize_i  (m_axi_arsize),
-    .arburst_i (m_axi_arburst),
-    .arcache_i (m_axi_arcache),
-    .arprot_i  (m_axi_arprot),
-    .rvalid_o  (m_axi_rvalid),
-    .rready_i  (m_axi_rready),
-    .rid_o     (m_axi_rid),
-    .rdata_o   (m_axi_rdata),
-    .rresp_o   (m_axi_rresp),
-    .rlast_o   (m_axi_rlast)
+    .clk_i    (clk),
+    .rst_ni   (rst_n),
+    .awvalid_i(m_axi_awvalid),
+    .awready_o(m_axi_awready),
+    .awid_i   (m_axi_awid),
+    .awaddr_i (m_axi_awaddr),
+    .awlen_i  (m_axi_awlen),
+    .awsize_i (m_axi_awsize),
+    .awburst_i(m_axi_awburst),
+    .awcache_i(m_axi_awcache),
+    .awprot_i (m_axi_awprot),
+    .wvalid_i (m_axi_wvalid),
+    .wready_o (m_axi_wready),
+    .wdata_i  (m_axi_wdata),
+    .wstrb_i  (m_axi_wstrb),
+    .wlast_i  (m_axi_wlast),
+    .bvalid_o (m_axi_bvalid),
+    .bready_i (m_axi_bready),
+    .bid_o    (m_axi_bid),
+    .bresp_o  (m_axi_bresp),
+    .arvalid_i(m_axi_arvalid),
+    .arready_o(m_axi_arready),
+    .arid_i   (m_axi_arid),
+    .araddr_i (m_axi_araddr),
+    .arlen_i  (m_axi_arlen),
+    .arsize_i (m_axi_arsize),
+    .arburst_i(m_axi_arburst),
+    .arcache_i(m_axi_arcache),
+    .arprot_i (m_axi_arprot),
+    .rvalid_o (m_axi_rvalid),
+    .rready_i (m_axi_rready),
+    .rid_o    (m_axi_rid),
+    .rdata_o  (m_axi_rdata),
+    .rresp_o  (m_axi_rresp),
+    .rlast_o  (m_axi_rlast)
   );
 
   tb_src u_src (
-    .clk_i    (clk),
-    .rst_ni   (rst_n),
-    .tvalid_o (s_axis_tvalid),
-    .tready_i (s_axis_tready),
-    .tdata_o  (s_axis_tdata),
-    .tuser_o  (s_axis_tuser),
-    .tlast_o  (s_axis_tlast)
+    .clk_i   (clk),
+    .rst_ni  (rst_n),
+    .tvalid_o(s_axis_tvalid),
+    .tready_i(s_axis_tready),
+    .tdata_o (s_axis_tdata),
+    .tuser_o (s_axis_tuser),
+    .tlast_o (s_axis_tlast)
   );
 
   tb_sink u_sink (
-    .clk_i    (clk),
-    .rst_ni   (rst_n),
-    .tvalid_i (m_axis_tvalid),
-    .tready_o (m_axis_tready),
-    .tdata_i  (m_axis_tdata),
-    .tuser_i  (m_axis_tuser),
-    .tlast_i  (m_axis_tlast)
+    .clk_i   (clk),
+    .rst_ni  (rst_n),
+    .tvalid_i(m_axis_tvalid),
+    .tready_o(m_axis_tready),
+    .tdata_i (m_axis_tdata),
+    .tuser_i (m_axis_tuser),
+    .tlast_i (m_axis_tlast)
   );
 
   tb_sva u_sva (
-    .clk_i          (clk),
-    .rst_ni         (rst_n),
-    .s_axil_awvalid (s_axil_awvalid),
-    .s_axil_awready (s_axil_awready),
-    .s_axil_awaddr  (s_axil_awaddr),
-    .s_axil_awprot  (s_axil_awprot),
-    .s_axil_wvalid  (s_axil_wvalid),
-    .s_axil_wready  (s_axil_wready),
-    .s_axil_wdata   (s_axil_wdata),
-    .s_axil_wstrb   (s_axil_wstrb),
-    .s_axil_bvalid  (s_axil_bvalid),
-    .s_axil_bready  (s_axil_bready),
-    .s_axil_bresp   (s_axil_bresp),
-    .s_axil_arvalid (s_axil_arvalid),
-    .s_axil_arready (s_axil_arready),
-    .s_axil_araddr  (s_axil_araddr),
-    .s_axil_arprot  (s_axil_arprot),
-    .s_axil_rvalid  (s_axil_rvalid),
-    .s_axil_rready  (s_axil_rready),
-    .s_axil_rdata   (s_axil_rdata),
-    .s_axil_rresp   (s_axil_rresp),
-    .m_axi_awvalid  (m_axi_awvalid),
-    .m_axi_awready  (m_axi_awready),
-    .m_axi_aw       ({m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst,
-                      m_axi_awcache, m_axi_awprot}),
-    .m_axi_wvalid   (m_axi_wvalid),
-    .m_axi_wready   (m_axi_wready),
-    .m_axi_w        ({m_axi_wdata, m_axi_wstrb, m_axi_wlast}),
-    .m_axi_bvalid   (m_axi_bvalid),
-    .m_axi_bready   (m_axi_bready),
-    .m_axi_b        ({m_axi_bid, m_axi_bresp}),
-    .m_axi_arvalid  (m_axi_arvalid),
-    .m_axi_arready  (m_axi_arready),
-    .m_axi_ar       ({m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst,
-                      m_axi_arcache, m_axi_arprot}),
-    .m_axi_rvalid   (m_axi_rvalid),
-    .m_axi_rready   (m_axi_rready),
-    .m_axi_r        ({m_axi_rid, m_axi_rdata, m_axi_rresp, m_axi_rlast}),
-    .s_axis_tvalid  (s_axis_tvalid),
-    .s_axis_tready  (s_axis_tready),
-    .s_axis_beat    ({s_axis_tdata, s_axis_tuser, s_axis_tlast}),
-    .m_axis_tvalid  (m_axis_tvalid),
-    .m_axis_tready  (m_axis_tready),
-    .m_axis_beat    ({m_axis_tdata, m_axis_tuser, m_axis_tlast}),
-    .irq_o          (irq)
+    .clk_i(clk),
+    .rst_ni(rst_n),
+    .s_axil_awvalid(s_axil_awvalid),
+    .s_axil_awready(s_axil_awready),
+    .s_axil_awaddr(s_axil_awaddr),
+    .s_axil_awprot(s_axil_awprot),
+    .s_axil_wvalid(s_axil_wvalid),
+    .s_axil_wready(s_axil_wready),
+    .s_axil_wdata(s_axil_wdata),
+    .s_axil_wstrb(s_axil_wstrb),
+    .s_axil_bvalid(s_axil_bvalid),
+    .s_axil_bready(s_axil_bready),
+    .s_axil_bresp(s_axil_bresp),
+    .s_axil_arvalid(s_axil_arvalid),
+    .s_axil_arready(s_axil_arready),
+    .s_axil_araddr(s_axil_araddr),
+    .s_axil_arprot(s_axil_arprot),
+    .s_axil_rvalid(s_axil_rvalid),
+    .s_axil_rready(s_axil_rready),
+    .s_axil_rdata(s_axil_rdata),
+    .s_axil_rresp(s_axil_rresp),
+    .m_axi_awvalid(m_axi_awvalid),
+    .m_axi_awready(m_axi_awready),
+    .m_axi_aw({
+      m_axi_awid,
+      m_axi_awaddr,
+      m_axi_awlen,
+      m_axi_awsize,
+      m_axi_awburst,
+      m_axi_awcache,
+      m_axi_awprot
+    }),
+    .m_axi_wvalid(m_axi_wvalid),
+    .m_axi_wready(m_axi_wready),
+    .m_axi_w({m_axi_wdata, m_axi_wstrb, m_axi_wlast}),
+    .m_axi_bvalid(m_axi_bvalid),
+    .m_axi_bready(m_axi_bready),
+    .m_axi_b({m_axi_bid, m_axi_bresp}),
+    .m_axi_arvalid(m_axi_arvalid),
+    .m_axi_arready(m_axi_arready),
+    .m_axi_ar({
+      m_axi_arid,
+      m_axi_araddr,
+      m_axi_arlen,
+      m_axi_arsize,
+      m_axi_arburst,
+      m_axi_arcache,
+      m_axi_arprot
+    }),
+    .m_axi_rvalid(m_axi_rvalid),
+    .m_axi_rready(m_axi_rready),
+    .m_axi_r({m_axi_rid, m_axi_rdata, m_axi_rresp, m_axi_rlast}),
+    .s_axis_tvalid(s_axis_tvalid),
+    .s_axis_tready(s_axis_tready),
+    .s_axis_beat({s_axis_tdata, s_axis_tuser, s_axis_tlast}),
+    .m_axis_tvalid(m_axis_tvalid),
+    .m_axis_tready(m_axis_tready),
+    .m_axis_beat({m_axis_tdata, m_axis_tuser, m_axis_tlast}),
+    .irq_o(irq)
   );
 
   // ===========================================================================
@@ -302,9 +316,15 @@ module tb;
 
   always @(posedge clk) begin
     if (cycle > watchdog) begin
-      fail($sformatf("watchdog after %0d cycles in line %0d (%s), %s, %0d input beats queued%s",
-                     watchdog, line_no, current_command, missing_list(), src_beats.size(),
-                     s_axis_tvalid ? ", input stream waiting for ready" : ""));
+      fail($sformatf(
+           "watchdog after %0d cycles in line %0d (%s), %s, %0d input beats queued%s",
+           watchdog,
+           line_no,
+           current_command,
+           missing_list(),
+           src_beats.size(),
+           s_axis_tvalid ? ", input stream waiting for ready" : ""
+           ));
       finish_test();
     end
     if (errors >= MAX_ERRORS) begin
@@ -319,22 +339,24 @@ module tb;
 
   task automatic axil_write(input logic [15:0] addr, input logic [31:0] data,
                             output logic [1:0] resp, input logic [3:0] strobe = 4'hF);
-    int         aw_wait;
-    int         w_wait;
-    bit         aw_done;
-    bit         w_done;
-    logic [2:0] prot;
-    logic [31:0] base[4];
-    logic [15:0] size[4];
-    logic [15:0] head[4];
-    logic [15:0] tail[4];
+    int          aw_wait;
+    int          w_wait;
+    bit          aw_done;
+    bit          w_done;
+    logic [ 2:0] prot;
+    logic [31:0] base    [4];
+    logic [15:0] size    [4];
+    logic [15:0] head    [4];
+    logic [15:0] tail    [4];
 
     // Address first, data first or both at once
     aw_wait = 0;
     w_wait  = 0;
-    case ($urandom_range(3, 0))
-      2: w_wait = $urandom_range(2, 1);
-      3: aw_wait = $urandom_range(2, 1);
+    case ($urandom_range(
+      3, 0
+    ))
+      2:       w_wait = $urandom_range(2, 1);
+      3:       aw_wait = $urandom_range(2, 1);
       default: ;
     endcase
     aw_done = 1'b0;
@@ -352,7 +374,8 @@ module tb;
         s_axil_wstrb  <= strobe;
       end
       @(posedge clk);
-      if (s_axil_bvalid) fail($sformatf("AXI-Lite write response before address and data (%04h)", addr));
+      if (s_axil_bvalid)
+        fail($sformatf("AXI-Lite write response before address and data (%04h)", addr));
       if (s_axil_awvalid && s_axil_awready) begin
         aw_done = 1'b1;
         s_axil_awvalid <= 1'b0;
@@ -425,7 +448,7 @@ module tb;
     s_axil_arvalid <= 1'b0;
     s_axil_rready  <= 1'b0;
     repeat (cycles) @(posedge clk);
-    rst_n      <= 1'b1;
+    rst_n <= 1'b1;
     reset_done = 1'b1;
     rings_reset();
   endtask
@@ -440,7 +463,9 @@ module tb;
   function automatic string next_line();
     string text;
     string word;
-    while (!$feof(stim_fd)) begin
+    while (!$feof(
+      stim_fd
+    )) begin
       text = "";
       if ($fgets(text, stim_fd) == 0) break;
       line_no++;
@@ -474,20 +499,20 @@ module tb;
   endfunction
 
   // Measurements are taken at the end of the test
-  logic [31:0] measure_tag[$];
-  string       measure_label[$];
-  logic [31:0] tput_first[$];
-  logic [31:0] tput_last[$];
-  string       tput_label[$];
-  logic [31:0] diff_first[$];
-  logic [31:0] diff_last[$];
-  int          diff_divisor[$];
-  string       diff_label[$];
-  int          drops_expected;
+  logic  [31:0] measure_tag    [$];
+  string        measure_label  [$];
+  logic  [31:0] tput_first     [$];
+  logic  [31:0] tput_last      [$];
+  string        tput_label     [$];
+  logic  [31:0] diff_first     [$];
+  logic  [31:0] diff_last      [$];
+  int           diff_divisor   [$];
+  string        diff_label     [$];
+  int           drops_expected;
 
   task automatic end_of_test();
     logic [31:0] data;
-    logic [1:0]  resp;
+    logic [ 1:0] resp;
 
     while (!(src_beats.size() == 0 && !s_axis_tvalid && all_done())) @(posedge clk);
     repeat (END_GRACE) @(posedge clk);
@@ -508,8 +533,8 @@ module tb;
       int index;
       index = find_tag(measure_tag[i]);
       if (index < 0 || !exps[index].pkt_seen || exps[index].latency < 0) begin
-        fail($sformatf("measure %s: no frame and packet for tag %0h", measure_label[i],
-                       measure_tag[i]));
+        fail($sformatf(
+             "measure %s: no frame and packet for tag %0h", measure_label[i], measure_tag[i]));
       end else begin
         $display("MEASURE %s %0d", measure_label[i], exps[index].latency);
       end
@@ -520,8 +545,12 @@ module tb;
       first = find_tag(tput_first[i]);
       last  = find_tag(tput_last[i]);
       if (first < 0 || last <= first || !exps[first].pkt_seen || !exps[last].pkt_seen) begin
-        fail($sformatf("measure_tput %s: tags %0h and %0h not two delivered jobs in order",
-                       tput_label[i], tput_first[i], tput_last[i]));
+        fail($sformatf(
+             "measure_tput %s: tags %0h and %0h not two delivered jobs in order",
+             tput_label[i],
+             tput_first[i],
+             tput_last[i]
+             ));
       end else begin
         $display("MEASURE %s %0.1f", tput_label[i],
                  real'(exps[last].pkt_cycle - exps[first].pkt_cycle) / real'(last - first));
@@ -534,29 +563,38 @@ module tb;
       last  = find_tag(diff_last[i]);
       if (first < 0 || last < 0 || !exps[first].pkt_seen || !exps[last].pkt_seen ||
           exps[first].latency < 0 || exps[last].latency < 0) begin
-        fail($sformatf("measure_diff %s: no frame and packet for tags %0h and %0h", diff_label[i],
-                       diff_first[i], diff_last[i]));
+        fail($sformatf(
+             "measure_diff %s: no frame and packet for tags %0h and %0h",
+             diff_label[i],
+             diff_first[i],
+             diff_last[i]
+             ));
       end else begin
         $display("MEASURE %s %0.1f", diff_label[i],
                  real'(exps[last].latency - exps[first].latency) / real'(diff_divisor[i]));
       end
     end
-    info($sformatf("%0d records, %0d packets, %0d frames sent, %0d descriptor reads", records_seen,
-                   packets_seen, frames_sent, mem_reads));
+    info($sformatf(
+         "%0d records, %0d packets, %0d frames sent, %0d descriptor reads",
+         records_seen,
+         packets_seen,
+         frames_sent,
+         mem_reads
+         ));
     finish_test();
   endtask
 
   task automatic run_command(input string text);
-    string       word;
-    string       label;
-    logic [31:0] a;
-    logic [31:0] b;
-    logic [31:0] c;
-    logic [31:0] d;
-    logic [31:0] data;
-    logic [1:0]  resp;
-    int          n;
-    int          count;
+    string        word;
+    string        label;
+    logic  [31:0] a;
+    logic  [31:0] b;
+    logic  [31:0] c;
+    logic  [31:0] d;
+    logic  [31:0] data;
+    logic  [ 1:0] resp;
+    int           n;
+    int           count;
 
     void'($sscanf(text, "%s", word));
     current_command = word;
@@ -575,8 +613,8 @@ module tb;
         else begin
           axil_write(16'(a), b, resp);
           if (resp != c[1:0]) begin
-            fail($sformatf("line %0d: write %04h = %08h answered %0d, expected %0d", line_no, a, b,
-                           resp, c));
+            fail($sformatf(
+                 "line %0d: write %04h = %08h answered %0d, expected %0d", line_no, a, b, resp, c));
           end
         end
       end
@@ -586,8 +624,15 @@ module tb;
         else begin
           axil_write(16'(a), b, resp, d[3:0]);
           if (resp != c[1:0]) begin
-            fail($sformatf("line %0d: write %04h = %08h strobes %01h answered %0d, expected %0d",
-                           line_no, a, b, d[3:0], resp, c));
+            fail($sformatf(
+                 "line %0d: write %04h = %08h strobes %01h answered %0d, expected %0d",
+                 line_no,
+                 a,
+                 b,
+                 d[3:0],
+                 resp,
+                 c
+                 ));
           end
         end
       end
@@ -597,8 +642,16 @@ module tb;
         else begin
           axil_read(16'(a), data, resp);
           if (resp != d[1:0] || (data & c) != b) begin
-            fail($sformatf("line %0d: read %04h gave %08h resp %0d, expected %08h mask %08h resp %0d",
-                           line_no, a, data, resp, b, c, d));
+            fail($sformatf(
+                 "line %0d: read %04h gave %08h resp %0d, expected %08h mask %08h resp %0d",
+                 line_no,
+                 a,
+                 data,
+                 resp,
+                 b,
+                 c,
+                 d
+                 ));
           end
         end
       end
@@ -613,9 +666,9 @@ module tb;
         if ($sscanf(text, "%s %h %h", word, a, count) != 3) bad_line(text);
         else begin
           for (int i = 0; i < count; i++) begin
-            string        beat_text;
-            logic [511:0] value;
-            beat_t        beat;
+            string         beat_text;
+            logic  [511:0] value;
+            beat_t         beat;
             beat_text = next_line();
             if ($sscanf(beat_text, "%h %h", b, value) != 2) bad_line(beat_text);
             beat.tuser     = a[7:0];
@@ -629,15 +682,15 @@ module tb;
       end
 
       "expect": begin
-        expect_t     entry;
-        logic [31:0] harq;
-        logic [31:0] slot;
-        logic [31:0] seq;
+        expect_t        entry;
+        logic    [31:0] harq;
+        logic    [31:0] slot;
+        logic    [31:0] seq;
         harq = 0;
         n = $sscanf(text, "%s %h %h %h %h %h %h %h %h", word, a, b, c, d, slot, seq, count, harq);
         if (n != 9) begin
           harq = 0;
-          n = $sscanf(text, "%s %h %h %h %h %h %h %h", word, a, b, c, d, slot, seq, count);
+          n    = $sscanf(text, "%s %h %h %h %h %h %h %h", word, a, b, c, d, slot, seq, count);
         end
         if (n != 8 && n != 9) bad_line(text);
         else begin
@@ -656,8 +709,8 @@ module tb;
           entry.pkt_cycle  = 0;
           entry.latency    = -1;
           for (int i = 0; i < count; i++) begin
-            logic [255:0] value;
-            string        beat_text;
+            logic  [255:0] value;
+            string         beat_text;
             beat_text = next_line();
             if ($sscanf(beat_text, "%h", value) != 1) bad_line(beat_text);
             exp_beats.push_back(value);
@@ -755,15 +808,16 @@ module tb;
         if ($sscanf(text, "%s %h", word, a) != 2) bad_line(text);
         else begin
           repeat (2) @(posedge clk);
-          if (irq !== a[0]) fail($sformatf("line %0d: irq_o %0d, expected %0d", line_no, irq, a[0]));
+          if (irq !== a[0])
+            fail($sformatf("line %0d: irq_o %0d, expected %0d", line_no, irq, a[0]));
         end
       end
 
       "check_cpl": begin
         if ($sscanf(text, "%s %d", word, n) != 2) bad_line(text);
         else if (records_seen != n) begin
-          fail($sformatf("line %0d: %0d completion records written, expected %0d", line_no,
-                         records_seen, n));
+          fail($sformatf(
+               "line %0d: %0d completion records written, expected %0d", line_no, records_seen, n));
         end
       end
 
@@ -800,8 +854,8 @@ module tb;
     s_axil_rready  = 1'b0;
     drops_expected = -1;
     rings_reset();
-    reset_done     = 1'b0;
-    line_no        = 0;
+    reset_done = 1'b0;
+    line_no    = 0;
 
     // Reset falls after time zero, so every process of the block sees the edge
     #1 rst_n = 1'b0;

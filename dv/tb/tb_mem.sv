@@ -5,41 +5,41 @@
 module tb_mem
   import tb_pkg::*;
 (
-  input  logic         clk_i,
-  input  logic         rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   input  logic         awvalid_i,
   output logic         awready_o,
-  input  logic [3:0]   awid_i,
-  input  logic [31:0]  awaddr_i,
-  input  logic [7:0]   awlen_i,
-  input  logic [2:0]   awsize_i,
-  input  logic [1:0]   awburst_i,
-  input  logic [3:0]   awcache_i,
-  input  logic [2:0]   awprot_i,
+  input  logic [  3:0] awid_i,
+  input  logic [ 31:0] awaddr_i,
+  input  logic [  7:0] awlen_i,
+  input  logic [  2:0] awsize_i,
+  input  logic [  1:0] awburst_i,
+  input  logic [  3:0] awcache_i,
+  input  logic [  2:0] awprot_i,
   input  logic         wvalid_i,
   output logic         wready_o,
   input  logic [127:0] wdata_i,
-  input  logic [15:0]  wstrb_i,
+  input  logic [ 15:0] wstrb_i,
   input  logic         wlast_i,
   output logic         bvalid_o,
   input  logic         bready_i,
-  output logic [3:0]   bid_o,
-  output logic [1:0]   bresp_o,
+  output logic [  3:0] bid_o,
+  output logic [  1:0] bresp_o,
   input  logic         arvalid_i,
   output logic         arready_o,
-  input  logic [3:0]   arid_i,
-  input  logic [31:0]  araddr_i,
-  input  logic [7:0]   arlen_i,
-  input  logic [2:0]   arsize_i,
-  input  logic [1:0]   arburst_i,
-  input  logic [3:0]   arcache_i,
-  input  logic [2:0]   arprot_i,
+  input  logic [  3:0] arid_i,
+  input  logic [ 31:0] araddr_i,
+  input  logic [  7:0] arlen_i,
+  input  logic [  2:0] arsize_i,
+  input  logic [  1:0] arburst_i,
+  input  logic [  3:0] arcache_i,
+  input  logic [  2:0] arprot_i,
   output logic         rvalid_o,
   input  logic         rready_i,
-  output logic [3:0]   rid_o,
+  output logic [  3:0] rid_o,
   output logic [127:0] rdata_o,
-  output logic [1:0]   rresp_o,
+  output logic [  1:0] rresp_o,
   output logic         rlast_o
 );
 
@@ -51,11 +51,11 @@ module tb_mem
     longint unsigned due;
   } req_t;
 
-  req_t         read_q[$];
-  req_t         aw_q[$];
-  logic [127:0] w_q[$];
-  logic [15:0]  wstrb_q[$];
-  req_t         b_q[$];
+  req_t         read_q [$];
+  req_t         aw_q   [$];
+  logic [127:0] w_q    [$];
+  logic [ 15:0] wstrb_q[$];
+  req_t         b_q    [$];
 
   // ===========================================================================
   // Address attributes
@@ -66,8 +66,17 @@ module tb_mem
                                      input logic [2:0] size, input logic [1:0] burst,
                                      input logic [3:0] cache, input logic [2:0] prot);
     if (len != 0 || size != 3'd4 || burst != 2'b01 || id != 0 || cache != 4'b0011 || prot != 0) begin
-      fail($sformatf("%s %08h: len %0d size %0d burst %0d id %0d cache %0h prot %0d, expected 0 4 1 0 3 0",
-                     kind, addr, len, size, burst, id, cache, prot));
+      fail($sformatf(
+           "%s %08h: len %0d size %0d burst %0d id %0d cache %0h prot %0d, expected 0 4 1 0 3 0",
+           kind,
+           addr,
+           len,
+           size,
+           burst,
+           id,
+           cache,
+           prot
+           ));
     end
     if (addr[3:0] != 0) fail($sformatf("%s address %08h not 16-byte aligned", kind, addr));
     if ($isunknown({id, addr, len, size, burst, cache, prot})) begin
@@ -105,7 +114,7 @@ module tb_mem
       logic [127:0] data;
       logic [127:0] old;
       req_t         request;
-      logic [1:0]   resp;
+      logic [  1:0] resp;
 
       // Read address
       if (arvalid_i && arready_o) begin
@@ -120,14 +129,14 @@ module tb_mem
       if (rvalid_o && rready_i) rvalid_o <= 1'b0;
       if ((!rvalid_o || rready_i) && read_q.size() > 0 && read_q[0].due <= cycle) begin
         request = read_q.pop_front();
-        data = memory.exists(request.addr[31:4]) ? memory[request.addr[31:4]] : '0;
+        data    = memory.exists(request.addr[31:4]) ? memory[request.addr[31:4]] : '0;
         rvalid_o <= 1'b1;
         rid_o    <= request.id;
         rdata_o  <= data;
-        resp     = take_error(request.addr);
-        rresp_o  <= resp;
+        resp = take_error(request.addr);
+        rresp_o <= resp;
         if (resp != 2'b00) read_failed_addr = request.addr;
-        rlast_o  <= 1'b1;
+        rlast_o <= 1'b1;
       end
 
       // Write address and data
@@ -165,8 +174,8 @@ module tb_mem
       // Write response, in order
       if (bvalid_o && bready_i) bvalid_o <= 1'b0;
       if ((!bvalid_o || bready_i) && b_q.size() > 0 && b_q[0].due <= cycle) begin
-        request  = b_q.pop_front();
-        resp     = take_error(request.addr);
+        request = b_q.pop_front();
+        resp    = take_error(request.addr);
         bvalid_o <= 1'b1;
         bid_o    <= request.id;
         bresp_o  <= resp;

@@ -11,9 +11,9 @@ package tb_pkg;
   localparam int MAX_ERRORS = 20;
 
   longint unsigned cycle = 0;
-  int              errors = 0;
-  string           first_error = "";
-  string           test_name;
+  int errors = 0;
+  string first_error = "";
+  string test_name;
 
   function automatic void fail(input string reason);
     errors++;
@@ -31,8 +31,8 @@ package tb_pkg;
 
   int sink_percent = 100;
   int gaps_percent = 100;
-  int mem_lat_min  = 1;
-  int mem_lat_max  = 4;
+  int mem_lat_min = 1;
+  int mem_lat_max = 4;
 
   function automatic bit chance(input int percent);
     return ($urandom_range(99, 0) < percent);
@@ -50,12 +50,12 @@ package tb_pkg;
   } beat_t;
 
   beat_t src_beats[$];
-  int    frames_queued = 0;
-  int    frames_sent = 0;
-  int    beats_sent = 0;
+  int frames_queued = 0;
+  int frames_sent = 0;
+  int beats_sent = 0;
 
   // Last beat of each sent frame, for the latency measurement
-  logic     [7:0] frame_end_tuser[$];
+  logic [7:0] frame_end_tuser[$];
   longint unsigned frame_end_cycle[$];
 
   // ===========================================================================
@@ -78,11 +78,11 @@ package tb_pkg;
     longint          latency;
   } expect_t;
 
-  expect_t      exps[$];
+  expect_t exps[$];
   logic [255:0] exp_beats[$];
-  bit           in_order = 1'b0;
-  int           records_seen = 0;
-  int           packets_seen = 0;
+  bit in_order = 1'b0;
+  int records_seen = 0;
+  int packets_seen = 0;
 
   function automatic int find_tag(input logic [31:0] tag);
     for (int i = 0; i < exps.size(); i++) begin
@@ -108,8 +108,15 @@ package tb_pkg;
     for (int i = 0; i < exps.size(); i++) begin
       if (!exps[i].rec_seen || (exps[i].nbeats > 0 && !exps[i].pkt_seen)) begin
         if (count < 8) begin
-          text = {text, $sformatf(" %0h(%s%s)", exps[i].tag, exps[i].rec_seen ? "" : "record",
-                                  (exps[i].nbeats > 0 && !exps[i].pkt_seen) ? " packet" : "")};
+          text = {
+            text,
+            $sformatf(
+              " %0h(%s%s)",
+              exps[i].tag,
+              exps[i].rec_seen ? "" : "record",
+              (exps[i].nbeats > 0 && !exps[i].pkt_seen) ? " packet" : ""
+            )
+          };
         end
         count++;
       end
@@ -122,16 +129,16 @@ package tb_pkg;
   // ===========================================================================
 
   function automatic void check_record(input logic [31:0] addr, input logic [127:0] rec);
-    logic [31:0] tag;
-    logic [7:0]  status;
-    logic [3:0]  slot;
-    logic [3:0]  seq;
-    logic [4:0]  iters;
-    logic        unsat;
-    logic        harq_reset;
-    logic [31:0] latency;
-    int          index;
-    string       where;
+    logic  [31:0] tag;
+    logic  [ 7:0] status;
+    logic  [ 3:0] slot;
+    logic  [ 3:0] seq;
+    logic  [ 4:0] iters;
+    logic         unsat;
+    logic         harq_reset;
+    logic  [31:0] latency;
+    int           index;
+    string        where;
 
     tag        = rec[31:0];
     status     = rec[39:32];
@@ -183,8 +190,14 @@ package tb_pkg;
       fail($sformatf("%s harq_reset %0d, expected %0d", where, harq_reset, exps[index].harq_reset));
     end
     if (slot != exps[index].slot || seq != exps[index].seq) begin
-      fail($sformatf("%s slot %0d seq %0d, expected slot %0d seq %0d", where, slot, seq,
-                     exps[index].slot, exps[index].seq));
+      fail($sformatf(
+           "%s slot %0d seq %0d, expected slot %0d seq %0d",
+           where,
+           slot,
+           seq,
+           exps[index].slot,
+           exps[index].seq
+           ));
     end
     if (exps[index].nbeats > 0 && !exps[index].pkt_seen) begin
       fail($sformatf("%s written before its output packet ended", where));
@@ -203,8 +216,14 @@ package tb_pkg;
     string where;
 
     packets_seen++;
-    where = $sformatf("packet %0d tuser %02h (slot %0d seq %0d) of %0d beats", packets_seen, tuser,
-                      tuser[3:0], tuser[7:4], beats.size());
+    where = $sformatf(
+      "packet %0d tuser %02h (slot %0d seq %0d) of %0d beats",
+      packets_seen,
+      tuser,
+      tuser[3:0],
+      tuser[7:4],
+      beats.size()
+    );
     index = -1;
     for (int i = 0; i < exps.size(); i++) begin
       if (exps[i].nbeats > 0 && !exps[i].pkt_seen && {exps[i].seq, exps[i].slot} == tuser) begin
@@ -231,13 +250,19 @@ package tb_pkg;
     info($sformatf("%s for tag %0h", where, exps[index].tag));
 
     if (beats.size() != exps[index].nbeats) begin
-      fail($sformatf("%s for tag %0h, expected %0d beats", where, exps[index].tag,
-                     exps[index].nbeats));
+      fail($sformatf(
+           "%s for tag %0h, expected %0d beats", where, exps[index].tag, exps[index].nbeats));
     end
     for (int i = 0; i < beats.size() && i < exps[index].nbeats; i++) begin
       if (beats[i] !== exp_beats[exps[index].first_beat+i]) begin
-        fail($sformatf("%s for tag %0h beat %0d: %064h, expected %064h", where, exps[index].tag, i,
-                       beats[i], exp_beats[exps[index].first_beat+i]));
+        fail($sformatf(
+             "%s for tag %0h beat %0d: %064h, expected %064h",
+             where,
+             exps[index].tag,
+             i,
+             beats[i],
+             exp_beats[exps[index].first_beat+i]
+             ));
         break;
       end
     end
@@ -272,13 +297,13 @@ package tb_pkg;
     if (addr < 16'h0040 || addr > 16'h007C) return;
     ring = int'(addr[5:4]);
     case (addr[3:2])
-      2'd0: ring_base[ring] = {data[31:4], 4'h0};
+      2'd0:    ring_base[ring] = {data[31:4], 4'h0};
       2'd1: begin
         ring_size[ring] = data[15:0];
         ring_head[ring] = '0;
         ring_tail[ring] = '0;
       end
-      2'd2: if (ring == 3) ring_head[3] = data[15:0];
+      2'd2:    if (ring == 3) ring_head[3] = data[15:0];
       default: if (ring < 3) ring_tail[ring] = data[15:0];
     endcase
   endfunction
@@ -315,8 +340,8 @@ package tb_pkg;
       return;
     end
     if (next_index(3, ring_tail[3]) == ring_head[3]) begin
-      fail($sformatf("record written at %08h into a full completion ring (head %0d)", addr,
-                     ring_head[3]));
+      fail($sformatf(
+           "record written at %08h into a full completion ring (head %0d)", addr, ring_head[3]));
     end
     ring_tail[3] = next_index(3, ring_tail[3]);
   endfunction
@@ -329,9 +354,9 @@ package tb_pkg;
 
   // Error responses armed by address, each used by one access
   logic [27:0] err_line[$];
-  logic [1:0]  err_resp[$];
-  int          mem_reads = 0;
-  int          mem_writes = 0;
+  logic [1:0] err_resp[$];
+  int mem_reads = 0;
+  int mem_writes = 0;
 
   function automatic logic [1:0] take_error(input logic [31:0] addr);
     logic [1:0] resp;

@@ -5,18 +5,18 @@
 module tb_sink
   import tb_pkg::*;
 (
-  input  logic         clk_i,
-  input  logic         rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   input  logic         tvalid_i,
   output logic         tready_o,
   input  logic [255:0] tdata_i,
-  input  logic [7:0]   tuser_i,
+  input  logic [  7:0] tuser_i,
   input  logic         tlast_i
 );
 
-  logic [255:0] beats[$];
-  logic [7:0]   packet_tuser;
+  logic [255:0] beats        [$];
+  logic [  7:0] packet_tuser;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -29,8 +29,8 @@ module tb_sink
       if (tvalid_i && tready_o) begin
         if ($isunknown({tuser_i, tlast_i})) fail("output beat with unknown TUSER or TLAST");
         if (beats.size() > 0 && tuser_i != packet_tuser) begin
-          fail($sformatf("output TUSER changed from %02h to %02h inside a packet", packet_tuser,
-                         tuser_i));
+          fail($sformatf(
+               "output TUSER changed from %02h to %02h inside a packet", packet_tuser, tuser_i));
         end
         if (beats.size() == 0) packet_tuser = tuser_i;
         beats.push_back(tdata_i);

@@ -5,13 +5,13 @@
 module tb_src
   import tb_pkg::*;
 (
-  input  logic         clk_i,
-  input  logic         rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   output logic         tvalid_o,
   input  logic         tready_i,
   output logic [511:0] tdata_o,
-  output logic [7:0]   tuser_o,
+  output logic [  7:0] tuser_o,
   output logic         tlast_o
 );
 

@@ -5,43 +5,43 @@
 module tb_sva
   import tb_pkg::*;
 (
-  input logic         clk_i,
-  input logic         rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // AXI4-Lite
-  input logic         s_axil_awvalid,
-  input logic         s_axil_awready,
-  input logic [15:0]  s_axil_awaddr,
-  input logic [2:0]   s_axil_awprot,
-  input logic         s_axil_wvalid,
-  input logic         s_axil_wready,
-  input logic [31:0]  s_axil_wdata,
-  input logic [3:0]   s_axil_wstrb,
-  input logic         s_axil_bvalid,
-  input logic         s_axil_bready,
-  input logic [1:0]   s_axil_bresp,
-  input logic         s_axil_arvalid,
-  input logic         s_axil_arready,
-  input logic [15:0]  s_axil_araddr,
-  input logic [2:0]   s_axil_arprot,
-  input logic         s_axil_rvalid,
-  input logic         s_axil_rready,
-  input logic [31:0]  s_axil_rdata,
-  input logic [1:0]   s_axil_rresp,
+  input logic        s_axil_awvalid,
+  input logic        s_axil_awready,
+  input logic [15:0] s_axil_awaddr,
+  input logic [ 2:0] s_axil_awprot,
+  input logic        s_axil_wvalid,
+  input logic        s_axil_wready,
+  input logic [31:0] s_axil_wdata,
+  input logic [ 3:0] s_axil_wstrb,
+  input logic        s_axil_bvalid,
+  input logic        s_axil_bready,
+  input logic [ 1:0] s_axil_bresp,
+  input logic        s_axil_arvalid,
+  input logic        s_axil_arready,
+  input logic [15:0] s_axil_araddr,
+  input logic [ 2:0] s_axil_arprot,
+  input logic        s_axil_rvalid,
+  input logic        s_axil_rready,
+  input logic [31:0] s_axil_rdata,
+  input logic [ 1:0] s_axil_rresp,
 
   // AXI4
   input logic         m_axi_awvalid,
   input logic         m_axi_awready,
-  input logic [55:0]  m_axi_aw,
+  input logic [ 55:0] m_axi_aw,
   input logic         m_axi_wvalid,
   input logic         m_axi_wready,
   input logic [144:0] m_axi_w,
   input logic         m_axi_bvalid,
   input logic         m_axi_bready,
-  input logic [5:0]   m_axi_b,
+  input logic [  5:0] m_axi_b,
   input logic         m_axi_arvalid,
   input logic         m_axi_arready,
-  input logic [55:0]  m_axi_ar,
+  input logic [ 55:0] m_axi_ar,
   input logic         m_axi_rvalid,
   input logic         m_axi_rready,
   input logic [134:0] m_axi_r,
@@ -54,7 +54,7 @@ module tb_sva
   input logic         m_axis_tready,
   input logic [264:0] m_axis_beat,
 
-  input logic         irq_o
+  input logic irq_o
 );
 
   // ===========================================================================
@@ -84,24 +84,61 @@ module tb_sva
 
   assign quiet = !rst_ni || since_reset < 2'd2;
 
-  reset_quiet : assert property (@(posedge clk_i) (armed && quiet) |->
+  reset_quiet :
+  assert property (@(posedge clk_i) (armed && quiet) |->
     !(s_axil_awready || s_axil_wready || s_axil_bvalid || s_axil_arready || s_axil_rvalid ||
       m_axi_awvalid || m_axi_wvalid || m_axi_bready || m_axi_arvalid || m_axi_rready ||
       s_axis_tready || m_axis_tvalid))
-    else fail($sformatf("valid or ready output high in reset or the two cycles after (ready aw %0d w %0d ar %0d, bvalid %0d rvalid %0d, axi valid aw %0d w %0d ar %0d, bready %0d rready %0d, tready %0d, tvalid %0d)",
-                        $sampled(s_axil_awready), $sampled(s_axil_wready), $sampled(s_axil_arready),
-                        $sampled(s_axil_bvalid), $sampled(s_axil_rvalid), $sampled(m_axi_awvalid),
-                        $sampled(m_axi_wvalid), $sampled(m_axi_arvalid), $sampled(m_axi_bready),
-                        $sampled(m_axi_rready), $sampled(s_axis_tready), $sampled(m_axis_tvalid)));
+  else
+    fail($sformatf(
+         "valid or ready output high in reset or the two cycles after (ready aw %0d w %0d ar %0d, bvalid %0d rvalid %0d, axi valid aw %0d w %0d ar %0d, bready %0d rready %0d, tready %0d, tvalid %0d)",
+         $sampled(
+           s_axil_awready
+         ),
+         $sampled(
+           s_axil_wready
+         ),
+         $sampled(
+           s_axil_arready
+         ),
+         $sampled(
+           s_axil_bvalid
+         ),
+         $sampled(
+           s_axil_rvalid
+         ),
+         $sampled(
+           m_axi_awvalid
+         ),
+         $sampled(
+           m_axi_wvalid
+         ),
+         $sampled(
+           m_axi_arvalid
+         ),
+         $sampled(
+           m_axi_bready
+         ),
+         $sampled(
+           m_axi_rready
+         ),
+         $sampled(
+           s_axis_tready
+         ),
+         $sampled(
+           m_axis_tvalid
+         )
+         ));
 
-  reset_irq : assert property (@(posedge clk_i) (armed && quiet) |-> !irq_o)
-    else fail("irq_o high in reset or the two cycles after");
+  reset_irq :
+  assert property (@(posedge clk_i) (armed && quiet) |-> !irq_o)
+  else fail("irq_o high in reset or the two cycles after");
 
   // ===========================================================================
   // Handshakes
   // ===========================================================================
 
-`define TB_HANDSHAKE(name, valid, ready, payload) \
+  `define TB_HANDSHAKE(name, valid, ready, payload) \
   name : assert property (@(posedge clk_i) disable iff (!rst_ni) \
     ((valid) && !(ready)) |=> ((valid) && $stable(payload))) \
     else fail(`"name: valid dropped or payload changed before ready`");
@@ -119,21 +156,21 @@ module tb_sva
   `TB_HANDSHAKE(llr_hold, s_axis_tvalid, s_axis_tready, s_axis_beat)
   `TB_HANDSHAKE(out_hold, m_axis_tvalid, m_axis_tready, m_axis_beat)
 
-`undef TB_HANDSHAKE
+  `undef TB_HANDSHAKE
 
   // ===========================================================================
   // Known values from the block
   // ===========================================================================
 
-`define TB_KNOWN(name, enable, value) \
+  `define TB_KNOWN(name, enable, value) \
   name : assert property (@(posedge clk_i) disable iff (!rst_ni) \
     (enable) |-> !$isunknown(value)) \
     else fail(`"name: unknown value`");
 
-  `TB_KNOWN(known_controls, armed, {s_axil_awready, s_axil_wready, s_axil_bvalid, s_axil_arready,
-                                    s_axil_rvalid, m_axi_awvalid, m_axi_wvalid, m_axi_bready,
-                                    m_axi_arvalid, m_axi_rready, s_axis_tready, m_axis_tvalid,
-                                    irq_o})
+  `TB_KNOWN(known_controls, armed, {
+            s_axil_awready, s_axil_wready, s_axil_bvalid, s_axil_arready, s_axil_rvalid,
+            m_axi_awvalid, m_axi_wvalid, m_axi_bready, m_axi_arvalid, m_axi_rready, s_axis_tready,
+            m_axis_tvalid, irq_o})
   `TB_KNOWN(known_axil_b, s_axil_bvalid, s_axil_bresp)
   `TB_KNOWN(known_axil_r, s_axil_rvalid, {s_axil_rdata, s_axil_rresp})
   `TB_KNOWN(known_axi_aw, m_axi_awvalid, m_axi_aw)
@@ -141,6 +178,6 @@ module tb_sva
   `TB_KNOWN(known_axi_ar, m_axi_arvalid, m_axi_ar)
   `TB_KNOWN(known_out, m_axis_tvalid, m_axis_beat)
 
-`undef TB_KNOWN
+  `undef TB_KNOWN
 
 endmodule

@@ -44,9 +44,9 @@ module tb_fill;
 
   initial begin
     logic [5:0][Q4-2:0][C2V_W-1:0] stim;
-    int passed;
-    int failed;
-    int gaps;
+    int                            passed;
+    int                            failed;
+    int                            gaps;
     passed = 0;
     failed = 0;
     gaps   = 0;

@@ -5,11 +5,11 @@
 module harq_formal
   import erw_pkg::*;
 (
-  input  logic                  clk_i,
-  input  logic                  valid_i,
-  input  logic [LANES-1:0]      add_i,
-  input  logic [HARQ_ROW_W-1:0] stored_i,
-  input  logic [HARQ_ROW_W-1:0] recv_i
+  input logic                  clk_i,
+  input logic                  valid_i,
+  input logic [     LANES-1:0] add_i,
+  input logic [HARQ_ROW_W-1:0] stored_i,
+  input logic [HARQ_ROW_W-1:0] recv_i
 );
 
   localparam int DEPTH = 4;
@@ -30,15 +30,15 @@ module harq_formal
   logic [HARQ_ROW_W-1:0] row_o;
 
   erw_harq_comb u_dut (
-    .clk_i    (clk_i),
-    .rst_ni   (!init_q),
-    .valid_i  (valid_i),
-    .q32_i    (1'b0),
-    .add_i    (add_i),
-    .stored_i (stored_i),
-    .recv_i   (recv_i),
-    .valid_o  (valid_o),
-    .row_o    (row_o)
+    .clk_i   (clk_i),
+    .rst_ni  (!init_q),
+    .valid_i (valid_i),
+    .q32_i   (1'b0),
+    .add_i   (add_i),
+    .stored_i(stored_i),
+    .recv_i  (recv_i),
+    .valid_o (valid_o),
+    .row_o   (row_o)
   );
 
   // ===========================================================================
@@ -75,7 +75,7 @@ module harq_formal
       end
       if (add_i[l]) begin
         expect_row[l*SYM4_W+:SYM4_W] = '0;
-        expect_row[l*SYM4_W+:2] = z;
+        expect_row[l*SYM4_W+:2]      = z;
         for (int e = 1; e < Q4; e++) begin
           expect_row[l*SYM4_W+8*e+:8] = cost[2'(e)^z];
         end
@@ -83,8 +83,8 @@ module harq_formal
     end
   end
 
-  logic [DEPTH-1:0]                  valid_q;
-  logic [DEPTH-1:0][HARQ_ROW_W-1:0]  expect_q;
+  logic [DEPTH-1:0]                 valid_q;
+  logic [DEPTH-1:0][HARQ_ROW_W-1:0] expect_q;
 
   always_ff @(posedge clk_i) begin
     if (init_q) begin

@@ -9,14 +9,14 @@ module erw_sched_fv
   parameter int unsigned NumWords = 2,
   parameter bit          Q32      = 1'b0
 ) (
-  input  logic             clk_i,
-  input  logic             rst_ni,
-  input  logic             dec_cmd_valid_i,
-  input  dec_cmd_t         dec_cmd_i,
-  input  logic             row_rd_ready_i,
-  input  code_row_t        row_junk_i,
-  input  logic [LANES-1:0] cnu_sat_i,
-  input  logic [LANES-1:0] cnu_changed_i
+  input logic                  clk_i,
+  input logic                  rst_ni,
+  input logic                  dec_cmd_valid_i,
+  input dec_cmd_t              dec_cmd_i,
+  input logic                  row_rd_ready_i,
+  input code_row_t             row_junk_i,
+  input logic      [LANES-1:0] cnu_sat_i,
+  input logic      [LANES-1:0] cnu_changed_i
 );
 
   // ===========================================================================
@@ -33,46 +33,46 @@ module erw_sched_fv
   // Device
   // ===========================================================================
 
-  logic              dec_cmd_ready;
-  logic              dec_done_valid;
-  dec_done_t         dec_done;
-  logic              row_rd_valid;
-  logic [CODE_W-1:0] row_rd_code;
-  logic [ROW_W-1:0]  row_rd_row;
-  code_row_t         row_rd_data;
-  dec_issue_t        iss;
-  cnu_ctl_t          cnu_ctl;
-  cnu32_ctl_t        cnu32_ctl;
-  dec_wb_t           wb;
-  logic [LANES-1:0]  cnu_valid;
-  logic [LANES-1:0]  cnu32_valid;
+  logic                    dec_cmd_ready;
+  logic                    dec_done_valid;
+  dec_done_t               dec_done;
+  logic                    row_rd_valid;
+  logic       [CODE_W-1:0] row_rd_code;
+  logic       [ ROW_W-1:0] row_rd_row;
+  code_row_t               row_rd_data;
+  dec_issue_t              iss;
+  cnu_ctl_t                cnu_ctl;
+  cnu32_ctl_t              cnu32_ctl;
+  dec_wb_t                 wb;
+  logic       [ LANES-1:0] cnu_valid;
+  logic       [ LANES-1:0] cnu32_valid;
 
   erw_sched #(
-      .NumCols  (NumCols),
-      .NumWords (NumWords)
+    .NumCols (NumCols),
+    .NumWords(NumWords)
   ) u_dut (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .dec_cmd_valid_i  (dec_cmd_valid_i),
-      .dec_cmd_ready_o  (dec_cmd_ready),
-      .dec_cmd_i        (dec_cmd_i),
-      .dec_done_valid_o (dec_done_valid),
-      .dec_done_o       (dec_done),
-      .row_rd_valid_o   (row_rd_valid),
-      .row_rd_ready_i   (row_rd_ready_i),
-      .row_rd_code_o    (row_rd_code),
-      .row_rd_row_o     (row_rd_row),
-      .row_rd_data_i    (row_rd_data),
-      .iss_o            (iss),
-      .cnu_ctl_o        (cnu_ctl),
-      .cnu32_ctl_o      (cnu32_ctl),
-      .wb_o             (wb),
-      .cnu_valid_i      (cnu_valid),
-      .cnu_sat_i        (cnu_sat_i),
-      .cnu_changed_i    (cnu_changed_i),
-      .cnu32_valid_i    (cnu32_valid),
-      .cnu32_sat_i      (cnu_sat_i),
-      .cnu32_changed_i  (cnu_changed_i)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .dec_cmd_valid_i (dec_cmd_valid_i),
+    .dec_cmd_ready_o (dec_cmd_ready),
+    .dec_cmd_i       (dec_cmd_i),
+    .dec_done_valid_o(dec_done_valid),
+    .dec_done_o      (dec_done),
+    .row_rd_valid_o  (row_rd_valid),
+    .row_rd_ready_i  (row_rd_ready_i),
+    .row_rd_code_o   (row_rd_code),
+    .row_rd_row_o    (row_rd_row),
+    .row_rd_data_i   (row_rd_data),
+    .iss_o           (iss),
+    .cnu_ctl_o       (cnu_ctl),
+    .cnu32_ctl_o     (cnu32_ctl),
+    .wb_o            (wb),
+    .cnu_valid_i     (cnu_valid),
+    .cnu_sat_i       (cnu_sat_i),
+    .cnu_changed_i   (cnu_changed_i),
+    .cnu32_valid_i   (cnu32_valid),
+    .cnu32_sat_i     (cnu_sat_i),
+    .cnu32_changed_i (cnu_changed_i)
   );
 
   // ===========================================================================
@@ -109,7 +109,7 @@ module erw_sched_fv
   logic              start_q = 1'b1;
   logic              rsp_valid_q;
   logic [CODE_W-1:0] rsp_code_q;
-  logic [ROW_W-1:0]  rsp_row_q;
+  logic [ ROW_W-1:0] rsp_row_q;
 
   always_ff @(posedge clk_i) start_q <= 1'b0;
 
@@ -141,24 +141,24 @@ module erw_sched_fv
   // beat reads only its own eight columns.
   typedef logic [NumCols-1:0][MaxSyms-1:0] sym_set_t;
 
-  sym_set_t [Depth+1:1]                        read_hist_q;
-  sym_set_t                                    in_flight;
-  sym_set_t                                    reads;
-  logic [NumCols-1:0]                          stale;
-  logic [NumCols-1:0]                          misplaced;
-  logic [CODE_W-1:0]                           job_code_q;
-  code_hdr_t                                   hdr;
-  logic [Z_W-1:0]                              zmask;
-  logic                                        layer;
-  logic                                        index;
-  logic                                        bad_group;
+  sym_set_t  [  Depth+1:1] read_hist_q;
+  sym_set_t                in_flight;
+  sym_set_t                reads;
+  logic      [NumCols-1:0] stale;
+  logic      [NumCols-1:0] misplaced;
+  logic      [ CODE_W-1:0] job_code_q;
+  code_hdr_t               hdr;
+  logic      [    Z_W-1:0] zmask;
+  logic                    layer;
+  logic                    index;
+  logic                    bad_group;
 
   // Symbols of a group, from its own words and rotations. Z is 8 or 16 here,
   // so the modulo is a mask.
   function automatic sym_set_t group_syms(input logic valid, input app_addr_t addr,
                                           input logic [BEAT_W-1:0] beat);
-    sym_set_t syms;
-    logic [Z_W-1:0] mask;
+    sym_set_t           syms;
+    logic     [Z_W-1:0] mask;
     mask = (addr.last_word == '0) ? Z_W'(7) : Z_W'(15);
     syms = '0;
     for (int j = 0; j < int'(NumCols); j++) begin
@@ -172,7 +172,7 @@ module erw_sched_fv
   endfunction
 
   always_comb begin
-    reads = group_syms(iss.valid, iss.addr, iss.beat);
+    reads     = group_syms(iss.valid, iss.addr, iss.beat);
     in_flight = '0;
     for (int m = 1; m <= Depth; m++) in_flight = in_flight | read_hist_q[m];
     stale = '0;
@@ -182,15 +182,15 @@ module erw_sched_fv
   // Beats 1 to 3 repeat the addresses of beat 0, which a_no_split checks,
   // because the next job can be taken while they issue
   always_comb begin
-    hdr       = code_hdr[job_code_q[0]];
-    zmask     = hdr.z - Z_W'(1);
-    layer     = (hdr.z == Z_W'(8)) ? iss.group[0] : iss.group[1];
-    index     = (hdr.z == Z_W'(8)) ? 1'b0 : iss.group[0];
+    hdr = code_hdr[job_code_q[0]];
+    zmask = hdr.z - Z_W'(1);
+    layer = (hdr.z == Z_W'(8)) ? iss.group[0] : iss.group[1];
+    index = (hdr.z == Z_W'(8)) ? 1'b0 : iss.group[0];
     bad_group = iss.valid && iss.beat == '0 && (iss.group >= GROUP_W'(hdr.mb * (hdr.z >> LANE_W))
                               || iss.addr.last_word != WORD_W'((hdr.z >> LANE_W) - Z_W'(1)));
     for (int j = 0; j < int'(NumCols); j++) begin
-      code_blk_t blk;
-      logic [Z_W-1:0] start;
+      code_blk_t           blk;
+      logic      [Z_W-1:0] start;
       blk = code_rows[job_code_q[0]][layer][j];
       start = (blk.shift + Z_W'(LANES * index)) & zmask;
       misplaced[j] = iss.valid && iss.beat == '0
@@ -216,21 +216,21 @@ module erw_sched_fv
   // Write stage, Depth cycles after the issue
   // ===========================================================================
 
-  logic [Depth:1]                      hist_valid_q;
-  logic [Depth:1][GROUP_W-1:0]         hist_group_q;
-  logic [Depth:1][NumCols-1:0]         hist_en_q;
-  logic [Depth:1][BEAT_W-1:0]          hist_beat_q;
-  logic                                wb_misplaced;
-  logic                                any_out_valid;
-  logic                                split;
-  app_addr_t                           prev_addr_q;
+  logic      [Depth:1]              hist_valid_q;
+  logic      [Depth:1][GROUP_W-1:0] hist_group_q;
+  logic      [Depth:1][NumCols-1:0] hist_en_q;
+  logic      [Depth:1][ BEAT_W-1:0] hist_beat_q;
+  logic                             wb_misplaced;
+  logic                             any_out_valid;
+  logic                             split;
+  app_addr_t                        prev_addr_q;
 
   always_ff @(posedge clk_i) prev_addr_q <= iss.addr;
 
   assign any_out_valid = dec_cmd_ready || dec_done_valid || row_rd_valid || iss.valid
                       || cnu_ctl.valid || cnu32_ctl.valid || wb.valid;
 
-  assign cnu_valid   = Q32 ? '0 : {LANES{hist_valid_q[Depth]}};
+  assign cnu_valid = Q32 ? '0 : {LANES{hist_valid_q[Depth]}};
   assign cnu32_valid = Q32 ? {LANES{hist_valid_q[Depth]}} : '0;
 
   always_ff @(posedge clk_i) begin
@@ -263,15 +263,15 @@ module erw_sched_fv
   // The job registers, the loaded rows and the next group agree with the code
   // the job was given. They hold in every reachable state and let k-induction
   // close over jobs of any length.
-  code_hdr_t            job_hdr;
-  logic [Z_W-1:0]       job_zmask;
-  logic                 job_ok;
-  logic [NumRows-1:0]   row_ok;
-  logic                 load_ok;
-  logic                 rows_ok;
-  logic                 cand_ok;
-  logic                 hist_ok;
-  logic                 beats_ok;
+  code_hdr_t               job_hdr;
+  logic      [    Z_W-1:0] job_zmask;
+  logic                    job_ok;
+  logic      [NumRows-1:0] row_ok;
+  logic                    load_ok;
+  logic                    rows_ok;
+  logic                    cand_ok;
+  logic                    hist_ok;
+  logic                    beats_ok;
 
   // Every stage holds the job's field, and the beats of a GF(32) group sit in
   // consecutive stages with the same addresses
@@ -301,9 +301,8 @@ module erw_sched_fv
     hist_ok = 1'b1;
     hist_ok = !hist_valid_q[1] || prev_addr_q == u_dut.pipe_q[1].iss.addr;
     for (int m = 1; m <= Depth; m++) begin
-      hist_ok = hist_ok
-             && (read_hist_q[m] == group_syms(u_dut.pipe_valid_q[m], u_dut.pipe_q[m].iss.addr,
-                                              u_dut.pipe_q[m].iss.beat));
+      hist_ok = hist_ok && (read_hist_q[m] == group_syms(u_dut.pipe_valid_q[m], u_dut.pipe_q[
+                                                         m].iss.addr, u_dut.pipe_q[m].iss.beat));
       hist_ok = hist_ok && (hist_valid_q[m] == u_dut.pipe_valid_q[m])
         && (!hist_valid_q[m] || (hist_group_q[m] == u_dut.pipe_q[m].iss.group
                                  && hist_en_q[m] == u_dut.pipe_q[m].iss.addr.col_en[NumCols-1:0]
@@ -313,7 +312,7 @@ module erw_sched_fv
   end
 
   always_comb begin
-    job_hdr   = code_hdr[u_dut.job_code_q[0]];
+    job_hdr = code_hdr[u_dut.job_code_q[0]];
     job_zmask = job_hdr.z - Z_W'(1);
     job_ok = (u_dut.job_code_q == job_code_q) && (job_code_q < CODE_W'(NumCodes))
           && (u_dut.job_q32_q == Q32)
@@ -358,8 +357,8 @@ module erw_sched_fv
                                       ? GROUP_W'(u_dut.cand_layer_q)
                                       : GROUP_W'({u_dut.cand_layer_q, u_dut.cand_index_q[0]})));
     for (int j = 0; j < int'(NumCols); j++) begin
-      code_blk_t blk;
-      logic [Z_W-1:0] start;
+      code_blk_t           blk;
+      logic      [Z_W-1:0] start;
       blk = u_dut.rows_q[u_dut.cand_layer_q[0]][j];
       start = (blk.shift + Z_W'(LANES) * Z_W'(u_dut.cand_index_q)) & job_zmask;
       cand_ok = cand_ok && (u_dut.cand_addr_q.col_en[j] == blk.present)

@@ -5,39 +5,39 @@
 module jobq_formal
   import erw_pkg::*;
 (
-  input  logic                      clk_i,
+  input logic clk_i,
 
-  input  logic                      m_axi_awready_i,
-  input  logic                      m_axi_wready_i,
-  input  logic                      m_axi_bvalid_i,
-  input  logic                      m_axi_arready_i,
-  input  logic                      m_axi_rvalid_i,
-  input  logic [AXI_DATA_W-1:0]     m_axi_rdata_i,
+  input logic                  m_axi_awready_i,
+  input logic                  m_axi_wready_i,
+  input logic                  m_axi_bvalid_i,
+  input logic                  m_axi_arready_i,
+  input logic                  m_axi_rvalid_i,
+  input logic [AXI_DATA_W-1:0] m_axi_rdata_i,
 
-  input  logic                      enable_i,
-  input  logic [OFFSET_W-1:0]       offset_i,
-  input  logic [NUM_RINGS-1:0][RING_PTR_W-1:0] desc_tail_i,
-  input  logic [RING_PTR_W-1:0]     cpl_head_i,
-  input  logic [NUM_RINGS:0]        ring_reset_i,
-  input  logic                      fatal_clear_i,
+  input logic                                  enable_i,
+  input logic [  OFFSET_W-1:0]                 offset_i,
+  input logic [ NUM_RINGS-1:0][RING_PTR_W-1:0] desc_tail_i,
+  input logic [RING_PTR_W-1:0]                 cpl_head_i,
+  input logic [   NUM_RINGS:0]                 ring_reset_i,
+  input logic                                  fatal_clear_i,
 
-  input  logic [NUM_CODES-1:0]      code_valid_i,
-  input  code_hdr_t [NUM_CODES-1:0] code_hdr_i,
+  input logic      [NUM_CODES-1:0] code_valid_i,
+  input code_hdr_t [NUM_CODES-1:0] code_hdr_i,
 
-  input  logic                      frm_head_valid_i,
-  input  logic [SLOT_W-1:0]         frm_slot_i,
-  input  logic [SEQ_W-1:0]          frm_seq_i,
-  input  logic                      frm_last_i,
-  input  logic                      frm_done_valid_i,
-  input  frm_done_t                 frm_done_i,
-  input  logic                      dec_cmd_ready_i,
-  input  logic                      dec_done_valid_i,
-  input  dec_done_t                 dec_done_i,
-  input  logic                      out_cmd_ready_i,
-  input  logic                      out_done_valid_i,
-  input  out_done_t                 out_done_i,
-  input  logic [NUM_PROC-1:0]       harq_valid_i,
-  input  logic                      hl_done_i
+  input logic                     frm_head_valid_i,
+  input logic      [  SLOT_W-1:0] frm_slot_i,
+  input logic      [   SEQ_W-1:0] frm_seq_i,
+  input logic                     frm_last_i,
+  input logic                     frm_done_valid_i,
+  input frm_done_t                frm_done_i,
+  input logic                     dec_cmd_ready_i,
+  input logic                     dec_done_valid_i,
+  input dec_done_t                dec_done_i,
+  input logic                     out_cmd_ready_i,
+  input logic                     out_done_valid_i,
+  input out_done_t                out_done_i,
+  input logic      [NUM_PROC-1:0] harq_valid_i,
+  input logic                     hl_done_i
 );
 
   // ===========================================================================
@@ -55,126 +55,126 @@ module jobq_formal
   // Design under proof
   // ===========================================================================
 
-  logic                  awvalid;
-  logic [AXI_ID_W-1:0]   awid;
-  logic [AXI_ADDR_W-1:0] awaddr;
-  logic [7:0]            awlen;
-  logic [2:0]            awsize;
-  logic [1:0]            awburst;
-  logic [3:0]            awcache;
-  logic [2:0]            awprot;
-  logic                  wvalid;
-  logic [AXI_DATA_W-1:0] wdata;
-  logic [AXI_STRB_W-1:0] wstrb;
-  logic                  wlast;
-  logic                  bready;
-  logic                  arvalid;
-  logic [AXI_ID_W-1:0]   arid;
-  logic [AXI_ADDR_W-1:0] araddr;
-  logic [7:0]            arlen;
-  logic [2:0]            arsize;
-  logic [1:0]            arburst;
-  logic [3:0]            arcache;
-  logic [2:0]            arprot;
-  logic                  rready;
-  csr_cfg_t              cfg;
-  jobq_stat_t            stat;
-  jobq_evt_t             evt;
-  logic [NUM_CODES-1:0]  code_lock;
-  logic                  frm_act_valid;
-  frm_act_t              frm_act;
-  logic                  dec_cmd_valid;
-  dec_cmd_t              dec_cmd;
-  logic                  out_cmd_valid;
-  out_cmd_t              out_cmd;
-  logic                  hl_start;
-  logic [PROC_W-1:0]     hl_proc;
-  logic                  hl_ctx;
+  logic                        awvalid;
+  logic       [  AXI_ID_W-1:0] awid;
+  logic       [AXI_ADDR_W-1:0] awaddr;
+  logic       [           7:0] awlen;
+  logic       [           2:0] awsize;
+  logic       [           1:0] awburst;
+  logic       [           3:0] awcache;
+  logic       [           2:0] awprot;
+  logic                        wvalid;
+  logic       [AXI_DATA_W-1:0] wdata;
+  logic       [AXI_STRB_W-1:0] wstrb;
+  logic                        wlast;
+  logic                        bready;
+  logic                        arvalid;
+  logic       [  AXI_ID_W-1:0] arid;
+  logic       [AXI_ADDR_W-1:0] araddr;
+  logic       [           7:0] arlen;
+  logic       [           2:0] arsize;
+  logic       [           1:0] arburst;
+  logic       [           3:0] arcache;
+  logic       [           2:0] arprot;
+  logic                        rready;
+  csr_cfg_t                    cfg;
+  jobq_stat_t                  stat;
+  jobq_evt_t                   evt;
+  logic       [ NUM_CODES-1:0] code_lock;
+  logic                        frm_act_valid;
+  frm_act_t                    frm_act;
+  logic                        dec_cmd_valid;
+  dec_cmd_t                    dec_cmd;
+  logic                        out_cmd_valid;
+  out_cmd_t                    out_cmd;
+  logic                        hl_start;
+  logic       [    PROC_W-1:0] hl_proc;
+  logic                        hl_ctx;
 
   erw_jobq u_dut (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_n),
-    .m_axi_awvalid_o  (awvalid),
-    .m_axi_awready_i  (m_axi_awready_i),
-    .m_axi_awid_o     (awid),
-    .m_axi_awaddr_o   (awaddr),
-    .m_axi_awlen_o    (awlen),
-    .m_axi_awsize_o   (awsize),
-    .m_axi_awburst_o  (awburst),
-    .m_axi_awcache_o  (awcache),
-    .m_axi_awprot_o   (awprot),
-    .m_axi_wvalid_o   (wvalid),
-    .m_axi_wready_i   (m_axi_wready_i),
-    .m_axi_wdata_o    (wdata),
-    .m_axi_wstrb_o    (wstrb),
-    .m_axi_wlast_o    (wlast),
-    .m_axi_bvalid_i   (m_axi_bvalid_i),
-    .m_axi_bready_o   (bready),
-    .m_axi_bid_i      ('0),
-    .m_axi_bresp_i    (2'b00),
-    .m_axi_arvalid_o  (arvalid),
-    .m_axi_arready_i  (m_axi_arready_i),
-    .m_axi_arid_o     (arid),
-    .m_axi_araddr_o   (araddr),
-    .m_axi_arlen_o    (arlen),
-    .m_axi_arsize_o   (arsize),
-    .m_axi_arburst_o  (arburst),
-    .m_axi_arcache_o  (arcache),
-    .m_axi_arprot_o   (arprot),
-    .m_axi_rvalid_i   (m_axi_rvalid_i),
-    .m_axi_rready_o   (rready),
-    .m_axi_rid_i      ('0),
-    .m_axi_rdata_i    (m_axi_rdata_i),
-    .m_axi_rresp_i    (2'b00),
-    .m_axi_rlast_i    (1'b1),
-    .cfg_i            (cfg),
-    .stat_o           (stat),
-    .evt_o            (evt),
-    .code_valid_i     (code_valid_i),
-    .code_hdr_i       (code_hdr_i),
-    .code_enc_ok_i    ('0),
-    .code_lock_o      (code_lock),
-    .frm_head_valid_i (frm_head_valid_i),
-    .frm_slot_i       (frm_slot_i),
-    .frm_seq_i        (frm_seq_i),
-    .frm_act_valid_o  (frm_act_valid),
-    .frm_act_o        (frm_act),
-    .frm_last_i       (frm_last_i),
-    .frm_done_valid_i (frm_done_valid_i),
-    .frm_done_i       (frm_done_i),
-    .dec_cmd_valid_o  (dec_cmd_valid),
-    .dec_cmd_ready_i  (dec_cmd_ready_i),
-    .dec_cmd_o        (dec_cmd),
-    .dec_done_valid_i (dec_done_valid_i),
-    .dec_done_i       (dec_done_i),
-    .out_cmd_valid_o  (out_cmd_valid),
-    .out_cmd_ready_i  (out_cmd_ready_i),
-    .out_cmd_o        (out_cmd),
-    .out_done_valid_i (out_done_valid_i),
-    .out_done_i       (out_done_i),
-    .harq_valid_i     (harq_valid_i),
-    .harq_q32_i       ('0),
-    .harq_n_i         ('0),
-    .hl_start_o       (hl_start),
-    .hl_proc_o        (hl_proc),
-    .hl_rows_o        (),
-    .hl_ctx_o         (hl_ctx),
-    .hl_q32_o         (),
-    .hl_done_i        (hl_done_i),
-    .harq_end_o       (),
-    .harq_end_proc_o  (),
-    .harq_end_ok_o    (),
-    .harq_end_q32_o   (),
-    .harq_end_n_o     (),
-    .enc_ready_i      (1'b0)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_n),
+    .m_axi_awvalid_o (awvalid),
+    .m_axi_awready_i (m_axi_awready_i),
+    .m_axi_awid_o    (awid),
+    .m_axi_awaddr_o  (awaddr),
+    .m_axi_awlen_o   (awlen),
+    .m_axi_awsize_o  (awsize),
+    .m_axi_awburst_o (awburst),
+    .m_axi_awcache_o (awcache),
+    .m_axi_awprot_o  (awprot),
+    .m_axi_wvalid_o  (wvalid),
+    .m_axi_wready_i  (m_axi_wready_i),
+    .m_axi_wdata_o   (wdata),
+    .m_axi_wstrb_o   (wstrb),
+    .m_axi_wlast_o   (wlast),
+    .m_axi_bvalid_i  (m_axi_bvalid_i),
+    .m_axi_bready_o  (bready),
+    .m_axi_bid_i     ('0),
+    .m_axi_bresp_i   (2'b00),
+    .m_axi_arvalid_o (arvalid),
+    .m_axi_arready_i (m_axi_arready_i),
+    .m_axi_arid_o    (arid),
+    .m_axi_araddr_o  (araddr),
+    .m_axi_arlen_o   (arlen),
+    .m_axi_arsize_o  (arsize),
+    .m_axi_arburst_o (arburst),
+    .m_axi_arcache_o (arcache),
+    .m_axi_arprot_o  (arprot),
+    .m_axi_rvalid_i  (m_axi_rvalid_i),
+    .m_axi_rready_o  (rready),
+    .m_axi_rid_i     ('0),
+    .m_axi_rdata_i   (m_axi_rdata_i),
+    .m_axi_rresp_i   (2'b00),
+    .m_axi_rlast_i   (1'b1),
+    .cfg_i           (cfg),
+    .stat_o          (stat),
+    .evt_o           (evt),
+    .code_valid_i    (code_valid_i),
+    .code_hdr_i      (code_hdr_i),
+    .code_enc_ok_i   ('0),
+    .code_lock_o     (code_lock),
+    .frm_head_valid_i(frm_head_valid_i),
+    .frm_slot_i      (frm_slot_i),
+    .frm_seq_i       (frm_seq_i),
+    .frm_act_valid_o (frm_act_valid),
+    .frm_act_o       (frm_act),
+    .frm_last_i      (frm_last_i),
+    .frm_done_valid_i(frm_done_valid_i),
+    .frm_done_i      (frm_done_i),
+    .dec_cmd_valid_o (dec_cmd_valid),
+    .dec_cmd_ready_i (dec_cmd_ready_i),
+    .dec_cmd_o       (dec_cmd),
+    .dec_done_valid_i(dec_done_valid_i),
+    .dec_done_i      (dec_done_i),
+    .out_cmd_valid_o (out_cmd_valid),
+    .out_cmd_ready_i (out_cmd_ready_i),
+    .out_cmd_o       (out_cmd),
+    .out_done_valid_i(out_done_valid_i),
+    .out_done_i      (out_done_i),
+    .harq_valid_i    (harq_valid_i),
+    .harq_q32_i      ('0),
+    .harq_n_i        ('0),
+    .hl_start_o      (hl_start),
+    .hl_proc_o       (hl_proc),
+    .hl_rows_o       (),
+    .hl_ctx_o        (hl_ctx),
+    .hl_q32_o        (),
+    .hl_done_i       (hl_done_i),
+    .harq_end_o      (),
+    .harq_end_proc_o (),
+    .harq_end_ok_o   (),
+    .harq_end_q32_o  (),
+    .harq_end_n_o    (),
+    .enc_ready_i     (1'b0)
   );
 
   // ===========================================================================
   // Environment
   // ===========================================================================
 
-  (* anyconst *) logic [NUM_RINGS:0][1:0]   size_sel;
-  (* anyconst *) logic [1:0]                timeout_sel;
+  (* anyconst *)logic [NUM_RINGS:0][1:0] size_sel;
+  (* anyconst *)logic [        1:0]      timeout_sel;
 
   // Small rings in separate windows, short frame timeout
   always_comb begin
@@ -241,15 +241,15 @@ module jobq_formal
   // The frame head holds until it is answered; reports name a loading context.
   // As in the intake, one accepted frame is open at a time and the next head
   // is offered only after its end is reported.
-  logic                    head_wait_q;
-  logic [SLOT_W-1:0]       head_slot_q;
-  logic [SEQ_W-1:0]        head_seq_q;
-  logic [NUM_CTX-1:0]      loading_q;
-  logic                    open_frame_q;
-  logic                    open_proc_q;
-  logic                    open_ctx_q;
-  logic                    open_enc_q;
-  logic                    loader_q;
+  logic               head_wait_q;
+  logic [ SLOT_W-1:0] head_slot_q;
+  logic [  SEQ_W-1:0] head_seq_q;
+  logic [NUM_CTX-1:0] loading_q;
+  logic               open_frame_q;
+  logic               open_proc_q;
+  logic               open_ctx_q;
+  logic               open_enc_q;
+  logic               loader_q;
 
   always_ff @(posedge clk_i) begin
     head_wait_q <= !init_q && frm_head_valid_i && !frm_act_valid;
@@ -297,14 +297,14 @@ module jobq_formal
   // Job accounting
   // ===========================================================================
 
-  logic [NUM_SLOTS-1:0]       open_q;
-  logic [NUM_SLOTS-1:0][31:0] open_tag_q;
-  class_e [NUM_SLOTS-1:0]     open_class_q;
-  cpl_t                       wr_rec_q;
-  logic                       entry;
-  desc_t                      entry_desc;
-  class_e                     entry_class;
-  logic                       record;
+  logic   [NUM_SLOTS-1:0]       open_q;
+  logic   [NUM_SLOTS-1:0][31:0] open_tag_q;
+  class_e [NUM_SLOTS-1:0]       open_class_q;
+  cpl_t                         wr_rec_q;
+  logic                         entry;
+  desc_t                        entry_desc;
+  class_e                       entry_class;
+  logic                         record;
 
   assign entry       = u_dut.new_valid;
   assign entry_desc  = u_dut.new_desc;
@@ -359,9 +359,9 @@ module jobq_formal
   end
 
   always_comb begin
-    int in_pipe;
-    int in_ctx;
-    int in_cpl;
+    int         in_pipe;
+    int         in_ctx;
+    int         in_cpl;
     logic [2:0] state;
 
     inv_queue = u_dut.u_cpl.fifo_count_q <= 3'(Depth) &&
@@ -379,8 +379,8 @@ module jobq_formal
     act_open = frm_act_valid && frm_act.act == FRM_ACCEPT;
     eff_open = open_frame_q || act_open;
     eff_proc = act_open ? frm_act.ctx_off : open_proc_q;
-    eff_enc  = act_open ? frm_act.enc : open_enc_q;
-    eff_ctx  = act_open ? frm_act.ctx : open_ctx_q;
+    eff_enc = act_open ? frm_act.enc : open_enc_q;
+    eff_ctx = act_open ? frm_act.ctx : open_ctx_q;
     inv_load = u_dut.u_table.recv_proc_q == (eff_open && eff_proc) &&
                !(open_frame_q && act_open) && !(open_frame_q && head_wait_q) &&
                (!eff_open || eff_proc || eff_enc || u_dut.u_table.ctx_state_q[eff_ctx] == 4'd1) &&
@@ -418,10 +418,10 @@ module jobq_formal
     end
 
     for (int s = 0; s < NUM_SLOTS; s++) begin
-      state   = u_dut.u_table.job_state_q[s];
-      in_pipe = 0;
-      in_ctx  = 0;
-      in_cpl  = 0;
+      state      = u_dut.u_table.job_state_q[s];
+      in_pipe    = 0;
+      in_ctx     = 0;
+      in_cpl     = 0;
       inv_cpl[s] = 1'b1;
       if (u_dut.u_fetch.s1_valid_q && u_dut.u_fetch.s1_slot_q == 4'(s)) in_pipe++;
       if (u_dut.u_fetch.s2_valid_q && u_dut.u_fetch.s2_slot_q == 4'(s)) in_pipe++;
@@ -493,17 +493,16 @@ module jobq_formal
   // Urgent wait
   // ===========================================================================
 
-  logic [NUM_CTX-1:0]   urgent_q;
-  logic [NUM_CTX-1:0]   loaded_q;
-  logic [NUM_CTX-1:0]   started_q;
-  logic [NUM_CTX-1:0]   urgent_ready;
-  logic [NUM_CTX-1:0]   passed_q;
-  logic                 accept;
-  logic                 dec_fire;
+  logic [NUM_CTX-1:0] urgent_q;
+  logic [NUM_CTX-1:0] loaded_q;
+  logic [NUM_CTX-1:0] started_q;
+  logic [NUM_CTX-1:0] urgent_ready;
+  logic [NUM_CTX-1:0] passed_q;
+  logic               accept;
+  logic               dec_fire;
 
-  assign accept   = frm_act_valid && frm_act.act == FRM_ACCEPT && !frm_act.ctx_off &&
-                    !frm_act.enc;
-  logic                 start_ctx;
+  assign accept = frm_act_valid && frm_act.act == FRM_ACCEPT && !frm_act.ctx_off && !frm_act.enc;
+  logic start_ctx;
 
   // A decode counts as started when its command is offered, because an
   // offered context is never preempted and its command is held until taken
@@ -584,7 +583,7 @@ module jobq_formal
   logic [NUM_PROC-1:0] ready_prev_q;
   logic [NUM_PROC-1:0] ready_now;
   logic                proc_done_q;
-  logic [SLOT_W-1:0]   proc_slot_q;
+  logic [  SLOT_W-1:0] proc_slot_q;
   logic [NUM_PROC-1:0] filling;
 
   always_comb begin

@@ -5,89 +5,89 @@
 module miter_enc
   import erw_pkg::*;
 (
-  input logic                  clk_i,
-  input logic                  rst_ni,
-  input logic                  start_valid_i,
-  input logic [CODE_W-1:0]     start_code_i,
-  input code_hdr_t             start_hdr_i,
-  input logic [POS_W:0]        start_s_i,
-  input logic                  in_valid_i,
-  input logic [LLR_DATA_W-1:0] in_data_i,
-  input logic                  in_last_i,
-  input logic                  row_rd_ready_i,
-  input code_row_t             row_rd_data_i,
-  input logic                  out_ready_i
+  input logic                       clk_i,
+  input logic                       rst_ni,
+  input logic                       start_valid_i,
+  input logic      [    CODE_W-1:0] start_code_i,
+  input code_hdr_t                  start_hdr_i,
+  input logic      [       POS_W:0] start_s_i,
+  input logic                       in_valid_i,
+  input logic      [LLR_DATA_W-1:0] in_data_i,
+  input logic                       in_last_i,
+  input logic                       row_rd_ready_i,
+  input code_row_t                  row_rd_data_i,
+  input logic                       out_ready_i
 );
 
   // ===========================================================================
   // Original and mutant
   // ===========================================================================
 
-  logic [1:0]                  idle;
-  logic [1:0]                  in_ready;
-  logic [1:0]                  frame_done;
-  logic [1:0]                  frame_len_err;
-  logic [1:0]                  row_rd_valid;
-  logic [1:0][CODE_W-1:0]      row_rd_code;
-  logic [1:0][ROW_W-1:0]       row_rd_row;
-  logic [1:0]                  ready;
-  logic [1:0]                  out_valid;
-  logic [1:0][OUT_DATA_W-1:0]  out_data;
-  logic [1:0]                  out_last;
-  logic [1:0]                  done;
+  logic [1:0]                 idle;
+  logic [1:0]                 in_ready;
+  logic [1:0]                 frame_done;
+  logic [1:0]                 frame_len_err;
+  logic [1:0]                 row_rd_valid;
+  logic [1:0][    CODE_W-1:0] row_rd_code;
+  logic [1:0][     ROW_W-1:0] row_rd_row;
+  logic [1:0]                 ready;
+  logic [1:0]                 out_valid;
+  logic [1:0][OUT_DATA_W-1:0] out_data;
+  logic [1:0]                 out_last;
+  logic [1:0]                 done;
 
   erw_enc gold (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .start_valid_i   (start_valid_i),
-    .start_code_i    (start_code_i),
-    .start_hdr_i     (start_hdr_i),
-    .start_s_i       (start_s_i),
-    .idle_o          (idle[0]),
-    .in_valid_i      (in_valid_i),
-    .in_ready_o      (in_ready[0]),
-    .in_data_i       (in_data_i),
-    .in_last_i       (in_last_i),
-    .frame_done_o    (frame_done[0]),
-    .frame_len_err_o (frame_len_err[0]),
-    .row_rd_valid_o  (row_rd_valid[0]),
-    .row_rd_ready_i  (row_rd_ready_i),
-    .row_rd_code_o   (row_rd_code[0]),
-    .row_rd_row_o    (row_rd_row[0]),
-    .row_rd_data_i   (row_rd_data_i),
-    .ready_o         (ready[0]),
-    .out_valid_o     (out_valid[0]),
-    .out_ready_i     (out_ready_i),
-    .out_data_o      (out_data[0]),
-    .out_last_o      (out_last[0]),
-    .done_o          (done[0])
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .start_valid_i  (start_valid_i),
+    .start_code_i   (start_code_i),
+    .start_hdr_i    (start_hdr_i),
+    .start_s_i      (start_s_i),
+    .idle_o         (idle[0]),
+    .in_valid_i     (in_valid_i),
+    .in_ready_o     (in_ready[0]),
+    .in_data_i      (in_data_i),
+    .in_last_i      (in_last_i),
+    .frame_done_o   (frame_done[0]),
+    .frame_len_err_o(frame_len_err[0]),
+    .row_rd_valid_o (row_rd_valid[0]),
+    .row_rd_ready_i (row_rd_ready_i),
+    .row_rd_code_o  (row_rd_code[0]),
+    .row_rd_row_o   (row_rd_row[0]),
+    .row_rd_data_i  (row_rd_data_i),
+    .ready_o        (ready[0]),
+    .out_valid_o    (out_valid[0]),
+    .out_ready_i    (out_ready_i),
+    .out_data_o     (out_data[0]),
+    .out_last_o     (out_last[0]),
+    .done_o         (done[0])
   );
 
   erw_enc_mutant mutant (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .start_valid_i   (start_valid_i),
-    .start_code_i    (start_code_i),
-    .start_hdr_i     (start_hdr_i),
-    .start_s_i       (start_s_i),
-    .idle_o          (idle[1]),
-    .in_valid_i      (in_valid_i),
-    .in_ready_o      (in_ready[1]),
-    .in_data_i       (in_data_i),
-    .in_last_i       (in_last_i),
-    .frame_done_o    (frame_done[1]),
-    .frame_len_err_o (frame_len_err[1]),
-    .row_rd_valid_o  (row_rd_valid[1]),
-    .row_rd_ready_i  (row_rd_ready_i),
-    .row_rd_code_o   (row_rd_code[1]),
-    .row_rd_row_o    (row_rd_row[1]),
-    .row_rd_data_i   (row_rd_data_i),
-    .ready_o         (ready[1]),
-    .out_valid_o     (out_valid[1]),
-    .out_ready_i     (out_ready_i),
-    .out_data_o      (out_data[1]),
-    .out_last_o      (out_last[1]),
-    .done_o          (done[1])
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .start_valid_i  (start_valid_i),
+    .start_code_i   (start_code_i),
+    .start_hdr_i    (start_hdr_i),
+    .start_s_i      (start_s_i),
+    .idle_o         (idle[1]),
+    .in_valid_i     (in_valid_i),
+    .in_ready_o     (in_ready[1]),
+    .in_data_i      (in_data_i),
+    .in_last_i      (in_last_i),
+    .frame_done_o   (frame_done[1]),
+    .frame_len_err_o(frame_len_err[1]),
+    .row_rd_valid_o (row_rd_valid[1]),
+    .row_rd_ready_i (row_rd_ready_i),
+    .row_rd_code_o  (row_rd_code[1]),
+    .row_rd_row_o   (row_rd_row[1]),
+    .row_rd_data_i  (row_rd_data_i),
+    .ready_o        (ready[1]),
+    .out_valid_o    (out_valid[1]),
+    .out_ready_i    (out_ready_i),
+    .out_data_o     (out_data[1]),
+    .out_last_o     (out_last[1]),
+    .done_o         (done[1])
   );
 
   // ===========================================================================
@@ -103,7 +103,7 @@ module miter_enc
   always_comb begin
     if (init_q) begin
       assume (!rst_ni);
-`include "couple.svh"
+      `include "couple.svh"
     end
   end
 
@@ -151,7 +151,7 @@ module miter_enc
   // The read-pending flag may differ only in the idle state, which reset
   // holds and which clears the flag in the next cycle
   always_comb begin
-`include "match.svh"
+    `include "match.svh"
     assert (gold.read_pend_q == mutant.read_pend_q || state == 3'd0);
   end
 

@@ -9,7 +9,7 @@ module miter_harq_comb
   input logic                  rst_ni,
   input logic                  valid_i,
   input logic                  q32_i,
-  input logic [LANES-1:0]      add_i,
+  input logic [     LANES-1:0] add_i,
   input logic [HARQ_ROW_W-1:0] stored_i,
   input logic [HARQ_ROW_W-1:0] recv_i
 );
@@ -18,31 +18,31 @@ module miter_harq_comb
   // Original and mutant
   // ===========================================================================
 
-  logic [1:0]                  valid;
-  logic [1:0][HARQ_ROW_W-1:0]  row;
+  logic [1:0]                 valid;
+  logic [1:0][HARQ_ROW_W-1:0] row;
 
   erw_harq_comb gold (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .valid_i  (valid_i),
-    .q32_i    (q32_i),
-    .add_i    (add_i),
-    .stored_i (stored_i),
-    .recv_i   (recv_i),
-    .valid_o  (valid[0]),
-    .row_o    (row[0])
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .valid_i (valid_i),
+    .q32_i   (q32_i),
+    .add_i   (add_i),
+    .stored_i(stored_i),
+    .recv_i  (recv_i),
+    .valid_o (valid[0]),
+    .row_o   (row[0])
   );
 
   erw_harq_comb_mutant mutant (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .valid_i  (valid_i),
-    .q32_i    (q32_i),
-    .add_i    (add_i),
-    .stored_i (stored_i),
-    .recv_i   (recv_i),
-    .valid_o  (valid[1]),
-    .row_o    (row[1])
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .valid_i (valid_i),
+    .q32_i   (q32_i),
+    .add_i   (add_i),
+    .stored_i(stored_i),
+    .recv_i  (recv_i),
+    .valid_o (valid[1]),
+    .row_o   (row[1])
   );
 
   // ===========================================================================
@@ -58,7 +58,7 @@ module miter_harq_comb
   always_comb begin
     if (init_q) begin
       assume (!rst_ni);
-`include "couple.svh"
+      `include "couple.svh"
     end
   end
 
@@ -80,7 +80,7 @@ module miter_harq_comb
   // has an entry equal to its minimum and normalizes to zero there. The
   // stage 2 registers are matched, so this is stated on the original only.
   always_comb begin
-`include "match.svh"
+    `include "match.svh"
     for (int l = 0; l < LANES; l++) begin
       assert (!gold.s2_valid_q ||
               gold.s2_sum_q[4*l]   == gold.s2_min4_q[l] ||

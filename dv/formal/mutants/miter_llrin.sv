@@ -5,101 +5,101 @@
 module miter_llrin
   import erw_pkg::*;
 (
-  input logic                             clk_i,
-  input logic                             rst_ni,
-  input logic                             s_axis_tvalid_i,
-  input logic [LLR_DATA_W-1:0]            s_axis_tdata_i,
-  input logic [TUSER_W-1:0]               s_axis_tuser_i,
-  input logic                             s_axis_tlast_i,
-  input logic                             frm_act_valid_i,
-  input frm_act_t                         frm_act_i,
-  input logic [1:0][LANES-1:0][SYM_W-1:0] lr_data_i
+  input logic                                            clk_i,
+  input logic                                            rst_ni,
+  input logic                                            s_axis_tvalid_i,
+  input logic     [LLR_DATA_W-1:0]                       s_axis_tdata_i,
+  input logic     [   TUSER_W-1:0]                       s_axis_tuser_i,
+  input logic                                            s_axis_tlast_i,
+  input logic                                            frm_act_valid_i,
+  input frm_act_t                                        frm_act_i,
+  input logic     [           1:0][LANES-1:0][SYM_W-1:0] lr_data_i
 );
 
   localparam int RING_DEPTH = 2 * SYMS_PER_BEAT4;
-  localparam int SPAN32     = SYM32_W / SYM4_W;
+  localparam int SPAN32 = SYM32_W / SYM4_W;
 
   // ===========================================================================
   // Original and mutant
   // ===========================================================================
 
-  logic [1:0]                             tready;
-  logic [1:0]                             head_valid;
-  logic [1:0][SLOT_W-1:0]                 slot;
-  logic [1:0][SEQ_W-1:0]                  seq;
-  logic [1:0]                             last;
-  logic [1:0]                             done_valid;
-  frm_done_t [1:0]                        done;
-  logic [1:0][1:0]                        ld_valid;
-  logic [1:0]                             ld_ctx;
-  logic [1:0]                             ld_q32;
-  logic [1:0][1:0][COL_W-1:0]             ld_bank;
-  logic [1:0][1:0][WORD_W-1:0]            ld_word;
-  logic [1:0][1:0][LANES-1:0]             ld_lane_en;
-  logic [1:0][1:0][LANES-1:0][SYM_W-1:0]  ld_data;
-  logic [1:0][1:0]                        lr_valid;
-  logic [1:0]                             lr_ctx;
-  logic [1:0][1:0][COL_W-1:0]             lr_bank;
-  logic [1:0][1:0][WORD_W-1:0]            lr_word;
+  logic      [1:0]                                    tready;
+  logic      [1:0]                                    head_valid;
+  logic      [1:0][SLOT_W-1:0]                        slot;
+  logic      [1:0][ SEQ_W-1:0]                        seq;
+  logic      [1:0]                                    last;
+  logic      [1:0]                                    done_valid;
+  frm_done_t [1:0]                                    done;
+  logic      [1:0][       1:0]                        ld_valid;
+  logic      [1:0]                                    ld_ctx;
+  logic      [1:0]                                    ld_q32;
+  logic      [1:0][       1:0][ COL_W-1:0]            ld_bank;
+  logic      [1:0][       1:0][WORD_W-1:0]            ld_word;
+  logic      [1:0][       1:0][ LANES-1:0]            ld_lane_en;
+  logic      [1:0][       1:0][ LANES-1:0][SYM_W-1:0] ld_data;
+  logic      [1:0][       1:0]                        lr_valid;
+  logic      [1:0]                                    lr_ctx;
+  logic      [1:0][       1:0][ COL_W-1:0]            lr_bank;
+  logic      [1:0][       1:0][WORD_W-1:0]            lr_word;
 
   erw_llrin gold (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .s_axis_tvalid_i  (s_axis_tvalid_i),
-    .s_axis_tready_o  (tready[0]),
-    .s_axis_tdata_i   (s_axis_tdata_i),
-    .s_axis_tuser_i   (s_axis_tuser_i),
-    .s_axis_tlast_i   (s_axis_tlast_i),
-    .frm_head_valid_o (head_valid[0]),
-    .frm_slot_o       (slot[0]),
-    .frm_seq_o        (seq[0]),
-    .frm_act_valid_i  (frm_act_valid_i),
-    .frm_act_i        (frm_act_i),
-    .frm_last_o       (last[0]),
-    .frm_done_valid_o (done_valid[0]),
-    .frm_done_o       (done[0]),
-    .ld_valid_o       (ld_valid[0]),
-    .ld_ctx_o         (ld_ctx[0]),
-    .ld_q32_o         (ld_q32[0]),
-    .ld_bank_o        (ld_bank[0]),
-    .ld_word_o        (ld_word[0]),
-    .ld_lane_en_o     (ld_lane_en[0]),
-    .ld_data_o        (ld_data[0]),
-    .lr_valid_o       (lr_valid[0]),
-    .lr_ctx_o         (lr_ctx[0]),
-    .lr_bank_o        (lr_bank[0]),
-    .lr_word_o        (lr_word[0]),
-    .lr_data_i        (lr_data_i)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .s_axis_tvalid_i (s_axis_tvalid_i),
+    .s_axis_tready_o (tready[0]),
+    .s_axis_tdata_i  (s_axis_tdata_i),
+    .s_axis_tuser_i  (s_axis_tuser_i),
+    .s_axis_tlast_i  (s_axis_tlast_i),
+    .frm_head_valid_o(head_valid[0]),
+    .frm_slot_o      (slot[0]),
+    .frm_seq_o       (seq[0]),
+    .frm_act_valid_i (frm_act_valid_i),
+    .frm_act_i       (frm_act_i),
+    .frm_last_o      (last[0]),
+    .frm_done_valid_o(done_valid[0]),
+    .frm_done_o      (done[0]),
+    .ld_valid_o      (ld_valid[0]),
+    .ld_ctx_o        (ld_ctx[0]),
+    .ld_q32_o        (ld_q32[0]),
+    .ld_bank_o       (ld_bank[0]),
+    .ld_word_o       (ld_word[0]),
+    .ld_lane_en_o    (ld_lane_en[0]),
+    .ld_data_o       (ld_data[0]),
+    .lr_valid_o      (lr_valid[0]),
+    .lr_ctx_o        (lr_ctx[0]),
+    .lr_bank_o       (lr_bank[0]),
+    .lr_word_o       (lr_word[0]),
+    .lr_data_i       (lr_data_i)
   );
 
   erw_llrin_mutant mutant (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .s_axis_tvalid_i  (s_axis_tvalid_i),
-    .s_axis_tready_o  (tready[1]),
-    .s_axis_tdata_i   (s_axis_tdata_i),
-    .s_axis_tuser_i   (s_axis_tuser_i),
-    .s_axis_tlast_i   (s_axis_tlast_i),
-    .frm_head_valid_o (head_valid[1]),
-    .frm_slot_o       (slot[1]),
-    .frm_seq_o        (seq[1]),
-    .frm_act_valid_i  (frm_act_valid_i),
-    .frm_act_i        (frm_act_i),
-    .frm_last_o       (last[1]),
-    .frm_done_valid_o (done_valid[1]),
-    .frm_done_o       (done[1]),
-    .ld_valid_o       (ld_valid[1]),
-    .ld_ctx_o         (ld_ctx[1]),
-    .ld_q32_o         (ld_q32[1]),
-    .ld_bank_o        (ld_bank[1]),
-    .ld_word_o        (ld_word[1]),
-    .ld_lane_en_o     (ld_lane_en[1]),
-    .ld_data_o        (ld_data[1]),
-    .lr_valid_o       (lr_valid[1]),
-    .lr_ctx_o         (lr_ctx[1]),
-    .lr_bank_o        (lr_bank[1]),
-    .lr_word_o        (lr_word[1]),
-    .lr_data_i        (lr_data_i)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .s_axis_tvalid_i (s_axis_tvalid_i),
+    .s_axis_tready_o (tready[1]),
+    .s_axis_tdata_i  (s_axis_tdata_i),
+    .s_axis_tuser_i  (s_axis_tuser_i),
+    .s_axis_tlast_i  (s_axis_tlast_i),
+    .frm_head_valid_o(head_valid[1]),
+    .frm_slot_o      (slot[1]),
+    .frm_seq_o       (seq[1]),
+    .frm_act_valid_i (frm_act_valid_i),
+    .frm_act_i       (frm_act_i),
+    .frm_last_o      (last[1]),
+    .frm_done_valid_o(done_valid[1]),
+    .frm_done_o      (done[1]),
+    .ld_valid_o      (ld_valid[1]),
+    .ld_ctx_o        (ld_ctx[1]),
+    .ld_q32_o        (ld_q32[1]),
+    .ld_bank_o       (ld_bank[1]),
+    .ld_word_o       (ld_word[1]),
+    .ld_lane_en_o    (ld_lane_en[1]),
+    .ld_data_o       (ld_data[1]),
+    .lr_valid_o      (lr_valid[1]),
+    .lr_ctx_o        (lr_ctx[1]),
+    .lr_bank_o       (lr_bank[1]),
+    .lr_word_o       (lr_word[1]),
+    .lr_data_i       (lr_data_i)
   );
 
   // ===========================================================================
@@ -115,7 +115,7 @@ module miter_llrin
   always_comb begin
     if (init_q) begin
       assume (!rst_ni);
-`include "couple.svh"
+      `include "couple.svh"
     end
   end
 
@@ -157,7 +157,7 @@ module miter_llrin
   // first frame clears the hold, the count and both pointers. ST_HEAD is
   // state code 0.
   always_comb begin
-`include "match.svh"
+    `include "match.svh"
     assert ((gold.hold_valid_q == mutant.hold_valid_q && gold.count_q == mutant.count_q &&
              gold.ring_tail_q == mutant.ring_tail_q) ||
             (3'(gold.state_q) == 3'd0 && !gold.hold_valid_q && !gold.q32_q &&
@@ -212,11 +212,13 @@ module miter_llrin
   logic [2:0] same32;
 
   always_comb begin
-    run32  = '1;
-    same32 = {gold.g_upd32.u_upd32.d_sum_q == mutant.g_upd32.u_upd32.d_sum_q &&
+    run32 = '1;
+    same32 = {
+      gold.g_upd32.u_upd32.d_sum_q == mutant.g_upd32.u_upd32.d_sum_q &&
               gold.g_upd32.u_upd32.d_min_q == mutant.g_upd32.u_upd32.d_min_q,
-              gold.g_upd32.u_upd32.c_sum_q == mutant.g_upd32.u_upd32.c_sum_q,
-              gold.g_upd32.u_upd32.b_sym_q == mutant.g_upd32.u_upd32.b_sym_q};
+      gold.g_upd32.u_upd32.c_sum_q == mutant.g_upd32.u_upd32.c_sum_q,
+      gold.g_upd32.u_upd32.b_sym_q == mutant.g_upd32.u_upd32.b_sym_q
+    };
     for (int s = 0; s < 2 * LANES; s++) begin
       if (gold.g_upd32.u_upd32.b_mask_q[s] && 4'(s) != 4'(gold.g_upd32.u_upd32.b_lane_q) &&
           !(4'(s) > 4'(gold.g_upd32.u_upd32.b_lane_q) &&

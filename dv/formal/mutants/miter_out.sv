@@ -5,65 +5,65 @@
 module miter_out
   import erw_pkg::*;
 (
-  input logic                       clk_i,
-  input logic                       rst_ni,
-  input logic                       out_cmd_valid_i,
-  input out_cmd_t                   out_cmd_i,
-  input logic [MAX_Z-1:0][GF_W-1:0] dr_hd_i,
-  input logic                       m_axis_tready_i
+  input logic                           clk_i,
+  input logic                           rst_ni,
+  input logic                           out_cmd_valid_i,
+  input out_cmd_t                       out_cmd_i,
+  input logic     [MAX_Z-1:0][GF_W-1:0] dr_hd_i,
+  input logic                           m_axis_tready_i
 );
 
   // ===========================================================================
   // Original and mutant
   // ===========================================================================
 
-  logic [1:0]                  cmd_ready;
-  logic [1:0]                  done_valid;
-  out_done_t [1:0]             done;
-  logic [1:0]                  dr_valid;
-  logic [1:0]                  dr_ctx;
-  logic [1:0][COL_W-1:0]       dr_bank;
-  logic [1:0]                  tvalid;
-  logic [1:0][OUT_DATA_W-1:0]  tdata;
-  logic [1:0][TUSER_W-1:0]     tuser;
-  logic [1:0]                  tlast;
+  logic      [1:0]                 cmd_ready;
+  logic      [1:0]                 done_valid;
+  out_done_t [1:0]                 done;
+  logic      [1:0]                 dr_valid;
+  logic      [1:0]                 dr_ctx;
+  logic      [1:0][     COL_W-1:0] dr_bank;
+  logic      [1:0]                 tvalid;
+  logic      [1:0][OUT_DATA_W-1:0] tdata;
+  logic      [1:0][   TUSER_W-1:0] tuser;
+  logic      [1:0]                 tlast;
 
   erw_out gold (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .out_cmd_valid_i  (out_cmd_valid_i),
-    .out_cmd_ready_o  (cmd_ready[0]),
-    .out_cmd_i        (out_cmd_i),
-    .out_done_valid_o (done_valid[0]),
-    .out_done_o       (done[0]),
-    .dr_valid_o       (dr_valid[0]),
-    .dr_ctx_o         (dr_ctx[0]),
-    .dr_bank_o        (dr_bank[0]),
-    .dr_hd_i          (dr_hd_i),
-    .m_axis_tvalid_o  (tvalid[0]),
-    .m_axis_tready_i  (m_axis_tready_i),
-    .m_axis_tdata_o   (tdata[0]),
-    .m_axis_tuser_o   (tuser[0]),
-    .m_axis_tlast_o   (tlast[0])
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .out_cmd_valid_i (out_cmd_valid_i),
+    .out_cmd_ready_o (cmd_ready[0]),
+    .out_cmd_i       (out_cmd_i),
+    .out_done_valid_o(done_valid[0]),
+    .out_done_o      (done[0]),
+    .dr_valid_o      (dr_valid[0]),
+    .dr_ctx_o        (dr_ctx[0]),
+    .dr_bank_o       (dr_bank[0]),
+    .dr_hd_i         (dr_hd_i),
+    .m_axis_tvalid_o (tvalid[0]),
+    .m_axis_tready_i (m_axis_tready_i),
+    .m_axis_tdata_o  (tdata[0]),
+    .m_axis_tuser_o  (tuser[0]),
+    .m_axis_tlast_o  (tlast[0])
   );
 
   erw_out_mutant mutant (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .out_cmd_valid_i  (out_cmd_valid_i),
-    .out_cmd_ready_o  (cmd_ready[1]),
-    .out_cmd_i        (out_cmd_i),
-    .out_done_valid_o (done_valid[1]),
-    .out_done_o       (done[1]),
-    .dr_valid_o       (dr_valid[1]),
-    .dr_ctx_o         (dr_ctx[1]),
-    .dr_bank_o        (dr_bank[1]),
-    .dr_hd_i          (dr_hd_i),
-    .m_axis_tvalid_o  (tvalid[1]),
-    .m_axis_tready_i  (m_axis_tready_i),
-    .m_axis_tdata_o   (tdata[1]),
-    .m_axis_tuser_o   (tuser[1]),
-    .m_axis_tlast_o   (tlast[1])
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .out_cmd_valid_i (out_cmd_valid_i),
+    .out_cmd_ready_o (cmd_ready[1]),
+    .out_cmd_i       (out_cmd_i),
+    .out_done_valid_o(done_valid[1]),
+    .out_done_o      (done[1]),
+    .dr_valid_o      (dr_valid[1]),
+    .dr_ctx_o        (dr_ctx[1]),
+    .dr_bank_o       (dr_bank[1]),
+    .dr_hd_i         (dr_hd_i),
+    .m_axis_tvalid_o (tvalid[1]),
+    .m_axis_tready_i (m_axis_tready_i),
+    .m_axis_tdata_o  (tdata[1]),
+    .m_axis_tuser_o  (tuser[1]),
+    .m_axis_tlast_o  (tlast[1])
   );
 
   // ===========================================================================
@@ -79,7 +79,7 @@ module miter_out
   always_comb begin
     if (init_q) begin
       assume (!rst_ni);
-`include "couple.svh"
+      `include "couple.svh"
     end
   end
 
@@ -105,7 +105,7 @@ module miter_out
   // The context register differs only until the first command is taken.
   // OS_INIT and OS_IDLE are the first two state codes.
   always_comb begin
-`include "match.svh"
+    `include "match.svh"
     assert (gold.ctx_q == mutant.ctx_q ||
             (2'(gold.state_q) <= 2'd1 && gold.fifo_cnt_q == '0 && !gold.done_valid_q));
   end

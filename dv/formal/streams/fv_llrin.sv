@@ -5,86 +5,86 @@
 module fv_llrin
   import erw_pkg::*;
 (
-  input  logic                              clk_i,
-  input  logic                              rst_ni,
-  input  logic                              s_axis_tvalid_i,
-  input  logic [LLR_DATA_W-1:0]             s_axis_tdata_i,
-  input  logic [TUSER_W-1:0]                s_axis_tuser_i,
-  input  logic                              s_axis_tlast_i,
-  input  logic                              frm_act_valid_i,
-  input  frm_act_t                          frm_act_i,
-  input  logic [1:0][LANES-1:0][SYM_W-1:0]  lr_data_i,
-  input  logic [1:0]                        hw_ready_i,
-  input  logic [1:0]                        hc_valid_i,
-  input  logic [1:0][LANES-1:0]             hc_lane_en_i,
-  input  logic [1:0][HARQ_ROW_W-1:0]        hc_data_i
+  input logic                                                 clk_i,
+  input logic                                                 rst_ni,
+  input logic                                                 s_axis_tvalid_i,
+  input logic     [LLR_DATA_W-1:0]                            s_axis_tdata_i,
+  input logic     [   TUSER_W-1:0]                            s_axis_tuser_i,
+  input logic                                                 s_axis_tlast_i,
+  input logic                                                 frm_act_valid_i,
+  input frm_act_t                                             frm_act_i,
+  input logic     [           1:0][     LANES-1:0][SYM_W-1:0] lr_data_i,
+  input logic     [           1:0]                            hw_ready_i,
+  input logic     [           1:0]                            hc_valid_i,
+  input logic     [           1:0][     LANES-1:0]            hc_lane_en_i,
+  input logic     [           1:0][HARQ_ROW_W-1:0]            hc_data_i
 );
 
-  logic                              tready;
-  logic                              head_valid;
-  logic [SLOT_W-1:0]                 head_slot;
-  logic [SEQ_W-1:0]                  head_seq;
-  logic                              frm_last;
-  logic                              done_valid;
-  frm_done_t                         done;
-  logic [1:0]                        ld_valid;
-  logic                              ld_ctx;
-  logic                              ld_q32;
-  logic [1:0][COL_W-1:0]             ld_bank;
-  logic [1:0][WORD_W-1:0]            ld_word;
-  logic [1:0][LANES-1:0]             ld_lane_en;
-  logic [1:0][LANES-1:0][SYM_W-1:0]  ld_data;
-  logic [1:0]                        lr_valid;
-  logic                              lr_ctx;
-  logic [1:0][COL_W-1:0]             lr_bank;
-  logic [1:0][WORD_W-1:0]            lr_word;
+  logic                                          tready;
+  logic                                          head_valid;
+  logic      [SLOT_W-1:0]                        head_slot;
+  logic      [ SEQ_W-1:0]                        head_seq;
+  logic                                          frm_last;
+  logic                                          done_valid;
+  frm_done_t                                     done;
+  logic      [       1:0]                        ld_valid;
+  logic                                          ld_ctx;
+  logic                                          ld_q32;
+  logic      [       1:0][ COL_W-1:0]            ld_bank;
+  logic      [       1:0][WORD_W-1:0]            ld_word;
+  logic      [       1:0][ LANES-1:0]            ld_lane_en;
+  logic      [       1:0][ LANES-1:0][SYM_W-1:0] ld_data;
+  logic      [       1:0]                        lr_valid;
+  logic                                          lr_ctx;
+  logic      [       1:0][ COL_W-1:0]            lr_bank;
+  logic      [       1:0][WORD_W-1:0]            lr_word;
 
   erw_llrin u_llrin (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .s_axis_tvalid_i  (s_axis_tvalid_i),
-    .s_axis_tready_o  (tready),
-    .s_axis_tdata_i   (s_axis_tdata_i),
-    .s_axis_tuser_i   (s_axis_tuser_i),
-    .s_axis_tlast_i   (s_axis_tlast_i),
-    .frm_head_valid_o (head_valid),
-    .frm_slot_o       (head_slot),
-    .frm_seq_o        (head_seq),
-    .frm_act_valid_i  (frm_act_valid_i),
-    .frm_act_i        (frm_act_i),
-    .frm_last_o       (frm_last),
-    .frm_done_valid_o (done_valid),
-    .frm_done_o       (done),
-    .ld_valid_o       (ld_valid),
-    .ld_ctx_o         (ld_ctx),
-    .ld_q32_o         (ld_q32),
-    .ld_bank_o        (ld_bank),
-    .ld_word_o        (ld_word),
-    .ld_lane_en_o     (ld_lane_en),
-    .ld_data_o        (ld_data),
-    .lr_valid_o       (lr_valid),
-    .lr_ctx_o         (lr_ctx),
-    .lr_bank_o        (lr_bank),
-    .lr_word_o        (lr_word),
-    .lr_data_i        (lr_data_i),
-    .hw_valid_o       (),
-    .hw_ready_i       (hw_ready_i),
-    .hw_proc_o        (),
-    .hw_q32_o         (),
-    .hw_row_o         (),
-    .hw_lane_en_o     (),
-    .hw_add_o         (),
-    .hw_data_o        (),
-    .hc_valid_i       (hc_valid_i),
-    .hc_lane_en_i     (hc_lane_en_i),
-    .hc_data_i        (hc_data_i),
-    .enc_start_o      (),
-    .enc_valid_o      (),
-    .enc_ready_i      (1'b0),
-    .enc_data_o       (),
-    .enc_last_o       (),
-    .enc_done_i       (1'b0),
-    .enc_len_err_i    (1'b0)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .s_axis_tvalid_i (s_axis_tvalid_i),
+    .s_axis_tready_o (tready),
+    .s_axis_tdata_i  (s_axis_tdata_i),
+    .s_axis_tuser_i  (s_axis_tuser_i),
+    .s_axis_tlast_i  (s_axis_tlast_i),
+    .frm_head_valid_o(head_valid),
+    .frm_slot_o      (head_slot),
+    .frm_seq_o       (head_seq),
+    .frm_act_valid_i (frm_act_valid_i),
+    .frm_act_i       (frm_act_i),
+    .frm_last_o      (frm_last),
+    .frm_done_valid_o(done_valid),
+    .frm_done_o      (done),
+    .ld_valid_o      (ld_valid),
+    .ld_ctx_o        (ld_ctx),
+    .ld_q32_o        (ld_q32),
+    .ld_bank_o       (ld_bank),
+    .ld_word_o       (ld_word),
+    .ld_lane_en_o    (ld_lane_en),
+    .ld_data_o       (ld_data),
+    .lr_valid_o      (lr_valid),
+    .lr_ctx_o        (lr_ctx),
+    .lr_bank_o       (lr_bank),
+    .lr_word_o       (lr_word),
+    .lr_data_i       (lr_data_i),
+    .hw_valid_o      (),
+    .hw_ready_i      (hw_ready_i),
+    .hw_proc_o       (),
+    .hw_q32_o        (),
+    .hw_row_o        (),
+    .hw_lane_en_o    (),
+    .hw_add_o        (),
+    .hw_data_o       (),
+    .hc_valid_i      (hc_valid_i),
+    .hc_lane_en_i    (hc_lane_en_i),
+    .hc_data_i       (hc_data_i),
+    .enc_start_o     (),
+    .enc_valid_o     (),
+    .enc_ready_i     (1'b0),
+    .enc_data_o      (),
+    .enc_last_o      (),
+    .enc_done_i      (1'b0),
+    .enc_len_err_i   (1'b0)
   );
 
   // ===========================================================================
@@ -107,10 +107,10 @@ module fv_llrin
   // Symbol accounting
   // ===========================================================================
 
-  localparam logic [5:0] RING_DEPTH   = 6'd32;
+  localparam logic [5:0] RING_DEPTH = 6'd32;
   localparam logic [5:0] RING32_DEPTH = 6'd4;
-  localparam logic [4:0] BEAT_SYMS    = 5'd16;
-  localparam logic [4:0] BEAT32_SYMS  = 5'd2;
+  localparam logic [4:0] BEAT_SYMS = 5'd16;
+  localparam logic [4:0] BEAT32_SYMS = 5'd2;
 
   logic [5:0] ring_depth;
   logic [4:0] beat_syms;
@@ -121,23 +121,22 @@ module fv_llrin
   // Beats on the port and beats taken by the intake behind the skid register.
   // Symbols of the frame taken into the held beat and handed to the walker.
   // The intake states are compared by encoding (ST_HEAD 0, ST_RUN 1).
-  logic            port_beat;
-  logic            beat;
-  logic            take;
-  logic [4:0]      take_cnt;
-  logic [E_W-1:0]  taken_q;
-  logic [E_W-1:0]  used_q;
-  logic [E_W-1:0]  e_q;
-  logic [E_W-1:0]  held;
-  logic            in_frame;
+  logic           port_beat;
+  logic           beat;
+  logic           take;
+  logic [    4:0] take_cnt;
+  logic [E_W-1:0] taken_q;
+  logic [E_W-1:0] used_q;
+  logic [E_W-1:0] e_q;
+  logic [E_W-1:0] held;
+  logic           in_frame;
 
   assign port_beat = s_axis_tvalid_i && tready;
-  assign beat     = u_llrin.beat;
-  assign take     = u_llrin.hold_load;
-  assign take_cnt = u_llrin.beat_last_exp ? 5'(u_llrin.in_rem_q) : beat_syms;
-  assign held     = E_W'(u_llrin.count_q) +
-                    (u_llrin.hold_valid_q ? E_W'(u_llrin.hold_cnt_q) : '0);
-  assign in_frame = u_llrin.state_q == 3'd1;
+  assign beat      = u_llrin.beat;
+  assign take      = u_llrin.hold_load;
+  assign take_cnt  = u_llrin.beat_last_exp ? 5'(u_llrin.in_rem_q) : beat_syms;
+  assign held      = E_W'(u_llrin.count_q) + (u_llrin.hold_valid_q ? E_W'(u_llrin.hold_cnt_q) : '0);
+  assign in_frame  = u_llrin.state_q == 3'd1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -156,8 +155,8 @@ module fv_llrin
 
   always_comb begin
     if (!rst_ni) begin
-      p_reset_quiet : assert (!tready && !head_valid && !done_valid && ld_valid == '0 &&
-                              lr_valid == '0);
+      p_reset_quiet :
+      assert (!tready && !head_valid && !done_valid && ld_valid == '0 && lr_valid == '0);
     end else begin
       // The port ready is a register, and a port beat never overwrites the
       // skid register
@@ -168,8 +167,8 @@ module fv_llrin
 
       // A beat is taken only while the intake can keep it, and is never overwritten
       p_take_room : assert (!take || !u_llrin.hold_valid_q || u_llrin.hold_push);
-      p_beat_used : assert (!(beat && in_frame) || take || u_llrin.len_early ||
-                            u_llrin.len_missing);
+      p_beat_used :
+      assert (!(beat && in_frame) || take || u_llrin.len_early || u_llrin.len_missing);
       p_no_take_idle : assert (!beat || u_llrin.state_q != 3'd0);
 
       // Every symbol taken is handed on exactly once and in order
@@ -177,7 +176,8 @@ module fv_llrin
       p_ring_room : assert (u_llrin.count_q <= ring_depth);
       p_ring_order : assert (u_llrin.ring_tail_q == u_llrin.ring_head_q + u_llrin.count_q[4:0]);
       p_pop_held : assert (6'(u_llrin.pop_len) <= u_llrin.count_q);
-      p_push_room : assert (!u_llrin.hold_push || 7'(u_llrin.count_q) - 7'(u_llrin.pop_len) +
+      p_push_room :
+      assert (!u_llrin.hold_push || 7'(u_llrin.count_q) - 7'(u_llrin.pop_len) +
                             7'(u_llrin.hold_cnt_q) <= 7'(ring_depth));
       p_hold_count : assert (!u_llrin.hold_valid_q || u_llrin.hold_cnt_q <= beat_syms);
 
@@ -185,8 +185,8 @@ module fv_llrin
       p_frame_total : assert (!u_llrin.run_done || (taken_q == e_q && used_q == e_q));
       p_in_total : assert (!in_frame || !u_llrin.in_open_q || taken_q + u_llrin.in_rem_q == e_q);
       p_in_closed : assert (!in_frame || u_llrin.in_open_q || taken_q == e_q);
-      p_walk_total : assert (!in_frame || !u_llrin.walk_busy ||
-                             used_q + u_llrin.u_walk.data_left_q == e_q);
+      p_walk_total :
+      assert (!in_frame || !u_llrin.walk_busy || used_q + u_llrin.u_walk.data_left_q == e_q);
       p_walk_idle : assert (!in_frame || u_llrin.walk_busy || used_q == e_q);
     end
   end

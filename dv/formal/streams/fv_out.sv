@@ -5,46 +5,46 @@
 module fv_out
   import erw_pkg::*;
 (
-  input  logic                        clk_i,
-  input  logic                        rst_ni,
-  input  logic                        out_cmd_valid_i,
-  input  out_cmd_t                    out_cmd_i,
-  input  logic [MAX_Z-1:0][GF_W-1:0]  dr_hd_i,
-  input  logic                        m_axis_tready_i
+  input logic                           clk_i,
+  input logic                           rst_ni,
+  input logic                           out_cmd_valid_i,
+  input out_cmd_t                       out_cmd_i,
+  input logic     [MAX_Z-1:0][GF_W-1:0] dr_hd_i,
+  input logic                           m_axis_tready_i
 );
 
-  logic                  out_cmd_ready;
-  logic                  out_done_valid;
-  out_done_t             out_done;
-  logic                  dr_valid;
-  logic                  dr_ctx;
-  logic [COL_W-1:0]      dr_bank;
-  logic                  tvalid;
-  logic [OUT_DATA_W-1:0] tdata;
-  logic [TUSER_W-1:0]    tuser;
-  logic                  tlast;
+  logic                       out_cmd_ready;
+  logic                       out_done_valid;
+  out_done_t                  out_done;
+  logic                       dr_valid;
+  logic                       dr_ctx;
+  logic      [     COL_W-1:0] dr_bank;
+  logic                       tvalid;
+  logic      [OUT_DATA_W-1:0] tdata;
+  logic      [   TUSER_W-1:0] tuser;
+  logic                       tlast;
 
   erw_out u_out (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .out_cmd_valid_i  (out_cmd_valid_i),
-    .out_cmd_ready_o  (out_cmd_ready),
-    .out_cmd_i        (out_cmd_i),
-    .out_done_valid_o (out_done_valid),
-    .out_done_o       (out_done),
-    .dr_valid_o       (dr_valid),
-    .dr_ctx_o         (dr_ctx),
-    .dr_bank_o        (dr_bank),
-    .dr_hd_i          (dr_hd_i),
-    .m_axis_tvalid_o  (tvalid),
-    .m_axis_tready_i  (m_axis_tready_i),
-    .m_axis_tdata_o   (tdata),
-    .m_axis_tuser_o   (tuser),
-    .m_axis_tlast_o   (tlast),
-    .enc_valid_i      (1'b0),
-    .enc_ready_o      (),
-    .enc_data_i       ('0),
-    .enc_last_i       (1'b0)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .out_cmd_valid_i (out_cmd_valid_i),
+    .out_cmd_ready_o (out_cmd_ready),
+    .out_cmd_i       (out_cmd_i),
+    .out_done_valid_o(out_done_valid),
+    .out_done_o      (out_done),
+    .dr_valid_o      (dr_valid),
+    .dr_ctx_o        (dr_ctx),
+    .dr_bank_o       (dr_bank),
+    .dr_hd_i         (dr_hd_i),
+    .m_axis_tvalid_o (tvalid),
+    .m_axis_tready_i (m_axis_tready_i),
+    .m_axis_tdata_o  (tdata),
+    .m_axis_tuser_o  (tuser),
+    .m_axis_tlast_o  (tlast),
+    .enc_valid_i     (1'b0),
+    .enc_ready_o     (),
+    .enc_data_i      ('0),
+    .enc_last_i      (1'b0)
   );
 
   // ===========================================================================

@@ -9,10 +9,10 @@ module tb_c2v32;
   // Settings
   // ===========================================================================
 
-  localparam int MAX_PHASES  = 8;
+  localparam int MAX_PHASES = 8;
   localparam int PHASE_GROUPS = MAX_ROWS * (MAX_Z32 / LANES);
-  localparam int MAX_CHECKS  = MAX_PHASES * PHASE_GROUPS * LANES;
-  localparam int VEC_W       = Q32 * C2V_W;
+  localparam int MAX_CHECKS = MAX_PHASES * PHASE_GROUPS * LANES;
+  localparam int VEC_W = Q32 * C2V_W;
   localparam int SHOW_ERRORS = 10;
 
   typedef logic [MAX_COLS-1:0][VEC_W-1:0] check_vecs_t;
@@ -21,34 +21,34 @@ module tb_c2v32;
   // Vectors from the model
   // ===========================================================================
 
-  logic [7:0]             phases_mem  [1];
-  logic [C2V_W-1:0]       offset_mem  [MAX_PHASES];
-  c2v_rec32_t             rec_mem     [MAX_CHECKS];
-  check_vecs_t            exp_mem     [MAX_CHECKS];
-  logic [MAX_COLS-1:0]    mask_mem    [MAX_CHECKS];
+  logic        [         7:0] phases_mem[         1];
+  logic        [   C2V_W-1:0] offset_mem[MAX_PHASES];
+  c2v_rec32_t                 rec_mem   [MAX_CHECKS];
+  check_vecs_t                exp_mem   [MAX_CHECKS];
+  logic        [MAX_COLS-1:0] mask_mem  [MAX_CHECKS];
 
   // ===========================================================================
   // Design under test
   // ===========================================================================
 
-  logic                    clk;
-  logic                    rst_n;
-  dec_issue_t              iss;
-  dec_wb_t                 wb;
-  c2v_rec4_t  [LANES-1:0]  wb_rec;
-  c2v_rec32_t [LANES-1:0]  wb_rec32;
-  cnu_c2v4_t  [LANES-1:0]  rd_c2v;
-  cnu_c2v32_t [LANES-1:0]  rd_c2v32;
+  logic                       clk;
+  logic                       rst_n;
+  dec_issue_t                 iss;
+  dec_wb_t                    wb;
+  c2v_rec4_t   [   LANES-1:0] wb_rec;
+  c2v_rec32_t  [   LANES-1:0] wb_rec32;
+  cnu_c2v4_t   [   LANES-1:0] rd_c2v;
+  cnu_c2v32_t  [   LANES-1:0] rd_c2v32;
 
   erw_c2v u_dut (
-    .clk_i      (clk),
-    .rst_ni     (rst_n),
-    .iss_i      (iss),
-    .rd_c2v_o   (rd_c2v),
-    .rd_c2v32_o (rd_c2v32),
-    .wb_i       (wb),
-    .wb_rec_i   (wb_rec),
-    .wb_rec32_i (wb_rec32)
+    .clk_i     (clk),
+    .rst_ni    (rst_n),
+    .iss_i     (iss),
+    .rd_c2v_o  (rd_c2v),
+    .rd_c2v32_o(rd_c2v32),
+    .wb_i      (wb),
+    .wb_rec_i  (wb_rec),
+    .wb_rec32_i(wb_rec32)
   );
 
   initial clk = 1'b0;
@@ -69,7 +69,7 @@ module tb_c2v32;
     int base;
   } read_exp_t;
 
-  read_exp_t read_q[$];
+  read_exp_t read_q              [$];
   int        passed = 0;
   int        failed = 0;
   int        tight_reads = 0;
@@ -102,8 +102,13 @@ module tb_c2v32;
           end
         end
       end
-      check(ok, $sformatf("cycle %0d: group %0d beat %0d first %0d read back wrong", cycle,
-                          item.group, item.beat, item.first));
+      check(ok, $sformatf(
+            "cycle %0d: group %0d beat %0d first %0d read back wrong",
+            cycle,
+            item.group,
+            item.beat,
+            item.first
+            ));
     end
   end
 
@@ -128,8 +133,8 @@ module tb_c2v32;
       wb.group = GROUP_W'(write_group);
       // Only beat 0 may be written, so the other beats carry other records
       for (int lane = 0; lane < LANES; lane++) begin
-        wb_rec32[lane] = (write_beat == 0) ? rec_mem[write_base+lane]
-                                           : rec_mem[$urandom_range(MAX_CHECKS - 1)];
+        wb_rec32[lane] = (write_beat == 0) ? rec_mem[write_base+lane] :
+          rec_mem[$urandom_range(MAX_CHECKS-1)];
       end
     end
     if (read_group >= 0) begin
@@ -167,7 +172,7 @@ module tb_c2v32;
     $readmemh({vec_dir, "/c2v32_mask.hex"}, mask_mem, 0, phases * PHASE_GROUPS * LANES - 1);
 
     // Reset falls after time 0, so the asynchronous reset sees an edge
-    rst_n    = 1'b1;
+    rst_n = 1'b1;
     #1;
     rst_n    = 1'b0;
     iss      = '0;
@@ -178,14 +183,14 @@ module tb_c2v32;
     rst_n = 1'b1;
 
     for (int phase = 0; phase < phases; phase++) begin
-      int                  order[PHASE_GROUPS];
-      int                  written[$];
+      int                  order  [PHASE_GROUPS];
+      int                  written[           $];
       logic [OFFSET_W-1:0] offset;
 
       offset = offset_mem[phase];
       written.delete();
       for (int g = 0; g < PHASE_GROUPS; g++) begin
-        order[g] = g;
+        order[g]       = g;
         stored_base[g] = -1;
       end
       order.shuffle();
@@ -205,7 +210,7 @@ module tb_c2v32;
           rgroup = wgroup;
           tight_reads++;
         end else if (written.size() != 0) begin
-          rgroup = written[$urandom_range(written.size() - 1)];
+          rgroup = written[$urandom_range(written.size()-1)];
         end
         first = ($urandom_range(7) == 0);
         lag   = $urandom_range(3, 1);

@@ -39,16 +39,16 @@ module tb_cnu;
   logic      changed_out;
 
   erw_cnu dut (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .ctl_i      (ctl),
-      .app_i      (app_in),
-      .c2v_i      (c2v_in),
-      .out_valid_o(out_valid),
-      .app_o      (app_out),
-      .rec_o      (rec_out),
-      .sat_o      (sat_out),
-      .changed_o  (changed_out)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .ctl_i      (ctl),
+    .app_i      (app_in),
+    .c2v_i      (c2v_in),
+    .out_valid_o(out_valid),
+    .app_o      (app_out),
+    .rec_o      (rec_out),
+    .sat_o      (sat_out),
+    .changed_o  (changed_out)
   );
 
   // ===========================================================================
@@ -83,8 +83,8 @@ module tb_cnu;
   // ===========================================================================
 
   function automatic logic [MAX_COLS-1:0] dev_mask(
-      input logic dev0_valid, input logic [COL_W-1:0] dev0_col, input logic dev1_valid,
-      input logic [COL_W-1:0] dev1_col);
+    input logic dev0_valid, input logic [COL_W-1:0] dev0_col, input logic dev1_valid,
+    input logic [COL_W-1:0] dev1_col);
     logic [MAX_COLS-1:0] mask;
     mask = '0;
     if (dev0_valid) mask[dev0_col] = 1'b1;
@@ -106,10 +106,10 @@ module tb_cnu;
     logic      [MAX_COLS-1:0] col_en;
     bit                       ok;
 
-    expected = exp_mem[index][ExpUsedW-1:0];
+    expected                                 = exp_mem[index][ExpUsedW-1:0];
     {sat_exp, changed_exp, rec_exp, app_exp} = expected;
-    col_en = col_en_q[index];
-    ok = 1'b1;
+    col_en                                   = col_en_q[index];
+    ok                                       = 1'b1;
 
     if (cycle - issue_cycle[index] != CNU4_LAT) begin
       report(index, $sformatf("latency %0d, expected %0d", cycle - issue_cycle[index], CNU4_LAT));
@@ -165,11 +165,11 @@ module tb_cnu;
         ok = 1'b0;
       end
       if (dev_mask(
-              got.dev0_valid, got.dev0_col, got.dev1_valid, got.dev1_col
-          ) !== dev_mask(
-              want.dev0_valid, want.dev0_col, want.dev1_valid, want.dev1_col
-          ) || (got.dev0_valid + got.dev1_valid) != (want.dev0_valid + want.dev1_valid) ||
-              (!want.dev1_valid && (!got.dev0_valid || got.dev1_valid))) begin
+          got.dev0_valid, got.dev0_col, got.dev1_valid, got.dev1_col
+        ) !== dev_mask(
+          want.dev0_valid, want.dev0_col, want.dev1_valid, want.dev1_col
+        ) || (got.dev0_valid + got.dev1_valid) != (want.dev0_valid + want.dev1_valid) ||
+          (!want.dev1_valid && (!got.dev0_valid || got.dev1_valid))) begin
         report(index, $sformatf(
                "row %0d deviations %b:%0d %b:%0d, expected %b:%0d %b:%0d",
                e + 1,
@@ -222,7 +222,7 @@ module tb_cnu;
   // ===========================================================================
 
   task automatic drive_idle();
-    ctl    = cnu_ctl_t'({$urandom, $urandom});
+    ctl       = cnu_ctl_t'({$urandom, $urandom});
     ctl.valid = 1'b0;
     for (int p = 0; p < MAX_COLS; p++) begin
       app_in[p] = $urandom;
@@ -256,8 +256,8 @@ module tb_cnu;
         drive_idle();
       end else begin
         {ctl, app_in, c2v_in} = in_mem[issued];
-        issue_cycle[issued] = cycle;
-        col_en_q[issued] = ctl.col_en;
+        issue_cycle[issued]   = cycle;
+        col_en_q[issued]      = ctl.col_en;
         issued++;
       end
     end

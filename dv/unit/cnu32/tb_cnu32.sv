@@ -5,12 +5,12 @@
 module tb_cnu32;
   import erw_pkg::*;
 
-  localparam int CtlW     = $bits(cnu32_ctl_t);
-  localparam int AppW     = $bits(cnu_app32_t);
-  localparam int C2vW     = $bits(cnu_c2v32_t);
-  localparam int BeatInW  = CtlW + AppW + C2vW;
-  localparam int AllAppW  = MAX_COLS * SYM32_W;
-  localparam int ExpW     = 2 + C2V_REC32_W + AllAppW;
+  localparam int CtlW = $bits(cnu32_ctl_t);
+  localparam int AppW = $bits(cnu_app32_t);
+  localparam int C2vW = $bits(cnu_c2v32_t);
+  localparam int BeatInW = CtlW + AppW + C2vW;
+  localparam int AllAppW = MAX_COLS * SYM32_W;
+  localparam int ExpW = 2 + C2V_REC32_W + AllAppW;
   localparam int MaxCheck = 4096;
   localparam int MaxShown = 12;
 
@@ -29,15 +29,15 @@ module tb_cnu32;
     forever #5 clk_i = ~clk_i;
   end
 
-  cnu32_ctl_t        ctl;
-  cnu_app32_t        app_in;
-  cnu_c2v32_t        c2v_in;
-  logic              out_valid;
-  logic [BEAT_W-1:0] out_beat;
-  cnu_app32_t        app_out;
-  c2v_rec32_t        rec_out;
-  logic              sat_out;
-  logic              changed_out;
+  cnu32_ctl_t              ctl;
+  cnu_app32_t              app_in;
+  cnu_c2v32_t              c2v_in;
+  logic                    out_valid;
+  logic       [BEAT_W-1:0] out_beat;
+  cnu_app32_t              app_out;
+  c2v_rec32_t              rec_out;
+  logic                    sat_out;
+  logic                    changed_out;
 
   erw_cnu32 dut (
     .clk_i      (clk_i),
@@ -57,24 +57,24 @@ module tb_cnu32;
   // Vectors and scoreboard
   // ===========================================================================
 
-  logic [BeatInW-1:0] in_mem   [BEATS32*MaxCheck];
-  logic [   ExpW-1:0] exp_mem  [MaxCheck];
-  logic [       31:0] count_mem[1];
-  int                 count;
-  int                 cycle = 0;
+  logic  [BeatInW-1:0] in_mem       [BEATS32*MaxCheck];
+  logic  [   ExpW-1:0] exp_mem      [        MaxCheck];
+  logic  [       31:0] count_mem    [               1];
+  int                  count;
+  int                  cycle = 0;
 
-  string              vec_dir;
-  int                 gap_pct;
-  int                 issued;
-  int                 out_check;
-  int                 out_beats;
-  int                 passed;
-  int                 failed;
-  int                 shown;
-  int                 back_to_back;
-  int                 dropped;
-  int                 reset_at;
-  int                 issue_cycle[BEATS32*MaxCheck];
+  string               vec_dir;
+  int                  gap_pct;
+  int                  issued;
+  int                  out_check;
+  int                  out_beats;
+  int                  passed;
+  int                  failed;
+  int                  shown;
+  int                  back_to_back;
+  int                  dropped;
+  int                  reset_at;
+  int                  issue_cycle  [BEATS32*MaxCheck];
 
   initial begin
     forever begin
@@ -93,17 +93,17 @@ module tb_cnu32;
   // ===========================================================================
 
   task automatic check_beat(input int index, input int beat, inout bit ok);
-    logic       [     ExpW-1:0] expected;
-    logic       [  AllAppW-1:0] app_all;
-    c2v_rec32_t                 rec_exp;
-    logic                       sat_exp;
-    logic                       changed_exp;
-    logic       [MAX_COLS-1:0]  col_en;
-    cnu32_ctl_t                 beat_ctl;
+    logic       [    ExpW-1:0] expected;
+    logic       [ AllAppW-1:0] app_all;
+    c2v_rec32_t                rec_exp;
+    logic                      sat_exp;
+    logic                      changed_exp;
+    logic       [MAX_COLS-1:0] col_en;
+    cnu32_ctl_t                beat_ctl;
 
-    expected = exp_mem[index];
+    expected                                 = exp_mem[index];
     {sat_exp, changed_exp, rec_exp, app_all} = expected;
-    col_en = '0;
+    col_en                                   = '0;
     for (int b = 0; b < BEATS32; b++) begin
       beat_ctl = cnu32_ctl_t'(in_mem[BEATS32*index+b][BeatInW-1-:CtlW]);
       col_en[COLS_PER_BEAT*b+:COLS_PER_BEAT] = beat_ctl.col_en;
@@ -114,8 +114,12 @@ module tb_cnu32;
       ok = 1'b0;
     end
     if (cycle - issue_cycle[BEATS32*index+beat] != CNU32_LAT) begin
-      report(index, $sformatf("beat %0d latency %0d, expected %0d", beat,
-                              cycle - issue_cycle[BEATS32*index+beat], CNU32_LAT));
+      report(index, $sformatf(
+             "beat %0d latency %0d, expected %0d",
+             beat,
+             cycle - issue_cycle[BEATS32*index+beat],
+             CNU32_LAT
+             ));
       ok = 1'b0;
     end
 
@@ -131,22 +135,21 @@ module tb_cnu32;
         continue;
       end
       if (app_out[k] !== app_all[SYM32_W*p+:SYM32_W]) begin
-        report(index, $sformatf("column %0d app %h, expected %h", p, app_out[k],
-                                app_all[SYM32_W*p+:SYM32_W]));
+        report(index, $sformatf(
+               "column %0d app %h, expected %h", p, app_out[k], app_all[SYM32_W*p+:SYM32_W]));
         ok = 1'b0;
       end
     end
 
     // Record, on every beat
     if (rec_out.beta !== rec_exp.beta) begin
-      report(index, $sformatf("beat %0d beta %0d, expected %0d", beat, rec_out.beta,
-                              rec_exp.beta));
+      report(index, $sformatf("beat %0d beta %0d, expected %0d", beat, rec_out.beta, rec_exp.beta));
       ok = 1'b0;
     end
     for (int p = 0; p < MAX_COLS; p++) begin
       if (col_en[p] && rec_out.zp[p] !== rec_exp.zp[p]) begin
-        report(index, $sformatf("beat %0d column %0d zp %0d, expected %0d", beat, p,
-                                rec_out.zp[p], rec_exp.zp[p]));
+        report(index, $sformatf(
+               "beat %0d column %0d zp %0d, expected %0d", beat, p, rec_out.zp[p], rec_exp.zp[p]));
         ok = 1'b0;
       end
     end
@@ -158,9 +161,25 @@ module tb_cnu32;
         want = rec_exp.row[e-1];
         report(index, $sformatf(
                "beat %0d row %0d w %0d m1 %0d m2 %0d idx1 %0d dev %b:%0d %b:%0d, expected w %0d m1 %0d m2 %0d idx1 %0d dev %b:%0d %b:%0d",
-               beat, e, got.w, got.m1, got.m2, got.idx1, got.dev0_valid, got.dev0_col,
-               got.dev1_valid, got.dev1_col, want.w, want.m1, want.m2, want.idx1,
-               want.dev0_valid, want.dev0_col, want.dev1_valid, want.dev1_col));
+               beat,
+               e,
+               got.w,
+               got.m1,
+               got.m2,
+               got.idx1,
+               got.dev0_valid,
+               got.dev0_col,
+               got.dev1_valid,
+               got.dev1_col,
+               want.w,
+               want.m1,
+               want.m2,
+               want.idx1,
+               want.dev0_valid,
+               want.dev0_col,
+               want.dev1_valid,
+               want.dev1_col
+               ));
         ok = 1'b0;
       end
     end
@@ -220,7 +239,7 @@ module tb_cnu32;
   // ===========================================================================
 
   task automatic drive_idle();
-    ctl = cnu32_ctl_t'($urandom);
+    ctl       = cnu32_ctl_t'($urandom);
     ctl.valid = 1'b0;
     for (int k = 0; k < COLS_PER_BEAT; k++) begin
       for (int i = 0; i < SYM32_W / 32; i++) app_in[k][32*i+:32] = $urandom;
@@ -255,7 +274,9 @@ module tb_cnu32;
     // Checks go back to back, or after a gap of one to nine idle cycles
     while (issued < count) begin
       if (issued != reset_at + 1 && $urandom_range(99) < gap_pct) begin
-        repeat ($urandom_range(9, 1)) begin
+        repeat ($urandom_range(
+          9, 1
+        )) begin
           drive_idle();
           @(negedge clk_i);
         end
@@ -263,7 +284,7 @@ module tb_cnu32;
         back_to_back++;
       end
       for (int b = 0; b < BEATS32; b++) begin
-        {ctl, app_in, c2v_in} = in_mem[BEATS32*issued+b];
+        {ctl, app_in, c2v_in}         = in_mem[BEATS32*issued+b];
         issue_cycle[BEATS32*issued+b] = cycle;
         @(negedge clk_i);
         if (issued == reset_at && b == 1) break;
@@ -289,11 +310,11 @@ module tb_cnu32;
       $display("%0d checks missing", count - out_check);
       failed += count - out_check;
     end
-    $display("%0d checks passed, %0d failed, %0d back to back, %0d dropped by a reset",
-             passed, failed, back_to_back, dropped);
+    $display("%0d checks passed, %0d failed, %0d back to back, %0d dropped by a reset", passed,
+             failed, back_to_back, dropped);
     if (back_to_back == 0) $fatal(1, "no back-to-back checks");
-    if (passed + dropped != count) $fatal(1, "%0d checks not accounted for",
-                                          count - passed - dropped);
+    if (passed + dropped != count)
+      $fatal(1, "%0d checks not accounted for", count - passed - dropped);
     if (failed != 0) $fatal(1, "GF(32) check-node unit mismatches");
     $finish;
   end

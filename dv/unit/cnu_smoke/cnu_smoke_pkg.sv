@@ -56,7 +56,7 @@ package cnu_smoke_pkg;
     int m1[Q4], m2[Q4], idx1[Q4], idx2[Q4];
     int win[Q4], ndev[Q4];
     int dev_col[Q4][2], dev_row[Q4][2];
-    int dv[MAX_COLS][Q4];
+    int dv    [MAX_COLS][Q4];
     int writes[MAX_COLS][Q4];
     int beta, synd, absent;
 
@@ -69,8 +69,8 @@ package cnu_smoke_pkg;
 
     // Per edge: V2C, hard decision, delta domain
     for (int p = 0; p < MAX_COLS; p++) begin
-      int u[Q4];
-      int v2c[Q4];
+      int u   [Q4];
+      int v2c [Q4];
       int low;
       zp[p] = 0;
       if (!c.col_en[p]) begin
@@ -214,10 +214,10 @@ package cnu_smoke_pkg;
 
     // Offset, normal domain, APP update
     for (int p = 0; p < MAX_COLS; p++) begin
-      int rn[Q4];
-      int un[Q4];
-      int low;
-      int znew;
+      int    rn   [Q4];
+      int    un   [Q4];
+      int    low;
+      int    znew;
       sym4_t sym;
       for (int x = 0; x < Q4; x++) begin
         dv_out[p][x]  = dv[p][x];
@@ -308,7 +308,7 @@ package cnu_smoke_pkg;
     c.valid  = 1'b1;
     c.nc2    = 1'($urandom_range(1));
     case ($urandom_range(
-        3
+      3
     ))
       0:       c.offset = '0;
       1:       c.offset = OFFSET_W'($urandom_range(63));
@@ -324,7 +324,7 @@ package cnu_smoke_pkg;
         endcase
       end
     end while ($countones(
-        c.col_en
+      c.col_en
     ) < 2);
     for (int p = 0; p < MAX_COLS; p++) begin
       sym4_t sym;

@@ -25,14 +25,14 @@ module tb_c2v_smoke;
   cnu_c2v4_t  [LANES-1:0] rd_c2v;
 
   erw_c2v u_dut (
-    .clk_i      (clk),
-    .rst_ni     (rst_n),
-    .iss_i      (iss),
-    .rd_c2v_o   (rd_c2v),
-    .rd_c2v32_o (),
-    .wb_i       (wb),
-    .wb_rec_i   (wb_rec),
-    .wb_rec32_i ('0)
+    .clk_i     (clk),
+    .rst_ni    (rst_n),
+    .iss_i     (iss),
+    .rd_c2v_o  (rd_c2v),
+    .rd_c2v32_o(),
+    .wb_i      (wb),
+    .wb_rec_i  (wb_rec),
+    .wb_rec32_i('0)
   );
 
   initial clk = 1'b0;

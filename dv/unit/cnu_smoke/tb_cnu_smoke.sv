@@ -112,10 +112,10 @@ module tb_cnu_smoke;
 
   task automatic idle();
     @(negedge clk);
-    ctl.valid = 1'b0;
+    ctl.valid  = 1'b0;
     ctl.col_en = 'x;
-    app = 'x;
-    c2v = 'x;
+    app        = 'x;
+    c2v        = 'x;
   endtask
 
   // ===========================================================================
@@ -207,17 +207,17 @@ module tb_cnu_smoke;
     begin
       rows_t rows;
       int    fills_before;
-      rows[0] = '{1, 1, 40};
-      rows[1] = '{30, 30, 30};
-      rows[2] = '{2, 2, 50};
+      rows[0]      = '{1, 1, 40};
+      rows[1]      = '{30, 30, 30};
+      rows[2]      = '{2, 2, 50};
       fills_before = cov[COV_DOUBLE_FILL];
       directed_check(3, rows, 1'b1, c, a_in, r_in);
       model(c, a_in, r_in, item.app, item.rec, item.sat, item.changed, dv, c2v_new);
       check(cov[COV_DOUBLE_FILL] > fills_before, "pair example: no state filled twice");
       check(
-          item.rec.row[2].dev1_valid && item.rec.row[2].dev0_col == 0
+        item.rec.row[2].dev1_valid && item.rec.row[2].dev0_col == 0
             && item.rec.row[2].dev1_col == 2 && item.rec.row[2].w == 3,
-          "pair example: configuration of row 3");
+        "pair example: configuration of row 3");
       check(dv[2][1] == 1, "pair example: column 2 entry 1");
       drive(c, a_in, r_in);
     end

@@ -22,100 +22,100 @@ module tb;
 
   always #1 clk = ~clk;
 
-  logic                          awvalid = 1'b0;
-  logic                          awready;
-  logic [AXIL_ADDR_W-1:0]        awaddr = '0;
-  logic                          wvalid = 1'b0;
-  logic                          wready;
-  logic [AXIL_DATA_W-1:0]        wdata = '0;
-  logic                          bvalid;
-  logic                          bready = 1'b0;
-  logic [1:0]                    bresp;
-  logic                          arvalid = 1'b0;
-  logic                          arready;
-  logic [AXIL_ADDR_W-1:0]        araddr = '0;
-  logic                          rvalid;
-  logic                          rready = 1'b0;
-  logic [AXIL_DATA_W-1:0]        rdata;
-  logic [1:0]                    rresp;
+  logic                         awvalid = 1'b0;
+  logic                         awready;
+  logic       [AXIL_ADDR_W-1:0] awaddr = '0;
+  logic                         wvalid = 1'b0;
+  logic                         wready;
+  logic       [AXIL_DATA_W-1:0] wdata = '0;
+  logic                         bvalid;
+  logic                         bready = 1'b0;
+  logic       [            1:0] bresp;
+  logic                         arvalid = 1'b0;
+  logic                         arready;
+  logic       [AXIL_ADDR_W-1:0] araddr = '0;
+  logic                         rvalid;
+  logic                         rready = 1'b0;
+  logic       [AXIL_DATA_W-1:0] rdata;
+  logic       [            1:0] rresp;
 
-  csr_cfg_t                      cfg;
-  jobq_stat_t                    stat;
-  jobq_evt_t                     evt;
-  logic                          irq;
+  csr_cfg_t                     cfg;
+  jobq_stat_t                   stat;
+  jobq_evt_t                    evt;
+  logic                         irq;
 
-  logic                          ct_req_valid;
-  logic                          ct_req_ready;
-  ct_req_t                       ct_req;
-  logic                          ct_rsp_valid;
-  ct_rsp_t                       ct_rsp;
-  logic                          ct_refused;
-  logic [NUM_CODES-1:0]          lock = '0;
-  logic [NUM_CODES-1:0]          code_valid;
-  code_hdr_t [NUM_CODES-1:0]     code_hdr;
+  logic                         ct_req_valid;
+  logic                         ct_req_ready;
+  ct_req_t                      ct_req;
+  logic                         ct_rsp_valid;
+  ct_rsp_t                      ct_rsp;
+  logic                         ct_refused;
+  logic       [  NUM_CODES-1:0] lock = '0;
+  logic       [  NUM_CODES-1:0] code_valid;
+  code_hdr_t  [  NUM_CODES-1:0] code_hdr;
 
-  logic                          row_valid = 1'b0;
-  logic                          row_ready;
-  logic [CODE_W-1:0]             row_code = '0;
-  logic [ROW_W-1:0]              row_row = '0;
-  code_row_t                     row_data;
+  logic                         row_valid = 1'b0;
+  logic                         row_ready;
+  logic       [     CODE_W-1:0] row_code = '0;
+  logic       [      ROW_W-1:0] row_row = '0;
+  code_row_t                    row_data;
 
   // ===========================================================================
   // Units under test
   // ===========================================================================
 
   erw_csr u_csr (
-    .clk_i            (clk),
-    .rst_ni           (rst_n),
-    .s_axil_awvalid_i (awvalid),
-    .s_axil_awready_o (awready),
-    .s_axil_awaddr_i  (awaddr),
-    .s_axil_awprot_i  (3'b000),
-    .s_axil_wvalid_i  (wvalid),
-    .s_axil_wready_o  (wready),
-    .s_axil_wdata_i   (wdata),
-    .s_axil_wstrb_i   (4'hF),
-    .s_axil_bvalid_o  (bvalid),
-    .s_axil_bready_i  (bready),
-    .s_axil_bresp_o   (bresp),
-    .s_axil_arvalid_i (arvalid),
-    .s_axil_arready_o (arready),
-    .s_axil_araddr_i  (araddr),
-    .s_axil_arprot_i  (3'b000),
-    .s_axil_rvalid_o  (rvalid),
-    .s_axil_rready_i  (rready),
-    .s_axil_rdata_o   (rdata),
-    .s_axil_rresp_o   (rresp),
-    .cfg_o            (cfg),
-    .stat_i           (stat),
-    .evt_i            (evt),
-    .ct_refused_i     (ct_refused),
-    .ct_req_valid_o   (ct_req_valid),
-    .ct_req_ready_i   (ct_req_ready),
-    .ct_req_o         (ct_req),
-    .ct_rsp_valid_i   (ct_rsp_valid),
-    .ct_rsp_i         (ct_rsp),
-    .irq_o            (irq)
+    .clk_i           (clk),
+    .rst_ni          (rst_n),
+    .s_axil_awvalid_i(awvalid),
+    .s_axil_awready_o(awready),
+    .s_axil_awaddr_i (awaddr),
+    .s_axil_awprot_i (3'b000),
+    .s_axil_wvalid_i (wvalid),
+    .s_axil_wready_o (wready),
+    .s_axil_wdata_i  (wdata),
+    .s_axil_wstrb_i  (4'hF),
+    .s_axil_bvalid_o (bvalid),
+    .s_axil_bready_i (bready),
+    .s_axil_bresp_o  (bresp),
+    .s_axil_arvalid_i(arvalid),
+    .s_axil_arready_o(arready),
+    .s_axil_araddr_i (araddr),
+    .s_axil_arprot_i (3'b000),
+    .s_axil_rvalid_o (rvalid),
+    .s_axil_rready_i (rready),
+    .s_axil_rdata_o  (rdata),
+    .s_axil_rresp_o  (rresp),
+    .cfg_o           (cfg),
+    .stat_i          (stat),
+    .evt_i           (evt),
+    .ct_refused_i    (ct_refused),
+    .ct_req_valid_o  (ct_req_valid),
+    .ct_req_ready_i  (ct_req_ready),
+    .ct_req_o        (ct_req),
+    .ct_rsp_valid_i  (ct_rsp_valid),
+    .ct_rsp_i        (ct_rsp),
+    .irq_o           (irq)
   );
 
   erw_codetab u_codetab (
-    .clk_i          (clk),
-    .rst_ni         (rst_n),
-    .ct_req_valid_i (ct_req_valid),
-    .ct_req_ready_o (ct_req_ready),
-    .ct_req_i       (ct_req),
-    .ct_rsp_valid_o (ct_rsp_valid),
-    .ct_rsp_o       (ct_rsp),
-    .refused_o      (ct_refused),
-    .lock_i         (lock),
-    .valid_o        (code_valid),
-    .hdr_o          (code_hdr),
-    .enc_ok_o       (),
-    .row_rd_valid_i (row_valid),
-    .row_rd_ready_o (row_ready),
-    .row_rd_code_i  (row_code),
-    .row_rd_row_i   (row_row),
-    .row_rd_data_o  (row_data)
+    .clk_i         (clk),
+    .rst_ni        (rst_n),
+    .ct_req_valid_i(ct_req_valid),
+    .ct_req_ready_o(ct_req_ready),
+    .ct_req_i      (ct_req),
+    .ct_rsp_valid_o(ct_rsp_valid),
+    .ct_rsp_o      (ct_rsp),
+    .refused_o     (ct_refused),
+    .lock_i        (lock),
+    .valid_o       (code_valid),
+    .hdr_o         (code_hdr),
+    .enc_ok_o      (),
+    .row_rd_valid_i(row_valid),
+    .row_rd_ready_o(row_ready),
+    .row_rd_code_i (row_code),
+    .row_rd_row_i  (row_row),
+    .row_rd_data_o (row_data)
   );
 
   // ===========================================================================
@@ -144,13 +144,13 @@ module tb;
   // Monitors
   // ===========================================================================
 
-  int ring_reset_seen[NUM_RINGS+1];
-  int fatal_clear_seen = 0;
+  int                  ring_reset_seen        [NUM_RINGS+1];
+  int                  fatal_clear_seen = 0;
   logic [NUM_PROC-1:0] harq_cleared = '0;
-  int harq_clear_pulses = 0;
-  int refused_seen = 0;
-  int irq_set_clear_hits = 0;
-  int cnt_clear_hits = 0;
+  int                  harq_clear_pulses = 0;
+  int                  refused_seen = 0;
+  int                  irq_set_clear_hits = 0;
+  int                  cnt_clear_hits = 0;
 
   // Sampled mid-cycle so that counts are current when a task resumes at an edge
   always @(negedge clk) begin
@@ -242,7 +242,7 @@ module tb;
   task automatic rd(input logic [15:0] addr, input logic [31:0] exp, input logic [1:0] exp_resp,
                     input string what);
     logic [31:0] data;
-    logic [1:0]  resp;
+    logic [ 1:0] resp;
     axil_read(addr, data, resp);
     check_eq(32'(resp), 32'(exp_resp), $sformatf("%s: read 0x%04h resp", what, addr));
     check_eq(data, exp, $sformatf("%s: read 0x%04h data", what, addr));
@@ -464,16 +464,16 @@ module tb;
   endtask
 
   task automatic test_status();
-    stat <= '0;
-    stat.halted <= 1'b1;
-    stat.idle <= 1'b0;
-    stat.ctx_busy <= 2'b10;
+    stat              <= '0;
+    stat.halted       <= 1'b1;
+    stat.idle         <= 1'b0;
+    stat.ctx_busy     <= 2'b10;
     stat.desc_head[0] <= 16'h1111;
     stat.desc_head[1] <= 16'h2222;
     stat.desc_head[2] <= 16'h3333;
-    stat.cpl_tail <= 16'h4444;
-    stat.err_info <= 16'hA5C3;
-    stat.fatal_info <= 8'hFF;
+    stat.cpl_tail     <= 16'h4444;
+    stat.err_info     <= 16'hA5C3;
+    stat.fatal_info   <= 8'hFF;
     @(posedge clk);
     rd(REG_STATUS, 32'h9, OKAY, "STATUS from job queue");
     rd(16'h0048, 32'h1111, OKAY, "RING_HEAD 0");
@@ -482,7 +482,7 @@ module tb;
     rd(16'h007C, 32'h4444, OKAY, "completion RING_TAIL");
     rd(REG_ERR_INFO, 32'hA5C3, OKAY, "ERR_INFO");
     rd(REG_FATAL_INFO, 32'h37, OKAY, "FATAL_INFO unused bits");
-    stat <= '0;
+    stat      <= '0;
     stat.idle <= 1'b1;
     @(posedge clk);
   endtask
@@ -491,17 +491,17 @@ module tb;
   task automatic test_harq();
     logic [31:0] status;
     status = HAS_HARQ ? 32'h0000_A53C : 32'h0;
-    stat <= '0;
-    stat.idle <= 1'b1;
+    stat            <= '0;
+    stat.idle       <= 1'b1;
     stat.harq_valid <= 8'h3C;
     stat.harq_ready <= 8'hA5;
-    stat.slot_live <= 8'h81;
+    stat.slot_live  <= 8'h81;
     @(posedge clk);
     rd(REG_HARQ_STATUS, status, OKAY, "HARQ_STATUS");
     rd(REG_HARQ_CLEAR, 32'h0, OKAY, "HARQ_CLEAR reads 0");
     wr(REG_HARQ_STATUS, 32'h0, SLVERR, "HARQ_STATUS read-only");
 
-    harq_cleared = '0;
+    harq_cleared      = '0;
     harq_clear_pulses = 0;
     wr(REG_HARQ_CLEAR, 32'h0000_0101, HAS_HARQ ? SLVERR : OKAY, "HARQ_CLEAR of a live slot");
     repeat (3) @(posedge clk);
@@ -510,14 +510,23 @@ module tb;
     repeat (3) @(posedge clk);
     check(harq_cleared == (HAS_HARQ ? 8'h7E : 8'h00), "clear pulse on the written processes");
     check(harq_clear_pulses == (HAS_HARQ ? 1 : 0), "one clear pulse");
-    stat <= '0;
+    stat      <= '0;
     stat.idle <= 1'b1;
     @(posedge clk);
   endtask
 
   task automatic test_slverr();
-    logic [15:0] unmapped[$] = '{16'h002C, 16'h003C, 16'h0080 + 16'h18, 16'h00FC, 16'h1000,
-                                 16'h3FFC, 16'h8000, 16'hC004, 16'hFFFC};
+    logic [15:0] unmapped[$] = '{
+      16'h002C,
+      16'h003C,
+      16'h0080 + 16'h18,
+      16'h00FC,
+      16'h1000,
+      16'h3FFC,
+      16'h8000,
+      16'hC004,
+      16'hFFFC
+    };
     logic [15:0] ro[$] = '{REG_ID, REG_STATUS, REG_ERR_INFO, REG_FATAL_INFO};
     foreach (unmapped[i]) begin
       rd(unmapped[i], 32'h0, SLVERR, "unmapped read");
@@ -544,7 +553,7 @@ module tb;
     pulse_evt(cpl_evt(1, 3, 900, 0, 0));
     begin
       jobq_evt_t e;
-      e = '0;
+      e      = '0;
       e.drop = 1'b1;
       pulse_evt(e);
       pulse_evt(e);
@@ -566,7 +575,7 @@ module tb;
     pulse_evt(cpl_evt(1, 4, 10, 0, 0));
     rd(REG_CNT_FRAMES, 32'd1, OKAY, "CNT_FRAMES before race");
     begin
-      int hits;
+      int         hits;
       logic [1:0] resp;
       hits = cnt_clear_hits;
       awvalid <= 1'b1;
@@ -605,19 +614,19 @@ module tb;
     rd(REG_IRQ_STATUS, 32'h0, OKAY, "IRQ_STATUS clear");
 
     // Each cause sets its bit, and irq follows the enable
-    e = '0;
+    e     = '0;
     e.cpl = 1'b1;
     pulse_evt(e);
-    e = '0;
+    e     = '0;
     e.err = 1'b1;
     pulse_evt(e);
-    e = '0;
+    e      = '0;
     e.fail = 1'b1;
     pulse_evt(e);
-    e = '0;
+    e      = '0;
     e.drop = 1'b1;
     pulse_evt(e);
-    e = '0;
+    e       = '0;
     e.fatal = 1'b1;
     pulse_evt(e);
     rd(REG_IRQ_STATUS, 32'h1F, OKAY, "IRQ_STATUS causes");
@@ -647,10 +656,10 @@ module tb;
 
     // An event in the cycle of its clear keeps the cause set
     begin
-      int hits;
+      int         hits;
       logic [1:0] resp;
-      hits = irq_set_clear_hits;
-      e = '0;
+      hits  = irq_set_clear_hits;
+      e     = '0;
       e.cpl = 1'b1;
       awvalid <= 1'b1;
       awaddr  <= REG_IRQ_STATUS;
@@ -940,7 +949,7 @@ module tb;
   endtask
 
   task automatic test_orders();
-    logic [1:0]  resp;
+    logic [ 1:0] resp;
     logic [31:0] data;
     axil_write_ord(REG_OFFSET, 32'h11, resp, 0, 3);
     check_eq(32'(resp), 32'(OKAY), "AW before W");
@@ -1014,16 +1023,16 @@ module tb;
   endtask
 
   task automatic test_random_traffic(input int count);
-    logic [1:0]  resp;
+    logic [ 1:0] resp;
     logic [31:0] data;
     b_stall_max = 4;
     r_stall_max = 4;
     for (int i = 0; i < count; i++) begin
-      int c;
-      int l;
-      int j;
-      int aw_delay;
-      int w_delay;
+      int          c;
+      int          l;
+      int          j;
+      int          aw_delay;
+      int          w_delay;
       logic [15:0] word;
       c    = $urandom_range(15, 11);
       l    = $urandom_range(5, 0);
@@ -1073,9 +1082,9 @@ module tb;
   // ===========================================================================
 
   initial begin
-    stat = '0;
+    stat      = '0;
     stat.idle = 1'b1;
-    evt = '0;
+    evt       = '0;
     for (int c = 0; c < NUM_CODES; c++) begin
       for (int l = 0; l < MAX_ROWS; l++) begin
         for (int j = 0; j < MAX_COLS; j++) blk_model[c][l][j] = '0;

@@ -6,14 +6,14 @@ module tb_enc;
   import erw_pkg::*;
 
   localparam int MaxBlocks = MAX_ROWS * MAX_COLS;
-  localparam int MaxIn     = 16;
-  localparam int MaxOut    = 64;
-  localparam int Watchdog  = 200000;
+  localparam int MaxIn = 16;
+  localparam int MaxOut = 64;
+  localparam int Watchdog = 200000;
 
   // Case kinds and output readiness, as written by gen_vectors.py
-  localparam int KindEncode  = 0;
-  localparam int KindEarly   = 1;
-  localparam int KindLate    = 2;
+  localparam int KindEncode = 0;
+  localparam int KindEarly = 1;
+  localparam int KindLate = 2;
   localparam int KindRefused = 3;
   localparam int ReadyAlways = 0;
   localparam int ReadyRandom = 1;
@@ -32,62 +32,62 @@ module tb_enc;
     forever #5 clk_i = ~clk_i;
   end
 
-  logic                  ct_req_valid;
-  logic                  ct_req_ready;
-  ct_req_t               ct_req;
-  logic                  ct_rsp_valid;
-  ct_rsp_t               ct_rsp;
-  logic                  ct_refused;
-  logic [NUM_CODES-1:0]  ct_valid;
-  code_hdr_t [NUM_CODES-1:0] ct_hdr;
-  logic [NUM_CODES-1:0]  ct_enc_ok;
+  logic                       ct_req_valid;
+  logic                       ct_req_ready;
+  ct_req_t                    ct_req;
+  logic                       ct_rsp_valid;
+  ct_rsp_t                    ct_rsp;
+  logic                       ct_refused;
+  logic      [ NUM_CODES-1:0] ct_valid;
+  code_hdr_t [ NUM_CODES-1:0] ct_hdr;
+  logic      [ NUM_CODES-1:0] ct_enc_ok;
 
-  logic                  row_valid;
-  logic                  row_ready;
-  logic [CODE_W-1:0]     row_code;
-  logic [ROW_W-1:0]      row_row;
-  logic                  steal;
-  logic                  port_valid;
-  logic [CODE_W-1:0]     port_code;
-  logic [ROW_W-1:0]      port_row;
-  code_row_t             row_data;
+  logic                       row_valid;
+  logic                       row_ready;
+  logic      [    CODE_W-1:0] row_code;
+  logic      [     ROW_W-1:0] row_row;
+  logic                       steal;
+  logic                       port_valid;
+  logic      [    CODE_W-1:0] port_code;
+  logic      [     ROW_W-1:0] port_row;
+  code_row_t                  row_data;
 
-  logic                  start_valid;
-  logic [CODE_W-1:0]     start_code;
-  code_hdr_t             start_hdr;
-  logic [POS_W:0]        start_s;
-  logic                  enc_idle;
-  logic                  in_valid;
-  logic                  in_ready;
-  logic [LLR_DATA_W-1:0] in_data;
-  logic                  in_last;
-  logic                  frame_done;
-  logic                  frame_len_err;
-  logic                  enc_ready;
-  logic                  out_valid;
-  logic                  out_ready;
-  logic [OUT_DATA_W-1:0] out_data;
-  logic                  out_last;
-  logic                  enc_done;
+  logic                       start_valid;
+  logic      [    CODE_W-1:0] start_code;
+  code_hdr_t                  start_hdr;
+  logic      [       POS_W:0] start_s;
+  logic                       enc_idle;
+  logic                       in_valid;
+  logic                       in_ready;
+  logic      [LLR_DATA_W-1:0] in_data;
+  logic                       in_last;
+  logic                       frame_done;
+  logic                       frame_len_err;
+  logic                       enc_ready;
+  logic                       out_valid;
+  logic                       out_ready;
+  logic      [OUT_DATA_W-1:0] out_data;
+  logic                       out_last;
+  logic                       enc_done;
 
   erw_codetab u_codetab (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .ct_req_valid_i (ct_req_valid),
-    .ct_req_ready_o (ct_req_ready),
-    .ct_req_i       (ct_req),
-    .ct_rsp_valid_o (ct_rsp_valid),
-    .ct_rsp_o       (ct_rsp),
-    .refused_o      (ct_refused),
-    .lock_i         ('0),
-    .valid_o        (ct_valid),
-    .hdr_o          (ct_hdr),
-    .enc_ok_o       (ct_enc_ok),
-    .row_rd_valid_i (port_valid),
-    .row_rd_ready_o (),
-    .row_rd_code_i  (port_code),
-    .row_rd_row_i   (port_row),
-    .row_rd_data_o  (row_data)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .ct_req_valid_i(ct_req_valid),
+    .ct_req_ready_o(ct_req_ready),
+    .ct_req_i      (ct_req),
+    .ct_rsp_valid_o(ct_rsp_valid),
+    .ct_rsp_o      (ct_rsp),
+    .refused_o     (ct_refused),
+    .lock_i        ('0),
+    .valid_o       (ct_valid),
+    .hdr_o         (ct_hdr),
+    .enc_ok_o      (ct_enc_ok),
+    .row_rd_valid_i(port_valid),
+    .row_rd_ready_o(),
+    .row_rd_code_i (port_code),
+    .row_rd_row_i  (port_row),
+    .row_rd_data_o (row_data)
   );
 
   // Another reader takes the row port first in random cycles, as the scheduler does
@@ -97,67 +97,67 @@ module tb_enc;
   assign port_row   = steal ? ROW_W'(0) : row_row;
 
   erw_enc dut (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .start_valid_i   (start_valid),
-    .start_code_i    (start_code),
-    .start_hdr_i     (start_hdr),
-    .start_s_i       (start_s),
-    .idle_o          (enc_idle),
-    .in_valid_i      (in_valid),
-    .in_ready_o      (in_ready),
-    .in_data_i       (in_data),
-    .in_last_i       (in_last),
-    .frame_done_o    (frame_done),
-    .frame_len_err_o (frame_len_err),
-    .row_rd_valid_o  (row_valid),
-    .row_rd_ready_i  (row_ready),
-    .row_rd_code_o   (row_code),
-    .row_rd_row_o    (row_row),
-    .row_rd_data_i   (row_data),
-    .ready_o         (enc_ready),
-    .out_valid_o     (out_valid),
-    .out_ready_i     (out_ready),
-    .out_data_o      (out_data),
-    .out_last_o      (out_last),
-    .done_o          (enc_done)
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .start_valid_i  (start_valid),
+    .start_code_i   (start_code),
+    .start_hdr_i    (start_hdr),
+    .start_s_i      (start_s),
+    .idle_o         (enc_idle),
+    .in_valid_i     (in_valid),
+    .in_ready_o     (in_ready),
+    .in_data_i      (in_data),
+    .in_last_i      (in_last),
+    .frame_done_o   (frame_done),
+    .frame_len_err_o(frame_len_err),
+    .row_rd_valid_o (row_valid),
+    .row_rd_ready_i (row_ready),
+    .row_rd_code_o  (row_code),
+    .row_rd_row_o   (row_row),
+    .row_rd_data_i  (row_data),
+    .ready_o        (enc_ready),
+    .out_valid_o    (out_valid),
+    .out_ready_i    (out_ready),
+    .out_data_o     (out_data),
+    .out_last_o     (out_last),
+    .done_o         (enc_done)
   );
 
   // ===========================================================================
   // Case storage
   // ===========================================================================
 
-  int q;
-  int z;
-  int nb;
-  int mb;
-  int s;
-  int encodable;
-  int kind;
-  int ready_mode;
-  int num_blocks;
-  int num_in;
-  int num_out;
-  int blk_row [MaxBlocks];
-  int blk_col [MaxBlocks];
-  int blk_shift [MaxBlocks];
-  int blk_coef [MaxBlocks];
-  logic [LLR_DATA_W-1:0] in_beats [MaxIn];
-  logic [OUT_DATA_W-1:0] out_beats [MaxOut];
+  int                    q;
+  int                    z;
+  int                    nb;
+  int                    mb;
+  int                    s;
+  int                    encodable;
+  int                    kind;
+  int                    ready_mode;
+  int                    num_blocks;
+  int                    num_in;
+  int                    num_out;
+  int                    blk_row          [MaxBlocks];
+  int                    blk_col          [MaxBlocks];
+  int                    blk_shift        [MaxBlocks];
+  int                    blk_coef         [MaxBlocks];
+  logic [LLR_DATA_W-1:0] in_beats         [    MaxIn];
+  logic [OUT_DATA_W-1:0] out_beats        [   MaxOut];
 
-  int  cycle;
-  int  errors;
-  int  passed;
-  int  steal_pct;
-  int  gap_pct;
-  int  first_beat_cycle;
-  int  last_beat_cycle;
-  int  got_out;
-  int  got_done;
-  int  got_frame;
-  int  got_len_err;
-  bit  collecting;
-  bit  abort_frame;
+  int                    cycle;
+  int                    errors;
+  int                    passed;
+  int                    steal_pct;
+  int                    gap_pct;
+  int                    first_beat_cycle;
+  int                    last_beat_cycle;
+  int                    got_out;
+  int                    got_done;
+  int                    got_frame;
+  int                    got_len_err;
+  bit                    collecting;
+  bit                    abort_frame;
 
   initial begin
     cycle = 0;
@@ -194,7 +194,7 @@ module tb_enc;
   task automatic load_code(input int entry);
     logic [31:0] rdata;
     logic [31:0] word;
-    int base;
+    int          base;
     base = entry * 256;
     ct_access(1'b1, base, 32'((q == 32 ? 1 : 0) | (z << 8) | (nb << 16) | (mb << 24)), rdata);
     for (int l = 0; l < mb; l++) begin
@@ -212,8 +212,8 @@ module tb_enc;
     ct_access(1'b0, base + CT_WORD_CMD, 32'd0, rdata);
     if (rdata[2:0] != 3'b001) fail($sformatf("entry %0d commit status %b", entry, rdata[2:0]));
     if (ct_enc_ok[entry] != 1'(encodable)) begin
-      fail($sformatf("entry %0d encodable %0d, model says %0d", entry, ct_enc_ok[entry],
-                     encodable));
+      fail($sformatf("entry %0d encodable %0d, model says %0d", entry, ct_enc_ok[entry], encodable
+           ));
     end
   endtask
 
@@ -222,10 +222,12 @@ module tb_enc;
   // ===========================================================================
 
   always_ff @(posedge clk_i) begin
-    steal     <= $urandom_range(99) < steal_pct;
-    out_ready <= ready_mode == ReadyAlways ? 1'b1 :
-                 ready_mode == ReadyRandom ? $urandom_range(99) < 60 :
-                 $urandom_range(99) < 10;
+    steal <= $urandom_range(99) < steal_pct;
+    out_ready <= ready_mode == ReadyAlways ? 1'b1 : ready_mode == ReadyRandom ? $urandom_range(
+      99
+    ) < 60 : $urandom_range(
+      99
+    ) < 10;
   end
 
   always @(posedge clk_i) begin
@@ -240,8 +242,8 @@ module tb_enc;
           fail($sformatf("output beat %0d beyond the %0d expected", got_out, num_out));
         end else begin
           if (out_data !== out_beats[got_out]) begin
-            fail($sformatf("output beat %0d\n  got  %h\n  want %h", got_out, out_data,
-                           out_beats[got_out]));
+            fail($sformatf(
+                 "output beat %0d\n  got  %h\n  want %h", got_out, out_data, out_beats[got_out]));
           end
           if (out_last !== (got_out == num_out - 1)) begin
             fail($sformatf("TLAST %b on beat %0d of %0d", out_last, got_out, num_out));
@@ -256,7 +258,9 @@ module tb_enc;
 
   task automatic send_frame(input int beats, input int last_at);
     for (int b = 0; b < beats && !abort_frame; b++) begin
-      while ($urandom_range(99) < gap_pct) begin
+      while ($urandom_range(
+        99
+      ) < gap_pct) begin
         in_valid <= 1'b0;
         @(posedge clk_i);
       end
@@ -287,10 +291,10 @@ module tb_enc;
     collecting       = 1'b1;
 
     while (!enc_idle) @(posedge clk_i);
-    start_valid     <= 1'b1;
-    start_code      <= CODE_W'(entry);
-    start_hdr       <= ct_hdr[entry];
-    start_s         <= (POS_W + 1)'(s);
+    start_valid <= 1'b1;
+    start_code  <= CODE_W'(entry);
+    start_hdr   <= ct_hdr[entry];
+    start_s     <= (POS_W + 1)'(s);
     @(posedge clk_i);
     start_valid <= 1'b0;
 
@@ -314,8 +318,8 @@ module tb_enc;
     if (got_frame != 1) fail($sformatf("case %0d: %0d frame reports", index, got_frame));
     if (kind == KindEncode) begin
       if (got_len_err != 0) fail($sformatf("case %0d: length error reported", index));
-      if (got_out != num_out) fail($sformatf("case %0d: %0d beats, want %0d", index, got_out,
-                                              num_out));
+      if (got_out != num_out)
+        fail($sformatf("case %0d: %0d beats, want %0d", index, got_out, num_out));
       if (got_done != 1) fail($sformatf("case %0d: %0d done pulses", index, got_done));
     end else begin
       if (got_len_err != 1) fail($sformatf("case %0d: no length error", index));
@@ -384,7 +388,7 @@ module tb_enc;
     if (!$value$plusargs("vectors=%s", vec_dir)) vec_dir = "build/unit/enc/vectors";
     fd = $fopen({vec_dir, "/cases.txt"}, "r");
     if (fd == 0) $fatal(1, "FAIL tb_enc: no cases in %s", vec_dir);
-    code = $fscanf(fd, "%d", count);
+    code   = $fscanf(fd, "%d", count);
 
     rst_ni = 1'b0;
     repeat (5) @(posedge clk_i);
@@ -392,11 +396,25 @@ module tb_enc;
     repeat (3) @(posedge clk_i);
 
     for (int c = 0; c < count; c++) begin
-      code = $fscanf(fd, " %s %d %d %d %d %d %d %d %d %d %d %d", tag, q, z, nb, mb, s, encodable,
-                     kind, ready_mode, num_blocks, num_in, num_out);
+      code = $fscanf(
+        fd,
+        " %s %d %d %d %d %d %d %d %d %d %d %d",
+        tag,
+        q,
+        z,
+        nb,
+        mb,
+        s,
+        encodable,
+        kind,
+        ready_mode,
+        num_blocks,
+        num_in,
+        num_out
+      );
       for (int b = 0; b < num_blocks; b++) begin
-        code = $fscanf(fd, " %s %d %d %d %d", tag, blk_row[b], blk_col[b], blk_shift[b],
-                       blk_coef[b]);
+        code =
+          $fscanf(fd, " %s %d %d %d %d", tag, blk_row[b], blk_col[b], blk_shift[b], blk_coef[b]);
       end
       for (int b = 0; b < num_in; b++) code = $fscanf(fd, " %s %h", tag, in_beats[b]);
       for (int b = 0; b < num_out; b++) code = $fscanf(fd, " %s %h", tag, out_beats[b]);

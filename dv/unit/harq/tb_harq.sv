@@ -16,70 +16,70 @@ module tb;
   // Design under test
   // ===========================================================================
 
-  logic [1:0]                             w_valid;
-  logic [1:0]                             w_ready;
-  logic [PROC_W-1:0]                      w_proc;
-  logic                                   w_q32;
-  logic [1:0][HARQ_ROW_AW-1:0]            w_row;
-  logic [1:0][LANES-1:0]                  w_lane_en;
-  logic [1:0][LANES-1:0]                  w_add;
-  logic [1:0][HARQ_ROW_W-1:0]             w_data;
-  logic [1:0]                             c_valid;
-  logic [1:0][HARQ_ROW_AW-1:0]            c_row;
-  logic [1:0][LANES-1:0]                  c_lane_en;
-  logic [1:0][HARQ_ROW_W-1:0]             c_data;
-  logic                                   ld_start;
-  logic [PROC_W-1:0]                      ld_proc;
-  logic [HARQ_ROW_AW:0]                   ld_rows;
-  logic                                   ld_busy;
-  logic                                   ld_done;
-  logic                                   hl_valid;
-  logic [HARQ_ROW_AW-1:0]                 hl_row;
-  logic [HARQ_MACROS-1:0]                 hl_row_en;
-  logic [HARQ_MACROS-1:0][HARQ_ROW_W-1:0] hl_data;
-  logic                                   frm_end;
-  logic [PROC_W-1:0]                      frm_proc;
-  logic                                   frm_ok;
-  logic                                   frm_q32;
-  logic [POS_W-1:0]                       frm_n;
-  logic [NUM_PROC-1:0]                    clear;
-  logic [NUM_PROC-1:0]                    proc_valid;
-  logic [NUM_PROC-1:0]                    proc_q32;
-  logic [NUM_PROC-1:0][POS_W-1:0]         proc_n;
+  logic [            1:0]                  w_valid;
+  logic [            1:0]                  w_ready;
+  logic [     PROC_W-1:0]                  w_proc;
+  logic                                    w_q32;
+  logic [            1:0][HARQ_ROW_AW-1:0] w_row;
+  logic [            1:0][      LANES-1:0] w_lane_en;
+  logic [            1:0][      LANES-1:0] w_add;
+  logic [            1:0][ HARQ_ROW_W-1:0] w_data;
+  logic [            1:0]                  c_valid;
+  logic [            1:0][HARQ_ROW_AW-1:0] c_row;
+  logic [            1:0][      LANES-1:0] c_lane_en;
+  logic [            1:0][ HARQ_ROW_W-1:0] c_data;
+  logic                                    ld_start;
+  logic [     PROC_W-1:0]                  ld_proc;
+  logic [  HARQ_ROW_AW:0]                  ld_rows;
+  logic                                    ld_busy;
+  logic                                    ld_done;
+  logic                                    hl_valid;
+  logic [HARQ_ROW_AW-1:0]                  hl_row;
+  logic [HARQ_MACROS-1:0]                  hl_row_en;
+  logic [HARQ_MACROS-1:0][ HARQ_ROW_W-1:0] hl_data;
+  logic                                    frm_end;
+  logic [     PROC_W-1:0]                  frm_proc;
+  logic                                    frm_ok;
+  logic                                    frm_q32;
+  logic [      POS_W-1:0]                  frm_n;
+  logic [   NUM_PROC-1:0]                  clear;
+  logic [   NUM_PROC-1:0]                  proc_valid;
+  logic [   NUM_PROC-1:0]                  proc_q32;
+  logic [   NUM_PROC-1:0][      POS_W-1:0] proc_n;
 
   erw_harq u_dut (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .w_valid_i   (w_valid),
-    .w_ready_o   (w_ready),
-    .w_proc_i    (w_proc),
-    .w_q32_i     (w_q32),
-    .w_row_i     (w_row),
-    .w_lane_en_i (w_lane_en),
-    .w_add_i     (w_add),
-    .w_data_i    (w_data),
-    .c_valid_o   (c_valid),
-    .c_row_o     (c_row),
-    .c_lane_en_o (c_lane_en),
-    .c_data_o    (c_data),
-    .ld_start_i  (ld_start),
-    .ld_proc_i   (ld_proc),
-    .ld_rows_i   (ld_rows),
-    .ld_busy_o   (ld_busy),
-    .ld_done_o   (ld_done),
-    .hl_valid_o  (hl_valid),
-    .hl_row_o    (hl_row),
-    .hl_row_en_o (hl_row_en),
-    .hl_data_o   (hl_data),
-    .frm_end_i   (frm_end),
-    .frm_proc_i  (frm_proc),
-    .frm_ok_i    (frm_ok),
-    .frm_q32_i   (frm_q32),
-    .frm_n_i     (frm_n),
-    .clear_i     (clear),
-    .valid_o     (proc_valid),
-    .q32_o       (proc_q32),
-    .n_o         (proc_n)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .w_valid_i  (w_valid),
+    .w_ready_o  (w_ready),
+    .w_proc_i   (w_proc),
+    .w_q32_i    (w_q32),
+    .w_row_i    (w_row),
+    .w_lane_en_i(w_lane_en),
+    .w_add_i    (w_add),
+    .w_data_i   (w_data),
+    .c_valid_o  (c_valid),
+    .c_row_o    (c_row),
+    .c_lane_en_o(c_lane_en),
+    .c_data_o   (c_data),
+    .ld_start_i (ld_start),
+    .ld_proc_i  (ld_proc),
+    .ld_rows_i  (ld_rows),
+    .ld_busy_o  (ld_busy),
+    .ld_done_o  (ld_done),
+    .hl_valid_o (hl_valid),
+    .hl_row_o   (hl_row),
+    .hl_row_en_o(hl_row_en),
+    .hl_data_o  (hl_data),
+    .frm_end_i  (frm_end),
+    .frm_proc_i (frm_proc),
+    .frm_ok_i   (frm_ok),
+    .frm_q32_i  (frm_q32),
+    .frm_n_i    (frm_n),
+    .clear_i    (clear),
+    .valid_o    (proc_valid),
+    .q32_o      (proc_q32),
+    .n_o        (proc_n)
   );
 
   // ===========================================================================
@@ -88,20 +88,20 @@ module tb;
 
   typedef int unsigned cost_vec_t[];
 
-  logic [HARQ_ROW_W-1:0] model_mem[NUM_PROC][HARQ_ROWS];
-  logic [HARQ_ROW_W-1:0] expect_q[2][$];
-  logic [HARQ_ROW_AW-1:0] expect_row_q[2][$];
+  logic [ HARQ_ROW_W-1:0] model_mem   [NUM_PROC][HARQ_ROWS];
+  logic [ HARQ_ROW_W-1:0] expect_q    [       2][        $];
+  logic [HARQ_ROW_AW-1:0] expect_row_q[       2][        $];
 
-  int errors = 0;
-  int checks = 0;
+  int                     errors = 0;
+  int                     checks = 0;
 
   // Symbol of q entries at bit offset base: byte 0 is z, byte e the cost of z xor e
   function automatic cost_vec_t sym_costs(input logic [HARQ_ROW_W-1:0] row, input int base,
                                           input int q);
     cost_vec_t cost;
-    int z;
-    cost = new[q];
-    z = int'(row[base+:8]) & (q - 1);
+    int        z;
+    cost    = new[q];
+    z       = int'(row[base+:8]) & (q - 1);
     cost[z] = 0;
     for (int e = 1; e < q; e++) cost[z^e] = row[base+8*e+:8];
     return cost;
@@ -122,9 +122,9 @@ module tb;
 
   // Both vectors normalized, summed, normalized again and saturated at 255
   function automatic cost_vec_t combine(input cost_vec_t a, input cost_vec_t b);
-    cost_vec_t sum;
+    cost_vec_t   sum;
     int unsigned lowest;
-    sum = new[a.size()];
+    sum    = new[a.size()];
     lowest = 'hFFFF;
     for (int i = 0; i < a.size(); i++) begin
       sum[i] = a[i] + b[i];
@@ -137,10 +137,9 @@ module tb;
     return sum;
   endfunction
 
-  function automatic logic [HARQ_ROW_W-1:0] model_write(input int proc, input bit q32,
-                                                       input int row, input logic [7:0] lane_en,
-                                                       input logic [7:0] add,
-                                                       input logic [HARQ_ROW_W-1:0] data);
+  function automatic logic [HARQ_ROW_W-1:0] model_write(
+    input int proc, input bit q32, input int row, input logic [7:0] lane_en, input logic [7:0] add,
+    input logic [HARQ_ROW_W-1:0] data);
     logic [HARQ_ROW_W-1:0] result;
     result = model_mem[proc][row];
     if (q32) begin
@@ -152,8 +151,8 @@ module tb;
       for (int l = 0; l < LANES; l++) begin
         if (lane_en[l]) begin
           if (add[l]) begin
-            put_sym(result, 32 * l,
-                    combine(sym_costs(result, 32 * l, 4), sym_costs(data, 32 * l, 4)));
+            put_sym(result, 32 * l, combine(sym_costs(result, 32 * l, 4), sym_costs(data, 32 * l, 4)
+                    ));
           end else begin
             result[32*l+:32] = data[32*l+:32];
           end
@@ -170,17 +169,17 @@ module tb;
 
   // A normalized symbol; big selects costs near the top of the range
   function automatic logic [HARQ_ROW_W-1:0] rand_row(input bit q32, input bit big);
-    logic [HARQ_ROW_W-1:0] row;
-    cost_vec_t cost;
-    int q;
+    logic      [HARQ_ROW_W-1:0] row;
+    cost_vec_t                  cost;
+    int                         q;
     row = '0;
-    q = q32 ? 32 : 4;
+    q   = q32 ? 32 : 4;
     for (int l = 0; l < (q32 ? 1 : LANES); l++) begin
       cost = new[q];
       for (int a = 0; a < q; a++) begin
         cost[a] = big ? 150 + $urandom_range(105) : $urandom_range(255);
       end
-      cost[$urandom_range(q - 1)] = 0;
+      cost[$urandom_range(q-1)] = 0;
       put_sym(row, 32 * l, combine(cost, zero_vec(q)));
     end
     return row;
@@ -193,9 +192,8 @@ module tb;
     return v;
   endfunction
 
-  task automatic write_row(input int proc, input bit q32, input int row,
-                           input logic [7:0] lane_en, input logic [7:0] add,
-                           input logic [HARQ_ROW_W-1:0] data);
+  task automatic write_row(input int proc, input bit q32, input int row, input logic [7:0] lane_en,
+                           input logic [7:0] add, input logic [HARQ_ROW_W-1:0] data);
     @(negedge clk_i);
     w_valid[0]   = 1'b1;
     w_proc       = PROC_W'(proc);
@@ -217,14 +215,14 @@ module tb;
   task automatic write_pair(input int proc, input int row0, input int row1, input bit q32,
                             input int lanes0 = -1, input int lanes1 = -1);
     logic [1:0] pending;
-    int rows[2];
-    logic [7:0] lane_en[2];
-    logic [7:0] add[2];
-    rows = '{row0, row1};
+    int         rows    [2];
+    logic [7:0] lane_en [2];
+    logic [7:0] add     [2];
+    rows   = '{row0, row1};
     w_proc = PROC_W'(proc);
     w_q32  = q32;
     for (int k = 0; k < 2; k++) begin
-      lane_en[k]   = q32 ? 8'h01 : 8'($urandom_range(1, 255));
+      lane_en[k] = q32 ? 8'h01 : 8'($urandom_range(1, 255));
       if (!q32 && k == 0 && lanes0 >= 0) lane_en[k] = 8'(lanes0);
       if (!q32 && k == 1 && lanes1 >= 0) lane_en[k] = 8'(lanes1);
       add[k]       = q32 ? 8'($urandom_range(1)) : 8'($urandom_range(255));
@@ -258,14 +256,14 @@ module tb;
           errors++;
           $display("[%0t] context row without a write on port %0d", $time, k);
         end else begin
-          logic [HARQ_ROW_W-1:0] exp_data;
+          logic [ HARQ_ROW_W-1:0] exp_data;
           logic [HARQ_ROW_AW-1:0] exp_row;
           exp_data = expect_q[k].pop_front();
           exp_row  = expect_row_q[k].pop_front();
           if (c_data[k] !== exp_data || c_row[k] !== exp_row) begin
             errors++;
-            $display("[%0t] port %0d row %0d: got %h, expected %h", $time, k, c_row[k],
-                     c_data[k], exp_data);
+            $display("[%0t] port %0d row %0d: got %h, expected %h", $time, k, c_row[k], c_data[k],
+                     exp_data);
           end
         end
       end
@@ -288,7 +286,7 @@ module tb;
     start    = 0;
     seen     = 0;
     @(negedge clk_i);
-    ld_start = 1'b0;
+    ld_start    = 1'b0;
     load_cycles = 1;
     while (1) begin
       if (hl_valid) begin
@@ -296,10 +294,10 @@ module tb;
           if (hl_row_en[m]) begin
             checks++;
             seen++;
-            if (hl_data[m] !== model_mem[proc][int'(hl_row) + m]) begin
+            if (hl_data[m] !== model_mem[proc][int'(hl_row)+m]) begin
               errors++;
               $display("[%0t] load process %0d row %0d: got %h, expected %h", $time, proc,
-                       int'(hl_row) + m, hl_data[m], model_mem[proc][int'(hl_row) + m]);
+                       int'(hl_row) + m, hl_data[m], model_mem[proc][int'(hl_row)+m]);
             end
           end
         end
@@ -398,8 +396,8 @@ module tb;
 
   // Repeated large costs never wrap
   task automatic test_saturation(input int proc);
-    logic [HARQ_ROW_W-1:0] row;
-    cost_vec_t cost;
+    logic      [HARQ_ROW_W-1:0] row;
+    cost_vec_t                  cost;
     row = '0;
     for (int l = 0; l < LANES; l++) begin
       cost = new[4];

@@ -9,8 +9,8 @@ module tb;
   // Clock, reset and cycle count
   // ===========================================================================
 
-  logic clk_i = 1'b0;
-  logic rst_ni;
+  logic        clk_i = 1'b0;
+  logic        rst_ni;
   int unsigned cycle = 0;
 
   always #1 clk_i = ~clk_i;
@@ -21,149 +21,149 @@ module tb;
   // Design under test
   // ===========================================================================
 
-  logic                  m_axi_awvalid;
-  logic                  m_axi_awready;
-  logic [AXI_ID_W-1:0]   m_axi_awid;
-  logic [AXI_ADDR_W-1:0] m_axi_awaddr;
-  logic [7:0]            m_axi_awlen;
-  logic [2:0]            m_axi_awsize;
-  logic [1:0]            m_axi_awburst;
-  logic [3:0]            m_axi_awcache;
-  logic [2:0]            m_axi_awprot;
-  logic                  m_axi_wvalid;
-  logic                  m_axi_wready;
-  logic [AXI_DATA_W-1:0] m_axi_wdata;
-  logic [AXI_STRB_W-1:0] m_axi_wstrb;
-  logic                  m_axi_wlast;
-  logic                  m_axi_bvalid;
-  logic                  m_axi_bready;
-  logic [1:0]            m_axi_bresp;
-  logic                  m_axi_arvalid;
-  logic                  m_axi_arready;
-  logic [AXI_ID_W-1:0]   m_axi_arid;
-  logic [AXI_ADDR_W-1:0] m_axi_araddr;
-  logic [7:0]            m_axi_arlen;
-  logic [2:0]            m_axi_arsize;
-  logic [1:0]            m_axi_arburst;
-  logic [3:0]            m_axi_arcache;
-  logic [2:0]            m_axi_arprot;
-  logic                  m_axi_rvalid;
-  logic                  m_axi_rready;
-  logic [AXI_DATA_W-1:0] m_axi_rdata;
-  logic [1:0]            m_axi_rresp;
+  logic                        m_axi_awvalid;
+  logic                        m_axi_awready;
+  logic       [  AXI_ID_W-1:0] m_axi_awid;
+  logic       [AXI_ADDR_W-1:0] m_axi_awaddr;
+  logic       [           7:0] m_axi_awlen;
+  logic       [           2:0] m_axi_awsize;
+  logic       [           1:0] m_axi_awburst;
+  logic       [           3:0] m_axi_awcache;
+  logic       [           2:0] m_axi_awprot;
+  logic                        m_axi_wvalid;
+  logic                        m_axi_wready;
+  logic       [AXI_DATA_W-1:0] m_axi_wdata;
+  logic       [AXI_STRB_W-1:0] m_axi_wstrb;
+  logic                        m_axi_wlast;
+  logic                        m_axi_bvalid;
+  logic                        m_axi_bready;
+  logic       [           1:0] m_axi_bresp;
+  logic                        m_axi_arvalid;
+  logic                        m_axi_arready;
+  logic       [  AXI_ID_W-1:0] m_axi_arid;
+  logic       [AXI_ADDR_W-1:0] m_axi_araddr;
+  logic       [           7:0] m_axi_arlen;
+  logic       [           2:0] m_axi_arsize;
+  logic       [           1:0] m_axi_arburst;
+  logic       [           3:0] m_axi_arcache;
+  logic       [           2:0] m_axi_arprot;
+  logic                        m_axi_rvalid;
+  logic                        m_axi_rready;
+  logic       [AXI_DATA_W-1:0] m_axi_rdata;
+  logic       [           1:0] m_axi_rresp;
 
-  csr_cfg_t              cfg;
-  csr_cfg_t              cfg_dut;
-  jobq_stat_t            stat;
-  jobq_evt_t             evt;
-  logic [NUM_CODES-1:0]  code_valid;
-  code_hdr_t [NUM_CODES-1:0] code_hdr;
-  logic [NUM_CODES-1:0]  code_lock;
+  csr_cfg_t                    cfg;
+  csr_cfg_t                    cfg_dut;
+  jobq_stat_t                  stat;
+  jobq_evt_t                   evt;
+  logic       [ NUM_CODES-1:0] code_valid;
+  code_hdr_t  [ NUM_CODES-1:0] code_hdr;
+  logic       [ NUM_CODES-1:0] code_lock;
 
-  logic                  frm_head_valid;
-  logic [SLOT_W-1:0]     frm_slot;
-  logic [SEQ_W-1:0]      frm_seq;
-  logic                  frm_act_valid;
-  frm_act_t              frm_act;
-  logic                  frm_last;
-  logic                  frm_done_valid;
-  frm_done_t             frm_done;
-  logic                  dec_cmd_valid;
-  logic                  dec_cmd_ready;
-  dec_cmd_t              dec_cmd;
-  logic                  dec_done_valid;
-  dec_done_t             dec_done;
-  logic                  out_cmd_valid;
-  logic                  out_cmd_ready;
-  out_cmd_t              out_cmd;
-  logic                  out_done_valid;
-  out_done_t             out_done;
+  logic                        frm_head_valid;
+  logic       [    SLOT_W-1:0] frm_slot;
+  logic       [     SEQ_W-1:0] frm_seq;
+  logic                        frm_act_valid;
+  frm_act_t                    frm_act;
+  logic                        frm_last;
+  logic                        frm_done_valid;
+  frm_done_t                   frm_done;
+  logic                        dec_cmd_valid;
+  logic                        dec_cmd_ready;
+  dec_cmd_t                    dec_cmd;
+  logic                        dec_done_valid;
+  dec_done_t                   dec_done;
+  logic                        out_cmd_valid;
+  logic                        out_cmd_ready;
+  out_cmd_t                    out_cmd;
+  logic                        out_done_valid;
+  out_done_t                   out_done;
 
   erw_jobq u_dut (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .m_axi_awvalid_o  (m_axi_awvalid),
-    .m_axi_awready_i  (m_axi_awready),
-    .m_axi_awid_o     (m_axi_awid),
-    .m_axi_awaddr_o   (m_axi_awaddr),
-    .m_axi_awlen_o    (m_axi_awlen),
-    .m_axi_awsize_o   (m_axi_awsize),
-    .m_axi_awburst_o  (m_axi_awburst),
-    .m_axi_awcache_o  (m_axi_awcache),
-    .m_axi_awprot_o   (m_axi_awprot),
-    .m_axi_wvalid_o   (m_axi_wvalid),
-    .m_axi_wready_i   (m_axi_wready),
-    .m_axi_wdata_o    (m_axi_wdata),
-    .m_axi_wstrb_o    (m_axi_wstrb),
-    .m_axi_wlast_o    (m_axi_wlast),
-    .m_axi_bvalid_i   (m_axi_bvalid),
-    .m_axi_bready_o   (m_axi_bready),
-    .m_axi_bid_i      ('0),
-    .m_axi_bresp_i    (m_axi_bresp),
-    .m_axi_arvalid_o  (m_axi_arvalid),
-    .m_axi_arready_i  (m_axi_arready),
-    .m_axi_arid_o     (m_axi_arid),
-    .m_axi_araddr_o   (m_axi_araddr),
-    .m_axi_arlen_o    (m_axi_arlen),
-    .m_axi_arsize_o   (m_axi_arsize),
-    .m_axi_arburst_o  (m_axi_arburst),
-    .m_axi_arcache_o  (m_axi_arcache),
-    .m_axi_arprot_o   (m_axi_arprot),
-    .m_axi_rvalid_i   (m_axi_rvalid),
-    .m_axi_rready_o   (m_axi_rready),
-    .m_axi_rid_i      ('0),
-    .m_axi_rdata_i    (m_axi_rdata),
-    .m_axi_rresp_i    (m_axi_rresp),
-    .m_axi_rlast_i    (1'b1),
-    .cfg_i            (cfg_dut),
-    .stat_o           (stat),
-    .evt_o            (evt),
-    .code_valid_i     (code_valid),
-    .code_hdr_i       (code_hdr),
-    .code_enc_ok_i    ('0),
-    .code_lock_o      (code_lock),
-    .frm_head_valid_i (frm_head_valid),
-    .frm_slot_i       (frm_slot),
-    .frm_seq_i        (frm_seq),
-    .frm_act_valid_o  (frm_act_valid),
-    .frm_act_o        (frm_act),
-    .frm_last_i       (frm_last),
-    .frm_done_valid_i (frm_done_valid),
-    .frm_done_i       (frm_done),
-    .dec_cmd_valid_o  (dec_cmd_valid),
-    .dec_cmd_ready_i  (dec_cmd_ready),
-    .dec_cmd_o        (dec_cmd),
-    .dec_done_valid_i (dec_done_valid),
-    .dec_done_i       (dec_done),
-    .out_cmd_valid_o  (out_cmd_valid),
-    .out_cmd_ready_i  (out_cmd_ready),
-    .out_cmd_o        (out_cmd),
-    .out_done_valid_i (out_done_valid),
-    .out_done_i       (out_done),
-    .harq_valid_i     (proc_valid),
-    .harq_q32_i       (proc_q32),
-    .harq_n_i         (proc_n),
-    .hl_start_o       (hl_start),
-    .hl_proc_o        (hl_proc),
-    .hl_rows_o        (hl_rows),
-    .hl_ctx_o         (hl_ctx),
-    .hl_q32_o         (hl_q32),
-    .hl_done_i        (hl_done),
-    .harq_end_o       (harq_end),
-    .harq_end_proc_o  (harq_end_proc),
-    .harq_end_ok_o    (harq_end_ok),
-    .harq_end_q32_o   (harq_end_q32),
-    .harq_end_n_o     (harq_end_n),
-    .enc_ready_i      (1'b0)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .m_axi_awvalid_o (m_axi_awvalid),
+    .m_axi_awready_i (m_axi_awready),
+    .m_axi_awid_o    (m_axi_awid),
+    .m_axi_awaddr_o  (m_axi_awaddr),
+    .m_axi_awlen_o   (m_axi_awlen),
+    .m_axi_awsize_o  (m_axi_awsize),
+    .m_axi_awburst_o (m_axi_awburst),
+    .m_axi_awcache_o (m_axi_awcache),
+    .m_axi_awprot_o  (m_axi_awprot),
+    .m_axi_wvalid_o  (m_axi_wvalid),
+    .m_axi_wready_i  (m_axi_wready),
+    .m_axi_wdata_o   (m_axi_wdata),
+    .m_axi_wstrb_o   (m_axi_wstrb),
+    .m_axi_wlast_o   (m_axi_wlast),
+    .m_axi_bvalid_i  (m_axi_bvalid),
+    .m_axi_bready_o  (m_axi_bready),
+    .m_axi_bid_i     ('0),
+    .m_axi_bresp_i   (m_axi_bresp),
+    .m_axi_arvalid_o (m_axi_arvalid),
+    .m_axi_arready_i (m_axi_arready),
+    .m_axi_arid_o    (m_axi_arid),
+    .m_axi_araddr_o  (m_axi_araddr),
+    .m_axi_arlen_o   (m_axi_arlen),
+    .m_axi_arsize_o  (m_axi_arsize),
+    .m_axi_arburst_o (m_axi_arburst),
+    .m_axi_arcache_o (m_axi_arcache),
+    .m_axi_arprot_o  (m_axi_arprot),
+    .m_axi_rvalid_i  (m_axi_rvalid),
+    .m_axi_rready_o  (m_axi_rready),
+    .m_axi_rid_i     ('0),
+    .m_axi_rdata_i   (m_axi_rdata),
+    .m_axi_rresp_i   (m_axi_rresp),
+    .m_axi_rlast_i   (1'b1),
+    .cfg_i           (cfg_dut),
+    .stat_o          (stat),
+    .evt_o           (evt),
+    .code_valid_i    (code_valid),
+    .code_hdr_i      (code_hdr),
+    .code_enc_ok_i   ('0),
+    .code_lock_o     (code_lock),
+    .frm_head_valid_i(frm_head_valid),
+    .frm_slot_i      (frm_slot),
+    .frm_seq_i       (frm_seq),
+    .frm_act_valid_o (frm_act_valid),
+    .frm_act_o       (frm_act),
+    .frm_last_i      (frm_last),
+    .frm_done_valid_i(frm_done_valid),
+    .frm_done_i      (frm_done),
+    .dec_cmd_valid_o (dec_cmd_valid),
+    .dec_cmd_ready_i (dec_cmd_ready),
+    .dec_cmd_o       (dec_cmd),
+    .dec_done_valid_i(dec_done_valid),
+    .dec_done_i      (dec_done),
+    .out_cmd_valid_o (out_cmd_valid),
+    .out_cmd_ready_i (out_cmd_ready),
+    .out_cmd_o       (out_cmd),
+    .out_done_valid_i(out_done_valid),
+    .out_done_i      (out_done),
+    .harq_valid_i    (proc_valid),
+    .harq_q32_i      (proc_q32),
+    .harq_n_i        (proc_n),
+    .hl_start_o      (hl_start),
+    .hl_proc_o       (hl_proc),
+    .hl_rows_o       (hl_rows),
+    .hl_ctx_o        (hl_ctx),
+    .hl_q32_o        (hl_q32),
+    .hl_done_i       (hl_done),
+    .harq_end_o      (harq_end),
+    .harq_end_proc_o (harq_end_proc),
+    .harq_end_ok_o   (harq_end_ok),
+    .harq_end_q32_o  (harq_end_q32),
+    .harq_end_n_o    (harq_end_n),
+    .enc_ready_i     (1'b0)
   );
 
   // ===========================================================================
   // Results
   // ===========================================================================
 
-  int passed = 0;
-  int failed = 0;
-  int test_errors = 0;
+  int    passed = 0;
+  int    failed = 0;
+  int    test_errors = 0;
   string test_name;
 
   task automatic check(input bit cond, input string msg);
@@ -193,25 +193,25 @@ module tb;
   // ===========================================================================
 
   localparam logic [AXI_ADDR_W-1:0] RING_BASE_ADDR[4] = '{
-      32'h0001_0000,
-      32'h0002_0000,
-      32'h0003_0000,
-      32'h0008_0000
+    32'h0001_0000,
+    32'h0002_0000,
+    32'h0003_0000,
+    32'h0008_0000
   };
 
-  logic [AXI_DATA_W-1:0] mem[logic [27:0]];
+  logic [AXI_DATA_W-1:0] mem                [logic [27:0]];
 
-  int  ready_pct = 70;
-  bit  rd_err_next = 1'b0;
-  bit  wr_err_next = 1'b0;
-  logic [AXI_ADDR_W-1:0] ar_log[$];
-  logic [AXI_ADDR_W-1:0] rd_pending[$];
-  logic [AXI_ADDR_W-1:0] aw_pending[$];
-  logic [AXI_DATA_W-1:0] w_pending[$];
-  int  b_owed = 0;
-  cpl_t cpl_log[$];
-  int  cpl_cycle[$];
-  int  attr_errors = 0;
+  int                    ready_pct = 70;
+  bit                    rd_err_next = 1'b0;
+  bit                    wr_err_next = 1'b0;
+  logic [AXI_ADDR_W-1:0] ar_log             [$];
+  logic [AXI_ADDR_W-1:0] rd_pending         [$];
+  logic [AXI_ADDR_W-1:0] aw_pending         [$];
+  logic [AXI_DATA_W-1:0] w_pending          [$];
+  int                    b_owed = 0;
+  cpl_t                  cpl_log            [$];
+  int                    cpl_cycle          [$];
+  int                    attr_errors = 0;
 
   function automatic logic [AXI_DATA_W-1:0] mem_read(input logic [AXI_ADDR_W-1:0] addr);
     if (mem.exists(addr[31:4])) return mem[addr[31:4]];
@@ -304,21 +304,21 @@ module tb;
     bit len_err;
   } frame_t;
 
-  frame_t frame_q[$];
-  int     frm_state = 0;
-  int     frm_count = 0;
-  bit     frm_accepted;
-  bit     frm_ctx;
-  bit     frm_len_err;
-  int     done_delay[$];
-  bit     done_ctx[$];
-  bit     done_err[$];
-  int     acts_accept = 0;
-  int     acts_drop = 0;
-  int     drops_seen = 0;
-  int     last_cycle[NUM_SLOTS];
-  int     frm_slot_cur;
-  frm_act_t act_log[$];
+  frame_t   frame_q         [        $];
+  int       frm_state = 0;
+  int       frm_count = 0;
+  bit       frm_accepted;
+  bit       frm_ctx;
+  bit       frm_len_err;
+  int       done_delay      [        $];
+  bit       done_ctx        [        $];
+  bit       done_err        [        $];
+  int       acts_accept = 0;
+  int       acts_drop = 0;
+  int       drops_seen = 0;
+  int       last_cycle      [NUM_SLOTS];
+  int       frm_slot_cur;
+  frm_act_t act_log         [        $];
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -404,27 +404,27 @@ module tb;
   // HARQ process stand-in
   // ===========================================================================
 
-  logic [NUM_PROC-1:0]            proc_valid;
-  logic [NUM_PROC-1:0]            proc_q32;
-  logic [NUM_PROC-1:0][POS_W-1:0] proc_n;
-  logic                           hl_start;
-  logic [PROC_W-1:0]              hl_proc;
-  logic [HARQ_ROW_AW:0]           hl_rows;
-  logic                           hl_ctx;
-  logic                           hl_q32;
-  logic                           hl_done;
-  logic                           harq_end;
-  logic [PROC_W-1:0]              harq_end_proc;
-  logic                           harq_end_ok;
-  logic                           harq_end_q32;
-  logic [POS_W-1:0]               harq_end_n;
-  int                             load_time = 12;
-  bit                             verbose = 1'b0;
-  int                             load_left;
-  int                             load_log[$];
-  int                             load_rows[$];
-  int                             load_ctx_log[$];
-  int                             load_cycle[$];
+  logic [ NUM_PROC-1:0]            proc_valid;
+  logic [ NUM_PROC-1:0]            proc_q32;
+  logic [ NUM_PROC-1:0][POS_W-1:0] proc_n;
+  logic                            hl_start;
+  logic [   PROC_W-1:0]            hl_proc;
+  logic [HARQ_ROW_AW:0]            hl_rows;
+  logic                            hl_ctx;
+  logic                            hl_q32;
+  logic                            hl_done;
+  logic                            harq_end;
+  logic [   PROC_W-1:0]            harq_end_proc;
+  logic                            harq_end_ok;
+  logic                            harq_end_q32;
+  logic [    POS_W-1:0]            harq_end_n;
+  int                              load_time = 12;
+  bit                              verbose = 1'b0;
+  int                              load_left;
+  int                              load_log       [$];
+  int                              load_rows      [$];
+  int                              load_ctx_log   [$];
+  int                              load_cycle     [$];
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -432,7 +432,7 @@ module tb;
       proc_q32   <= '0;
       proc_n     <= '0;
       hl_done    <= 1'b0;
-      load_left  = 0;
+      load_left = 0;
     end else begin
       hl_done <= 1'b0;
       if (harq_end) begin
@@ -465,10 +465,10 @@ module tb;
   bit       dec_busy;
   int       dec_left;
   dec_cmd_t dec_cur;
-  int       dec_log[$];
-  int       dec_cycle[$];
-  bit       dec_fail[NUM_SLOTS];
-  int       dec_iters[NUM_SLOTS];
+  int       dec_log           [        $];
+  int       dec_cycle         [        $];
+  bit       dec_fail          [NUM_SLOTS];
+  int       dec_iters         [NUM_SLOTS];
 
   assign dec_cmd_ready = rst_ni && dec_enable && !dec_busy;
 
@@ -512,8 +512,8 @@ module tb;
   bit       out_busy;
   int       out_left;
   out_cmd_t out_cur;
-  int       out_log[$];
-  int       lat_expect[NUM_SLOTS];
+  int       out_log           [        $];
+  int       lat_expect        [NUM_SLOTS];
 
   assign out_cmd_ready = rst_ni && out_enable && !out_busy;
 
@@ -547,8 +547,8 @@ module tb;
   // Software side
   // ===========================================================================
 
-  bit auto_consume = 1'b1;
-  int fatal_seen = 0;
+  bit                    auto_consume = 1'b1;
+  int                    fatal_seen = 0;
   logic [RING_PTR_W-1:0] tail_seen;
 
   always @(posedge clk_i) begin
@@ -575,23 +575,23 @@ module tb;
                           input int code = 0, input int nc = 1, input int cap = 5,
                           input int e = 128, input int k0 = 0, input int s = 0, input int p = 0,
                           input bit encode = 1'b0, input bit combine = 1'b0);
-    desc_t d;
-    logic [RING_PTR_W-1:0] tail;
-    d = '0;
-    d.tag    = 32'(tag);
-    d.slot   = SLOT_W'(slot);
-    d.seq    = SEQ_W'(seq);
-    d.code   = CODE_W'(code);
-    d.encode = encode;
-    d.harq_combine = combine;
-    d.nc     = 2'(nc);
-    d.cap    = ITER_W'(cap);
-    d.e      = E_W'(e);
-    d.k0     = 16'(k0);
-    d.s      = 16'(s);
-    d.p      = 16'(p);
-    tail = cfg.desc_tail[ring];
-    mem[RING_BASE_ADDR[ring][31:4] + 28'(tail)] = AXI_DATA_W'(d);
+    desc_t                  d;
+    logic  [RING_PTR_W-1:0] tail;
+    d                                         = '0;
+    d.tag                                     = 32'(tag);
+    d.slot                                    = SLOT_W'(slot);
+    d.seq                                     = SEQ_W'(seq);
+    d.code                                    = CODE_W'(code);
+    d.encode                                  = encode;
+    d.harq_combine                            = combine;
+    d.nc                                      = 2'(nc);
+    d.cap                                     = ITER_W'(cap);
+    d.e                                       = E_W'(e);
+    d.k0                                      = 16'(k0);
+    d.s                                       = 16'(s);
+    d.p                                       = 16'(p);
+    tail                                      = cfg.desc_tail[ring];
+    mem[RING_BASE_ADDR[ring][31:4]+28'(tail)] = AXI_DATA_W'(d);
     @(negedge clk_i);
     cfg.desc_tail[ring] = (tail + 1'b1 == cfg.ring_size[ring]) ? '0 : tail + 1'b1;
   endtask
@@ -653,12 +653,12 @@ module tb;
 
   // The entry of every fetched descriptor is locked in the cycle it is taken
   // Every record belongs to exactly one fetched job; a halt drops records
-  int                   acct_errors = 0;
-  bit                   halt_seen;
-  logic [NUM_SLOTS-1:0] open_job;
-  logic [31:0]          open_tag[NUM_SLOTS];
-  class_e               slot_class[NUM_SLOTS];
-  cpl_t                 wrec;
+  int                     acct_errors = 0;
+  bit                     halt_seen;
+  logic   [NUM_SLOTS-1:0] open_job;
+  logic   [         31:0] open_tag        [NUM_SLOTS];
+  class_e                 slot_class      [NUM_SLOTS];
+  cpl_t                   wrec;
 
   assign wrec = cpl_t'(m_axi_wdata);
 
@@ -733,9 +733,9 @@ module tb;
   always @(posedge clk_i) urgent_ready_prev <= urgent_ready;
 
   a_urgent_first :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   $rose(dec_cmd_valid) && urgent_ready_prev[!dec_cmd.ctx] |->
-                   urgent_ready_prev[dec_cmd.ctx])
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+    dec_cmd_valid
+  ) && urgent_ready_prev[!dec_cmd.ctx] |-> urgent_ready_prev[dec_cmd.ctx])
   else $error("urgent job passed");
 
   a_dec_valid_held :
@@ -749,11 +749,11 @@ module tb;
                    !urgent_ready[frm_act.ctx])
   else $error("ready urgent job preempted");
 
-  int lock_errors = 0;
-  int entry_log[$];
+  int                                   lock_errors = 0;
+  int                                   entry_log       [$];
   logic [NUM_RINGS-1:0][RING_PTR_W-1:0] head_prev;
-  logic [NUM_CODES-1:0] lock_prev;
-  logic [NUM_RINGS:0] ring_reset_prev;
+  logic [NUM_CODES-1:0]                 lock_prev;
+  logic [  NUM_RINGS:0]                 ring_reset_prev;
 
   always @(posedge clk_i) begin
     if (rst_ni) begin
@@ -764,8 +764,8 @@ module tb;
           if (!lock_prev[d.code]) lock_errors++;
           entry_log.push_back(r);
           if (open_job[d.slot] && !halt_seen) acct_errors++;
-          open_job[d.slot] = 1'b1;
-          open_tag[d.slot] = d.tag;
+          open_job[d.slot]   = 1'b1;
+          open_tag[d.slot]   = d.tag;
           slot_class[d.slot] = class_e'(r);
         end
       end
@@ -777,9 +777,9 @@ module tb;
 
   task automatic do_reset();
     @(negedge clk_i);
-    rst_ni = 1'b0;
-    cfg              = '0;
-    cfg.offset       = OFFSET_RESET;
+    rst_ni            = 1'b0;
+    cfg               = '0;
+    cfg.offset        = OFFSET_RESET;
     cfg.frame_timeout = 24'd400;
     for (int r = 0; r < 4; r++) begin
       cfg.ring_base[r] = RING_BASE_ADDR[r];
@@ -1293,7 +1293,8 @@ module tb;
     check(load_log.size() == 2 && load_ctx_log.size() == 2, "two loads");
     if (load_log.size() == 2 && load_ctx_log.size() == 2) begin
       check(load_log[0] == 3 && load_ctx_log[0] == 1, "ready job loaded into the later context");
-      check(load_log[1] == 4 && load_ctx_log[1] == 0, "urgent job loaded into its reserved context");
+      check(load_log[1] == 4 && load_ctx_log[1] == 0,
+            "urgent job loaded into its reserved context");
     end
     check(dec_log.size() == 4, "four decodes");
     for (int t = 1; t <= 4; t++) expect_cpl(t, ST_OK);
@@ -1346,8 +1347,8 @@ module tb;
     do_reset();
     @(negedge clk_i);
     cfg.ring_size[3] = 16'd4;
-    auto_consume = 1'b0;
-    cfg.cpl_head = '0;
+    auto_consume     = 1'b0;
+    cfg.cpl_head     = '0;
     enable();
     for (int s = 0; s < 6; s++) begin
       put_desc(1, s, 0, 100 + s);
@@ -1488,9 +1489,9 @@ module tb;
     do_reset();
     set_timeout(2000);
     ready_pct = 40;
-    dec_time = 15;
+    dec_time  = 15;
     enable();
-    tag = 1000;
+    tag      = 1000;
     expected = 0;
     for (int round = 0; round < 6; round++) begin
       for (int s = 0; s < 8; s++) begin
@@ -1517,10 +1518,10 @@ module tb;
   endtask
 
   initial begin
-    rst_ni = 1'b0;
-    cfg    = '0;
-    code_valid = '0;
-    code_hdr   = '0;
+    rst_ni        = 1'b0;
+    cfg           = '0;
+    code_valid    = '0;
+    code_hdr      = '0;
     code_valid[0] = 1'b1;
     code_hdr[0]   = '{q32: 1'b0, z: 8'd16, nb: 6'd8, mb: 3'd2};
     code_valid[1] = 1'b1;
@@ -1528,7 +1529,7 @@ module tb;
     code_valid[2] = 1'b0;
     code_hdr[2]   = '{q32: 1'b0, z: 8'd16, nb: 6'd8, mb: 3'd2};
 
-    verbose = $test$plusargs("verbose");
+    verbose       = $test$plusargs("verbose");
     test_basic();
     test_priority();
     test_slot_busy();

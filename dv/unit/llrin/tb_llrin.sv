@@ -8,7 +8,7 @@ module tb;
   localparam int NBANK = MAX_COLS;
   localparam int NWORD = BANK_WORDS;
   localparam logic [SYM4_W-1:0] SENTINEL = 32'hA5C3_5A3C;
-  localparam logic [SYM4_W-1:0] SURE     = 32'hFFFF_FF00;
+  localparam logic [SYM4_W-1:0] SURE = 32'hFFFF_FF00;
 
   // ===========================================================================
   // Clock, reset, design under test
@@ -30,160 +30,160 @@ module tb;
     end
   end
 
-  logic                              s_tvalid = 1'b0;
-  logic                              s_tready;
-  logic [LLR_DATA_W-1:0]             s_tdata = '0;
-  logic [TUSER_W-1:0]                s_tuser = '0;
-  logic                              s_tlast = 1'b0;
-  logic                              head_valid;
-  logic [SLOT_W-1:0]                 head_slot;
-  logic [SEQ_W-1:0]                  head_seq;
-  logic                              act_valid = 1'b0;
-  frm_act_t                          act = '0;
-  logic                              frm_last;
-  logic                              done_valid;
-  frm_done_t                         done;
-  logic [1:0]                        dut_ld_valid;
-  logic                              dut_ld_ctx;
-  logic                              dut_ld_q32;
-  logic                              tb_ld_q32 = 1'b0;
-  logic                              ld_q32;
-  logic [1:0][COL_W-1:0]             dut_ld_bank;
-  logic [1:0][WORD_W-1:0]            dut_ld_word;
-  logic [1:0][LANES-1:0]             dut_ld_lane_en;
-  logic [1:0][LANES-1:0][SYM_W-1:0]  dut_ld_data;
-  logic                              tb_ld_sel = 1'b0;
-  logic [1:0]                        tb_ld_valid = '0;
-  logic                              tb_ld_ctx = 1'b0;
-  logic [1:0][COL_W-1:0]             tb_ld_bank = '0;
-  logic [1:0][WORD_W-1:0]            tb_ld_word = '0;
-  logic [1:0][LANES-1:0][SYM_W-1:0]  tb_ld_data = '0;
-  logic [1:0]                        ld_valid;
-  logic                              ld_ctx;
-  logic [1:0][COL_W-1:0]             ld_bank;
-  logic [1:0][WORD_W-1:0]            ld_word;
-  logic [1:0][LANES-1:0]             ld_lane_en;
-  logic [1:0][LANES-1:0][SYM_W-1:0]  ld_data;
-  logic [1:0][LANES-1:0][SYM_W-1:0]  model_lr_data;
-  logic [MAX_Z-1:0][GF_W-1:0]        model_dr_hd;
-  int                                errors_mon;
-  logic [1:0]                        lr_valid;
-  logic                              lr_ctx;
-  logic [1:0][COL_W-1:0]             lr_bank;
-  logic [1:0][WORD_W-1:0]            lr_word;
-  logic [1:0][LANES-1:0][SYM_W-1:0]  lr_data;
+  logic                                              s_tvalid = 1'b0;
+  logic                                              s_tready;
+  logic      [LLR_DATA_W-1:0]                        s_tdata = '0;
+  logic      [   TUSER_W-1:0]                        s_tuser = '0;
+  logic                                              s_tlast = 1'b0;
+  logic                                              head_valid;
+  logic      [    SLOT_W-1:0]                        head_slot;
+  logic      [     SEQ_W-1:0]                        head_seq;
+  logic                                              act_valid = 1'b0;
+  frm_act_t                                          act = '0;
+  logic                                              frm_last;
+  logic                                              done_valid;
+  frm_done_t                                         done;
+  logic      [           1:0]                        dut_ld_valid;
+  logic                                              dut_ld_ctx;
+  logic                                              dut_ld_q32;
+  logic                                              tb_ld_q32 = 1'b0;
+  logic                                              ld_q32;
+  logic      [           1:0][ COL_W-1:0]            dut_ld_bank;
+  logic      [           1:0][WORD_W-1:0]            dut_ld_word;
+  logic      [           1:0][ LANES-1:0]            dut_ld_lane_en;
+  logic      [           1:0][ LANES-1:0][SYM_W-1:0] dut_ld_data;
+  logic                                              tb_ld_sel = 1'b0;
+  logic      [           1:0]                        tb_ld_valid = '0;
+  logic                                              tb_ld_ctx = 1'b0;
+  logic      [           1:0][ COL_W-1:0]            tb_ld_bank = '0;
+  logic      [           1:0][WORD_W-1:0]            tb_ld_word = '0;
+  logic      [           1:0][ LANES-1:0][SYM_W-1:0] tb_ld_data = '0;
+  logic      [           1:0]                        ld_valid;
+  logic                                              ld_ctx;
+  logic      [           1:0][ COL_W-1:0]            ld_bank;
+  logic      [           1:0][WORD_W-1:0]            ld_word;
+  logic      [           1:0][ LANES-1:0]            ld_lane_en;
+  logic      [           1:0][ LANES-1:0][SYM_W-1:0] ld_data;
+  logic      [           1:0][ LANES-1:0][SYM_W-1:0] model_lr_data;
+  logic      [     MAX_Z-1:0][  GF_W-1:0]            model_dr_hd;
+  int                                                errors_mon;
+  logic      [           1:0]                        lr_valid;
+  logic                                              lr_ctx;
+  logic      [           1:0][ COL_W-1:0]            lr_bank;
+  logic      [           1:0][WORD_W-1:0]            lr_word;
+  logic      [           1:0][ LANES-1:0][SYM_W-1:0] lr_data;
 
-  logic                              cmd_valid = 1'b0;
-  logic                              cmd_ready;
-  out_cmd_t                          cmd = '0;
-  logic                              odone_valid;
-  out_done_t                         odone;
-  logic                              dr_valid;
-  logic                              dr_ctx;
-  logic [COL_W-1:0]                  dr_bank;
-  logic [MAX_Z-1:0][GF_W-1:0]        dr_hd;
-  logic                              m_tvalid;
-  logic                              m_tready = 1'b0;
-  logic [OUT_DATA_W-1:0]             m_tdata;
-  logic [TUSER_W-1:0]                m_tuser;
-  logic                              m_tlast;
+  logic                                              cmd_valid = 1'b0;
+  logic                                              cmd_ready;
+  out_cmd_t                                          cmd = '0;
+  logic                                              odone_valid;
+  out_done_t                                         odone;
+  logic                                              dr_valid;
+  logic                                              dr_ctx;
+  logic      [     COL_W-1:0]                        dr_bank;
+  logic      [     MAX_Z-1:0][  GF_W-1:0]            dr_hd;
+  logic                                              m_tvalid;
+  logic                                              m_tready = 1'b0;
+  logic      [OUT_DATA_W-1:0]                        m_tdata;
+  logic      [   TUSER_W-1:0]                        m_tuser;
+  logic                                              m_tlast;
 
   erw_llrin u_llrin (
-    .clk_i            (clk),
-    .rst_ni           (rst_n),
-    .s_axis_tvalid_i  (s_tvalid),
-    .s_axis_tready_o  (s_tready),
-    .s_axis_tdata_i   (s_tdata),
-    .s_axis_tuser_i   (s_tuser),
-    .s_axis_tlast_i   (s_tlast),
-    .frm_head_valid_o (head_valid),
-    .frm_slot_o       (head_slot),
-    .frm_seq_o        (head_seq),
-    .frm_act_valid_i  (act_valid),
-    .frm_act_i        (act),
-    .frm_last_o       (frm_last),
-    .frm_done_valid_o (done_valid),
-    .frm_done_o       (done),
-    .ld_valid_o       (dut_ld_valid),
-    .ld_ctx_o         (dut_ld_ctx),
-    .ld_q32_o         (dut_ld_q32),
-    .ld_bank_o        (dut_ld_bank),
-    .ld_word_o        (dut_ld_word),
-    .ld_lane_en_o     (dut_ld_lane_en),
-    .ld_data_o        (dut_ld_data),
-    .lr_valid_o       (lr_valid),
-    .lr_ctx_o         (lr_ctx),
-    .lr_bank_o        (lr_bank),
-    .lr_word_o        (lr_word),
-    .lr_data_i        (lr_data),
-    .hw_valid_o       (hw_valid),
-    .hw_ready_i       (hw_ready),
-    .hw_proc_o        (hw_proc),
-    .hw_q32_o         (hw_q32),
-    .hw_row_o         (hw_row),
-    .hw_lane_en_o     (hw_lane_en),
-    .hw_add_o         (hw_add),
-    .hw_data_o        (hw_data),
-    .hc_valid_i       (hc_valid),
-    .hc_lane_en_i     (hc_lane_en),
-    .hc_data_i        (hc_data),
-    .enc_start_o      (),
-    .enc_valid_o      (),
-    .enc_ready_i      (1'b0),
-    .enc_data_o       (),
-    .enc_last_o       (),
-    .enc_done_i       (1'b0),
-    .enc_len_err_i    (1'b0)
+    .clk_i           (clk),
+    .rst_ni          (rst_n),
+    .s_axis_tvalid_i (s_tvalid),
+    .s_axis_tready_o (s_tready),
+    .s_axis_tdata_i  (s_tdata),
+    .s_axis_tuser_i  (s_tuser),
+    .s_axis_tlast_i  (s_tlast),
+    .frm_head_valid_o(head_valid),
+    .frm_slot_o      (head_slot),
+    .frm_seq_o       (head_seq),
+    .frm_act_valid_i (act_valid),
+    .frm_act_i       (act),
+    .frm_last_o      (frm_last),
+    .frm_done_valid_o(done_valid),
+    .frm_done_o      (done),
+    .ld_valid_o      (dut_ld_valid),
+    .ld_ctx_o        (dut_ld_ctx),
+    .ld_q32_o        (dut_ld_q32),
+    .ld_bank_o       (dut_ld_bank),
+    .ld_word_o       (dut_ld_word),
+    .ld_lane_en_o    (dut_ld_lane_en),
+    .ld_data_o       (dut_ld_data),
+    .lr_valid_o      (lr_valid),
+    .lr_ctx_o        (lr_ctx),
+    .lr_bank_o       (lr_bank),
+    .lr_word_o       (lr_word),
+    .lr_data_i       (lr_data),
+    .hw_valid_o      (hw_valid),
+    .hw_ready_i      (hw_ready),
+    .hw_proc_o       (hw_proc),
+    .hw_q32_o        (hw_q32),
+    .hw_row_o        (hw_row),
+    .hw_lane_en_o    (hw_lane_en),
+    .hw_add_o        (hw_add),
+    .hw_data_o       (hw_data),
+    .hc_valid_i      (hc_valid),
+    .hc_lane_en_i    (hc_lane_en),
+    .hc_data_i       (hc_data),
+    .enc_start_o     (),
+    .enc_valid_o     (),
+    .enc_ready_i     (1'b0),
+    .enc_data_o      (),
+    .enc_last_o      (),
+    .enc_done_i      (1'b0),
+    .enc_len_err_i   (1'b0)
   );
 
   // Frames of this test never combine, so the process buffers pass every
   // row through to the context a few cycles later
-  logic [1:0]                     hw_valid;
-  logic [1:0]                     hw_ready;
-  logic [PROC_W-1:0]              hw_proc;
-  logic                           hw_q32;
-  logic [1:0][HARQ_ROW_AW-1:0]    hw_row;
-  logic [1:0][LANES-1:0]          hw_lane_en;
-  logic [1:0][LANES-1:0]          hw_add;
-  logic [1:0][HARQ_ROW_W-1:0]     hw_data;
-  logic [1:0]                     hc_valid;
-  logic [1:0][LANES-1:0]          hc_lane_en;
-  logic [1:0][HARQ_ROW_W-1:0]     hc_data;
+  logic [       1:0]                  hw_valid;
+  logic [       1:0]                  hw_ready;
+  logic [PROC_W-1:0]                  hw_proc;
+  logic                               hw_q32;
+  logic [       1:0][HARQ_ROW_AW-1:0] hw_row;
+  logic [       1:0][      LANES-1:0] hw_lane_en;
+  logic [       1:0][      LANES-1:0] hw_add;
+  logic [       1:0][ HARQ_ROW_W-1:0] hw_data;
+  logic [       1:0]                  hc_valid;
+  logic [       1:0][      LANES-1:0] hc_lane_en;
+  logic [       1:0][ HARQ_ROW_W-1:0] hc_data;
 
   if (HAS_HARQ) begin : g_harq
     erw_harq u_harq (
-      .clk_i       (clk),
-      .rst_ni      (rst_n),
-      .w_valid_i   (hw_valid),
-      .w_ready_o   (hw_ready),
-      .w_proc_i    (hw_proc),
-      .w_q32_i     (hw_q32),
-      .w_row_i     (hw_row),
-      .w_lane_en_i (hw_lane_en),
-      .w_add_i     (hw_add),
-      .w_data_i    (hw_data),
-      .c_valid_o   (hc_valid),
-      .c_row_o     (),
-      .c_lane_en_o (hc_lane_en),
-      .c_data_o    (hc_data),
-      .ld_start_i  (1'b0),
-      .ld_proc_i   ('0),
-      .ld_rows_i   ('0),
-      .ld_busy_o   (),
-      .ld_done_o   (),
-      .hl_valid_o  (),
-      .hl_row_o    (),
-      .hl_row_en_o (),
-      .hl_data_o   (),
-      .frm_end_i   (1'b0),
-      .frm_proc_i  ('0),
-      .frm_ok_i    (1'b0),
-      .frm_q32_i   (1'b0),
-      .frm_n_i     ('0),
-      .clear_i     ('0),
-      .valid_o     (),
-      .q32_o       (),
-      .n_o         ()
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .w_valid_i  (hw_valid),
+      .w_ready_o  (hw_ready),
+      .w_proc_i   (hw_proc),
+      .w_q32_i    (hw_q32),
+      .w_row_i    (hw_row),
+      .w_lane_en_i(hw_lane_en),
+      .w_add_i    (hw_add),
+      .w_data_i   (hw_data),
+      .c_valid_o  (hc_valid),
+      .c_row_o    (),
+      .c_lane_en_o(hc_lane_en),
+      .c_data_o   (hc_data),
+      .ld_start_i (1'b0),
+      .ld_proc_i  ('0),
+      .ld_rows_i  ('0),
+      .ld_busy_o  (),
+      .ld_done_o  (),
+      .hl_valid_o (),
+      .hl_row_o   (),
+      .hl_row_en_o(),
+      .hl_data_o  (),
+      .frm_end_i  (1'b0),
+      .frm_proc_i ('0),
+      .frm_ok_i   (1'b0),
+      .frm_q32_i  (1'b0),
+      .frm_n_i    ('0),
+      .clear_i    ('0),
+      .valid_o    (),
+      .q32_o      (),
+      .n_o        ()
     );
   end else begin : g_no_harq
     assign hw_ready   = '0;
@@ -193,26 +193,26 @@ module tb;
   end
 
   erw_out u_out (
-    .clk_i            (clk),
-    .rst_ni           (rst_n),
-    .out_cmd_valid_i  (cmd_valid),
-    .out_cmd_ready_o  (cmd_ready),
-    .out_cmd_i        (cmd),
-    .out_done_valid_o (odone_valid),
-    .out_done_o       (odone),
-    .dr_valid_o       (dr_valid),
-    .dr_ctx_o         (dr_ctx),
-    .dr_bank_o        (dr_bank),
-    .dr_hd_i          (dr_hd),
-    .m_axis_tvalid_o  (m_tvalid),
-    .m_axis_tready_i  (m_tready),
-    .m_axis_tdata_o   (m_tdata),
-    .m_axis_tuser_o   (m_tuser),
-    .m_axis_tlast_o   (m_tlast),
-    .enc_valid_i      (1'b0),
-    .enc_ready_o      (),
-    .enc_data_i       ('0),
-    .enc_last_i       (1'b0)
+    .clk_i           (clk),
+    .rst_ni          (rst_n),
+    .out_cmd_valid_i (cmd_valid),
+    .out_cmd_ready_o (cmd_ready),
+    .out_cmd_i       (cmd),
+    .out_done_valid_o(odone_valid),
+    .out_done_o      (odone),
+    .dr_valid_o      (dr_valid),
+    .dr_ctx_o        (dr_ctx),
+    .dr_bank_o       (dr_bank),
+    .dr_hd_i         (dr_hd),
+    .m_axis_tvalid_o (m_tvalid),
+    .m_axis_tready_i (m_tready),
+    .m_axis_tdata_o  (m_tdata),
+    .m_axis_tuser_o  (m_tuser),
+    .m_axis_tlast_o  (m_tlast),
+    .enc_valid_i     (1'b0),
+    .enc_ready_o     (),
+    .enc_data_i      ('0),
+    .enc_last_i      (1'b0)
   );
 
   // ===========================================================================
@@ -243,46 +243,46 @@ module tb;
 
 `ifdef TB_QMEM
   // Real APP memory; the model runs beside it and checks every read
-  dec_issue_t            iss = '0;
-  dec_wb_t               wb = '0;
-  cnu_app4_t [LANES-1:0] app_rd;
-  cnu_app4_t [LANES-1:0] wb_app = '0;
+  dec_issue_t             iss = '0;
+  dec_wb_t                wb = '0;
+  cnu_app4_t  [LANES-1:0] app_rd;
+  cnu_app4_t  [LANES-1:0] wb_app = '0;
   cnu_app32_t [LANES-1:0] app_rd32;
   cnu_app32_t [LANES-1:0] wb_app32 = '0;
-  logic [1:0]            lr_valid_q;
-  logic                  dr_valid_q;
+  logic       [      1:0] lr_valid_q;
+  logic                   dr_valid_q;
 
   erw_qmem u_qmem (
-    .clk_i        (clk),
-    .rst_ni       (rst_n),
-    .iss_i        (iss),
-    .rd_app_o     (app_rd),
-    .wb_i         (wb),
-    .wb_app_i     (wb_app),
-    .rd_app32_o   (app_rd32),
-    .wb_app32_i   (wb_app32),
-    .ld_valid_i   (ld_valid),
-    .ld_ctx_i     (ld_ctx),
-    .ld_q32_i     (ld_q32),
-    .ld_bank_i    (ld_bank),
-    .ld_word_i    (ld_word),
-    .ld_lane_en_i (ld_lane_en),
-    .ld_data_i    (ld_data),
-    .hl_valid_i   (1'b0),
-    .hl_ctx_i     (1'b0),
-    .hl_q32_i     (1'b0),
-    .hl_group_i   ('0),
-    .hl_row_en_i  ('0),
-    .hl_data_i    ('0),
-    .lr_valid_i   (lr_valid),
-    .lr_ctx_i     (lr_ctx),
-    .lr_bank_i    (lr_bank),
-    .lr_word_i    (lr_word),
-    .lr_data_o    (lr_data),
-    .dr_valid_i   (dr_valid),
-    .dr_ctx_i     (dr_ctx),
-    .dr_bank_i    (dr_bank),
-    .dr_hd_o      (dr_hd)
+    .clk_i       (clk),
+    .rst_ni      (rst_n),
+    .iss_i       (iss),
+    .rd_app_o    (app_rd),
+    .wb_i        (wb),
+    .wb_app_i    (wb_app),
+    .rd_app32_o  (app_rd32),
+    .wb_app32_i  (wb_app32),
+    .ld_valid_i  (ld_valid),
+    .ld_ctx_i    (ld_ctx),
+    .ld_q32_i    (ld_q32),
+    .ld_bank_i   (ld_bank),
+    .ld_word_i   (ld_word),
+    .ld_lane_en_i(ld_lane_en),
+    .ld_data_i   (ld_data),
+    .hl_valid_i  (1'b0),
+    .hl_ctx_i    (1'b0),
+    .hl_q32_i    (1'b0),
+    .hl_group_i  ('0),
+    .hl_row_en_i ('0),
+    .hl_data_i   ('0),
+    .lr_valid_i  (lr_valid),
+    .lr_ctx_i    (lr_ctx),
+    .lr_bank_i   (lr_bank),
+    .lr_word_i   (lr_word),
+    .lr_data_o   (lr_data),
+    .dr_valid_i  (dr_valid),
+    .dr_ctx_i    (dr_ctx),
+    .dr_bank_i   (dr_bank),
+    .dr_hd_o     (dr_hd)
   );
 
   always @(posedge clk) begin
@@ -311,10 +311,10 @@ module tb;
 
   // Load writes land at the clock edge; reads return the word one cycle later
   localparam int NWORD32 = MAX_Z32 / LANES;
-  logic [SYM4_W-1:0]  mem[NUM_CTX][NBANK][NWORD][LANES];
-  logic [SYM32_W-1:0] mem32[NUM_CTX][NBANK][NWORD32][LANES];
-  int                writes_seen;
-  bit                no_write_window;
+  logic [ SYM4_W-1:0] mem             [NUM_CTX][NBANK][  NWORD][LANES];
+  logic [SYM32_W-1:0] mem32           [NUM_CTX][NBANK][NWORD32][LANES];
+  int                 writes_seen;
+  bit                 no_write_window;
 
   always @(posedge clk) begin
     for (int p = 0; p < 2; p++) begin
@@ -369,16 +369,16 @@ module tb;
   // Frame parameters and reference of the rate recovery
   // ===========================================================================
 
-  int                z_p, nb_p, mb_p, s_p, p_p, k0_p, e_p, n_p, km_p, l_p;
+  int z_p, nb_p, mb_p, s_p, p_p, k0_p, e_p, n_p, km_p, l_p;
   logic              ctx_p;
   logic [SLOT_W-1:0] slot_p;
-  logic [SEQ_W-1:0]  seq_p;
+  logic [ SEQ_W-1:0] seq_p;
   bit                drop_p;
-  logic [SYM4_W-1:0] frame[E_MAX];
+  logic [SYM4_W-1:0] frame     [ E_MAX];
   logic [SYM4_W-1:0] expect_sym[MAX_N4];
 
   function automatic logic [SYM4_W-1:0] norm(logic [SYM4_W-1:0] v);
-    int m = 255;
+    int                m = 255;
     logic [SYM4_W-1:0] r;
     for (int a = 0; a < 4; a++) if (int'(v[8*a+:8]) < m) m = int'(v[8*a+:8]);
     for (int a = 0; a < 4; a++) r[8*a+:8] = 8'(int'(v[8*a+:8]) - m);
@@ -386,27 +386,27 @@ module tb;
   endfunction
 
   function automatic logic [SYM4_W-1:0] pack(logic [SYM4_W-1:0] c);
-    int z = -1;
+    int                z = -1;
     logic [SYM4_W-1:0] r;
     for (int a = 3; a >= 0; a--) if (c[8*a+:8] == 8'd0) z = a;
-    r = '0;
+    r      = '0;
     r[7:0] = 8'(z);
     for (int e = 1; e < 4; e++) r[8*e+:8] = c[8*(z^e)+:8];
     return r;
   endfunction
 
   task automatic reference();
-    logic [SYM4_W-1:0] acc[MAX_N4];
+    logic [SYM4_W-1:0] acc [MAX_N4];
     bit                have[MAX_N4];
     for (int n = 0; n < n_p; n++) have[n] = 0;
     for (int f = 0; f < e_p; f++) begin
-      int b = (k0_p + f) % l_p;
-      int n = (p_p + b < km_p - s_p) ? p_p + b : p_p + b + s_p;
+      int                b = (k0_p + f) % l_p;
+      int                n = (p_p + b < km_p - s_p) ? p_p + b : p_p + b + s_p;
       logic [SYM4_W-1:0] v = norm(frame[f]);
       if (!have[n]) begin
         acc[n] = v;
       end else begin
-        int sum[4];
+        int sum         [4];
         int m = 1 << 20;
         for (int a = 0; a < 4; a++) begin
           sum[a] = int'(acc[n][8*a+:8]) + int'(v[8*a+:8]);
@@ -427,26 +427,33 @@ module tb;
   task automatic mem_fill(logic [SYM4_W-1:0] value);
     for (int c = 0; c < NUM_CTX; c++)
       for (int b = 0; b < NBANK; b++)
-        for (int w = 0; w < NWORD; w++)
-          for (int l = 0; l < LANES; l++) mem[c][b][w][l] = value;
+        for (int w = 0; w < NWORD; w++) for (int l = 0; l < LANES; l++) mem[c][b][w][l] = value;
   endtask
 
   function automatic int mem_check();
     int bad = 0;
     for (int c = 0; c < NUM_CTX; c++)
-      for (int b = 0; b < NBANK; b++)
-        for (int w = 0; w < NWORD; w++)
-          for (int l = 0; l < LANES; l++) begin
-            int n = b * z_p + 8 * w + l;
-            logic [SYM4_W-1:0] want;
-            want = (c == int'(ctx_p) && b < nb_p && 8 * w < z_p) ? expect_sym[n] : SENTINEL;
-            if (mem[c][b][w][l] !== want) begin
-              if (bad < 4)
-                $display("  mismatch ctx %0d n %0d (bank %0d word %0d lane %0d): got %h want %h",
-                         c, n, b, w, l, mem[c][b][w][l], want);
-              bad++;
-            end
-          end
+    for (int b = 0; b < NBANK; b++)
+    for (int w = 0; w < NWORD; w++)
+    for (int l = 0; l < LANES; l++) begin
+      int                n = b * z_p + 8 * w + l;
+      logic [SYM4_W-1:0] want;
+      want = (c == int'(ctx_p) && b < nb_p && 8 * w < z_p) ? expect_sym[n] : SENTINEL;
+      if (mem[c][b][w][l] !== want) begin
+        if (bad < 4)
+          $display(
+            "  mismatch ctx %0d n %0d (bank %0d word %0d lane %0d): got %h want %h",
+            c,
+            n,
+            b,
+            w,
+            l,
+            mem[c][b][w][l],
+            want
+          );
+        bad++;
+      end
+    end
     return bad;
   endfunction
 
@@ -486,18 +493,18 @@ module tb;
     end
   end
 
-  int  last_pulses;
-  int  dones;
+  int        last_pulses;
+  int        dones;
   frm_done_t done_seen;
-  int  done_cycle;
-  int  cycle;
+  int        done_cycle;
+  int        cycle;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (rst_n && frm_last) last_pulses <= last_pulses + 1;
     if (rst_n && done_valid) begin
-      dones     <= dones + 1;
-      done_seen <= done;
+      dones      <= dones + 1;
+      done_seen  <= done;
       done_cycle <= cycle;
     end
   end
@@ -506,11 +513,11 @@ module tb;
   // Stream driver
   // ===========================================================================
 
-  int gap_pct;
-  int first_beat_cycle;
-  int last_beat_cycle;
+  int                 gap_pct;
+  int                 first_beat_cycle;
+  int                 last_beat_cycle;
 
-  logic [SYM32_W-1:0] frame32[E_MAX];
+  logic [SYM32_W-1:0] frame32          [E_MAX];
 
   task automatic send_beats(int beats, int last_at);
     @(negedge clk);
@@ -560,7 +567,9 @@ module tb;
 
   task automatic pick_code(bit team);
     if (team) begin
-      z_p = 144; nb_p = 27; mb_p = 3;
+      z_p  = 144;
+      nb_p = 27;
+      mb_p = 3;
     end else begin
       do begin
         z_p  = 8 * $urandom_range(1, 20);
@@ -574,9 +583,9 @@ module tb;
 
   task automatic pick_rate();
     int mode = $urandom_range(9);
-    s_p = (mode < 4) ? $urandom_range(km_p - 1) : (mode < 6) ? $urandom_range(km_p / 4) : 0;
-    p_p = (mode % 3 == 0) ? $urandom_range(km_p - s_p) : $urandom_range((km_p - s_p) / 8);
-    l_p = n_p - s_p - p_p;
+    s_p  = (mode < 4) ? $urandom_range(km_p - 1) : (mode < 6) ? $urandom_range(km_p / 4) : 0;
+    p_p  = (mode % 3 == 0) ? $urandom_range(km_p - s_p) : $urandom_range((km_p - s_p) / 8);
+    l_p  = n_p - s_p - p_p;
     mode = $urandom_range(7);
     if (mode == 0) k0_p = 0;
     else if (mode == 1 && km_p - s_p - p_p < l_p) k0_p = km_p - s_p - p_p;
@@ -602,8 +611,18 @@ module tb;
     seq_p  = SEQ_W'($urandom());
     for (int f = 0; f < e_p; f++) frame[f] = $urandom();
     if (verbose)
-      $display("%s: Z %0d nb %0d mb %0d S %0d P %0d k0 %0d E %0d L %0d", name, z_p, nb_p, mb_p,
-               s_p, p_p, k0_p, e_p, l_p);
+      $display(
+        "%s: Z %0d nb %0d mb %0d S %0d P %0d k0 %0d E %0d L %0d",
+        name,
+        z_p,
+        nb_p,
+        mb_p,
+        s_p,
+        p_p,
+        k0_p,
+        e_p,
+        l_p
+      );
     reference();
     mem_fill(SENTINEL);
     no_write_window = drop;
@@ -628,8 +647,8 @@ module tb;
     if (!drop && beats_delta == 0) bad += mem_check();
     no_write_window = 0;
     if (bad != 0 || head_errors != 0 || errors_mon != 0) begin
-      $display("FAIL %s: Z %0d nb %0d mb %0d S %0d P %0d k0 %0d E %0d L %0d", name, z_p, nb_p, mb_p,
-               s_p, p_p, k0_p, e_p, l_p);
+      $display("FAIL %s: Z %0d nb %0d mb %0d S %0d P %0d k0 %0d E %0d L %0d", name, z_p, nb_p,
+               mb_p, s_p, p_p, k0_p, e_p, l_p);
       failed++;
       head_errors = 0;
       errors_mon  = 0;
@@ -649,18 +668,18 @@ module tb;
   function automatic int mem32_check();
     int bad = 0;
     for (int c = 0; c < NUM_CTX; c++)
-      for (int b = 0; b < NBANK; b++)
-        for (int w = 0; w < NWORD32; w++)
-          for (int l = 0; l < LANES; l++) begin
-            int n = b * z_p + 8 * w + l;
-            logic [SYM32_W-1:0] want;
-            want = (c == int'(ctx_p) && b < nb_p && 8 * w < z_p) ? expect32[n] : SENTINEL32;
-            if (mem32[c][b][w][l] !== want) begin
-              if (bad < 4)
-                $display("  mismatch ctx %0d n %0d: got %h want %h", c, n, mem32[c][b][w][l], want);
-              bad++;
-            end
-          end
+    for (int b = 0; b < NBANK; b++)
+    for (int w = 0; w < NWORD32; w++)
+    for (int l = 0; l < LANES; l++) begin
+      int                 n = b * z_p + 8 * w + l;
+      logic [SYM32_W-1:0] want;
+      want = (c == int'(ctx_p) && b < nb_p && 8 * w < z_p) ? expect32[n] : SENTINEL32;
+      if (mem32[c][b][w][l] !== want) begin
+        if (bad < 4)
+          $display("  mismatch ctx %0d n %0d: got %h want %h", c, n, mem32[c][b][w][l], want);
+        bad++;
+      end
+    end
     return bad;
   endfunction
 
@@ -742,17 +761,17 @@ module tb;
 
   // Packs the decisions of ctx for the command in cmd and checks the packet
   task automatic run_out(string name, output int cycles);
-    int k = (nb_p - mb_p) * z_p - s_p;
-    int bits = q32_p ? GF32_W : GF4_W;
-    int beats = (bits * k + OUT_DATA_W - 1) / OUT_DATA_W;
-    int got = 0;
-    int bad = 0;
-    int t0;
-    int guard = 0;
-    bit done_flag = 0;
+    int                    k = (nb_p - mb_p) * z_p - s_p;
+    int                    bits = q32_p ? GF32_W : GF4_W;
+    int                    beats = (bits * k + OUT_DATA_W - 1) / OUT_DATA_W;
+    int                    got = 0;
+    int                    bad = 0;
+    int                    t0;
+    int                    guard = 0;
+    bit                    done_flag = 0;
     logic [OUT_DATA_W-1:0] want;
     logic [OUT_DATA_W-1:0] held;
-    bit stalled = 0;
+    bit                    stalled = 0;
     load_ctx();
     @(negedge clk);
     cmd_valid = 1'b1;
@@ -781,8 +800,8 @@ module tb;
       if (m_tvalid && m_tready) begin
         cycles = cycle - t0 + 1;
         for (int bit_index = 0; bit_index < OUT_DATA_W; bit_index++) begin
-          int pos = got * OUT_DATA_W + bit_index;
-          int n = pos / bits;
+          int              pos = got * OUT_DATA_W + bit_index;
+          int              n = pos / bits;
           logic [GF_W-1:0] hd;
           hd = '0;
           if (n < k) begin
@@ -800,8 +819,8 @@ module tb;
     end
     if (!done_flag) bad++;
     if (bad != 0) begin
-      $display("FAIL %s: Z %0d nb %0d mb %0d S %0d K %0d beats %0d/%0d", name, z_p, nb_p, mb_p, s_p,
-               k, got, beats);
+      $display("FAIL %s: Z %0d nb %0d mb %0d S %0d K %0d beats %0d/%0d", name, z_p, nb_p, mb_p,
+               s_p, k, got, beats);
       failed++;
     end else begin
       passed++;
@@ -830,18 +849,31 @@ module tb;
 
     // Team code, no gaps: rate of the intake
     pick_code(1);
-    s_p = 0; p_p = 2 * z_p; l_p = n_p - p_p; k0_p = 0; e_p = l_p;
-    gap_pct = 0; act_delay_max = 0;
+    s_p           = 0;
+    p_p           = 2 * z_p;
+    l_p           = n_p - p_p;
+    k0_p          = 0;
+    e_p           = l_p;
+    gap_pct       = 0;
+    act_delay_max = 0;
     run_frame("team code", 0, 0);
     $display("intake: E %0d, first beat to done %0d cycles (%0d beats), last beat to done %0d",
              e_p, done_cycle - first_beat_cycle, (e_p + 15) / 16, done_cycle - last_beat_cycle);
     pick_code(1);
-    s_p = 0; p_p = 2 * z_p; l_p = n_p - p_p; k0_p = 77; e_p = 2 * l_p;
+    s_p  = 0;
+    p_p  = 2 * z_p;
+    l_p  = n_p - p_p;
+    k0_p = 77;
+    e_p  = 2 * l_p;
     run_frame("team code, repeats", 0, 0);
     $display("intake: E %0d with repeats, first beat to done %0d cycles (%0d beats)", e_p,
              done_cycle - first_beat_cycle, (e_p + 15) / 16);
     pick_code(1);
-    s_p = 0; p_p = 2 * z_p; l_p = n_p - p_p; k0_p = 1000; e_p = l_p;
+    s_p  = 0;
+    p_p  = 2 * z_p;
+    l_p  = n_p - p_p;
+    k0_p = 1000;
+    e_p  = l_p;
     run_frame("team code, k0 inside", 0, 0);
     $display("intake: E %0d k0 %0d, first beat to done %0d cycles, last beat to done %0d", e_p,
              k0_p, done_cycle - first_beat_cycle, done_cycle - last_beat_cycle);
@@ -878,9 +910,13 @@ module tb;
 
     // Reset in the middle of a frame, then a clean frame
     pick_code(1);
-    s_p = 0; p_p = 2 * z_p; l_p = n_p - p_p; k0_p = 5; e_p = l_p;
+    s_p     = 0;
+    p_p     = 2 * z_p;
+    l_p     = n_p - p_p;
+    k0_p    = 5;
+    e_p     = l_p;
     gap_pct = 0;
-    drop_p = 0;
+    drop_p  = 0;
     fork
       send_beats(100, 99);
       begin
@@ -902,16 +938,20 @@ module tb;
 
     // Output packing, first without backpressure
     pick_code(1);
-    s_p = 0;
-    ctx_p = 1; slot_p = 4'd3; seq_p = 4'd9;
+    s_p       = 0;
+    ctx_p     = 1;
+    slot_p    = 4'd3;
+    seq_p     = 4'd9;
     ready_pct = 100;
     run_out("team code output", cycles);
     $display("output: K %0d, command to last beat %0d cycles (%0d beats)", (nb_p - mb_p) * z_p,
              cycles, ((nb_p - mb_p) * z_p * 2 + 255) / 256);
     for (int i = 0; i < 100; i++) begin
       pick_code($urandom_range(4) == 0);
-      s_p = ($urandom_range(2) == 0) ? 0 : $urandom_range(km_p - 1);
-      ctx_p = 1'($urandom()); slot_p = SLOT_W'($urandom()); seq_p = SEQ_W'($urandom());
+      s_p       = ($urandom_range(2) == 0) ? 0 : $urandom_range(km_p - 1);
+      ctx_p     = 1'($urandom());
+      slot_p    = SLOT_W'($urandom());
+      seq_p     = SEQ_W'($urandom());
       ready_pct = ($urandom_range(2) == 0) ? 100 : $urandom_range(10, 90);
       run_out("random output", cycles);
     end
@@ -927,7 +967,7 @@ module tb;
         $display("FAIL: no GF(32) vector file (+vectors32=PATH)");
         failed++;
       end else begin
-        q32_p = 1'b1;
+        q32_p         = 1'b1;
         act_delay_max = 4;
         void'($fscanf(fd, "%d", frames32));
         for (int i = 0; i < frames32; i++) begin
@@ -944,10 +984,15 @@ module tb;
           mb_p = $urandom_range(1, (nb_p - 1 < 6) ? nb_p - 1 : 6);
           km_p = (nb_p - mb_p) * z_p;
           if (i == 0) begin
-            z_p = 32; nb_p = 29; mb_p = 4; km_p = 800;
+            z_p  = 32;
+            nb_p = 29;
+            mb_p = 4;
+            km_p = 800;
           end
-          s_p = (i == 0) ? 91 : ($urandom_range(2) == 0) ? 0 : $urandom_range(km_p - 1);
-          ctx_p = 1'($urandom()); slot_p = SLOT_W'($urandom()); seq_p = SEQ_W'($urandom());
+          s_p       = (i == 0) ? 91 : ($urandom_range(2) == 0) ? 0 : $urandom_range(km_p - 1);
+          ctx_p     = 1'($urandom());
+          slot_p    = SLOT_W'($urandom());
+          seq_p     = SEQ_W'($urandom());
           ready_pct = ($urandom_range(2) == 0) ? 100 : $urandom_range(10, 90);
           run_out("GF(32) output", cycles);
         end

@@ -32,66 +32,66 @@ module tb;
   // Device under test
   // ===========================================================================
 
-  logic                              clk;
-  logic                              rst_n;
+  logic                                          clk;
+  logic                                          rst_n;
 
-  dec_issue_t                        iss;
-  cnu_app4_t [LANES-1:0]             rd_app;
-  dec_wb_t                           wb;
-  cnu_app4_t [LANES-1:0]             wb_app;
-  cnu_app32_t [LANES-1:0]            rd_app32;
-  cnu_app32_t [LANES-1:0]            wb_app32;
+  dec_issue_t                                    iss;
+  cnu_app4_t  [LANES-1:0]                        rd_app;
+  dec_wb_t                                       wb;
+  cnu_app4_t  [LANES-1:0]                        wb_app;
+  cnu_app32_t [LANES-1:0]                        rd_app32;
+  cnu_app32_t [LANES-1:0]                        wb_app32;
 
-  logic [1:0]                        ld_valid;
-  logic                              ld_ctx;
-  logic                              ld_q32;
-  logic [1:0][COL_W-1:0]             ld_bank;
-  logic [1:0][WORD_W-1:0]            ld_word;
-  logic [1:0][LANES-1:0]             ld_lane_en;
-  logic [1:0][LANES-1:0][SYM_W-1:0]  ld_data;
+  logic       [      1:0]                        ld_valid;
+  logic                                          ld_ctx;
+  logic                                          ld_q32;
+  logic       [      1:0][ COL_W-1:0]            ld_bank;
+  logic       [      1:0][WORD_W-1:0]            ld_word;
+  logic       [      1:0][ LANES-1:0]            ld_lane_en;
+  logic       [      1:0][ LANES-1:0][SYM_W-1:0] ld_data;
 
-  logic [1:0]                        lr_valid;
-  logic                              lr_ctx;
-  logic [1:0][COL_W-1:0]             lr_bank;
-  logic [1:0][WORD_W-1:0]            lr_word;
-  logic [1:0][LANES-1:0][SYM_W-1:0]  lr_data;
+  logic       [      1:0]                        lr_valid;
+  logic                                          lr_ctx;
+  logic       [      1:0][ COL_W-1:0]            lr_bank;
+  logic       [      1:0][WORD_W-1:0]            lr_word;
+  logic       [      1:0][ LANES-1:0][SYM_W-1:0] lr_data;
 
-  logic                              dr_valid;
-  logic                              dr_ctx;
-  logic [COL_W-1:0]                  dr_bank;
-  logic [MAX_Z-1:0][GF_W-1:0]        dr_hd;
+  logic                                          dr_valid;
+  logic                                          dr_ctx;
+  logic       [COL_W-1:0]                        dr_bank;
+  logic       [MAX_Z-1:0][  GF_W-1:0]            dr_hd;
 
   erw_qmem dut (
-    .clk_i        (clk),
-    .rst_ni       (rst_n),
-    .iss_i        (iss),
-    .rd_app_o     (rd_app),
-    .wb_i         (wb),
-    .wb_app_i     (wb_app),
-    .rd_app32_o   (rd_app32),
-    .wb_app32_i   (wb_app32),
-    .ld_valid_i   (ld_valid),
-    .ld_ctx_i     (ld_ctx),
-    .ld_q32_i     (ld_q32),
-    .ld_bank_i    (ld_bank),
-    .ld_word_i    (ld_word),
-    .ld_lane_en_i (ld_lane_en),
-    .ld_data_i    (ld_data),
-    .hl_valid_i   (1'b0),
-    .hl_ctx_i     (1'b0),
-    .hl_q32_i     (1'b0),
-    .hl_group_i   ('0),
-    .hl_row_en_i  ('0),
-    .hl_data_i    ('0),
-    .lr_valid_i   (lr_valid),
-    .lr_ctx_i     (lr_ctx),
-    .lr_bank_i    (lr_bank),
-    .lr_word_i    (lr_word),
-    .lr_data_o    (lr_data),
-    .dr_valid_i   (dr_valid),
-    .dr_ctx_i     (dr_ctx),
-    .dr_bank_i    (dr_bank),
-    .dr_hd_o      (dr_hd)
+    .clk_i       (clk),
+    .rst_ni      (rst_n),
+    .iss_i       (iss),
+    .rd_app_o    (rd_app),
+    .wb_i        (wb),
+    .wb_app_i    (wb_app),
+    .rd_app32_o  (rd_app32),
+    .wb_app32_i  (wb_app32),
+    .ld_valid_i  (ld_valid),
+    .ld_ctx_i    (ld_ctx),
+    .ld_q32_i    (ld_q32),
+    .ld_bank_i   (ld_bank),
+    .ld_word_i   (ld_word),
+    .ld_lane_en_i(ld_lane_en),
+    .ld_data_i   (ld_data),
+    .hl_valid_i  (1'b0),
+    .hl_ctx_i    (1'b0),
+    .hl_q32_i    (1'b0),
+    .hl_group_i  ('0),
+    .hl_row_en_i ('0),
+    .hl_data_i   ('0),
+    .lr_valid_i  (lr_valid),
+    .lr_ctx_i    (lr_ctx),
+    .lr_bank_i   (lr_bank),
+    .lr_word_i   (lr_word),
+    .lr_data_o   (lr_data),
+    .dr_valid_i  (dr_valid),
+    .dr_ctx_i    (dr_ctx),
+    .dr_bank_i   (dr_bank),
+    .dr_hd_o     (dr_hd)
   );
 
   initial begin
@@ -108,12 +108,12 @@ module tb;
 
   // Permuted view U[a] = Q[h^-1 a], built through the cost vector
   function automatic sym4_t ref_view(input sym_slot_t stored, input logic [1:0] h);
-    logic [3:0][7:0] cost;
-    logic [3:0][7:0] perm;
-    logic [1:0]      z;
-    logic [1:0]      z_perm;
-    sym4_t           view;
-    z = stored[1:0];
+    logic  [3:0][7:0] cost;
+    logic  [3:0][7:0] perm;
+    logic  [1:0]      z;
+    logic  [1:0]      z_perm;
+    sym4_t            view;
+    z       = stored[1:0];
     cost[z] = 8'd0;
     for (int e = 1; e < 4; e++) begin
       cost[z^2'(e)] = stored[8*e+:8];
@@ -121,8 +121,8 @@ module tb;
     for (int a = 0; a < 4; a++) begin
       perm[a] = cost[MUL4[INV4[h]][a]];
     end
-    z_perm = MUL4[h][z];
-    view = '0;
+    z_perm  = MUL4[h][z];
+    view    = '0;
     view[0] = {6'd0, z_perm};
     for (int e = 1; e < 4; e++) begin
       view[e] = perm[z_perm^2'(e)];
@@ -132,17 +132,17 @@ module tb;
 
   // Stored symbol of a new permuted vector, Q[c] = U[h c]
   function automatic sym_slot_t ref_store(input sym4_t view, input logic [1:0] h);
-    logic [3:0][7:0] perm;
-    logic [1:0]      z;
-    logic [1:0]      z_perm;
-    sym_slot_t       stored;
-    z_perm = view[0][1:0];
+    logic      [3:0][7:0] perm;
+    logic      [1:0]      z;
+    logic      [1:0]      z_perm;
+    sym_slot_t            stored;
+    z_perm       = view[0][1:0];
     perm[z_perm] = 8'd0;
     for (int e = 1; e < 4; e++) begin
       perm[z_perm^2'(e)] = view[e];
     end
-    z = MUL4[INV4[h]][z_perm];
-    stored = '0;
+    z           = MUL4[INV4[h]][z_perm];
+    stored      = '0;
     stored[7:0] = {6'd0, z};
     for (int e = 1; e < 4; e++) begin
       stored[8*e+:8] = perm[MUL4[h][z^2'(e)]];
@@ -153,12 +153,12 @@ module tb;
   // GF(32) views through the cost vector, with the package field functions
   function automatic logic [SYM32_W-1:0] ref_view32(input sym_slot_t stored,
                                                     input logic [GF32_W-1:0] h);
-    logic [31:0][7:0]  cost;
-    logic [31:0][7:0]  perm;
-    logic [4:0]        z;
-    logic [4:0]        z_perm;
-    logic [31:0][7:0]  view;
-    z = stored[4:0];
+    logic [31:0][7:0] cost;
+    logic [31:0][7:0] perm;
+    logic [ 4:0]      z;
+    logic [ 4:0]      z_perm;
+    logic [31:0][7:0] view;
+    z       = stored[4:0];
     cost[z] = 8'd0;
     for (int e = 1; e < 32; e++) begin
       cost[z^5'(e)] = stored[8*e+:8];
@@ -166,8 +166,8 @@ module tb;
     for (int a = 0; a < 32; a++) begin
       perm[a] = cost[gf32_mul(gf32_inv(h), 5'(a))];
     end
-    z_perm = gf32_mul(h, z);
-    view = '0;
+    z_perm  = gf32_mul(h, z);
+    view    = '0;
     view[0] = {3'd0, z_perm};
     for (int e = 1; e < 32; e++) begin
       view[e] = perm[z_perm^5'(e)];
@@ -177,17 +177,17 @@ module tb;
 
   function automatic sym_slot_t ref_store32(input logic [SYM32_W-1:0] view,
                                             input logic [GF32_W-1:0] h);
-    logic [31:0][7:0]  perm;
-    logic [4:0]        z;
-    logic [4:0]        z_perm;
-    logic [31:0][7:0]  stored;
-    z_perm = view[4:0];
+    logic [31:0][7:0] perm;
+    logic [ 4:0]      z;
+    logic [ 4:0]      z_perm;
+    logic [31:0][7:0] stored;
+    z_perm       = view[4:0];
     perm[z_perm] = 8'd0;
     for (int e = 1; e < 32; e++) begin
       perm[z_perm^5'(e)] = view[8*e+:8];
     end
-    z = gf32_mul(gf32_inv(h), z_perm);
-    stored = '0;
+    z         = gf32_mul(gf32_inv(h), z_perm);
+    stored    = '0;
     stored[0] = {3'd0, z};
     for (int e = 1; e < 32; e++) begin
       stored[e] = perm[gf32_mul(h, z^5'(e))];
@@ -245,8 +245,8 @@ module tb;
   int wrap_writes;
   int wrap_reads32;
   int wrap_writes32;
-  bit coef_rd_cov[32];
-  bit coef_wb_cov[32];
+  bit coef_rd_cov   [32];
+  bit coef_wb_cov   [32];
 
   task automatic result(input bit ok, input string what);
     if (ok) begin
@@ -265,74 +265,74 @@ module tb;
   // ===========================================================================
 
   // Decode group layout
-  bit                               rd_req;
-  int                               rd_z;
-  int                               rd_r0;
-  int                               rd_shift[MAX_COLS];
-  logic [1:0]                       rd_coef[MAX_COLS];
-  logic [MAX_COLS-1:0]              rd_col_en;
-  logic                             rd_ctx;
+  bit                                              rd_req;
+  int                                              rd_z;
+  int                                              rd_r0;
+  int                                              rd_shift     [    MAX_COLS];
+  logic       [         1:0]                       rd_coef      [    MAX_COLS];
+  logic       [MAX_COLS-1:0]                       rd_col_en;
+  logic                                            rd_ctx;
 
-  bit                               wb_req;
-  int                               wb_z;
-  int                               wb_r0;
-  int                               wb_shift[MAX_COLS];
-  logic [1:0]                       wb_coef[MAX_COLS];
-  logic [GF32_W-1:0]                rd_coef32[MAX_COLS];
-  logic [GF32_W-1:0]                wb_coef32[MAX_COLS];
-  logic [MAX_COLS-1:0]              wb_col_en;
-  logic                             wb_ctx;
-  cnu_app4_t [LANES-1:0]            wb_vals;
+  bit                                              wb_req;
+  int                                              wb_z;
+  int                                              wb_r0;
+  int                                              wb_shift     [    MAX_COLS];
+  logic       [         1:0]                       wb_coef      [    MAX_COLS];
+  logic       [  GF32_W-1:0]                       rd_coef32    [    MAX_COLS];
+  logic       [  GF32_W-1:0]                       wb_coef32    [    MAX_COLS];
+  logic       [MAX_COLS-1:0]                       wb_col_en;
+  logic                                            wb_ctx;
+  cnu_app4_t  [   LANES-1:0]                       wb_vals;
 
   // GF(32) beats
-  bit                               rd32_req;
-  int                               rd32_beat;
-  bit                               wb32_req;
-  int                               wb32_beat;
-  cnu_app32_t [LANES-1:0]           wb32_vals;
+  bit                                              rd32_req;
+  int                                              rd32_beat;
+  bit                                              wb32_req;
+  int                                              wb32_beat;
+  cnu_app32_t [   LANES-1:0]                       wb32_vals;
 
   // Load, load read and drain
-  logic [1:0]                       ld_req;
-  logic                             ld_req_ctx;
-  int                               ld_req_bank[2];
-  int                               ld_req_word[2];
-  logic [1:0][LANES-1:0]            ld_req_en;
-  logic [1:0][LANES-1:0][SYM_W-1:0] ld_req_data;
+  logic       [         1:0]                       ld_req;
+  logic                                            ld_req_ctx;
+  int                                              ld_req_bank  [           2];
+  int                                              ld_req_word  [           2];
+  logic       [         1:0][LANES-1:0]            ld_req_en;
+  logic       [         1:0][LANES-1:0][SYM_W-1:0] ld_req_data;
 
-  logic [1:0]                       lr_req;
-  logic                             lr_req_ctx;
-  int                               lr_req_bank[2];
-  int                               lr_req_word[2];
+  logic       [         1:0]                       lr_req;
+  logic                                            lr_req_ctx;
+  int                                              lr_req_bank  [           2];
+  int                                              lr_req_word  [           2];
 
-  bit                               dr_req;
-  logic                             dr_req_ctx;
-  int                               dr_req_bank;
+  bit                                              dr_req;
+  logic                                            dr_req_ctx;
+  int                                              dr_req_bank;
 
   // Expected values in flight
-  bit                               rd_pend[3];
-  logic [MAX_COLS-1:0]              rd_pend_en[3];
-  sym4_t                            rd_pend_exp[3][LANES][MAX_COLS];
-  string                            rd_pend_tag[3];
+  bit                                              rd_pend      [           3];
+  logic       [MAX_COLS-1:0]                       rd_pend_en   [           3];
+  sym4_t                                           rd_pend_exp  [           3] [LANES][MAX_COLS];
+  string                                           rd_pend_tag  [           3];
 
-  bit                               rd32_pend[APP_RD_LAT32];
-  logic [COLS32-1:0]                rd32_pend_en[APP_RD_LAT32];
-  logic [SYM32_W-1:0]               rd32_pend_exp[APP_RD_LAT32][LANES][COLS32];
-  string                            rd32_pend_tag[APP_RD_LAT32];
+  bit                                              rd32_pend    [APP_RD_LAT32];
+  logic       [  COLS32-1:0]                       rd32_pend_en [APP_RD_LAT32];
+  logic       [ SYM32_W-1:0]                       rd32_pend_exp[APP_RD_LAT32] [LANES][  COLS32];
+  string                                           rd32_pend_tag[APP_RD_LAT32];
 
-  logic [1:0]                       lr_pend;
-  logic [1:0][LANES-1:0][SYM_W-1:0] lr_pend_exp;
+  logic       [         1:0]                       lr_pend;
+  logic       [         1:0][LANES-1:0][SYM_W-1:0] lr_pend_exp;
 
-  bit                               dr_pend;
-  logic [MAX_Z-1:0][GF_W-1:0]       dr_pend_exp;
+  bit                                              dr_pend;
+  logic       [   MAX_Z-1:0][ GF_W-1:0]            dr_pend_exp;
 
   task automatic clear_req();
-    rd_req = 1'b0;
-    wb_req = 1'b0;
+    rd_req   = 1'b0;
+    wb_req   = 1'b0;
     rd32_req = 1'b0;
     wb32_req = 1'b0;
-    ld_req = '0;
-    lr_req = '0;
-    dr_req = 1'b0;
+    ld_req   = '0;
+    lr_req   = '0;
+    dr_req   = 1'b0;
   endtask
 
   // ===========================================================================
@@ -419,20 +419,20 @@ module tb;
       rd32_pend_exp[stage] = rd32_pend_exp[stage-1];
       rd32_pend_tag[stage] = rd32_pend_tag[stage-1];
     end
-    rd32_pend[0] = rd32_req;
+    rd32_pend[0]   = rd32_req;
 
     // Decode read
-    iss = '0;
-    iss.valid = rd_req;
-    iss.ctx = 1'($urandom());
-    iss.addr = junk_addr();
-    iss.group = GROUP_W'($urandom());
+    iss            = '0;
+    iss.valid      = rd_req;
+    iss.ctx        = 1'($urandom());
+    iss.addr       = junk_addr();
+    iss.group      = GROUP_W'($urandom());
     iss.first_iter = 1'($urandom());
-    iss.offset = OFFSET_W'($urandom());
-    iss.q32 = 1'b0;
+    iss.offset     = OFFSET_W'($urandom());
+    iss.q32        = 1'b0;
     if (rd_req) begin
-      iss.ctx = rd_ctx;
-      iss.addr.col_en = rd_col_en;
+      iss.ctx            = rd_ctx;
+      iss.addr.col_en    = rd_col_en;
       iss.addr.last_word = WORD_W'(rd_z / LANES - 1);
       for (int col = 0; col < MAX_COLS; col++) begin
         int pos0;
@@ -451,17 +451,17 @@ module tb;
         end
       end
       rd_pend_en[0] = rd_col_en;
-      rd_pend_tag[0] = $sformatf("ctx %0d z %0d r0 %0d shift0 %0d", rd_ctx, rd_z, rd_r0,
-                                 rd_shift[0]);
+      rd_pend_tag[0] =
+        $sformatf("ctx %0d z %0d r0 %0d shift0 %0d", rd_ctx, rd_z, rd_r0, rd_shift[0]);
     end
 
     // GF(32) beat read: every column's address, the beat's eight columns
     if (rd32_req) begin
-      iss.valid = 1'b1;
-      iss.q32   = 1'b1;
-      iss.beat  = BEAT_W'(rd32_beat);
-      iss.ctx   = rd_ctx;
-      iss.addr.col_en = rd_col_en;
+      iss.valid          = 1'b1;
+      iss.q32            = 1'b1;
+      iss.beat           = BEAT_W'(rd32_beat);
+      iss.ctx            = rd_ctx;
+      iss.addr.col_en    = rd_col_en;
       iss.addr.last_word = WORD_W'(rd_z / LANES - 1);
       for (int col = 0; col < MAX_COLS; col++) begin
         int pos0;
@@ -475,8 +475,8 @@ module tb;
       for (int k = 0; k < COLS32; k++) begin
         int col;
         int pos0;
-        col = rd32_beat * COLS32 + k;
-        pos0 = sym_pos(rd_z, rd_r0, 0, rd_shift[col]);
+        col                = rd32_beat * COLS32 + k;
+        pos0               = sym_pos(rd_z, rd_r0, 0, rd_shift[col]);
         rd32_pend_en[0][k] = rd_col_en[col];
         if (rd_col_en[col]) begin
           coef_rd_cov[rd_coef32[col]] = 1'b1;
@@ -485,29 +485,34 @@ module tb;
           end
         end
         for (int lane = 0; lane < LANES; lane++) begin
-          rd32_pend_exp[0][lane][k] =
-            ref_view32(ref_mem[rd_ctx][col][sym_pos(rd_z, rd_r0, lane, rd_shift[col])],
-                       rd_coef32[col]);
+          rd32_pend_exp[0][lane][k] = ref_view32(
+            ref_mem[rd_ctx][col][sym_pos(rd_z, rd_r0, lane, rd_shift[col])], rd_coef32[col]);
         end
       end
-      rd32_pend_tag[0] = $sformatf("ctx %0d z %0d r0 %0d beat %0d shift0 %0d", rd_ctx, rd_z,
-                                   rd_r0, rd32_beat, rd_shift[rd32_beat*COLS32]);
+      rd32_pend_tag[0] = $sformatf(
+        "ctx %0d z %0d r0 %0d beat %0d shift0 %0d",
+        rd_ctx,
+        rd_z,
+        rd_r0,
+        rd32_beat,
+        rd_shift[rd32_beat*COLS32]
+      );
     end
 
     // Decode write
-    wb = '0;
+    wb       = '0;
     wb.valid = wb_req;
-    wb.ctx = 1'($urandom());
-    wb.addr = junk_addr();
+    wb.ctx   = 1'($urandom());
+    wb.addr  = junk_addr();
     wb.group = GROUP_W'($urandom());
-    wb_app = wb_vals;
+    wb_app   = wb_vals;
     wb_app32 = wb32_vals;
     if (wb32_req) begin
-      wb.valid = 1'b1;
-      wb.q32   = 1'b1;
-      wb.beat  = BEAT_W'(wb32_beat);
-      wb.ctx   = wb_ctx;
-      wb.addr.col_en = wb_col_en;
+      wb.valid          = 1'b1;
+      wb.q32            = 1'b1;
+      wb.beat           = BEAT_W'(wb32_beat);
+      wb.ctx            = wb_ctx;
+      wb.addr.col_en    = wb_col_en;
       wb.addr.last_word = WORD_W'(wb_z / LANES - 1);
       for (int col = 0; col < MAX_COLS; col++) begin
         int pos0;
@@ -526,8 +531,8 @@ module tb;
       end
     end
     if (wb_req) begin
-      wb.ctx = wb_ctx;
-      wb.addr.col_en = wb_col_en;
+      wb.ctx            = wb_ctx;
+      wb.addr.col_en    = wb_col_en;
       wb.addr.last_word = WORD_W'(wb_z / LANES - 1);
       for (int col = 0; col < MAX_COLS; col++) begin
         int pos0;
@@ -742,23 +747,23 @@ module tb;
   // A read and a write of one cycle use disjoint columns, as the scoreboard
   // guarantees, and an echo read returns the previous cycle's write.
   task automatic sweep(input int z, input logic ctx);
-    int  groups;
-    int  total;
-    int  rd_step;
-    int  wb_step;
-    int  mode;
-    bit  last_wb;
-    bit  rd_cov[MAX_Z][MAX_GROUPS_Z];
-    bit  wb_cov[MAX_Z][MAX_GROUPS_Z];
-    bit  cov_ok;
+    int                    groups;
+    int                    total;
+    int                    rd_step;
+    int                    wb_step;
+    int                    mode;
+    bit                    last_wb;
+    bit                    rd_cov     [MAX_Z][MAX_GROUPS_Z];
+    bit                    wb_cov     [MAX_Z][MAX_GROUPS_Z];
+    bit                    cov_ok;
     cnu_app4_t [LANES-1:0] echo_vals;
-    bit  echo_check;
+    bit                    echo_check;
 
-    groups  = z / LANES;
-    total   = z * groups;
-    rd_step = 0;
-    wb_step = 0;
-    last_wb = 1'b0;
+    groups     = z / LANES;
+    total      = z * groups;
+    rd_step    = 0;
+    wb_step    = 0;
+    last_wb    = 1'b0;
     echo_check = 1'b0;
     for (int s = 0; s < MAX_Z; s++) begin
       for (int g = 0; g < MAX_GROUPS_Z; g++) begin
@@ -777,21 +782,21 @@ module tb;
 
       if (mode == 9 && last_wb) begin
         // Echo the previous write
-        rd_req    = 1'b1;
-        rd_ctx    = ctx;
-        rd_z      = wb_z;
-        rd_r0     = wb_r0;
-        rd_shift  = wb_shift;
-        rd_coef   = wb_coef;
-        rd_col_en = wb_col_en;
-        echo_vals = wb_vals;
+        rd_req     = 1'b1;
+        rd_ctx     = ctx;
+        rd_z       = wb_z;
+        rd_r0      = wb_r0;
+        rd_shift   = wb_shift;
+        rd_coef    = wb_coef;
+        rd_col_en  = wb_col_en;
+        echo_vals  = wb_vals;
         echo_check = 1'b1;
       end else begin
         if (mode == 0 || mode >= 4) begin
-          rd_req    = 1'b1;
-          rd_ctx    = ctx;
-          rd_z      = z;
-          rd_r0     = (rd_step % groups) * LANES;
+          rd_req = 1'b1;
+          rd_ctx = ctx;
+          rd_z   = z;
+          rd_r0  = (rd_step % groups) * LANES;
           for (int col = 0; col < MAX_COLS; col++) begin
             rd_shift[col] = (rd_step / groups + col) % z;
           end
@@ -865,26 +870,26 @@ module tb;
   // read and written as four beats, and a read and a write of one cycle use
   // disjoint columns. An echo read returns the previous cycle's beat write.
   task automatic sweep32(input int z, input logic ctx);
-    int  groups;
-    int  total;
-    int  rd_step;
-    int  wb_step;
-    int  mode;
-    bit  last_wb;
-    bit  rd_cov[MAX_Z32][GROUPS32][BEATS32];
-    bit  wb_cov[MAX_Z32][GROUPS32][BEATS32];
-    bit  cov_ok;
-    bit  echo_check;
-    int  echo_beat;
+    int                     groups;
+    int                     total;
+    int                     rd_step;
+    int                     wb_step;
+    int                     mode;
+    bit                     last_wb;
+    bit                     rd_cov     [MAX_Z32][GROUPS32][BEATS32];
+    bit                     wb_cov     [MAX_Z32][GROUPS32][BEATS32];
+    bit                     cov_ok;
+    bit                     echo_check;
+    int                     echo_beat;
     cnu_app32_t [LANES-1:0] echo_vals;
 
-    groups  = z / LANES;
-    total   = z * groups * BEATS32;
-    rd_step = 0;
-    wb_step = 0;
-    last_wb = 1'b0;
+    groups     = z / LANES;
+    total      = z * groups * BEATS32;
+    rd_step    = 0;
+    wb_step    = 0;
+    last_wb    = 1'b0;
     echo_check = 1'b0;
-    echo_beat = 0;
+    echo_beat  = 0;
     for (int sh = 0; sh < MAX_Z32; sh++) begin
       for (int g = 0; g < GROUPS32; g++) begin
         for (int b = 0; b < BEATS32; b++) begin
@@ -903,16 +908,16 @@ module tb;
       end
 
       if (mode == 9 && last_wb) begin
-        rd32_req  = 1'b1;
-        rd32_beat = wb32_beat;
-        rd_ctx    = ctx;
-        rd_z      = wb_z;
-        rd_r0     = wb_r0;
-        rd_shift  = wb_shift;
-        rd_coef32 = wb_coef32;
-        rd_col_en = wb_col_en;
-        echo_vals = wb32_vals;
-        echo_beat = wb32_beat;
+        rd32_req   = 1'b1;
+        rd32_beat  = wb32_beat;
+        rd_ctx     = ctx;
+        rd_z       = wb_z;
+        rd_r0      = wb_r0;
+        rd_shift   = wb_shift;
+        rd_coef32  = wb_coef32;
+        rd_col_en  = wb_col_en;
+        echo_vals  = wb32_vals;
+        echo_beat  = wb32_beat;
         echo_check = 1'b1;
       end else begin
         if (mode == 0 || mode >= 4) begin
@@ -1027,12 +1032,12 @@ module tb;
     wb32_vals = '0;
     rd32_beat = 0;
     wb32_beat = 0;
-    lr_pend = '0;
-    dr_pend = 1'b0;
+    lr_pend   = '0;
+    dr_pend   = 1'b0;
     clear_req();
-    ld_req_ctx = 1'b0;
-    lr_req_ctx = 1'b0;
-    dr_req_ctx = 1'b0;
+    ld_req_ctx  = 1'b0;
+    lr_req_ctx  = 1'b0;
+    dr_req_ctx  = 1'b0;
     dr_req_bank = 0;
     for (int port = 0; port < 2; port++) begin
       ld_req_bank[port] = 0;
@@ -1044,7 +1049,7 @@ module tb;
     ld_req_data = '0;
     wb_vals     = '0;
 
-    rst_n = 1'b0;
+    rst_n       = 1'b0;
     repeat (4) cycle();
     rst_n = 1'b1;
     repeat (2) cycle();

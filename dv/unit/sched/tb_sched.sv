@@ -23,101 +23,101 @@ module tb;
   } code_t;
 
   typedef struct {
-    int        id;
-    dec_cmd_t  cmd;
+    int       id;
+    dec_cmd_t cmd;
     // flags per iteration, index cap + 1 is the check-only pass
-    bit        sat_all[MAX_ITER+2];
-    int        sat_miss[MAX_ITER+2];
-    bit        chg_any[MAX_ITER+2];
-    int        chg_at[MAX_ITER+2];
+    bit       sat_all[MAX_ITER+2];
+    int       sat_miss[MAX_ITER+2];
+    bit       chg_any[MAX_ITER+2];
+    int       chg_at[MAX_ITER+2];
     // expected outcome
-    int        groups_per_iter;
-    int        stop_seq;
-    bit        exp_ok;
-    int        exp_iters;
-    bit        exp_check;
+    int       groups_per_iter;
+    int       stop_seq;
+    bit       exp_ok;
+    int       exp_iters;
+    bit       exp_check;
     // progress
-    int        issued;
-    int        written;
-    bit        done;
-    longint    accept_cycle;
-    longint    done_cycle;
+    int       issued;
+    int       written;
+    bit       done;
+    longint   accept_cycle;
+    longint   done_cycle;
   } job_t;
 
   typedef struct {
-    bit                                valid;
-    int                                job;
-    int                                seq;
-    bit                                check;
-    int                                layer;
-    int                                index;
-    int                                iter;
-    bit                                q32;
-    int                                beat;
-    dec_issue_t                        iss;
-    logic [MAX_COLS-1:0][MAX_Z-1:0]    syms;
-    logic [MAX_COLS-1:0][MAX_Z-1:0]    syms_all;
+    bit                             valid;
+    int                             job;
+    int                             seq;
+    bit                             check;
+    int                             layer;
+    int                             index;
+    int                             iter;
+    bit                             q32;
+    int                             beat;
+    dec_issue_t                     iss;
+    logic [MAX_COLS-1:0][MAX_Z-1:0] syms;
+    logic [MAX_COLS-1:0][MAX_Z-1:0] syms_all;
   } flight_t;
 
-  code_t      codes[NUM_CODES];
-  job_t       jobs[$];
-  int         cmd_queue[$];
-  int         front_job;
-  flight_t    hist[History];
+  code_t                   codes          [NUM_CODES];
+  job_t                    jobs           [        $];
+  int                      cmd_queue      [        $];
+  int                      front_job;
+  flight_t                 hist           [  History];
 
   // ===========================================================================
   // Clock, reset and device
   // ===========================================================================
 
-  logic              clk;
-  logic              rst_n;
-  logic              dec_cmd_valid;
-  logic              dec_cmd_ready;
-  dec_cmd_t          dec_cmd;
-  logic              dec_done_valid;
-  dec_done_t         dec_done;
-  logic              row_rd_valid;
-  logic              row_rd_ready;
-  logic [CODE_W-1:0] row_rd_code;
-  logic [ROW_W-1:0]  row_rd_row;
-  code_row_t         row_rd_data;
-  dec_issue_t        iss;
-  cnu_ctl_t          cnu_ctl;
-  cnu32_ctl_t        cnu32_ctl;
-  dec_wb_t           wb;
-  logic [LANES-1:0]  cnu_valid;
-  logic [LANES-1:0]  cnu_sat;
-  logic [LANES-1:0]  cnu_changed;
-  logic [LANES-1:0]  cnu32_valid;
-  logic [LANES-1:0]  cnu32_sat;
-  logic [LANES-1:0]  cnu32_changed;
+  logic                    clk;
+  logic                    rst_n;
+  logic                    dec_cmd_valid;
+  logic                    dec_cmd_ready;
+  dec_cmd_t                dec_cmd;
+  logic                    dec_done_valid;
+  dec_done_t               dec_done;
+  logic                    row_rd_valid;
+  logic                    row_rd_ready;
+  logic       [CODE_W-1:0] row_rd_code;
+  logic       [ ROW_W-1:0] row_rd_row;
+  code_row_t               row_rd_data;
+  dec_issue_t              iss;
+  cnu_ctl_t                cnu_ctl;
+  cnu32_ctl_t              cnu32_ctl;
+  dec_wb_t                 wb;
+  logic       [ LANES-1:0] cnu_valid;
+  logic       [ LANES-1:0] cnu_sat;
+  logic       [ LANES-1:0] cnu_changed;
+  logic       [ LANES-1:0] cnu32_valid;
+  logic       [ LANES-1:0] cnu32_sat;
+  logic       [ LANES-1:0] cnu32_changed;
 
   initial clk = 1'b0;
   always #1 clk = !clk;
 
   erw_sched u_dut (
-      .clk_i            (clk),
-      .rst_ni           (rst_n),
-      .dec_cmd_valid_i  (dec_cmd_valid),
-      .dec_cmd_ready_o  (dec_cmd_ready),
-      .dec_cmd_i        (dec_cmd),
-      .dec_done_valid_o (dec_done_valid),
-      .dec_done_o       (dec_done),
-      .row_rd_valid_o   (row_rd_valid),
-      .row_rd_ready_i   (row_rd_ready),
-      .row_rd_code_o    (row_rd_code),
-      .row_rd_row_o     (row_rd_row),
-      .row_rd_data_i    (row_rd_data),
-      .iss_o            (iss),
-      .cnu_ctl_o        (cnu_ctl),
-      .cnu32_ctl_o      (cnu32_ctl),
-      .wb_o             (wb),
-      .cnu_valid_i      (cnu_valid),
-      .cnu_sat_i        (cnu_sat),
-      .cnu_changed_i    (cnu_changed),
-      .cnu32_valid_i    (cnu32_valid),
-      .cnu32_sat_i      (cnu32_sat),
-      .cnu32_changed_i  (cnu32_changed)
+    .clk_i           (clk),
+    .rst_ni          (rst_n),
+    .dec_cmd_valid_i (dec_cmd_valid),
+    .dec_cmd_ready_o (dec_cmd_ready),
+    .dec_cmd_i       (dec_cmd),
+    .dec_done_valid_o(dec_done_valid),
+    .dec_done_o      (dec_done),
+    .row_rd_valid_o  (row_rd_valid),
+    .row_rd_ready_i  (row_rd_ready),
+    .row_rd_code_o   (row_rd_code),
+    .row_rd_row_o    (row_rd_row),
+    .row_rd_data_i   (row_rd_data),
+    .iss_o           (iss),
+    .cnu_ctl_o       (cnu_ctl),
+    .cnu32_ctl_o     (cnu32_ctl),
+    .wb_o            (wb),
+    .cnu_valid_i     (cnu_valid),
+    .cnu_sat_i       (cnu_sat),
+    .cnu_changed_i   (cnu_changed),
+    .cnu32_valid_i   (cnu32_valid),
+    .cnu32_sat_i     (cnu32_sat),
+    .cnu32_changed_i (cnu32_changed)
   );
 
   // ===========================================================================
@@ -145,7 +145,8 @@ module tb;
     g   = int'(cmd.hdr.z) / LANES;
     mb  = int'(cmd.hdr.mb);
     cap = int'(cmd.cap);
-    if (cmd.hdr.q32) return (cap + 1) * mb * (BEATS32 * g + DEC32_DEPTH - BEATS32) + 2 * DEC32_DEPTH;
+    if (cmd.hdr.q32)
+      return (cap + 1) * mb * (BEATS32 * g + DEC32_DEPTH - BEATS32) + 2 * DEC32_DEPTH;
     return (cap + 1) * mb * (g + DEC4_DEPTH - 1) + 2 * DEC4_DEPTH;
   endfunction
 
@@ -161,8 +162,8 @@ module tb;
   // Symbols of column j read by a group, from its word and rotation
   function automatic logic [MAX_Z-1:0] group_syms(input dec_issue_t g, input int j, input int z);
     logic [MAX_Z-1:0] s;
-    int base;
-    s = '0;
+    int               base;
+    s    = '0;
     base = int'(g.addr.word[j]) * LANES + int'(g.addr.rot[j]);
     for (int i = 0; i < LANES; i++) s[(base+i)%z] = 1'b1;
     return s;
@@ -173,15 +174,15 @@ module tb;
     int cap;
     int mb;
     int gpi;
-    cap = int'(jb.cmd.cap);
-    mb  = int'(jb.cmd.hdr.mb);
-    gpi = mb * (int'(jb.cmd.hdr.z) / LANES);
+    cap                = int'(jb.cmd.cap);
+    mb                 = int'(jb.cmd.hdr.mb);
+    gpi                = mb * (int'(jb.cmd.hdr.z) / LANES);
     jb.groups_per_iter = gpi;
-    jb.exp_check = 1'b0;
+    jb.exp_check       = 1'b0;
     for (int k = 1; k <= cap; k++) begin
       if (!jb.cmd.et_disable && jb.sat_all[k] && !jb.chg_any[k]) begin
-        jb.stop_seq = k * gpi - 1;
-        jb.exp_ok = 1'b1;
+        jb.stop_seq  = k * gpi - 1;
+        jb.exp_ok    = 1'b1;
         jb.exp_iters = k;
         return;
       end
@@ -189,32 +190,32 @@ module tb;
     jb.exp_iters = cap;
     if (!jb.chg_any[cap]) begin
       jb.stop_seq = cap * gpi - 1;
-      jb.exp_ok = jb.sat_all[cap];
+      jb.exp_ok   = jb.sat_all[cap];
     end else begin
-      jb.stop_seq = (cap + 1) * gpi - 1;
-      jb.exp_ok = jb.sat_all[cap+1];
+      jb.stop_seq  = (cap + 1) * gpi - 1;
+      jb.exp_ok    = jb.sat_all[cap+1];
       jb.exp_check = 1'b1;
     end
   endfunction
 
   function automatic int new_job(input int code, input bit ctx, input int cap, input bit et_dis);
     job_t jb;
-    jb = '{default: 0};
-    jb.id = jobs.size();
-    jb.cmd = '0;
-    jb.cmd.ctx = ctx;
-    jb.cmd.slot = SLOT_W'(jb.id);
-    jb.cmd.code = CODE_W'(code);
-    jb.cmd.hdr = codes[code].hdr;
-    jb.cmd.nc2 = jb.id[0];
-    jb.cmd.cap = ITER_W'(cap);
+    jb                = '{default: 0};
+    jb.id             = jobs.size();
+    jb.cmd            = '0;
+    jb.cmd.ctx        = ctx;
+    jb.cmd.slot       = SLOT_W'(jb.id);
+    jb.cmd.code       = CODE_W'(code);
+    jb.cmd.hdr        = codes[code].hdr;
+    jb.cmd.nc2        = jb.id[0];
+    jb.cmd.cap        = ITER_W'(cap);
     jb.cmd.et_disable = et_dis;
-    jb.cmd.offset = OFFSET_W'(jb.id + 3);
+    jb.cmd.offset     = OFFSET_W'(jb.id + 3);
     for (int k = 0; k < MAX_ITER + 2; k++) begin
-      jb.sat_all[k] = 1'b1;
-      jb.chg_any[k] = 1'b0;
+      jb.sat_all[k]  = 1'b1;
+      jb.chg_any[k]  = 1'b0;
       jb.sat_miss[k] = 0;
-      jb.chg_at[k] = 0;
+      jb.chg_at[k]   = 0;
     end
     jobs.push_back(jb);
     return jb.id;
@@ -222,27 +223,27 @@ module tb;
 
   function automatic void set_iter(input int id, input int k, input bit sat, input bit chg);
     int gpi;
-    gpi = int'(jobs[id].cmd.hdr.mb) * (int'(jobs[id].cmd.hdr.z) / LANES);
-    jobs[id].sat_all[k] = sat;
-    jobs[id].chg_any[k] = chg;
+    gpi                  = int'(jobs[id].cmd.hdr.mb) * (int'(jobs[id].cmd.hdr.z) / LANES);
+    jobs[id].sat_all[k]  = sat;
+    jobs[id].chg_any[k]  = chg;
     jobs[id].sat_miss[k] = $urandom_range(gpi - 1);
-    jobs[id].chg_at[k] = $urandom_range(gpi - 1);
+    jobs[id].chg_at[k]   = $urandom_range(gpi - 1);
   endfunction
 
   function automatic void make_code(input int code, input int z, input int nb, input int mb,
                                     input bit dense, input bit q32);
-    codes[code].hdr = '0;
+    codes[code].hdr     = '0;
     codes[code].hdr.q32 = q32;
-    codes[code].hdr.z = Z_W'(z);
-    codes[code].hdr.nb = 6'(nb);
-    codes[code].hdr.mb = ROW_W'(mb);
+    codes[code].hdr.z   = Z_W'(z);
+    codes[code].hdr.nb  = 6'(nb);
+    codes[code].hdr.mb  = ROW_W'(mb);
     for (int l = 0; l < MAX_ROWS; l++) begin
       int count;
       codes[code].rows[l] = '0;
-      count = 0;
+      count               = 0;
       for (int j = 0; j < MAX_COLS; j++) begin
         codes[code].rows[l][j].shift = Z_W'($urandom_range(z - 1));
-        codes[code].rows[l][j].coef = GF_W'($urandom_range(q32 ? 31 : 3, 1));
+        codes[code].rows[l][j].coef  = GF_W'($urandom_range(q32 ? 31 : 3, 1));
         if (j < nb && l < mb && (dense || $urandom_range(1) == 1)) begin
           codes[code].rows[l][j].present = 1'b1;
           count++;
@@ -250,7 +251,7 @@ module tb;
       end
       // every row needs two blocks
       if (l < mb && count < 2) begin
-        codes[code].rows[l][0].present = 1'b1;
+        codes[code].rows[l][0].present    = 1'b1;
         codes[code].rows[l][nb-1].present = 1'b1;
       end
       // blocks past nb are left marked present to check the column limit
@@ -300,14 +301,14 @@ module tb;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dec_cmd_valid <= 1'b0;
-      dec_cmd <= '0;
+      dec_cmd       <= '0;
     end else begin
       if (dec_cmd_valid && dec_cmd_ready) void'(cmd_queue.pop_front());
       if (!dec_cmd_valid || dec_cmd_ready) begin
         if (cmd_queue.size() > 0 && $urandom_range(99) >= backpressure) begin
           dec_cmd_valid <= 1'b1;
-          dec_cmd <= jobs[cmd_queue[0]].cmd;
-          cmd_job <= cmd_queue[0];
+          dec_cmd       <= jobs[cmd_queue[0]].cmd;
+          cmd_job       <= cmd_queue[0];
         end else begin
           dec_cmd_valid <= 1'b0;
         end
@@ -325,7 +326,7 @@ module tb;
                                       output logic [LANES-1:0] chg);
     int k;
     int pos;
-    k = f.check ? int'(jobs[f.job].cmd.cap) + 1 : f.iter;
+    k   = f.check ? int'(jobs[f.job].cmd.cap) + 1 : f.iter;
     sat = '1;
     chg = '0;
     pos = f.seq % jobs[f.job].groups_per_iter;
@@ -340,20 +341,20 @@ module tb;
   function automatic void drive_flags(input flight_t f4, input flight_t f32);
     logic [LANES-1:0] sat;
     logic [LANES-1:0] chg;
-    cnu_valid <= {LANES{f4.valid && !f4.q32}};
-    cnu_sat <= LANES'($urandom);
+    cnu_valid   <= {LANES{f4.valid && !f4.q32}};
+    cnu_sat     <= LANES'($urandom);
     cnu_changed <= LANES'($urandom);
     if (f4.valid && !f4.q32) begin
       check_flags(f4, sat, chg);
-      cnu_sat <= sat;
+      cnu_sat     <= sat;
       cnu_changed <= chg;
     end
-    cnu32_valid <= {LANES{f32.valid && f32.q32}};
-    cnu32_sat <= LANES'($urandom);
+    cnu32_valid   <= {LANES{f32.valid && f32.q32}};
+    cnu32_sat     <= LANES'($urandom);
     cnu32_changed <= LANES'($urandom);
     if (f32.valid && f32.q32 && f32.beat == BEATS32 - 1) begin
       check_flags(f32, sat, chg);
-      cnu32_sat <= sat;
+      cnu32_sat     <= sat;
       cnu32_changed <= chg;
     end
   endfunction
@@ -375,13 +376,13 @@ module tb;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int s = 0; s < History; s++) hist[s].valid <= 1'b0;
-      cnu_valid <= '0;
+      cnu_valid   <= '0;
       cnu32_valid <= '0;
       beat_lead.valid = 1'b0;
       cycle <= cycle + 1;
     end else begin
       flight_t f;
-      int ws;
+      int      ws;
       cycle <= cycle + 1;
       if (dec_cmd_valid && !dec_cmd_ready) valid_wait_cycles++;
 
@@ -389,7 +390,7 @@ module tb;
 
       // beats 1 to 3 of a GF(32) group, in the cycles right after beat 0
       if (beat_lead.valid) begin
-        f = beat_lead;
+        f      = beat_lead;
         f.beat = beat_lead.beat + 1;
         f.syms = '0;
         for (int j = COLS_PER_BEAT * f.beat; j < COLS_PER_BEAT * (f.beat + 1); j++) begin
@@ -403,39 +404,39 @@ module tb;
                      || iss.first_iter != f.iss.first_iter || iss.offset != f.iss.offset) begin
           fail($sformatf("job %0d seq %0d beat %0d fields", f.job, f.seq, f.beat));
         end
-        f.iss.beat = BEAT_W'(f.beat);
-        beat_lead = f;
+        f.iss.beat      = BEAT_W'(f.beat);
+        beat_lead       = f;
         beat_lead.valid = (f.beat < BEATS32 - 1) && f.valid;
       end else if (iss.valid) begin
         // issue against the expected schedule and the in-flight groups
         job_t jb;
-        int seq;
-        int mb;
-        int gcount;
-        int z;
-        jb = jobs[front_job];
-        seq = jb.issued;
-        z = int'(jb.cmd.hdr.z);
-        gcount = z / LANES;
-        mb = int'(jb.cmd.hdr.mb);
+        int   seq;
+        int   mb;
+        int   gcount;
+        int   z;
+        jb      = jobs[front_job];
+        seq     = jb.issued;
+        z       = int'(jb.cmd.hdr.z);
+        gcount  = z / LANES;
+        mb      = int'(jb.cmd.hdr.mb);
         f.valid = 1'b1;
-        f.job = front_job;
-        f.seq = seq;
-        f.q32 = jb.cmd.hdr.q32;
-        f.beat = 0;
-        f.iter = seq / jb.groups_per_iter + 1;
+        f.job   = front_job;
+        f.seq   = seq;
+        f.q32   = jb.cmd.hdr.q32;
+        f.beat  = 0;
+        f.iter  = seq / jb.groups_per_iter + 1;
         f.check = (f.iter > int'(jb.cmd.cap));
         f.layer = (seq % jb.groups_per_iter) / gcount;
         f.index = seq % gcount;
-        f.iss = iss;
+        f.iss   = iss;
         if (f.iter > int'(jb.cmd.cap) + 1) begin
           fail($sformatf("job %0d issued past the check-only pass", jb.id));
         end else begin
           // addresses
           for (int j = 0; j < MAX_COLS; j++) begin
             code_blk_t blk;
-            int start;
-            blk = codes[jb.cmd.code].rows[f.layer][j];
+            int        start;
+            blk   = codes[jb.cmd.code].rows[f.layer][j];
             start = (LANES * f.index + int'(blk.shift)) % z;
             if (iss.addr.col_en[j] != (blk.present && j < int'(jb.cmd.hdr.nb))) begin
               fail($sformatf("job %0d seq %0d col %0d enable", jb.id, seq, j));
@@ -491,7 +492,7 @@ module tb;
         end
         last_issue_cycle[front_job] = int'(cycle);
         jobs[front_job].issued++;
-        beat_lead = f;
+        beat_lead       = f;
         beat_lead.valid = f.q32;
       end
 
@@ -518,8 +519,8 @@ module tb;
       ws = write_stage();
       if (ws >= 0) begin
         flight_t h;
-        bit expect_valid;
-        h = hist[ws];
+        bit      expect_valid;
+        h            = hist[ws];
         expect_valid = !h.check && h.seq <= jobs[h.job].stop_seq;
         if (wb.valid != expect_valid) begin
           fail($sformatf(
@@ -570,7 +571,7 @@ module tb;
         if (id < 0) begin
           fail("completion with no job");
         end else begin
-          jobs[id].done = 1'b1;
+          jobs[id].done       = 1'b1;
           jobs[id].done_cycle = cycle;
           if (dec_done.ctx != jobs[id].cmd.ctx || dec_done.slot != jobs[id].cmd.slot
               || int'(dec_done.iters) != jobs[id].exp_iters || dec_done.ok != jobs[id].exp_ok) begin
@@ -601,7 +602,7 @@ module tb;
 
       // accepted command, after the last issue of the previous job
       if (dec_cmd_valid && dec_cmd_ready) begin
-        front_job = cmd_job;
+        front_job                  = cmd_job;
         jobs[cmd_job].accept_cycle = cycle;
         if (verbose) $display("[%0d] accept job %0d", cycle, cmd_job);
       end
@@ -664,18 +665,18 @@ module tb;
   initial begin
     int e;
     int id;
-    int ids[$];
+    int ids  [$];
     int seed;
-    errors = 0;
-    passed = 0;
-    failed = 0;
-    cycle = 0;
+    errors        = 0;
+    passed        = 0;
+    failed        = 0;
+    cycle         = 0;
     row_ready_pct = 70;
-    backpressure = 20;
-    front_job = 0;
+    backpressure  = 20;
+    front_job     = 0;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
-    verbose = $test$plusargs("verbose");
-    rst_n = 1'b0;
+    verbose       = $test$plusargs("verbose");
+    rst_n         = 1'b0;
     dec_cmd_valid = 1'b0;
     do_reset(4);
 
@@ -691,13 +692,13 @@ module tb;
     make_code(15, 16, 12, 3, 1'b0, 1'b1);
 
     // stop after iteration 1, speculative groups squashed
-    e = errors;
+    e  = errors;
     id = new_job(0, 1'b0, 5, 1'b0);
     run_jobs('{id});
     finish_test("stop_iter1", e);
 
     // cap reached with no change in the last iteration
-    e = errors;
+    e  = errors;
     id = new_job(0, 1'b1, 3, 1'b0);
     set_iter(id, 1, 1'b0, 1'b1);
     set_iter(id, 2, 1'b1, 1'b1);
@@ -706,7 +707,7 @@ module tb;
     finish_test("cap_no_check_fail", e);
 
     // cap reached with a change: check-only pass, satisfied
-    e = errors;
+    e  = errors;
     id = new_job(4, 1'b0, 2, 1'b0);
     set_iter(id, 1, 1'b0, 1'b1);
     set_iter(id, 2, 1'b1, 1'b1);
@@ -714,7 +715,7 @@ module tb;
     finish_test("cap_check_pass_ok", e);
 
     // cap reached with a change: check-only pass, not satisfied
-    e = errors;
+    e  = errors;
     id = new_job(4, 1'b1, 2, 1'b1);
     set_iter(id, 2, 1'b1, 1'b1);
     set_iter(id, 3, 1'b0, 1'b0);
@@ -722,20 +723,20 @@ module tb;
     finish_test("cap_check_pass_fail", e);
 
     // cap 1 with the check-only pass
-    e = errors;
+    e  = errors;
     id = new_job(2, 1'b0, 1, 1'b0);
     set_iter(id, 1, 1'b1, 1'b1);
     run_jobs('{id});
     finish_test("cap1_check_pass", e);
 
     // early termination disabled
-    e = errors;
+    e  = errors;
     id = new_job(0, 1'b0, 4, 1'b1);
     run_jobs('{id});
     finish_test("et_disable", e);
 
     // early stop then a second job on the same context
-    e = errors;
+    e  = errors;
     id = new_job(4, 1'b1, 6, 1'b0);
     run_jobs('{id});
     id = new_job(4, 1'b1, 3, 1'b0);
@@ -745,19 +746,19 @@ module tb;
     finish_test("squash_then_same_ctx", e);
 
     // one block row, Z = 8
-    e = errors;
+    e  = errors;
     id = new_job(1, 1'b0, 4, 1'b0);
     set_iter(id, 1, 1'b0, 1'b1);
     set_iter(id, 2, 1'b1, 1'b1);
     ids = '{id};
-    id = new_job(1, 1'b1, 2, 1'b0);
+    id  = new_job(1, 1'b1, 2, 1'b0);
     set_iter(id, 2, 1'b1, 1'b1);
     ids.push_back(id);
     run_jobs(ids);
     finish_test("mb1_z8", e);
 
     // two short layers, Z = 8
-    e = errors;
+    e  = errors;
     id = new_job(2, 1'b1, 3, 1'b1);
     set_iter(id, 3, 1'b1, 1'b1);
     run_jobs('{id});
@@ -773,7 +774,7 @@ module tb;
     finish_test("q_change", e);
 
     // reset in mid-decode, then a clean job
-    e = errors;
+    e  = errors;
     id = new_job(6, 1'b0, 8, 1'b1);
     plan_job(jobs[id]);
     cmd_queue.push_back(id);
@@ -786,9 +787,9 @@ module tb;
     finish_test("reset_mid_decode", e);
 
     // team GF(4) code back to back, cap 10, no early termination
-    e = errors;
+    e             = errors;
     row_ready_pct = 100;
-    backpressure = 0;
+    backpressure  = 0;
     ids.delete();
     for (int n = 0; n < 4; n++) ids.push_back(new_job(3, n[0], 10, 1'b1));
     run_jobs(ids);
@@ -799,16 +800,16 @@ module tb;
     end
     finish_test("throughput_gf4", e);
     row_ready_pct = 70;
-    backpressure = 20;
+    backpressure  = 20;
 
     // GF(32): stop after iteration 1, beats of squashed groups
-    e = errors;
-    id = new_job(15, 1'b0, 5, 1'b0);
+    e             = errors;
+    id            = new_job(15, 1'b0, 5, 1'b0);
     run_jobs('{id});
     finish_test("q32_stop_iter1", e);
 
     // GF(32): cap with a change, check-only pass satisfied, then not
-    e = errors;
+    e  = errors;
     id = new_job(15, 1'b1, 2, 1'b0);
     set_iter(id, 1, 1'b0, 1'b1);
     set_iter(id, 2, 1'b1, 1'b1);
@@ -820,7 +821,7 @@ module tb;
     finish_test("q32_check_pass", e);
 
     // GF(32): cap reached with no change, failing
-    e = errors;
+    e  = errors;
     id = new_job(15, 1'b1, 3, 1'b0);
     set_iter(id, 1, 1'b0, 1'b1);
     set_iter(id, 3, 1'b0, 1'b0);
@@ -840,7 +841,7 @@ module tb;
 
     // q changes 4 -> 32 -> 4 and 32 -> 4 -> 32 with both contexts busy and
     // commands offered while ready is low
-    e = errors;
+    e            = errors;
     backpressure = 0;
     ids.delete();
     ids.push_back(new_job(0, 1'b0, 2, 1'b1));
@@ -853,13 +854,13 @@ module tb;
     run_jobs(ids);
     if (valid_wait_cycles == 0) fail("no command offered while ready was low");
     finish_test("q_change_busy", e);
-    backpressure = 20;
+    backpressure  = 20;
 
     // team codes, cap 10 with the check-only pass, GF(32) back to back and
     // after a GF(4) job. A GF(4) job after a GF(32) job may wait D32 more.
-    e = errors;
+    e             = errors;
     row_ready_pct = 100;
-    backpressure = 0;
+    backpressure  = 0;
     ids.delete();
     for (int n = 0; n < 6; n++) begin
       id = new_job((n == 2 || n == 3) ? 3 : 7, n[0], 10, 1'b1);
@@ -870,28 +871,28 @@ module tb;
     run_jobs(ids);
     foreach (ids[n]) begin
       longint took;
-      int bound;
-      bit q32;
-      bit after_q32;
-      q32 = jobs[ids[n]].cmd.hdr.q32;
-      took = jobs[ids[n]].done_cycle - jobs[ids[n]].accept_cycle;
+      int     bound;
+      bit     q32;
+      bit     after_q32;
+      q32       = jobs[ids[n]].cmd.hdr.q32;
+      took      = jobs[ids[n]].done_cycle - jobs[ids[n]].accept_cycle;
       after_q32 = n > 0 && jobs[ids[n-1]].cmd.hdr.q32 && !q32;
-      bound = decode_bound(jobs[ids[n]].cmd) + (after_q32 ? DEC32_DEPTH : 0);
+      bound     = decode_bound(jobs[ids[n]].cmd) + (after_q32 ? DEC32_DEPTH : 0);
       $display("%s team code, cap 10 with the check-only pass: %0d cycles, bound %0d",
                q32 ? "GF(32)" : after_q32 ? "GF(4) after GF(32)" : "GF(4)", took, bound);
       if (took > bound) fail("decode time above the bound");
     end
     finish_test("decode_time", e);
     row_ready_pct = 70;
-    backpressure = 20;
+    backpressure  = 20;
 
     // random codes, flags and options
-    e = errors;
+    e             = errors;
     for (int r = 0; r < 6; r++) begin
       int z;
       bit q32;
       q32 = (r >= 3);
-      z = 8 * $urandom_range(q32 ? 4 : 6, 1);
+      z   = 8 * $urandom_range(q32 ? 4 : 6, 1);
       make_code(8 + r, z, $urandom_range(8, 2), $urandom_range(MAX_ROWS, 1), $urandom_range(1),
                 q32);
     end
@@ -899,7 +900,7 @@ module tb;
     for (int n = 0; n < 24; n++) begin
       int cap;
       cap = $urandom_range(5, 1);
-      id = new_job(8 + $urandom_range(5), $urandom_range(1), cap, $urandom_range(3) == 0);
+      id  = new_job(8 + $urandom_range(5), $urandom_range(1), cap, $urandom_range(3) == 0);
       for (int k = 1; k <= cap + 1; k++)
       set_iter(id, k, $urandom_range(2) != 0, $urandom_range(2) == 0);
       ids.push_back(id);
