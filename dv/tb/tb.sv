@@ -293,6 +293,36 @@ module tb;
     .irq_o(irq)
   );
 
+  tb_cpl u_cpl (
+    .clk_i         (clk),
+    .rst_ni        (rst_n),
+    .s_axil_awvalid(s_axil_awvalid),
+    .s_axil_awready(s_axil_awready),
+    .s_axil_awaddr (s_axil_awaddr),
+    .s_axil_wvalid (s_axil_wvalid),
+    .s_axil_wready (s_axil_wready),
+    .s_axil_wdata  (s_axil_wdata),
+    .s_axil_bvalid (s_axil_bvalid),
+    .s_axil_bready (s_axil_bready),
+    .s_axil_bresp  (s_axil_bresp),
+    .s_axil_arvalid(s_axil_arvalid),
+    .s_axil_arready(s_axil_arready),
+    .s_axil_araddr (s_axil_araddr),
+    .s_axil_rvalid (s_axil_rvalid),
+    .s_axil_rready (s_axil_rready),
+    .s_axil_rdata  (s_axil_rdata),
+    .s_axil_rresp  (s_axil_rresp),
+    .m_axi_arvalid (m_axi_arvalid),
+    .m_axi_arready (m_axi_arready),
+    .m_axi_rvalid  (m_axi_rvalid),
+    .m_axi_rready  (m_axi_rready),
+    .m_axi_rresp   (m_axi_rresp),
+    .m_axi_bvalid  (m_axi_bvalid),
+    .m_axi_bready  (m_axi_bready),
+    .m_axi_bresp   (m_axi_bresp),
+    .irq_o         (irq)
+  );
+
   // ===========================================================================
   // Result
   // ===========================================================================
@@ -336,6 +366,9 @@ module tb;
   // ===========================================================================
   // AXI4-Lite driver
   // ===========================================================================
+
+  bit read_busy = 1'b0;
+  bit reset_done;
 
   task automatic axil_write(input logic [15:0] addr, input logic [31:0] data,
                             output logic [1:0] resp, input logic [3:0] strobe = 4'hF);
@@ -414,6 +447,8 @@ module tb;
 
   task automatic axil_read(input logic [15:0] addr, output logic [31:0] data,
                            output logic [1:0] resp);
+    while (read_busy) @(posedge clk);
+    read_busy = 1'b1;
     s_axil_arvalid <= 1'b1;
     s_axil_araddr  <= addr;
     s_axil_arprot  <= 3'($urandom);
@@ -431,17 +466,101 @@ module tb;
     data = s_axil_rdata;
     resp = s_axil_rresp;
     s_axil_rready <= 1'b0;
+    read_busy = 1'b0;
   endtask
+
+  // ===========================================================================
+  // Completion probe
+  // ===========================================================================
+
+  localparam int PROBE_OTHERS = 8;
+  localparam logic [15:0] PROBE_REGS[PROBE_OTHERS+1] = '{
+    16'h007C,
+    REG_IRQ_STATUS,
+    REG_CNT_FRAMES,
+    REG_CNT_ITERS,
+    REG_CNT_ERRORS,
+    REG_ERR_INFO,
+    REG_CNT_LAT_MAX,
+    REG_STATUS,
+    REG_CNT_FAILS
+  };
+
+  int probe_turn = 0;
+
+  // Reads with RREADY held high, so that reads follow at a fixed period
+  task automatic probe_read(input logic [15:0] addr, output longint unsigned raised, output bit ok);
+    s_axil_arvalid <= 1'b1;
+    s_axil_araddr  <= addr;
+    s_axil_arprot  <= '0;
+    s_axil_rready  <= 1'b1;
+    do @(posedge clk); while (rst_n && !s_axil_arready);
+    s_axil_arvalid <= 1'b0;
+    do @(posedge clk); while (rst_n && !s_axil_rvalid);
+    s_axil_rready <= 1'b0;
+    raised = cycle - 1;
+    ok     = rst_n;
+  endtask
+
+  function automatic logic [15:0] probe_other(input int step);
+    return PROBE_REGS[1+(probe_turn+step)%PROBE_OTHERS];
+  endfunction
+
+  // Reads around the write response of the next record. The memory answers
+  // it so that the focus register is read at the last edge before the record
+  // shows, or at the first edge after, in turn.
+  task automatic probe_record();
+    longint unsigned        first;
+    longint unsigned        second;
+    longint unsigned        raised;
+    longint unsigned        target;
+    logic            [15:0] focus;
+    bit                     show_new;
+    bit                     ok;
+    int                     answered;
+    int                     period;
+    int                     steps;
+
+    read_busy = 1'b1;
+    answered  = records_answered;
+    focus     = probe_turn[0] ? probe_other(0) : PROBE_REGS[0];
+    show_new  = probe_turn[1];
+    probe_turn++;
+
+    probe_read(focus, first, ok);
+    if (ok) probe_read(probe_other(1), second, ok);
+    if (ok && records_answered == answered) begin
+      period           = int'(second - first);
+      steps            = (period >= 5) ? 1 : (5 + period - 1) / period;
+      target           = second + longint'(steps * period);
+      b_release_edge   = target - (show_new ? 4 : 3);
+      b_release_record = b_presented + 1;
+      for (int i = 1; ok && i <= steps; i++) begin
+        probe_read(i == steps ? focus : probe_other(i + 1), raised, ok);
+      end
+    end
+    for (int i = 0; ok && (records_answered == answered || cycle < last_answer_edge + 5); i++) begin
+      probe_read(probe_other(i + 5), raised, ok);
+    end
+    read_busy = 1'b0;
+  endtask
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (rst_n && reset_done && !read_busy && records_pending.size() > 0) probe_record();
+    end
+  end
 
   // ===========================================================================
   // Reset
   // ===========================================================================
 
-  bit reset_done;
 
   task automatic apply_reset(input int cycles);
     @(posedge clk);
-    rst_n          <= 1'b0;
+    rst_n <= 1'b0;
+    read_busy = 1'b0;
     s_axil_awvalid <= 1'b0;
     s_axil_wvalid  <= 1'b0;
     s_axil_bready  <= 1'b0;
@@ -580,6 +699,11 @@ module tb;
          packets_seen,
          frames_sent,
          mem_reads
+         ));
+    info($sformatf(
+         "completion timing: %0d register reads checked, %0d on the edge a record shows or the one before",
+         cpl_reads_checked,
+         cpl_edge_reads
          ));
     finish_test();
   endtask

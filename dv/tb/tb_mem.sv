@@ -44,6 +44,7 @@ module tb_mem
 );
 
   localparam int READY_PERCENT = 75;
+  localparam int HOLD_LIMIT = 32;
 
   typedef struct packed {
     logic [3:0]      id;
@@ -99,6 +100,8 @@ module tb_mem
       w_q.delete();
       wstrb_q.delete();
       b_q.delete();
+      b_presented      = 0;
+      b_release_record = 0;
       arready_o <= 1'b0;
       awready_o <= 1'b0;
       wready_o  <= 1'b0;
@@ -167,15 +170,19 @@ module tb_mem
         mem_writes++;
         check_record_addr(request.addr);
         check_record(request.addr, data);
+        records_pending.push_back('{addr: request.addr, data: data});
         request.due = due_cycle();
         b_q.push_back(request);
       end
 
       // Write response, in order
       if (bvalid_o && bready_i) bvalid_o <= 1'b0;
-      if ((!bvalid_o || bready_i) && b_q.size() > 0 && b_q[0].due <= cycle) begin
+      if ((!bvalid_o || bready_i) && b_q.size() > 0 && b_q[0].due <= cycle &&
+          (b_release_record == b_presented + 1 ? cycle >= b_release_edge :
+           cycle >= b_q[0].due + HOLD_LIMIT)) begin
         request = b_q.pop_front();
-        resp    = take_error(request.addr);
+        b_presented++;
+        resp = take_error(request.addr);
         bvalid_o <= 1'b1;
         bid_o    <= request.id;
         bresp_o  <= resp;

@@ -347,6 +347,28 @@ package tb_pkg;
   endfunction
 
   // ===========================================================================
+  // Completion records between their write and its response
+  // ===========================================================================
+
+  typedef struct packed {
+    logic [31:0]  addr;
+    logic [127:0] data;
+  } record_t;
+
+  record_t records_pending[$];
+  int records_answered = 0;
+  longint unsigned last_answer_edge = 0;
+
+  // The probe picks the edge at which the memory answers one record, so that
+  // a register read lands on the edge where that record first shows.
+  int b_presented = 0;
+  int b_release_record = 0;
+  longint unsigned b_release_edge = 0;
+
+  int cpl_reads_checked = 0;
+  int cpl_edge_reads = 0;
+
+  // ===========================================================================
   // Memory model requests
   // ===========================================================================
 
