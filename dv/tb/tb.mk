@@ -86,17 +86,25 @@ tb-run-sim:
 # A list of test cases (TB_STIMS), one line each
 # =============================================================================
 
-# A test passes when it exits 0 and its log holds its PASS line. A test
-# written for the other build prints SKIP and is counted apart.
+# Cases run side by side, up to $(JOBS) at a time, each into its own log and
+# exit file. A test passes when it exits 0 and its log holds its PASS line. A
+# test written for the other build prints SKIP and is counted apart. A case
+# that runs past TB_TIMEOUT seconds is stopped and fails.
+TB_TIMEOUT ?= 3600
+
 define TB_LIST
-	@mkdir -p $(1)/logs $(1)/cov; pass=0; fail=0; skip=0; known=0; \
+	@mkdir -p $(1)/logs $(1)/cov; rm -f $(1)/logs/*.exit; \
+	printf '%s\n' $(TB_STIMS) | xargs -r -P $(JOBS) -I{} sh -c ' \
+	  stim=$$1; name=$$(basename $$stim .stim); log=$(1)/logs/$$name.log; \
+	  timeout -k 10 $(TB_TIMEOUT) $(2); \
+	  echo $$? > $(1)/logs/$$name.exit' _ {}; \
+	pass=0; fail=0; skip=0; known=0; \
 	for stim in $(TB_STIMS); do \
 	  name=$$(basename $$stim .stim); log=$(1)/logs/$$name.log; \
-	  $(2); \
-	  status=$$?; \
-	  if [ $$status -eq 0 ] && grep -q "^PASS $$name$$" $$log; then \
+	  status=$$(cat $(1)/logs/$$name.exit 2>/dev/null || echo missing); \
+	  if [ "$$status" = 0 ] && grep -q "^PASS $$name$$" $$log; then \
 	    pass=$$((pass + 1)); echo "PASS $$name"; \
-	  elif [ $$status -eq 0 ] && grep -q "^SKIP $$name:" $$log; then \
+	  elif [ "$$status" = 0 ] && grep -q "^SKIP $$name:" $$log; then \
 	    skip=$$((skip + 1)); grep -m1 "^SKIP " $$log; \
 	  elif grep -q "^top:$$name[[:space:]]" dv/known_failures.txt; then \
 	    known=$$((known + 1)); \
@@ -104,7 +112,9 @@ define TB_LIST
 	  else \
 	    fail=$$((fail + 1)); \
 	    line=$$(grep -m1 "^FAIL " $$log); \
-	    [ -n "$$line" ] || line="FAIL $$name: $$(grep -m1 -i "error" $$log)"; \
+	    [ -n "$$line" ] || line=$$(grep -m1 -i "error" $$log | sed "s/^/FAIL $$name: /"); \
+	    [ "$$status" != 124 ] || line="FAIL $$name: stopped after $(TB_TIMEOUT) s"; \
+	    [ -n "$$line" ] || line="FAIL $$name: exit status $$status without a PASS line"; \
 	    echo "$$line"; \
 	  fi; \
 	done; \
