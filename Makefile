@@ -108,6 +108,7 @@ TOP_TESTS  = $(foreach b,$(BUILDS),test-top-$(b) test-top-sim-$(b))
 $(STIM_DIR)/%/.done: dv/tests/gen_tests.py dv/tests/gen_harq.py $(wildcard dv/model/*.py dv/fer/*.py) | venv
 	@mkdir -p $(STIM_DIR)/$*
 	$(VPY) dv/tests/gen_tests.py --out $(STIM_DIR)/$* --build $* --jobs $(JOBS)
+	$(VPY) dv/tests/gen_conflict.py --out $(STIM_DIR)/$* --build $*
 	touch $@
 
 test-top-%: $(STIM_DIR)/%/.done

@@ -118,6 +118,11 @@ define TB_LIST
 	    echo "$$line"; \
 	  fi; \
 	done; \
+	for stim in $(TB_STIMS); do cat $(1)/logs/$$(basename $$stim .stim).log; done 2>/dev/null | \
+	  awk '$$1 == "COVER" { if (!($$2 in hit)) { hit[$$2] = 0; order[++n] = $$2 } if ($$3 > 0) hit[$$2]++ } \
+	    END { for (i = 1; i <= n; i++) { name = order[i]; \
+	      if (hit[name]) printf "COVER %s hit in %d cases\n", name, hit[name]; \
+	      else printf "COVER %s not hit\n", name } }'; \
 	echo "$$known known failures"; \
 	echo "$$pass passed, $$fail failed, $$skip skipped"; [ $$fail -eq 0 ]
 endef

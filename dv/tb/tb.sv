@@ -323,6 +323,11 @@ module tb;
     .irq_o         (irq)
   );
 
+  tb_cover u_cover (
+    .clk_i (clk),
+    .rst_ni(rst_n)
+  );
+
   // ===========================================================================
   // Result
   // ===========================================================================
@@ -523,8 +528,9 @@ module tb;
 
     read_busy = 1'b1;
     answered  = records_answered;
-    focus     = probe_turn[0] ? probe_other(0) : PROBE_REGS[0];
-    show_new  = probe_turn[1];
+    turn      = probe_turn / 2;
+    focus     = probe_turn[0] ? PROBE_REGS[1+turn%PROBE_OTHERS] : PROBE_REGS[0];
+    show_new  = probe_turn[0] ? (turn + turn / PROBE_OTHERS) % 2 == 1 : probe_turn[1];
     probe_turn++;
 
     probe_read(focus, first, ok);
@@ -551,6 +557,178 @@ module tb;
       if (rst_n && reset_done && !read_busy && records_pending.size() > 0) probe_record();
     end
   end
+
+  // ===========================================================================
+  // Register writes lined up with a completion
+  // ===========================================================================
+
+  logic [1:0] cond_resp;
+  int         cond_okay;
+  int         cond_slverr;
+  int         meet_lo;
+  int         meet_hi;
+
+  // Address and data offered together with BREADY high, so that a write
+  // driven at a given edge always lands the same number of edges later
+  task automatic drive_write(input logic [15:0] addr, input logic [31:0] data,
+                             output longint unsigned taken, output logic [1:0] resp);
+    bit aw_done;
+    bit w_done;
+    s_axil_awvalid <= 1'b1;
+    s_axil_awaddr  <= addr;
+    s_axil_awprot  <= '0;
+    s_axil_wvalid  <= 1'b1;
+    s_axil_wdata   <= data;
+    s_axil_wstrb   <= 4'hF;
+    s_axil_bready  <= 1'b1;
+    aw_done = 1'b0;
+    w_done  = 1'b0;
+    while (!(aw_done && w_done)) begin
+      @(posedge clk);
+      if (s_axil_awready) begin
+        aw_done = 1'b1;
+        s_axil_awvalid <= 1'b0;
+      end
+      if (s_axil_wready) begin
+        w_done = 1'b1;
+        s_axil_wvalid <= 1'b0;
+      end
+    end
+    taken = cycle;
+    note_register_write(addr, data);
+    do @(posedge clk); while (!s_axil_bvalid);
+    resp = s_axil_bresp;
+    s_axil_bready <= 1'b0;
+  endtask
+
+  // Hold the write response of the next record until released
+  task automatic hold_next_record();
+    while (read_busy) @(posedge clk);
+    read_busy        = 1'b1;
+    b_release_record = b_presented + 1;
+    b_release_edge   = '1;
+  endtask
+
+  // Edge at which a write driven at edge 0 changes the register: from the
+  // fall of irq_o for IRQ_STATUS, else from reads around the write.
+  task automatic calibrate_write(input logic [15:0] addr, input logic [31:0] data, input int phase);
+    longint unsigned        driven;
+    longint unsigned        taken;
+    longint unsigned        raised;
+    longint unsigned        last_old;
+    longint unsigned        first_new;
+    logic            [31:0] value;
+    logic            [ 1:0] resp;
+    bit                     ok;
+    int                     lo;
+    int                     hi;
+
+    while (read_busy) @(posedge clk);
+    read_busy = 1'b1;
+    if (addr == REG_IRQ_STATUS) begin
+      if (irq !== 1'b1)
+        fail($sformatf("line %0d: irq_o low before the calibration write", line_no));
+      @(posedge clk);
+      driven = cycle;
+      fork
+        drive_write(addr, data, taken, resp);
+        begin
+          first_new = 0;
+          for (int i = 0; i < 64 && first_new == 0; i++) begin
+            @(posedge clk);
+            if (irq === 1'b0) first_new = cycle;
+          end
+        end
+      join
+      if (first_new == 0) fail($sformatf("line %0d: irq_o did not fall after the clear", line_no));
+      lo = int'(first_new - 2 - driven);
+      hi = lo;
+    end else begin
+      last_old  = 0;
+      first_new = 0;
+      probe_read(addr, raised, ok);
+      driven = cycle + longint'(phase);
+      fork
+        begin
+          repeat (phase) @(posedge clk);
+          drive_write(addr, data, taken, resp);
+        end
+        for (int i = 0; i < 12; i++) begin
+          probe_read(addr, raised, ok);
+          if (s_axil_rdata != 0) last_old = raised;
+          else if (first_new == 0) first_new = raised;
+        end
+      join
+      if (last_old < driven || first_new <= last_old) begin
+        fail($sformatf(
+             "line %0d: calibration reads of %04h did not see it clear (last old %0d, first new %0d, driven %0d)",
+             line_no,
+             addr,
+             last_old,
+             first_new,
+             driven
+             ));
+      end
+      lo = int'(last_old - driven);
+      hi = int'(first_new - 1 - driven);
+    end
+    if (resp != 2'b00) fail($sformatf("line %0d: calibration write answered %0d", line_no, resp));
+    meet_lo = (lo > meet_lo) ? lo : meet_lo;
+    meet_hi = (hi < meet_hi) ? hi : meet_hi;
+    info($sformatf(
+         "write to %04h changes it %0d to %0d edges after it is driven, now %0d to %0d",
+         addr,
+         lo,
+         hi,
+         meet_lo,
+         meet_hi
+         ));
+    read_busy = 1'b0;
+  endtask
+
+  // The held record shows at edge T + 2; the write is driven so that it
+  // changes the register at that same edge.
+  task automatic meet_write(input logic [15:0] addr, input logic [31:0] data);
+    longint unsigned       answer;
+    longint unsigned       driven;
+    longint unsigned       taken;
+    logic            [1:0] resp;
+    int                    answered;
+
+    if (meet_lo != meet_hi) begin
+      fail($sformatf(
+           "line %0d: write to %04h not lined up, its latency is %0d to %0d edges",
+           line_no,
+           addr,
+           meet_lo,
+           meet_hi
+           ));
+    end
+    while (records_pending.size() == 0) @(posedge clk);
+    repeat (8) @(posedge clk);
+    answered       = records_answered;
+    answer         = cycle + longint'(meet_lo) + 4;
+    driven         = answer + 2 - longint'(meet_lo);
+    b_release_edge = answer - 1;
+    while (cycle < driven) @(posedge clk);
+    drive_write(addr, data, taken, resp);
+    while (records_answered == answered) @(posedge clk);
+    if (last_answer_edge != answer) begin
+      fail($sformatf(
+           "line %0d: record answered at edge %0d, planned %0d, so the write did not meet it",
+           line_no,
+           last_answer_edge,
+           answer
+           ));
+    end
+    info($sformatf(
+         "write to %04h driven at edge %0d meets the record answered at edge %0d",
+         addr,
+         driven,
+         last_answer_edge
+         ));
+    read_busy = 1'b0;
+  endtask
 
   // ===========================================================================
   // Reset
@@ -700,6 +878,7 @@ module tb;
          frames_sent,
          mem_reads
          ));
+    for (int i = 0; i < COVER_COUNT; i++) $display("COVER %s %0d", COVER_NAMES[i], cover_hits[i]);
     info($sformatf(
          "completion timing: %0d register reads checked, %0d on the edge a record shows or the one before",
          cpl_reads_checked,
@@ -707,6 +886,23 @@ module tb;
          ));
     finish_test();
   endtask
+
+  // Lines up to the matching else or endif
+  function automatic void skip_block();
+    string text;
+    string word;
+    int    depth;
+    depth = 0;
+    forever begin
+      text = next_line();
+      if (text == "") return;
+      void'($sscanf(text, "%s", word));
+      if (word == "if_resp") depth++;
+      else if (word == "endif" && depth == 0) return;
+      else if (word == "endif") depth--;
+      else if (word == "else" && depth == 0) return;
+    end
+  endfunction
 
   task automatic run_command(input string text);
     string        word;
@@ -926,6 +1122,92 @@ module tb;
         end
       end
 
+      "wait_read": begin
+        if ($sscanf(text, "%s %d", word, n) != 2) bad_line(text);
+        else begin
+          while (mem_reads < n) @(posedge clk);
+        end
+      end
+
+      "wait_fetch": begin
+        if ($sscanf(text, "%s %d", word, n) != 2) bad_line(text);
+        else begin
+          while (desc_fetched < n) @(posedge clk);
+        end
+      end
+
+      "wr_cond": begin
+        longint unsigned taken;
+        if ($sscanf(text, "%s %h %h", word, a, b) != 3) bad_line(text);
+        else begin
+          drive_write(16'(a), b, taken, cond_resp);
+          info($sformatf("write %04h = %08h taken at edge %0d answered %0d", a, b, taken, cond_resp
+               ));
+          if (cond_resp == 2'b00) begin
+            if (cond_slverr > 0) begin
+              fail($sformatf("line %0d: write %04h taken after a later one was refused", line_no, a
+                   ));
+            end
+            cond_okay++;
+          end else cond_slverr++;
+        end
+      end
+
+      "cond_check": begin
+        if ($sscanf(text, "%s %d %d", word, n, count) != 3) bad_line(text);
+        else if (cond_okay < n || cond_slverr < count) begin
+          fail($sformatf(
+               "line %0d: %0d writes taken and %0d refused, expected at least %0d and %0d",
+               line_no,
+               cond_okay,
+               cond_slverr,
+               n,
+               count
+               ));
+        end
+      end
+
+      "if_resp": begin
+        if ($sscanf(text, "%s %h", word, a) != 2) bad_line(text);
+        else if (cond_resp != a[1:0]) skip_block();
+      end
+
+      "else": skip_block();
+
+      "endif": ;
+
+      "calibrate": begin
+        if ($sscanf(text, "%s %h %h %d", word, a, b, n) != 4) bad_line(text);
+        else calibrate_write(16'(a), b, n);
+      end
+
+      "hold_record": hold_next_record();
+
+      "meet": begin
+        if ($sscanf(text, "%s %h %h", word, a, b) != 3) bad_line(text);
+        else meet_write(16'(a), b);
+      end
+
+      "irq_hold": begin
+        if ($sscanf(text, "%s %h %d", word, a, n) != 3) bad_line(text);
+        else begin
+          for (int i = 0; i < n; i++) begin
+            @(posedge clk);
+            if (irq !== a[0]) begin
+              fail($sformatf(
+                   "line %0d: irq_o %0d at edge %0d, expected %0d for %0d edges",
+                   line_no,
+                   irq,
+                   cycle,
+                   a[0],
+                   n
+                   ));
+              break;
+            end
+          end
+        end
+      end
+
       "order": in_order = 1'b1;
 
       "irq": begin
@@ -977,6 +1259,11 @@ module tb;
     s_axil_arprot  = '0;
     s_axil_rready  = 1'b0;
     drops_expected = -1;
+    cond_okay      = 0;
+    cond_slverr    = 0;
+    cond_resp      = 2'b00;
+    meet_lo        = -1000;
+    meet_hi        = 1000;
     rings_reset();
     reset_done = 1'b0;
     line_no    = 0;

@@ -129,10 +129,14 @@ module tb_mem
       arready_o <= chance(READY_PERCENT);
 
       // Read data, in order
-      if (rvalid_o && rready_i) rvalid_o <= 1'b0;
+      if (rvalid_o && rready_i) begin
+        rvalid_o <= 1'b0;
+        desc_fetched++;
+      end
       if ((!rvalid_o || rready_i) && read_q.size() > 0 && read_q[0].due <= cycle) begin
         request = read_q.pop_front();
         data    = memory.exists(request.addr[31:4]) ? memory[request.addr[31:4]] : '0;
+        note_fetch(request.addr, data);
         rvalid_o <= 1'b1;
         rid_o    <= request.id;
         rdata_o  <= data;

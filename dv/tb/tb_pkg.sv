@@ -125,6 +125,119 @@ package tb_pkg;
   endfunction
 
   // ===========================================================================
+  // Cover events
+  // ===========================================================================
+
+  typedef enum int {
+    COVER_STATUS_OK,
+    COVER_STATUS_DECODE_FAIL,
+    COVER_STATUS_DESC_INVALID,
+    COVER_STATUS_FRAME_LENGTH,
+    COVER_STATUS_FRAME_MISSING,
+    COVER_STATUS_PREEMPTED,
+    COVER_URGENT_FIRST,
+    COVER_HARQ_RELOAD,
+    COVER_CPL_RING_FULL,
+    COVER_Q_SWITCH,
+    COVER_SHARED_OUTPUT,
+    COVER_SHARED_INPUT,
+    COVER_COUNT
+  } cover_t;
+
+  localparam string COVER_NAMES[COVER_COUNT] = '{
+    "status_ok",
+    "status_decode_fail",
+    "status_desc_invalid",
+    "status_frame_length",
+    "status_frame_missing",
+    "status_preempted",
+    "urgent_first",
+    "harq_reload",
+    "cpl_ring_full",
+    "q_switch",
+    "shared_output",
+    "shared_input"
+  };
+
+  int cover_events[COVER_COUNT];
+  int cover_hits[COVER_COUNT];
+
+  typedef struct {
+    int         ring;
+    logic [3:0] code;
+    logic [7:0] tuser;
+    bit         encode;
+    bit         recorded;
+  } job_t;
+
+  job_t jobs_by_tag[logic [31:0]];
+  longint unsigned frame_done[logic [7:0]];
+  bit code_q32[16];
+  bit last_q32;
+  bit last_q_valid = 1'b0;
+  bit last_out_encode;
+  bit last_in_encode;
+  bit last_in_valid = 1'b0;
+
+  function automatic void note_fetch(input logic [31:0] addr, input logic [127:0] desc);
+    job_t job;
+    job.ring = -1;
+    for (int r = 0; r < 3; r++) begin
+      if (addr >= ring_base[r] && addr < ring_base[r] + 32'(ring_size[r]) * 16) job.ring = r;
+    end
+    job.code                = desc[43:40];
+    job.tuser               = desc[39:32];
+    job.encode              = desc[44];
+    job.recorded            = 1'b0;
+    jobs_by_tag[desc[31:0]] = job;
+  endfunction
+
+  // An urgent record ahead of a lower-class decode whose frame ended first
+  function automatic void cover_record(input logic [31:0] tag, input logic [7:0] status);
+    job_t job;
+    if (status <= 8'd5) cover_events[status]++;
+    if (!jobs_by_tag.exists(tag)) return;
+    job = jobs_by_tag[tag];
+    if (job.ring == 0 && !job.encode && frame_done.exists(job.tuser)) begin
+      foreach (jobs_by_tag[other]) begin
+        if (jobs_by_tag[other].ring > 0 && !jobs_by_tag[other].encode &&
+            !jobs_by_tag[other].recorded && frame_done.exists(
+            jobs_by_tag[other].tuser
+          ) && frame_done[jobs_by_tag[other].tuser] < frame_done[job.tuser]) begin
+          cover_events[COVER_URGENT_FIRST]++;
+          break;
+        end
+      end
+    end
+    if (status <= 8'd1 && !job.encode) begin
+      if (last_q_valid && code_q32[job.code] != last_q32) cover_events[COVER_Q_SWITCH]++;
+      last_q32     = code_q32[job.code];
+      last_q_valid = 1'b1;
+    end
+    jobs_by_tag[tag].recorded = 1'b1;
+  endfunction
+
+  // Three decode frames complete without output: with two contexts, one of
+  // them waits in its HARQ process and is loaded later.
+  function automatic void cover_frame_end(input logic [7:0] tuser);
+    int waiting;
+    frame_done[tuser] = cycle;
+    if (last_in_valid && last_in_encode != tuser[3]) cover_events[COVER_SHARED_INPUT]++;
+    last_in_encode = tuser[3];
+    last_in_valid  = 1'b1;
+    waiting        = 0;
+    foreach (exps[i]) begin
+      if (exps[i].nbeats > 0 && !exps[i].pkt_seen && !exps[i].rec_seen && !exps[i].slot[3] &&
+          frame_done.exists(
+          {exps[i].seq, exps[i].slot}
+        )) begin
+        waiting++;
+      end
+    end
+    if (waiting >= 3) cover_events[COVER_HARQ_RELOAD]++;
+  endfunction
+
+  // ===========================================================================
   // Completion record check
   // ===========================================================================
 
@@ -157,6 +270,8 @@ package tb_pkg;
     if (rec[63:55] != '0 || rec[127:96] != '0) begin
       fail($sformatf("%s reserved bits not zero %032h", where, rec));
     end
+
+    cover_record(tag, status);
 
     index = -1;
     for (int i = 0; i < exps.size(); i++) begin
@@ -236,6 +351,9 @@ package tb_pkg;
       return;
     end
 
+    if (packets_seen > 1 && last_out_encode != tuser[3]) cover_events[COVER_SHARED_OUTPUT]++;
+    last_out_encode       = tuser[3];
+
     exps[index].pkt_seen  = 1'b1;
     exps[index].pkt_cycle = cycle;
     exps[index].latency   = -1;
@@ -294,6 +412,7 @@ package tb_pkg;
 
   function automatic void note_register_write(input logic [15:0] addr, input logic [31:0] data);
     int ring;
+    if (addr >= 16'h4000 && addr[9:0] == 10'h000) code_q32[addr[13:10]] = data[0];
     if (addr < 16'h0040 || addr > 16'h007C) return;
     ring = int'(addr[5:4]);
     case (addr[3:2])
@@ -378,6 +497,7 @@ package tb_pkg;
   logic [27:0] err_line[$];
   logic [1:0] err_resp[$];
   int mem_reads = 0;
+  int desc_fetched = 0;
   int mem_writes = 0;
 
   function automatic logic [1:0] take_error(input logic [31:0] addr);

@@ -59,6 +59,7 @@ module tb_src
           frames_sent++;
           frame_end_tuser.push_back(current.tuser);
           frame_end_cycle.push_back(cycle);
+          cover_frame_end(current.tuser);
         end
       end
 
