@@ -157,3 +157,32 @@ settled in the specification and, where the part is built, in the design.
      - While an urgent job awaits its frame, a lower-class frame that finds no
        context is dropped and its job completes with ``PREEMPTED``.
      - unit ``jobq`` case of the lower-class drop while an urgent job waits; top-level ``urgent_head_min`` (minimum build)
+
+3. Changes to the architecture
+==============================
+
+The design departs from the architecture where building it showed a plan that
+could not work as written. Each change keeps the stated targets, and the table
+gives its reason and the runs that cover it.
+
+.. list-table:: Changes made while building
+   :header-rows: 1
+   :widths: 4 30 30 18 18
+
+   * - #
+     - Planned
+     - Built, and why
+     - Cost
+     - Covering test or run
+   * - 18
+     - GF(32) C2V records share the GF(4) record banks, and a GF(32) group
+       is read over its four beats from two banks.
+     - Each GF(32) group's eight records are read whole at the group's beat 0
+       from two banks of their own (24 words of 5,000 bits each). The old C2V
+       of any column is regenerated from every delta row of its check's
+       record, so beat 0 already needs the eight records whole, and a read
+       spread over the four beats would reach beat 0 too late.
+     - about 240 kbit of register file and 35,000 flops of regeneration
+       pipeline more than planned
+     - unit ``c2v32`` and ``cnu32`` against the model; the twelve GF(32)
+       top-level cases and ``gf32_timing``
