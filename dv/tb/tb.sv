@@ -525,6 +525,7 @@ module tb;
     int                     answered;
     int                     period;
     int                     steps;
+    int                     turn;
 
     read_busy = 1'b1;
     answered  = records_answered;

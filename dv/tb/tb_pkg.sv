@@ -125,6 +125,86 @@ package tb_pkg;
   endfunction
 
   // ===========================================================================
+  // Ring pointers seen by the testbench
+  // ===========================================================================
+
+  // Kept from the register writes the testbench makes, so every descriptor
+  // read and record write can be checked against its ring.
+  logic [31:0] ring_base[4];
+  logic [15:0] ring_size[4];
+  logic [15:0] ring_head[4];
+  logic [15:0] ring_tail[4];
+  logic [31:0] record_failed_addr = '1;
+  logic [31:0] read_failed_addr = '1;
+  bit code_q32[16];
+
+  function automatic void rings_reset();
+    for (int r = 0; r < 4; r++) begin
+      ring_base[r] = '0;
+      ring_size[r] = '0;
+      ring_head[r] = '0;
+      ring_tail[r] = '0;
+    end
+    record_failed_addr = '1;
+    read_failed_addr   = '1;
+  endfunction
+
+  function automatic void note_register_write(input logic [15:0] addr, input logic [31:0] data);
+    int ring;
+    if (addr >= 16'h4000 && addr[9:0] == 10'h000) code_q32[addr[13:10]] = data[0];
+    if (addr < 16'h0040 || addr > 16'h007C) return;
+    ring = int'(addr[5:4]);
+    case (addr[3:2])
+      2'd0:    ring_base[ring] = {data[31:4], 4'h0};
+      2'd1: begin
+        ring_size[ring] = data[15:0];
+        ring_head[ring] = '0;
+        ring_tail[ring] = '0;
+      end
+      2'd2:    if (ring == 3) ring_head[3] = data[15:0];
+      default: if (ring < 3) ring_tail[ring] = data[15:0];
+    endcase
+  endfunction
+
+  function automatic logic [15:0] next_index(input int ring, input logic [15:0] index);
+    return (32'(index) + 1 >= 32'(ring_size[ring])) ? 16'd0 : index + 16'd1;
+  endfunction
+
+  // A descriptor whose read failed may be read again after the halt.
+  function automatic void check_descriptor_read(input logic [31:0] addr);
+    if (addr == read_failed_addr) begin
+      read_failed_addr = '1;
+      return;
+    end
+    for (int r = 0; r < 3; r++) begin
+      if (ring_head[r] != ring_tail[r] && addr == ring_base[r] + 32'(ring_head[r]) * 16) begin
+        ring_head[r] = next_index(r, ring_head[r]);
+        return;
+      end
+    end
+    fail($sformatf("read at %08h is not the head descriptor of a non-empty ring", addr));
+  endfunction
+
+  // A record after a failed write may take the failed address again.
+  function automatic void check_record_addr(input logic [31:0] addr);
+    logic [31:0] expected;
+    expected = ring_base[3] + 32'(ring_tail[3]) * 16;
+    if (addr == record_failed_addr) begin
+      record_failed_addr = '1;
+      return;
+    end
+    if (addr != expected) begin
+      fail($sformatf("record written at %08h, completion ring tail is at %08h", addr, expected));
+      return;
+    end
+    if (next_index(3, ring_tail[3]) == ring_head[3]) begin
+      fail($sformatf(
+           "record written at %08h into a full completion ring (head %0d)", addr, ring_head[3]));
+    end
+    ring_tail[3] = next_index(3, ring_tail[3]);
+  endfunction
+
+  // ===========================================================================
   // Cover events
   // ===========================================================================
 
@@ -172,7 +252,6 @@ package tb_pkg;
 
   job_t jobs_by_tag[logic [31:0]];
   longint unsigned frame_done[logic [7:0]];
-  bit code_q32[16];
   bit last_q32;
   bit last_q_valid = 1'b0;
   bit last_out_encode;
@@ -384,85 +463,6 @@ package tb_pkg;
         break;
       end
     end
-  endfunction
-
-  // ===========================================================================
-  // Ring pointers seen by the testbench
-  // ===========================================================================
-
-  // Kept from the register writes the testbench makes, so every descriptor
-  // read and record write can be checked against its ring.
-  logic [31:0] ring_base[4];
-  logic [15:0] ring_size[4];
-  logic [15:0] ring_head[4];
-  logic [15:0] ring_tail[4];
-  logic [31:0] record_failed_addr = '1;
-  logic [31:0] read_failed_addr = '1;
-
-  function automatic void rings_reset();
-    for (int r = 0; r < 4; r++) begin
-      ring_base[r] = '0;
-      ring_size[r] = '0;
-      ring_head[r] = '0;
-      ring_tail[r] = '0;
-    end
-    record_failed_addr = '1;
-    read_failed_addr   = '1;
-  endfunction
-
-  function automatic void note_register_write(input logic [15:0] addr, input logic [31:0] data);
-    int ring;
-    if (addr >= 16'h4000 && addr[9:0] == 10'h000) code_q32[addr[13:10]] = data[0];
-    if (addr < 16'h0040 || addr > 16'h007C) return;
-    ring = int'(addr[5:4]);
-    case (addr[3:2])
-      2'd0:    ring_base[ring] = {data[31:4], 4'h0};
-      2'd1: begin
-        ring_size[ring] = data[15:0];
-        ring_head[ring] = '0;
-        ring_tail[ring] = '0;
-      end
-      2'd2:    if (ring == 3) ring_head[3] = data[15:0];
-      default: if (ring < 3) ring_tail[ring] = data[15:0];
-    endcase
-  endfunction
-
-  function automatic logic [15:0] next_index(input int ring, input logic [15:0] index);
-    return (32'(index) + 1 >= 32'(ring_size[ring])) ? 16'd0 : index + 16'd1;
-  endfunction
-
-  // A descriptor whose read failed may be read again after the halt.
-  function automatic void check_descriptor_read(input logic [31:0] addr);
-    if (addr == read_failed_addr) begin
-      read_failed_addr = '1;
-      return;
-    end
-    for (int r = 0; r < 3; r++) begin
-      if (ring_head[r] != ring_tail[r] && addr == ring_base[r] + 32'(ring_head[r]) * 16) begin
-        ring_head[r] = next_index(r, ring_head[r]);
-        return;
-      end
-    end
-    fail($sformatf("read at %08h is not the head descriptor of a non-empty ring", addr));
-  endfunction
-
-  // A record after a failed write may take the failed address again.
-  function automatic void check_record_addr(input logic [31:0] addr);
-    logic [31:0] expected;
-    expected = ring_base[3] + 32'(ring_tail[3]) * 16;
-    if (addr == record_failed_addr) begin
-      record_failed_addr = '1;
-      return;
-    end
-    if (addr != expected) begin
-      fail($sformatf("record written at %08h, completion ring tail is at %08h", addr, expected));
-      return;
-    end
-    if (next_index(3, ring_tail[3]) == ring_head[3]) begin
-      fail($sformatf(
-           "record written at %08h into a full completion ring (head %0d)", addr, ring_head[3]));
-    end
-    ring_tail[3] = next_index(3, ring_tail[3]);
   endfunction
 
   // ===========================================================================
