@@ -89,19 +89,24 @@ tb-run-sim:
 # Cases run side by side, up to $(JOBS) at a time, each into its own log and
 # exit file. A test passes when it exits 0 and its log holds its PASS line. A
 # test written for the other build prints SKIP and is counted apart. A case
-# that runs past TB_TIMEOUT seconds is stopped and fails.
+# that runs past TB_TIMEOUT seconds is stopped and fails. A name that appears
+# twice in a list gets its second log as NAME-2.
 TB_TIMEOUT ?= 3600
+
+TB_LOG_NAMES = for stim in $(TB_STIMS); do echo $$stim; done | \
+	awk '{ name = $$0; sub(".*/", "", name); sub("[.]stim$$", "", name); \
+	  seen[name]++; print $$0, name, (seen[name] > 1 ? name "-" seen[name] : name) }'
 
 define TB_LIST
 	@mkdir -p $(1)/logs $(1)/cov; rm -f $(1)/logs/*.exit; \
-	printf '%s\n' $(TB_STIMS) | xargs -r -P $(JOBS) -I{} sh -c ' \
-	  stim=$$1; name=$$(basename $$stim .stim); log=$(1)/logs/$$name.log; \
+	$(TB_LOG_NAMES) | xargs -r -P $(JOBS) -L 1 sh -c ' \
+	  stim=$$1; name=$$3; log=$(1)/logs/$$name.log; \
 	  timeout -k 10 $(TB_TIMEOUT) $(2); \
-	  echo $$? > $(1)/logs/$$name.exit' _ {}; \
+	  echo $$? > $(1)/logs/$$name.exit' _; \
 	pass=0; fail=0; skip=0; known=0; \
-	for stim in $(TB_STIMS); do \
-	  name=$$(basename $$stim .stim); log=$(1)/logs/$$name.log; \
-	  status=$$(cat $(1)/logs/$$name.exit 2>/dev/null || echo missing); \
+	for entry in $$($(TB_LOG_NAMES) | cut -d" " -f2,3 | tr " " :); do \
+	  name=$${entry%%:*}; log=$(1)/logs/$${entry#*:}.log; \
+	  status=$$(cat $${log%.log}.exit 2>/dev/null || echo missing); \
 	  if [ "$$status" = 0 ] && grep -q "^PASS $$name$$" $$log; then \
 	    pass=$$((pass + 1)); echo "PASS $$name"; \
 	  elif [ "$$status" = 0 ] && grep -q "^SKIP $$name:" $$log; then \
@@ -118,7 +123,7 @@ define TB_LIST
 	    echo "$$line"; \
 	  fi; \
 	done; \
-	for stim in $(TB_STIMS); do cat $(1)/logs/$$(basename $$stim .stim).log; done 2>/dev/null | \
+	$(TB_LOG_NAMES) | while read stim name log; do cat $(1)/logs/$$log.log; done 2>/dev/null | \
 	  awk '$$1 == "COVER" { if (!($$2 in hit)) { hit[$$2] = 0; order[++n] = $$2 } if ($$3 > 0) hit[$$2]++ } \
 	    END { for (i = 1; i <= n; i++) { name = order[i]; \
 	      if (hit[name]) printf "COVER %s hit in %d cases\n", name, hit[name]; \
