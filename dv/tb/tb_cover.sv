@@ -12,9 +12,11 @@ module tb_cover
   logic [COVER_COUNT-1:0] event_q;
   int                     seen    [COVER_COUNT];
 
-  // Events counted by the checks become one-cycle pulses
+  // Events counted by the checks become one-cycle pulses. Hits are counted
+  // here rather than in the cover action, which Verilator does not run.
   always @(posedge clk_i) begin
     for (int i = 0; i < COVER_COUNT; i++) begin
+      if (rst_ni && event_q[i]) cover_hits[i]++;
       if (i == COVER_CPL_RING_FULL) begin
         event_q[i] <= ring_size[3] >= 16'd2 && next_index(3, ring_tail[3]) == ring_head[3];
       end else begin
@@ -29,8 +31,7 @@ module tb_cover
   // ===========================================================================
 
   `define TB_COVER(name, index) \
-  name : cover property (@(posedge clk_i) disable iff (!rst_ni) event_q[index]) \
-    cover_hits[index]++;
+  name : cover property (@(posedge clk_i) disable iff (!rst_ni) event_q[index]);
 
   `TB_COVER(cover_status_ok, COVER_STATUS_OK)
   `TB_COVER(cover_status_decode_fail, COVER_STATUS_DECODE_FAIL)
