@@ -478,7 +478,7 @@ module tb;
   // Completion probe
   // ===========================================================================
 
-  localparam int PROBE_OTHERS = 8;
+  localparam int PROBE_OTHERS = 9;
   localparam logic [15:0] PROBE_REGS[PROBE_OTHERS+1] = '{
     16'h007C,
     REG_IRQ_STATUS,
@@ -488,7 +488,8 @@ module tb;
     REG_ERR_INFO,
     REG_CNT_LAT_MAX,
     REG_STATUS,
-    REG_CNT_FAILS
+    REG_CNT_FAILS,
+    REG_HARQ_STATUS
   };
 
   int probe_turn = 0;
@@ -552,10 +553,22 @@ module tb;
     read_busy = 1'b0;
   endtask
 
+  // HARQ_STATUS after each frame, for the reload cover point
+  task automatic probe_harq();
+    longint unsigned raised;
+    bit              ok;
+    read_busy   = 1'b1;
+    frame_ended = 1'b0;
+    repeat (2) @(posedge clk);
+    probe_read(REG_HARQ_STATUS, raised, ok);
+    read_busy = 1'b0;
+  endtask
+
   initial begin
     forever begin
       @(posedge clk);
       if (rst_n && reset_done && !read_busy && records_pending.size() > 0) probe_record();
+      else if (rst_n && reset_done && !read_busy && frame_ended) probe_harq();
     end
   end
 

@@ -264,6 +264,12 @@ module tb_cpl
     int          index;
     logic [31:0] mask;
     index = reg_index(addr);
+
+    // A job waiting in its HARQ process without a context is loaded later
+    if ({addr[15:2], 2'b00} == REG_HARQ_STATUS && resp == 2'b00 && data[15:8] != 0) begin
+      cover_events[COVER_HARQ_RELOAD]++;
+    end
+
     if (index < 0 || resp != 2'b00 || stopped) return;
     mask = REG_MASK[index] & known[index];
     if (index == STAT && !idle_known(raised)) mask = '0;

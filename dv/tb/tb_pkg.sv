@@ -257,6 +257,7 @@ package tb_pkg;
   bit last_out_encode;
   bit last_in_encode;
   bit last_in_valid = 1'b0;
+  bit frame_ended = 1'b0;
 
   function automatic void note_fetch(input logic [31:0] addr, input logic [127:0] desc);
     job_t job;
@@ -294,26 +295,17 @@ package tb_pkg;
       last_q_valid = 1'b1;
     end
     jobs_by_tag[tag].recorded = 1'b1;
+
+    // A later job may take the same slot and sequence number
+    frame_done.delete(job.tuser);
   endfunction
 
-  // Three decode frames complete without output: with two contexts, one of
-  // them waits in its HARQ process and is loaded later.
   function automatic void cover_frame_end(input logic [7:0] tuser);
-    int waiting;
     frame_done[tuser] = cycle;
+    frame_ended       = 1'b1;
     if (last_in_valid && last_in_encode != tuser[3]) cover_events[COVER_SHARED_INPUT]++;
     last_in_encode = tuser[3];
     last_in_valid  = 1'b1;
-    waiting        = 0;
-    foreach (exps[i]) begin
-      if (exps[i].nbeats > 0 && !exps[i].pkt_seen && !exps[i].rec_seen && !exps[i].slot[3] &&
-          frame_done.exists(
-          {exps[i].seq, exps[i].slot}
-        )) begin
-        waiting++;
-      end
-    end
-    if (waiting >= 3) cover_events[COVER_HARQ_RELOAD]++;
   endfunction
 
   // ===========================================================================
