@@ -499,10 +499,13 @@ module tb;
     s_axil_arvalid <= 1'b1;
     s_axil_araddr  <= addr;
     s_axil_arprot  <= '0;
-    s_axil_rready  <= 1'b1;
     do @(posedge clk); while (rst_n && !s_axil_arready);
     s_axil_arvalid <= 1'b0;
-    do @(posedge clk); while (rst_n && !s_axil_rvalid);
+
+    // RREADY rises a cycle after the previous read's fell, because Verilator
+    // keeps the first of two nonblocking writes in one time step from a task.
+    s_axil_rready  <= 1'b1;
+    do @(posedge clk); while (rst_n && !(s_axil_rvalid && s_axil_rready));
     s_axil_rready <= 1'b0;
     raised = cycle - 1;
     ok     = rst_n;
@@ -594,7 +597,6 @@ module tb;
     s_axil_wvalid  <= 1'b1;
     s_axil_wdata   <= data;
     s_axil_wstrb   <= 4'hF;
-    s_axil_bready  <= 1'b1;
     aw_done = 1'b0;
     w_done  = 1'b0;
     while (!(aw_done && w_done)) begin
@@ -610,7 +612,8 @@ module tb;
     end
     taken = cycle;
     note_register_write(addr, data);
-    do @(posedge clk); while (!s_axil_bvalid);
+    s_axil_bready <= 1'b1;
+    do @(posedge clk); while (!(s_axil_bvalid && s_axil_bready));
     resp = s_axil_bresp;
     s_axil_bready <= 1'b0;
   endtask
