@@ -27,8 +27,10 @@ REG_HARQ_CLEAR = 0x0028
 URGENT, NORMAL, BACKGROUND = range(3)
 SLVERR = 2
 
-# Decode time of section 7.5 for a GF(4) job, pipeline depth D in cycles
-DEPTH = 11
+# Pipeline depth D and issue beats per check group, by q
+DEPTH = {4: 12, 32: 21}
+GROUP_BEATS = {4: 1, 32: 4}
+GF32_SHORTENED = 91
 URGENT_MARGIN = 200
 LATENCY_LIMIT = 1200
 # Cycles allowed for a descriptor fetch, the readout and the record write
@@ -42,8 +44,11 @@ def load_code(name):
 
 
 def decode_time(code, cap):
+    """The specification's bound on one decode, check-only pass included."""
+    depth = DEPTH[code.q]
+    beats = GROUP_BEATS[code.q]
     groups = code.z // 8
-    return cap * code.mb * (groups + DEPTH - 1) + code.mb * groups + 2 * DEPTH
+    return (cap + 1) * code.mb * (beats * groups + depth - beats) + 2 * depth
 
 
 def codeword(code, rng, s=0):
