@@ -181,38 +181,44 @@ def quick(code, desc, vectors, offset):
 # Combining
 # =============================================================================
 
-def transmissions(stim, store, code, entry, slot, plan, snr, seed, s=0, tag=0x4A000000):
-    """Send one packet in several transmissions, given as [(k0, E)]. Every
-    transmission alone and every prefix but the whole must fail, and the
-    whole must decode."""
+def split_packet(stim, code, entry, slot, plan, snr, seed, s=0, tag=0x4A000000, seq=1):
+    """Descriptors and frames of one packet sent as [(k0, E)]. None when a
+    transmission alone or a combination short of the whole decodes, or when
+    the whole does not."""
     rng = random.Random(seed)
     word = codeword(code, rng, s)
-    frames = []
+    parts = []
     vectors = None
     for number, (k0, e) in enumerate(plan):
         frame = noisy_frame(code, word, snr, seed * 16 + number, e, k0, s)
-        desc = Descriptor(tag=tag + number, slot=slot, seq=number + 1, code=entry, e=e, k0=k0,
-                          s=s, nc=2, cap=10, harq_combine=number > 0)
+        desc = Descriptor(tag=tag + number, slot=slot, seq=(seq + number) & 0xF, code=entry,
+                          e=e, k0=k0, s=s, nc=2, cap=10, harq_combine=number > 0)
         vectors = combine(code, frame, k0, s, 0, vectors)
         final = number == len(plan) - 1
         if quick(code, desc, vectors, stim.offset)[0] != final:
             return None
         if quick(code, desc, combine(code, frame, k0, s, 0), stim.offset)[0]:
             return None
-        frames.append((desc, frame))
-    for number, (desc, frame) in enumerate(frames):
-        note = f"transmission {number + 1} of {len(plan)}, Es/N0 {snr} dB"
-        result = harq_job(stim, store, desc, frame, note=note)
-        assert result.completion.status == (OK if number == len(plan) - 1 else DECODE_FAIL)
-        stim.cmd("wait_cpl", stim.jobs)
-    return word
+        parts.append((desc, frame))
+    return parts
+
+
+def first_split(stim, code, entry, slot, plan, snr, seeds, s=0, tag=0x4A000000, seq=1):
+    for seed in seeds:
+        parts = split_packet(stim, code, entry, slot, plan, snr, seed, s, tag, seq)
+        if parts is not None:
+            return parts
+    raise RuntimeError(f"no seed gives failing parts and a good whole at {snr} dB")
 
 
 def combine_until(stim, store, code, entry, slot, plan, snr, seeds, s=0, tag=0x4A000000):
-    for seed in seeds:
-        if transmissions(stim, store, code, entry, slot, plan, snr, seed, s, tag) is not None:
-            return seed
-    raise RuntimeError(f"no seed gives failing parts and a good whole at {snr} dB")
+    parts = first_split(stim, code, entry, slot, plan, snr, seeds, s, tag)
+    for number, (desc, frame) in enumerate(parts):
+        note = (f"transmission {number + 1} of {len(plan)}, k0 {desc.k0} E {desc.e}, "
+                f"Es/N0 {snr} dB")
+        result = harq_job(stim, store, desc, frame, note=note)
+        assert result.completion.status == (OK if number == len(plan) - 1 else DECODE_FAIL)
+        stim.cmd("wait_cpl", stim.jobs)
 
 
 def test_harq_two(stim):
@@ -235,7 +241,7 @@ def test_harq_three(stim):
     stim.setup({0: code})
     store = HarqStore()
     third = code.n // 3
-    plan = [(0, 1750), (third, 1750), (2 * third, 1750)]
+    plan = [(0, 1750), (third, 1600), (2 * third, 1900)]
     combine_until(stim, store, code, 0, 3, plan, 7.0, [7, 8, 9, 10], tag=0x4B000001)
     harq_status(stim, store)
 
@@ -246,11 +252,25 @@ def test_harq_gf32(stim):
     code = load_code("gf32_n928")
     stim.setup({0: code})
     store = HarqStore()
-    length = buffer_length(code, 91, 0)
-    plan = [(0, 520), (length // 2, 520)]
-    combine_until(stim, store, code, 0, 4, plan, 11.5, [11, 12, 13, 14], s=91,
+    length = buffer_length(code, GF32_SHORTENED, 0)
+    plan = [(0, 520), (length // 2, 560)]
+    combine_until(stim, store, code, 0, 4, plan, 11.5, [11, 12, 13, 14], s=GF32_SHORTENED,
                   tag=0x4C000001)
     harq_status(stim, store)
+
+
+def test_harq_three_gf32(stim):
+    if only(stim, "default"):
+        return
+    code = load_code("gf32_n928")
+    stim.setup({0: code})
+    store = HarqStore()
+    length = buffer_length(code, GF32_SHORTENED, 0)
+    plan = [(0, 330), (length // 3, 300), (2 * length // 3, 360)]
+    combine_until(stim, store, code, 0, 5, plan, 11.5, range(21, 29), s=GF32_SHORTENED,
+                  tag=0x4D000001)
+    harq_status(stim, store)
+    stim.check_counters()
 
 
 # =============================================================================
@@ -737,6 +757,7 @@ HARQ_TESTS = {
     "harq_two": test_harq_two,
     "harq_three": test_harq_three,
     "harq_gf32": test_harq_gf32,
+    "harq_three_gf32": test_harq_three_gf32,
     "harq_saturate": test_harq_saturate,
     "harq_length": test_harq_length,
     "harq_preempt": test_harq_preempt,
