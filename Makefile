@@ -120,7 +120,7 @@ test-top-sim-%: $(STIM_DIR)/%/.done
 # Top-level measurements, printed as MEASURE lines
 # =============================================================================
 
-MEASURE_CASES = latency throughput gf32_timing
+MEASURE_CASES = latency latency_harq throughput gf32_timing urgent_wait urgent_wait_gf32
 
 .PHONY: measure-top
 

@@ -577,6 +577,52 @@ def test_urgent_wait(stim):
     stim.cmd("wait_cpl", stim.jobs)
 
 
+def test_urgent_wait_gf32(stim):
+    if only(stim, "default"):
+        return
+    code = load_code("gf32_n928")
+    team = load_code("gf4_n3888")
+    small = load_code("gf4_z16_mb2")
+    stim.setup({0: code, 1: team, 2: small})
+    rng = random.Random(191)
+    store = HarqStore()
+    length = buffer_length(code, GF32_SHORTENED, 0)
+    in_progress = decode_time(code, 31)
+    limit = in_progress + URGENT_MARGIN
+    largest = decode_time(Code(32, 32, 32, 6), 31) + URGENT_MARGIN
+
+    # A GF(4) decode after a GF(32) one may wait up to D32 for its first group
+    own = decode_time(small, 1) + DEPTH[32]
+    stim.comment(f"GF(32) decode time at cap 31 {in_progress}, urgent bound {limit}, bound "
+                 f"behind the largest GF(32) decode {largest}, urgent job's own decode {own}")
+
+    # Context 0 decodes the GF(32) job to cap 31, context 1 holds a cap-31 GF(4) job
+    busy = Descriptor(tag=0x0B000001, slot=0, seq=1, code=0, e=length, s=GF32_SHORTENED, nc=1,
+                      cap=31, et_disable=True)
+    frame = noisy_frame(code, codeword(code, rng, GF32_SHORTENED), 12.0, 192, s=GF32_SHORTENED)
+    harq_job(stim, store, busy, frame, note="GF(32) cap 31, in progress when the urgent job "
+             "arrives")
+    stim.cmd("measure", f"{busy.tag:08X}", "cap31_gf32_decode")
+    loaded, frame = long_job(team, 1, 0x0B000002, 1, 193, cap=31)
+    harq_job(stim, store, loaded, frame, note="loaded, preempted by the urgent job, reloaded")
+    stim.cmd("wait", 900)
+
+    urgent = Descriptor(tag=0x0B000003, slot=3, seq=3, code=2, e=small.n, nc=1, cap=1)
+    urgent_frame = make_frame(small, codeword(small, rng), small.n, 0, 0, 0)
+    harq_job(stim, store, urgent, urgent_frame, URGENT, "urgent while both contexts are busy")
+    stim.cmd("measure", f"{urgent.tag:08X}", "urgent_busy_gf32")
+
+    # By the deadline the GF(32) job and the urgent job have their records,
+    # and the reloaded job has not finished its own cap-31 decode
+    window = len(frame_beats(small.q, urgent_frame)) + limit + own + ALLOWANCE
+    stim.comment(f"urgent record within {window} cycles of its frame: bound {limit}, own "
+                 f"decode {own}, allowance {ALLOWANCE}")
+    stim.cmd("wait", window)
+    stim.cmd("check_cpl", stim.jobs - 1)
+    stim.cmd("wait_cpl", stim.jobs)
+    harq_status(stim, store)
+
+
 def test_latency_harq(stim):
     if only(stim, "default"):
         return
@@ -765,6 +811,7 @@ HARQ_TESTS = {
     "urgent_drain": test_urgent_drain,
     "urgent_head_min": test_urgent_head_min,
     "urgent_wait": test_urgent_wait,
+    "urgent_wait_gf32": test_urgent_wait_gf32,
     "latency_harq": test_latency_harq,
     "enc_roundtrip_gf4": test_enc_roundtrip_gf4,
     "enc_roundtrip_gf32": test_enc_roundtrip_gf32,
