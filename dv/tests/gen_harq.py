@@ -623,6 +623,88 @@ def test_urgent_wait_gf32(stim):
     harq_status(stim, store)
 
 
+def test_harq_reload_gf32(stim):
+    if only(stim, "default"):
+        return
+    team = load_code("gf4_n3888")
+    code = load_code("gf32_n928")
+    stim.setup({0: team, 1: code})
+    store = HarqStore()
+    slot = 2
+    length = buffer_length(code, GF32_SHORTENED, 0)
+
+    # First transmission of the GF(32) packet, decoded while the contexts are free
+    plan = [(0, 420), (length // 2, 600)]
+    parts = first_split(stim, code, 1, slot, plan, 11.5, range(31, 47), s=GF32_SHORTENED,
+                        tag=0x4F000001)
+    desc, frame = parts[0]
+    harq_job(stim, store, desc, frame, note="first transmission, fails alone")
+    stim.cmd("wait_cpl", stim.jobs)
+
+    # Context 0 decodes to cap 31, context 1 holds a normal job of its own
+    busy, busy_frame = long_job(team, 0, 0x4F000003, 0, 211, cap=31)
+    harq_job(stim, store, busy, busy_frame, note="cap 31, early termination off")
+    loaded, loaded_frame = long_job(team, 0, 0x4F000004, 1, 212, cap=10)
+    harq_job(stim, store, loaded, loaded_frame, note="loaded, decodes after context 0")
+
+    # The combining GF(32) frame finds no context and waits in its process
+    desc, frame = parts[1]
+    result = harq_job(stim, store, desc, frame,
+                      note="second transmission, no context, loaded from its process later")
+    assert result.completion.status == OK
+
+    # The status is read two thirds into the cap-31 decode, long after the
+    # GF(32) frame has ended and well before context 0 comes free
+    delay = len(frame_beats(4, busy_frame)) + decode_time(team, 31) * 2 // 3
+    stim.comment(f"process {slot} ready without a context {delay} cycles after the frames "
+                 f"are queued, cap-31 decode bound {decode_time(team, 31)}")
+    stim.cmd("wait", delay)
+    harq_status(stim, store, ready=1 << slot)
+    stim.cmd("wait_cpl", stim.jobs)
+    harq_status(stim, store)
+    stim.check_counters()
+
+
+def test_harq_reset_stream(stim):
+    if only(stim, "default"):
+        return
+    code = load_code("gf4_n3888")
+    codes = {0: code}
+    stim.setup(codes)
+    store = HarqStore()
+    rng = random.Random(221)
+    slot = 4
+    old_word = codeword(code, rng)
+    word = codeword(code, rng)
+    first = Descriptor(tag=0x6F000001, slot=slot, seq=1, code=0, e=code.n, nc=2, cap=10)
+    harq_job(stim, store, first, make_frame(code, old_word, code.n, 0, 0, 0), note="noiseless")
+    stim.cmd("wait_cpl", stim.jobs)
+
+    # The next frame is queued behind the one cut by the reset, so the stream
+    # offers its first beat in the first cycle after the reset
+    stim.comment("combining frame cut by a reset, no record")
+    cut = Descriptor(tag=0x6F000002, slot=slot, seq=2, code=0, e=code.n, nc=2, cap=10,
+                     harq_combine=True)
+    stim.post(cut, NORMAL)
+    stim.frame(cut, noisy_frame(code, word, 7.0, 222), code.q)
+    after = Descriptor(tag=0x6F000003, slot=slot, seq=3, code=0, e=code.n, nc=2, cap=10,
+                       harq_combine=True)
+    frame = noisy_frame(code, word, 7.5, 223)
+    stim.frame(after, frame, code.q)
+    stim.cmd("wait", 150)
+    resetup(stim, codes, 2)
+    store.reset()
+
+    # The waiting frame meets its job after the setup and starts afresh
+    stim.post(after, NORMAL)
+    result = harq_job(stim, store, after, frame, note="frame before its descriptor, harq_reset",
+                      send_frame=False)
+    assert result.completion.harq_reset
+    stim.cmd("wait_cpl", stim.jobs)
+    harq_status(stim, store)
+    stim.cmd("expect_drop", 0)
+
+
 def test_latency_harq(stim):
     if only(stim, "default"):
         return
@@ -812,6 +894,8 @@ HARQ_TESTS = {
     "urgent_head_min": test_urgent_head_min,
     "urgent_wait": test_urgent_wait,
     "urgent_wait_gf32": test_urgent_wait_gf32,
+    "harq_reload_gf32": test_harq_reload_gf32,
+    "harq_reset_stream": test_harq_reset_stream,
     "latency_harq": test_latency_harq,
     "enc_roundtrip_gf4": test_enc_roundtrip_gf4,
     "enc_roundtrip_gf32": test_enc_roundtrip_gf32,
