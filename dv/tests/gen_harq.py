@@ -726,8 +726,10 @@ def test_latency_harq(stim):
             break
     else:
         raise RuntimeError("no seed runs to the cap")
-    harq_job(stim, store, first, frames[0], note="short first transmission")
+    result = harq_job(stim, store, first, frames[0], note="short first transmission")
+    assert result.completion.iters == 10
     stim.cmd("wait_cpl", stim.jobs)
+    stim.cmd("measure", f"{first.tag:08X}", "latency_gf4_cap10_e400")
     result = harq_job(stim, store, second, frames[1], note="combines, runs to the cap")
     assert result.completion.iters == 10
     window = len(frame_beats(4, frames[1])) + LATENCY_LIMIT + ALLOWANCE
