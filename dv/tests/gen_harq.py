@@ -16,6 +16,7 @@ from model.block import (DECODE_FAIL, OK, PREEMPTED, Completion, Descriptor,  # 
                          JobResult, frame_beats, run_job)
 from model.channel import make_frame  # noqa: E402
 from model.code import Code  # noqa: E402
+from model.construct import staircase_pattern  # noqa: E402
 from model.encode import info_beats, run_encode_job  # noqa: E402
 from model.harq import HarqStore, combine, run_harq_job  # noqa: E402
 from model.ratematch import buffer_length, frame_positions  # noqa: E402
@@ -577,40 +578,46 @@ def test_urgent_wait(stim):
     stim.cmd("wait_cpl", stim.jobs)
 
 
-def test_urgent_wait_gf32(stim):
-    if only(stim, "default"):
-        return
-    code = load_code("gf32_n928")
+def largest_gf32(seed):
+    """GF(32) code of the largest decode time, Z = 32 with six block rows.
+    Its shifts are random, because only its decode time matters here."""
+    rng = random.Random(seed)
+    code = Code(32, 32, 32, 6)
+    for block in sorted(staircase_pattern(32, 6)):
+        code.blocks[block] = (rng.randrange(32), rng.randrange(1, 32))
+    return code
+
+
+def urgent_behind_gf32(stim, code, s, tag, label):
+    """Urgent frame while context 0 decodes a GF(32) job to cap 31 and
+    context 1 holds a loaded cap-31 GF(4) job."""
     team = load_code("gf4_n3888")
     small = load_code("gf4_z16_mb2")
     stim.setup({0: code, 1: team, 2: small})
-    rng = random.Random(191)
+    rng = random.Random(tag)
     store = HarqStore()
-    length = buffer_length(code, GF32_SHORTENED, 0)
     in_progress = decode_time(code, 31)
     limit = in_progress + URGENT_MARGIN
-    largest = decode_time(Code(32, 32, 32, 6), 31) + URGENT_MARGIN
 
     # A GF(4) decode after a GF(32) one may wait up to D32 for its first group
     own = decode_time(small, 1) + DEPTH[32]
-    stim.comment(f"GF(32) decode time at cap 31 {in_progress}, urgent bound {limit}, bound "
-                 f"behind the largest GF(32) decode {largest}, urgent job's own decode {own}")
+    stim.comment(f"GF(32) decode time at cap 31 {in_progress}, urgent bound {limit}, urgent "
+                 f"job's own decode {own}")
 
-    # Context 0 decodes the GF(32) job to cap 31, context 1 holds a cap-31 GF(4) job
-    busy = Descriptor(tag=0x0B000001, slot=0, seq=1, code=0, e=length, s=GF32_SHORTENED, nc=1,
+    busy = Descriptor(tag=tag, slot=0, seq=1, code=0, e=buffer_length(code, s, 0), s=s, nc=1,
                       cap=31, et_disable=True)
-    frame = noisy_frame(code, codeword(code, rng, GF32_SHORTENED), 12.0, 192, s=GF32_SHORTENED)
-    harq_job(stim, store, busy, frame, note="GF(32) cap 31, in progress when the urgent job "
-             "arrives")
-    stim.cmd("measure", f"{busy.tag:08X}", "cap31_gf32_decode")
-    loaded, frame = long_job(team, 1, 0x0B000002, 1, 193, cap=31)
+    busy_frame = noisy_frame(code, codeword(code, rng, s), 12.0, tag & 0xFFFF, s=s)
+    harq_job(stim, store, busy, busy_frame, note="GF(32) cap 31, in progress when the urgent "
+             "job arrives")
+    stim.cmd("measure", f"{busy.tag:08X}", f"cap31_{label}_decode")
+    loaded, frame = long_job(team, 1, tag + 1, 1, tag & 0xFFFF, cap=31)
     harq_job(stim, store, loaded, frame, note="loaded, preempted by the urgent job, reloaded")
-    stim.cmd("wait", 900)
+    stim.cmd("wait", len(frame_beats(32, busy_frame)) + len(frame_beats(4, frame)) + ALLOWANCE)
 
-    urgent = Descriptor(tag=0x0B000003, slot=3, seq=3, code=2, e=small.n, nc=1, cap=1)
+    urgent = Descriptor(tag=tag + 2, slot=3, seq=3, code=2, e=small.n, nc=1, cap=1)
     urgent_frame = make_frame(small, codeword(small, rng), small.n, 0, 0, 0)
     harq_job(stim, store, urgent, urgent_frame, URGENT, "urgent while both contexts are busy")
-    stim.cmd("measure", f"{urgent.tag:08X}", "urgent_busy_gf32")
+    stim.cmd("measure", f"{urgent.tag:08X}", f"urgent_busy_{label}")
 
     # By the deadline the GF(32) job and the urgent job have their records,
     # and the reloaded job has not finished its own cap-31 decode
@@ -621,6 +628,18 @@ def test_urgent_wait_gf32(stim):
     stim.cmd("check_cpl", stim.jobs - 1)
     stim.cmd("wait_cpl", stim.jobs)
     harq_status(stim, store)
+
+
+def test_urgent_wait_gf32(stim):
+    if only(stim, "default"):
+        return
+    urgent_behind_gf32(stim, load_code("gf32_n928"), GF32_SHORTENED, 0x0B000001, "gf32")
+
+
+def test_urgent_wait_gf32_max(stim):
+    if only(stim, "default"):
+        return
+    urgent_behind_gf32(stim, largest_gf32(3206), 0, 0x0C000001, "gf32_max")
 
 
 def test_harq_reload_gf32(stim):
@@ -896,6 +915,7 @@ HARQ_TESTS = {
     "urgent_head_min": test_urgent_head_min,
     "urgent_wait": test_urgent_wait,
     "urgent_wait_gf32": test_urgent_wait_gf32,
+    "urgent_wait_gf32_max": test_urgent_wait_gf32_max,
     "harq_reload_gf32": test_harq_reload_gf32,
     "harq_reset_stream": test_harq_reset_stream,
     "latency_harq": test_latency_harq,
