@@ -120,7 +120,8 @@ test-top-sim-%: $(STIM_DIR)/%/.done
 # Top-level measurements, printed as MEASURE lines
 # =============================================================================
 
-MEASURE_CASES = latency latency_harq throughput gf32_timing urgent_wait urgent_wait_gf32
+MEASURE_CASES = latency latency_harq throughput gf32_timing urgent_wait urgent_wait_gf32 \
+                urgent_wait_gf32_max
 
 .PHONY: measure-top
 

@@ -96,7 +96,7 @@ covers it. A second review of the plan found the cases of section 2.
      - medium
      - The bound is the decode time of the job in progress, given as a formula
        in the specification (section 7.5).
-     - top-level ``urgent_wait`` with a cap-31 GF(4) decode in progress, both builds, and ``urgent_wait_gf32`` with a cap-31 GF(32) decode in progress, default build
+     - top-level ``urgent_wait`` with a cap-31 GF(4) decode in progress, both builds, and ``urgent_wait_gf32`` and ``urgent_wait_gf32_max`` with a cap-31 GF(32) decode of the team code and of a Z = 32, mb = 6 code in progress, default build
    * - 12
      - Stage 0 formed the mod-Z address, looked up the scoreboard and fanned out
        the stall in one cycle, about 2 ns.
