@@ -16,6 +16,7 @@ from model.block import (DECODE_FAIL, OK, PREEMPTED, Completion, Descriptor,  # 
                          JobResult, frame_beats, run_job)
 from model.channel import make_frame  # noqa: E402
 from model.code import Code  # noqa: E402
+from model.construct import staircase_pattern  # noqa: E402
 from model.encode import info_beats, run_encode_job  # noqa: E402
 from model.harq import HarqStore, combine, run_harq_job  # noqa: E402
 from model.ratematch import buffer_length, frame_positions  # noqa: E402
@@ -27,8 +28,10 @@ REG_HARQ_CLEAR = 0x0028
 URGENT, NORMAL, BACKGROUND = range(3)
 SLVERR = 2
 
-# Decode time of section 7.5 for a GF(4) job, pipeline depth D in cycles
-DEPTH = 11
+# Pipeline depth D and issue beats per check group, by q
+DEPTH = {4: 12, 32: 21}
+GROUP_BEATS = {4: 1, 32: 4}
+GF32_SHORTENED = 91
 URGENT_MARGIN = 200
 LATENCY_LIMIT = 1200
 # Cycles allowed for a descriptor fetch, the readout and the record write
@@ -42,8 +45,11 @@ def load_code(name):
 
 
 def decode_time(code, cap):
+    """The specification's bound on one decode, check-only pass included."""
+    depth = DEPTH[code.q]
+    beats = GROUP_BEATS[code.q]
     groups = code.z // 8
-    return cap * code.mb * (groups + DEPTH - 1) + code.mb * groups + 2 * DEPTH
+    return (cap + 1) * code.mb * (beats * groups + depth - beats) + 2 * depth
 
 
 def codeword(code, rng, s=0):
@@ -176,38 +182,44 @@ def quick(code, desc, vectors, offset):
 # Combining
 # =============================================================================
 
-def transmissions(stim, store, code, entry, slot, plan, snr, seed, s=0, tag=0x4A000000):
-    """Send one packet in several transmissions, given as [(k0, E)]. Every
-    transmission alone and every prefix but the whole must fail, and the
-    whole must decode."""
+def split_packet(stim, code, entry, slot, plan, snr, seed, s=0, tag=0x4A000000, seq=1):
+    """Descriptors and frames of one packet sent as [(k0, E)]. None when a
+    transmission alone or a combination short of the whole decodes, or when
+    the whole does not."""
     rng = random.Random(seed)
     word = codeword(code, rng, s)
-    frames = []
+    parts = []
     vectors = None
     for number, (k0, e) in enumerate(plan):
         frame = noisy_frame(code, word, snr, seed * 16 + number, e, k0, s)
-        desc = Descriptor(tag=tag + number, slot=slot, seq=number + 1, code=entry, e=e, k0=k0,
-                          s=s, nc=2, cap=10, harq_combine=number > 0)
+        desc = Descriptor(tag=tag + number, slot=slot, seq=(seq + number) & 0xF, code=entry,
+                          e=e, k0=k0, s=s, nc=2, cap=10, harq_combine=number > 0)
         vectors = combine(code, frame, k0, s, 0, vectors)
         final = number == len(plan) - 1
         if quick(code, desc, vectors, stim.offset)[0] != final:
             return None
         if quick(code, desc, combine(code, frame, k0, s, 0), stim.offset)[0]:
             return None
-        frames.append((desc, frame))
-    for number, (desc, frame) in enumerate(frames):
-        note = f"transmission {number + 1} of {len(plan)}, Es/N0 {snr} dB"
-        result = harq_job(stim, store, desc, frame, note=note)
-        assert result.completion.status == (OK if number == len(plan) - 1 else DECODE_FAIL)
-        stim.cmd("wait_cpl", stim.jobs)
-    return word
+        parts.append((desc, frame))
+    return parts
+
+
+def first_split(stim, code, entry, slot, plan, snr, seeds, s=0, tag=0x4A000000, seq=1):
+    for seed in seeds:
+        parts = split_packet(stim, code, entry, slot, plan, snr, seed, s, tag, seq)
+        if parts is not None:
+            return parts
+    raise RuntimeError(f"no seed gives failing parts and a good whole at {snr} dB")
 
 
 def combine_until(stim, store, code, entry, slot, plan, snr, seeds, s=0, tag=0x4A000000):
-    for seed in seeds:
-        if transmissions(stim, store, code, entry, slot, plan, snr, seed, s, tag) is not None:
-            return seed
-    raise RuntimeError(f"no seed gives failing parts and a good whole at {snr} dB")
+    parts = first_split(stim, code, entry, slot, plan, snr, seeds, s, tag)
+    for number, (desc, frame) in enumerate(parts):
+        note = (f"transmission {number + 1} of {len(plan)}, k0 {desc.k0} E {desc.e}, "
+                f"Es/N0 {snr} dB")
+        result = harq_job(stim, store, desc, frame, note=note)
+        assert result.completion.status == (OK if number == len(plan) - 1 else DECODE_FAIL)
+        stim.cmd("wait_cpl", stim.jobs)
 
 
 def test_harq_two(stim):
@@ -230,7 +242,7 @@ def test_harq_three(stim):
     stim.setup({0: code})
     store = HarqStore()
     third = code.n // 3
-    plan = [(0, 1750), (third, 1750), (2 * third, 1750)]
+    plan = [(0, 1750), (third, 1600), (2 * third, 1900)]
     combine_until(stim, store, code, 0, 3, plan, 7.0, [7, 8, 9, 10], tag=0x4B000001)
     harq_status(stim, store)
 
@@ -241,11 +253,25 @@ def test_harq_gf32(stim):
     code = load_code("gf32_n928")
     stim.setup({0: code})
     store = HarqStore()
-    length = buffer_length(code, 91, 0)
-    plan = [(0, 520), (length // 2, 520)]
-    combine_until(stim, store, code, 0, 4, plan, 11.5, [11, 12, 13, 14], s=91,
+    length = buffer_length(code, GF32_SHORTENED, 0)
+    plan = [(0, 520), (length // 2, 560)]
+    combine_until(stim, store, code, 0, 4, plan, 11.5, [11, 12, 13, 14], s=GF32_SHORTENED,
                   tag=0x4C000001)
     harq_status(stim, store)
+
+
+def test_harq_three_gf32(stim):
+    if only(stim, "default"):
+        return
+    code = load_code("gf32_n928")
+    stim.setup({0: code})
+    store = HarqStore()
+    length = buffer_length(code, GF32_SHORTENED, 0)
+    plan = [(0, 330), (length // 3, 300), (2 * length // 3, 360)]
+    combine_until(stim, store, code, 0, 5, plan, 11.5, range(21, 29), s=GF32_SHORTENED,
+                  tag=0x4D000001)
+    harq_status(stim, store)
+    stim.check_counters()
 
 
 # =============================================================================
@@ -552,6 +578,152 @@ def test_urgent_wait(stim):
     stim.cmd("wait_cpl", stim.jobs)
 
 
+def largest_gf32(seed):
+    """GF(32) code of the largest decode time, Z = 32 with six block rows.
+    Its shifts are random, because only its decode time matters here."""
+    rng = random.Random(seed)
+    code = Code(32, 32, 32, 6)
+    for block in sorted(staircase_pattern(32, 6)):
+        code.blocks[block] = (rng.randrange(32), rng.randrange(1, 32))
+    return code
+
+
+def urgent_behind_gf32(stim, code, s, tag, label):
+    """Urgent frame while context 0 decodes a GF(32) job to cap 31 and
+    context 1 holds a loaded cap-31 GF(4) job."""
+    team = load_code("gf4_n3888")
+    small = load_code("gf4_z16_mb2")
+    stim.setup({0: code, 1: team, 2: small})
+    rng = random.Random(tag)
+    store = HarqStore()
+    in_progress = decode_time(code, 31)
+    limit = in_progress + URGENT_MARGIN
+
+    # A GF(4) decode after a GF(32) one may wait up to D32 for its first group
+    own = decode_time(small, 1) + DEPTH[32]
+    stim.comment(f"GF(32) decode time at cap 31 {in_progress}, urgent bound {limit}, urgent "
+                 f"job's own decode {own}")
+
+    busy = Descriptor(tag=tag, slot=0, seq=1, code=0, e=buffer_length(code, s, 0), s=s, nc=1,
+                      cap=31, et_disable=True)
+    busy_frame = noisy_frame(code, codeword(code, rng, s), 12.0, tag & 0xFFFF, s=s)
+    harq_job(stim, store, busy, busy_frame, note="GF(32) cap 31, in progress when the urgent "
+             "job arrives")
+    stim.cmd("measure", f"{busy.tag:08X}", f"cap31_{label}_decode")
+    loaded, frame = long_job(team, 1, tag + 1, 1, tag & 0xFFFF, cap=31)
+    harq_job(stim, store, loaded, frame, note="loaded, preempted by the urgent job, reloaded")
+    stim.cmd("wait", len(frame_beats(32, busy_frame)) + len(frame_beats(4, frame)) + ALLOWANCE)
+
+    urgent = Descriptor(tag=tag + 2, slot=3, seq=3, code=2, e=small.n, nc=1, cap=1)
+    urgent_frame = make_frame(small, codeword(small, rng), small.n, 0, 0, 0)
+    harq_job(stim, store, urgent, urgent_frame, URGENT, "urgent while both contexts are busy")
+    stim.cmd("measure", f"{urgent.tag:08X}", f"urgent_busy_{label}")
+
+    # By the deadline the GF(32) job and the urgent job have their records,
+    # and the reloaded job has not finished its own cap-31 decode
+    window = len(frame_beats(small.q, urgent_frame)) + limit + own + ALLOWANCE
+    stim.comment(f"urgent record within {window} cycles of its frame: bound {limit}, own "
+                 f"decode {own}, allowance {ALLOWANCE}")
+    stim.cmd("wait", window)
+    stim.cmd("check_cpl", stim.jobs - 1)
+    stim.cmd("wait_cpl", stim.jobs)
+    harq_status(stim, store)
+
+
+def test_urgent_wait_gf32(stim):
+    if only(stim, "default"):
+        return
+    urgent_behind_gf32(stim, load_code("gf32_n928"), GF32_SHORTENED, 0x0B000001, "gf32")
+
+
+def test_urgent_wait_gf32_max(stim):
+    if only(stim, "default"):
+        return
+    urgent_behind_gf32(stim, largest_gf32(3206), 0, 0x0C000001, "gf32_max")
+
+
+def test_harq_reload_gf32(stim):
+    if only(stim, "default"):
+        return
+    team = load_code("gf4_n3888")
+    code = load_code("gf32_n928")
+    stim.setup({0: team, 1: code})
+    store = HarqStore()
+    slot = 2
+    length = buffer_length(code, GF32_SHORTENED, 0)
+
+    # First transmission of the GF(32) packet, decoded while the contexts are free
+    plan = [(0, 420), (length // 2, 600)]
+    parts = first_split(stim, code, 1, slot, plan, 11.5, range(31, 47), s=GF32_SHORTENED,
+                        tag=0x4F000001)
+    desc, frame = parts[0]
+    harq_job(stim, store, desc, frame, note="first transmission, fails alone")
+    stim.cmd("wait_cpl", stim.jobs)
+
+    # Context 0 decodes to cap 31, context 1 holds a normal job of its own
+    busy, busy_frame = long_job(team, 0, 0x4F000003, 0, 211, cap=31)
+    harq_job(stim, store, busy, busy_frame, note="cap 31, early termination off")
+    loaded, loaded_frame = long_job(team, 0, 0x4F000004, 1, 212, cap=10)
+    harq_job(stim, store, loaded, loaded_frame, note="loaded, decodes after context 0")
+
+    # The combining GF(32) frame finds no context and waits in its process
+    desc, frame = parts[1]
+    result = harq_job(stim, store, desc, frame,
+                      note="second transmission, no context, loaded from its process later")
+    assert result.completion.status == OK
+
+    # The status is read two thirds into the cap-31 decode, long after the
+    # GF(32) frame has ended and well before context 0 comes free
+    delay = len(frame_beats(4, busy_frame)) + decode_time(team, 31) * 2 // 3
+    stim.comment(f"process {slot} ready without a context {delay} cycles after the frames "
+                 f"are queued, cap-31 decode bound {decode_time(team, 31)}")
+    stim.cmd("wait", delay)
+    harq_status(stim, store, ready=1 << slot)
+    stim.cmd("wait_cpl", stim.jobs)
+    harq_status(stim, store)
+    stim.check_counters()
+
+
+def test_harq_reset_stream(stim):
+    if only(stim, "default"):
+        return
+    code = load_code("gf4_n3888")
+    codes = {0: code}
+    stim.setup(codes)
+    store = HarqStore()
+    rng = random.Random(221)
+    slot = 4
+    old_word = codeword(code, rng)
+    word = codeword(code, rng)
+    first = Descriptor(tag=0x6F000001, slot=slot, seq=1, code=0, e=code.n, nc=2, cap=10)
+    harq_job(stim, store, first, make_frame(code, old_word, code.n, 0, 0, 0), note="noiseless")
+    stim.cmd("wait_cpl", stim.jobs)
+
+    # The next frame is queued behind the one cut by the reset, so the stream
+    # offers its first beat in the first cycle after the reset
+    stim.comment("combining frame cut by a reset, no record")
+    cut = Descriptor(tag=0x6F000002, slot=slot, seq=2, code=0, e=code.n, nc=2, cap=10,
+                     harq_combine=True)
+    stim.post(cut, NORMAL)
+    stim.frame(cut, noisy_frame(code, word, 7.0, 222), code.q)
+    after = Descriptor(tag=0x6F000003, slot=slot, seq=3, code=0, e=code.n, nc=2, cap=10,
+                       harq_combine=True)
+    frame = noisy_frame(code, word, 7.5, 223)
+    stim.frame(after, frame, code.q)
+    stim.cmd("wait", 150)
+    resetup(stim, codes, 2)
+    store.reset()
+
+    # The waiting frame meets its job after the setup and starts afresh
+    stim.post(after, NORMAL)
+    result = harq_job(stim, store, after, frame, note="frame before its descriptor, harq_reset",
+                      send_frame=False)
+    assert result.completion.harq_reset
+    stim.cmd("wait_cpl", stim.jobs)
+    harq_status(stim, store)
+    stim.cmd("expect_drop", 0)
+
+
 def test_latency_harq(stim):
     if only(stim, "default"):
         return
@@ -573,8 +745,10 @@ def test_latency_harq(stim):
             break
     else:
         raise RuntimeError("no seed runs to the cap")
-    harq_job(stim, store, first, frames[0], note="short first transmission")
+    result = harq_job(stim, store, first, frames[0], note="short first transmission")
+    assert result.completion.iters == 10
     stim.cmd("wait_cpl", stim.jobs)
+    stim.cmd("measure", f"{first.tag:08X}", "latency_gf4_cap10_e400")
     result = harq_job(stim, store, second, frames[1], note="combines, runs to the cap")
     assert result.completion.iters == 10
     window = len(frame_beats(4, frames[1])) + LATENCY_LIMIT + ALLOWANCE
@@ -732,6 +906,7 @@ HARQ_TESTS = {
     "harq_two": test_harq_two,
     "harq_three": test_harq_three,
     "harq_gf32": test_harq_gf32,
+    "harq_three_gf32": test_harq_three_gf32,
     "harq_saturate": test_harq_saturate,
     "harq_length": test_harq_length,
     "harq_preempt": test_harq_preempt,
@@ -739,6 +914,10 @@ HARQ_TESTS = {
     "urgent_drain": test_urgent_drain,
     "urgent_head_min": test_urgent_head_min,
     "urgent_wait": test_urgent_wait,
+    "urgent_wait_gf32": test_urgent_wait_gf32,
+    "urgent_wait_gf32_max": test_urgent_wait_gf32_max,
+    "harq_reload_gf32": test_harq_reload_gf32,
+    "harq_reset_stream": test_harq_reset_stream,
     "latency_harq": test_latency_harq,
     "enc_roundtrip_gf4": test_enc_roundtrip_gf4,
     "enc_roundtrip_gf32": test_enc_roundtrip_gf32,
