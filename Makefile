@@ -138,8 +138,12 @@ measure-top: $(STIM_DIR)/default/.done
 # Suites
 # =============================================================================
 
+# The suite runs up to JOBS targets at once and each top-level list runs its
+# own cases side by side, so the lists take half as many each to bound memory
+SUITE_TB_JOBS = $(shell echo $$(( ($(JOBS) + 1) / 2 )))
+
 test: venv
-	@dv/suite.sh $(BUILD)/suite/test $(JOBS) $(UNIT_TESTS) $(TOP_TESTS)
+	@TB_JOBS=$(SUITE_TB_JOBS) dv/suite.sh $(BUILD)/suite/test $(JOBS) $(UNIT_TESTS) $(TOP_TESTS)
 
 FORMAL_TARGETS = formal-jobq formal-harq formal-interlock formal-streams formal-cnu-fill \
                  mutant-proofs

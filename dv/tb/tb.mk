@@ -86,12 +86,13 @@ tb-run-sim:
 # A list of test cases (TB_STIMS), one line each
 # =============================================================================
 
-# Cases run side by side, up to $(JOBS) at a time, each into its own log and
+# Cases run side by side, up to $(TB_JOBS) at a time, each into its own log and
 # exit file. A test passes when it exits 0 and its log holds its PASS line. A
 # test written for the other build prints SKIP and is counted apart. A case
 # that runs past TB_TIMEOUT seconds is stopped and fails. A name that appears
 # twice in a list gets its second log as NAME-2.
 TB_TIMEOUT ?= 3600
+TB_JOBS    ?= $(JOBS)
 
 TB_LOG_NAMES = for stim in $(TB_STIMS); do echo $$stim; done | \
 	awk '{ name = $$0; sub(".*/", "", name); sub("[.]stim$$", "", name); \
@@ -99,7 +100,7 @@ TB_LOG_NAMES = for stim in $(TB_STIMS); do echo $$stim; done | \
 
 define TB_LIST
 	@mkdir -p $(1)/logs $(1)/cov; rm -f $(1)/logs/*.exit; \
-	$(TB_LOG_NAMES) | xargs -r -P $(JOBS) -L 1 sh -c ' \
+	$(TB_LOG_NAMES) | xargs -r -P $(TB_JOBS) -L 1 sh -c ' \
 	  stim=$$1; name=$$3; log=$(1)/logs/$$name.log; \
 	  timeout -k 10 $(TB_TIMEOUT) $(2); \
 	  echo $$? > $(1)/logs/$$name.exit' _; \
