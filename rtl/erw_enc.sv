@@ -123,6 +123,12 @@ module erw_enc
     return SHIFT_W'({n, 1'b0});
   endfunction
 
+  // Row indices are three bits wide for six rows. A read at row 6 or 7 is
+  // folded onto row 0, so simulation and the netlist give the same value.
+  function automatic logic [ROW_W-1:0] row_at(input logic [ROW_W-1:0] row);
+    return (row < ROW_W'(MAX_ROWS)) ? row : '0;
+  endfunction
+
   // ===========================================================================
   // Job state
   // ===========================================================================
@@ -529,15 +535,15 @@ module erw_enc
   // Term of block (l, j) with shift s and coefficient h is
   // h / h_l times column j rotated by s + b_l
   always_comb begin
-    blk        = rows_q[issue_row_q][issue_col_q[COL_W-1:0]];
-    turn       = mod_add(blk.shift, b_q[issue_row_q], z_q);
-    coef       = gf_mul(q32_q, blk.coef, hinv_q[issue_row_q]);
+    blk        = rows_q[row_at(issue_row_q)][issue_col_q[COL_W-1:0]];
+    turn       = mod_add(blk.shift, b_q[row_at(issue_row_q)], z_q);
+    coef       = gf_mul(q32_q, blk.coef, hinv_q[row_at(issue_row_q)]);
     issue_data = col_q;
     issue_any  = issue;
     if (fix_issue) begin
-      turn       = fix_q[fix_row];
+      turn       = fix_q[row_at(fix_row)];
       coef       = GF_W'(1);
-      issue_data = syn_q[fix_row];
+      issue_data = syn_q[row_at(fix_row)];
       issue_any  = 1'b1;
     end
   end
@@ -602,11 +608,12 @@ module erw_enc
       syn_q <= '0;
     end else begin
       if (p1_valid_q && p1_write_q) begin
-        syn_q[p1_row_q] <= vec_mul(q32_q, p1_mat_q, p1_data_q) ^ (p1_over_q ? '0 : syn_q[p1_row_q]);
+        syn_q[p1_row_q] <= vec_mul(q32_q, p1_mat_q, p1_data_q) ^
+          (p1_over_q ? '0 : syn_q[row_at(p1_row_q)]);
       end
       if (solve_step && solve_q != '0 && solve_q < (ROW_W + 1)'(mb_q)) begin
-        syn_q[solve_q[ROW_W-1:0]] <= syn_q[solve_q[ROW_W-1:0]] ^
-          vec_mul(q32_q, gmat_q[solve_q[ROW_W-1:0]], syn_q[solve_q[ROW_W-1:0]-ROW_W'(1)]);
+        syn_q[solve_q[ROW_W-1:0]] <= syn_q[row_at(solve_q[ROW_W-1:0])] ^ vec_mul(
+          q32_q, gmat_q[row_at(solve_q[ROW_W-1:0])], syn_q[row_at(solve_q[ROW_W-1:0]-ROW_W'(1))]);
       end
     end
   end
@@ -670,7 +677,7 @@ module erw_enc
                     {tail_bits == '0, tail_bits} : CHUNK_LEN_W'(BEAT_BITS);
     end else begin
       chunk_valid = state_q == ST_OUT && parity_row < mb_q;
-      chunk_data  = BEAT_BITS'(syn_q[parity_row]);
+      chunk_data  = BEAT_BITS'(syn_q[row_at(parity_row)]);
       chunk_len   = CHUNK_LEN_W'(zw_q);
     end
   end
