@@ -286,17 +286,25 @@ module erw_jobq_table
     assign preemptable[c] = ctx_loaded[c] && ctx_class_q[c] > head_class && !claim_mask[c];
   end
 
-  assign any_free = |(ctx_free & ~claim_mask);
+  assign any_free    = |(ctx_free & ~claim_mask);
   assign any_preempt = |preemptable;
-  assign free_ctx = !(ctx_free[0] && !claim_mask[0]);
-  assign victim_ctx = pick_victim(preemptable, ctx_class_q, bind_older_q);
+  assign free_ctx    = !(ctx_free[0] && !claim_mask[0]);
+  assign victim_ctx  = pick_victim(preemptable, ctx_class_q, bind_older_q);
 
   // Encode frames wait for the encoder only, never for a context. With HARQ
-  // built a decode frame never waits either.
+  // built a decode frame never waits either. The match is formed per slot,
+  // not through the head mux, because it gates every frame-missing timer.
+  logic [NUM_SLOTS-1:0] slot_head;
+
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot_head
+    assign slot_head[s] = frm_slot_i == SLOT_W'(s) && job_state_q[s] == JOB_WAIT &&
+                          job_seq_q[s] == frm_seq_i && !job_bad_q[s];
+  end
+
   assign head_enc = frm_slot_i[SLOT_W-1];
-  assign enc_wait = frm_head_valid_i && head_matched && !head_bad && head_enc &&
+  assign enc_wait = frm_head_valid_i && |slot_head[NUM_SLOTS-1:NUM_SLOTS/2] &&
                     enc_state_q != ENC_FREE;
-  assign ctx_wait = !HAS_HARQ && frm_head_valid_i && head_matched && !head_bad && !head_enc &&
+  assign ctx_wait = !HAS_HARQ && frm_head_valid_i && |slot_head[NUM_SLOTS/2-1:0] &&
                     !any_free && !any_preempt &&
                     !(head_class != CLASS_URGENT && |urgent_waiting);
 
