@@ -7,18 +7,19 @@ cover
 account: mode prove
 account: depth 2
 urgent: mode prove
+urgent: depth 2
 cover: mode cover
 cover: depth 20
 
 [engines]
 account: smtbmc bitwuzla
-urgent: abc pdr
+urgent: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
 account: read_slang -DJOBQ_ACCOUNT -DJOBQ_TAG -I. erw_pkg.sv erw_jobq_fetch.sv erw_jobq_ready.sv erw_jobq_table.sv erw_jobq_cpl.sv erw_jobq.sv jobq_formal.sv --top jobq_formal
 cover: read_slang -DJOBQ_COVER -I. erw_pkg.sv erw_jobq_fetch.sv erw_jobq_ready.sv erw_jobq_table.sv erw_jobq_cpl.sv erw_jobq.sv jobq_formal.sv --top jobq_formal
-urgent: read_slang -DJOBQ_URGENT -I. erw_pkg.sv erw_jobq_fetch.sv erw_jobq_ready.sv erw_jobq_table.sv erw_jobq_cpl.sv erw_jobq.sv jobq_formal.sv --top jobq_formal
+urgent: read_slang -DJOBQ_ACCOUNT -DJOBQ_URGENT -I. erw_pkg.sv erw_jobq_fetch.sv erw_jobq_ready.sv erw_jobq_table.sv erw_jobq_cpl.sv erw_jobq.sv jobq_formal.sv --top jobq_formal
 prep -flatten -top jobq_formal
 # Timer values, latency stamps, the ready age order and the descriptor check
 # result are left free, which only adds behaviour, so a proof with them free

@@ -550,7 +550,79 @@ module jobq_formal
     end
   end
 
+  // The urgent flags of a context are valid while its frame loads, while it
+  // fills from its process and while it is ready, and a context is urgent
+  // and ready exactly when the table holds it ready with an urgent job
+  logic [NUM_CTX-1:0] tracked;
+  logic [NUM_CTX-1:0] inv_urgent;
+  logic               inv_class;
+
+  // The class of a job is the one of its entry, and every context, choice
+  // and load names the job it belongs to
+  always_comb begin
+    logic [SLOT_W-1:0] load_slot;
+    inv_class = 1'b1;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      if (open_q[s]) inv_class &= open_class_q[s] == u_dut.u_table.job_class_q[s];
+    end
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (u_dut.u_table.ctx_state_q[c] != 4'd0) begin
+        inv_class &= u_dut.u_table.ctx_class_q[c] ==
+                     u_dut.u_table.job_class_q[u_dut.u_table.ctx_slot_q[c]];
+      end
+    end
+    if (u_dut.u_table.sel_valid) begin
+      inv_class &= u_dut.u_table.sel_class == u_dut.u_table.job_class_q[{1'b0, u_dut.u_table.sel_proc}];
+    end
+    load_slot = u_dut.u_table.ctx_slot_q[u_dut.u_table.load_ctx_q];
+    if (u_dut.u_table.load_busy_q) begin
+      inv_class &= !load_slot[SLOT_W-1] && u_dut.u_table.hl_proc_q == load_slot[PROC_W-1:0];
+    end
+    if (frm_act_valid && frm_act.act == FRM_ACCEPT) begin
+      inv_class &= head_wait_q;
+      if (!frm_act.ctx_off && !frm_act.enc) begin
+        inv_class &= head_slot_q == u_dut.u_table.ctx_slot_q[frm_act.ctx];
+      end
+    end
+  end
+
+  always_comb begin
+    logic state_ok;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      tracked[c] = (u_dut.u_table.ctx_state_q[c] == 4'd1 && loading_q[c]) ||
+                   (u_dut.u_table.ctx_state_q[c] == 4'd8 && loader_q && hl_ctx_q == 1'(c)) ||
+                   u_dut.u_table.ctx_state_q[c] == 4'd2;
+      inv_urgent[c] = !loading_q[c] || u_dut.u_table.ctx_state_q[c] == 4'd1;
+      if (tracked[c]) begin
+        inv_urgent[c] &= urgent_q[c] == (u_dut.u_table.ctx_class_q[c] == CLASS_URGENT) &&
+                         !started_q[c] &&
+                         loaded_q[c] == (u_dut.u_table.ctx_state_q[c] == 4'd2) &&
+                         (loaded_q[c] || !passed_q[c]);
+      end
+      if (urgent_ready[c]) begin
+        inv_urgent[c] &= u_dut.u_table.ctx_state_q[c] == 4'd2 &&
+                         u_dut.u_table.ctx_class_q[c] == CLASS_URGENT;
+      end
+      // Once passed, the job is older than any job bound later to the
+      // other context
+      state_ok = u_dut.u_table.ctx_state_q[!c] inside {4'd1, 4'd2, 4'd7, 4'd8};
+      if (passed_q[c] && urgent_ready[c] && state_ok) begin
+        inv_urgent[c] &= u_dut.u_table.bind_older_q == 1'(c);
+      end
+    end
+  end
+
 `ifdef JOBQ_URGENT
+  always_ff @(posedge clk_i) begin
+    if (!init_q) begin
+      assert (inv_class);
+      assert (&inv_urgent);
+      for (int s = NUM_SLOTS / 2; s < NUM_SLOTS; s++) begin
+        assert (u_dut.u_table.job_state_q[s] == 3'd0);
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (!init_q) begin
       // At most one decode, of an earlier urgent job, starts ahead of a ready
@@ -566,11 +638,20 @@ module jobq_formal
         assert (!urgent_ready[hl_ctx]);
       end
 
-      // A ready urgent job in its process takes the next free context: no
-      // starting frame and no other ready job is given one before it
+      // A ready urgent job in its process takes the next free context, or
+      // else a context it may preempt, and a starting frame is given a
+      // context only in a cycle where the ready job also takes one. Only an
+      // urgent frame that reserves a context goes ahead of it.
       if (u_dut.u_table.sel_valid && u_dut.u_table.sel_class == CLASS_URGENT) begin
-        assert (!(u_dut.u_table.decide && u_dut.u_table.head_act == 2'd1 &&
-                  !u_dut.u_table.head_proc_only && !u_dut.u_table.head_preempt));
+        if (|u_dut.u_table.ctx_free) begin
+          assert (u_dut.u_table.claim_ready || u_dut.u_table.claim_resv);
+        end else if (|u_dut.u_table.ready_victims) begin
+          assert (u_dut.u_table.claim_preempt);
+        end
+        if (u_dut.u_table.decide && u_dut.u_table.head_act == 2'd1 &&
+            !u_dut.u_table.head_proc_only) begin
+          assert (u_dut.u_table.claim_ready || u_dut.u_table.claim_preempt);
+        end
       end
     end
   end
@@ -652,6 +733,9 @@ module jobq_formal
       cover (u_dut.u_table.claim_resv);
       cover (u_dut.u_table.claim_preempt);
       cover (hl_done_i && urgent_q[hl_ctx_q]);
+      cover (u_dut.u_table.sel_valid && u_dut.u_table.sel_class == CLASS_URGENT &&
+             u_dut.u_table.decide && u_dut.u_table.head_act == 2'd1 &&
+             !u_dut.u_table.head_proc_only);
     end
   end
 `endif
