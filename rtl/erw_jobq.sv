@@ -134,6 +134,7 @@ module erw_jobq
   code_hdr_t                                  new_hdr;
   logic                                       chk_valid;
   logic      [    SLOT_W-1:0]                 chk_slot;
+  logic      [     POS_W-1:0]                 chk_n;
   logic                                       chk_bad;
   logic                                       idle;
   logic      [   NUM_CTX-1:0]                 ctx_busy;
@@ -176,7 +177,8 @@ module erw_jobq
     .new_hdr_o    (new_hdr),
     .chk_valid_o  (chk_valid),
     .chk_slot_o   (chk_slot),
-    .chk_bad_o    (chk_bad)
+    .chk_bad_o    (chk_bad),
+    .chk_n_o      (chk_n)
   );
 
   logic [NUM_PROC-1:0] harq_ready;
@@ -192,6 +194,7 @@ module erw_jobq
     .chk_valid_i     (chk_valid),
     .chk_slot_i      (chk_slot),
     .chk_bad_i       (chk_bad),
+    .chk_n_i         (chk_n),
     .slot_free_o     (slot_free),
     .code_lock_o     (table_lock),
     .idle_o          (idle),

@@ -37,7 +37,8 @@ module erw_jobq_fetch
   output code_hdr_t                 new_hdr_o,
   output logic                      chk_valid_o,
   output logic      [   SLOT_W-1:0] chk_slot_o,
-  output logic                      chk_bad_o
+  output logic                      chk_bad_o,
+  output logic      [    POS_W-1:0] chk_n_o
 );
 
   localparam logic [1:0] RespOkay = 2'b00;
@@ -47,22 +48,29 @@ module erw_jobq_fetch
   // Ring heads and head buffers
   // ===========================================================================
 
-  logic  [NUM_RINGS-1:0][RING_PTR_W-1:0] head_q;
-  logic  [NUM_RINGS-1:0]                 buf_valid_q;
-  desc_t [NUM_RINGS-1:0]                 buf_q;
+  logic   [NUM_RINGS-1:0][RING_PTR_W-1:0] head_q;
+  logic   [NUM_RINGS-1:0]                 buf_valid_q;
+  desc_t  [NUM_RINGS-1:0]                 buf_q;
 
-  logic                                  run;
-  logic  [NUM_RINGS-1:0]                 pending;
-  logic  [NUM_RINGS-1:0]                 slot_busy;
-  logic  [NUM_RINGS-1:0]                 candidate;
-  logic  [NUM_RINGS-1:0]                 enter;
-  logic  [NUM_RINGS-1:0][RING_PTR_W-1:0] head_next;
+  logic                                   run;
+  logic   [NUM_RINGS-1:0]                 pending;
+  logic   [NUM_RINGS-1:0]                 slot_busy;
+  logic   [NUM_RINGS-1:0]                 in_entry;
+  logic   [NUM_RINGS-1:0]                 candidate;
+  logic   [NUM_RINGS-1:0]                 enter;
+  logic   [NUM_RINGS-1:0][RING_PTR_W-1:0] head_next;
+  logic                                   new_valid_q;
+  desc_t                                  new_q;
+  class_e                                 new_class_q;
 
   assign run = cfg_i.enable && !halted_i;
 
+  // A descriptor in the entry register is not in the table yet, so its slot
+  // counts as busy for one more cycle
   for (genvar r = 0; r < NUM_RINGS; r++) begin : g_ring
     assign pending[r]   = head_q[r] != cfg_i.desc_tail[r];
-    assign slot_busy[r] = !slot_free_i[buf_q[r].slot];
+    assign in_entry[r]  = new_valid_q && new_q.slot == buf_q[r].slot;
+    assign slot_busy[r] = !slot_free_i[buf_q[r].slot] || in_entry[r];
     assign candidate[r] = pending[r] && !(buf_valid_q[r] && slot_busy[r]);
     assign head_next[r] = (head_q[r] + 1'b1 == cfg_i.ring_size[r]) ? '0 : head_q[r] + 1'b1;
   end
@@ -80,19 +88,32 @@ module erw_jobq_fetch
     end
   end
 
-  always_comb begin
-    new_desc_o  = buf_q[0];
-    new_class_o = CLASS_URGENT;
-    if (enter[1]) begin
-      new_desc_o  = buf_q[1];
-      new_class_o = CLASS_NORMAL;
-    end else if (enter[2]) begin
-      new_desc_o  = buf_q[2];
-      new_class_o = CLASS_BACKGROUND;
+  // The chosen head is registered before it enters the table and samples its
+  // code entry. The ring choice and the code table lock are then each within
+  // one cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      new_valid_q <= 1'b0;
+      new_q       <= '0;
+      new_class_q <= CLASS_URGENT;
+    end else begin
+      new_valid_q <= |enter;
+      if (enter[1]) begin
+        new_q       <= buf_q[1];
+        new_class_q <= CLASS_NORMAL;
+      end else if (enter[2]) begin
+        new_q       <= buf_q[2];
+        new_class_q <= CLASS_BACKGROUND;
+      end else if (enter[0]) begin
+        new_q       <= buf_q[0];
+        new_class_q <= CLASS_URGENT;
+      end
     end
   end
 
-  assign new_valid_o = |enter;
+  assign new_valid_o = new_valid_q;
+  assign new_desc_o  = new_q;
+  assign new_class_o = new_class_q;
   assign new_hdr_o   = code_hdr_i[new_desc_o.code];
 
   // The entry of a descriptor under check is locked in the cycle its code is
@@ -323,6 +344,7 @@ module erw_jobq_fetch
   assign chk_valid_o = s2_valid_q;
   assign chk_slot_o  = s2_slot_q;
   assign chk_bad_o   = s2_bad_q || s_bad || (!s2_encode_q && (p_bad || k0_bad));
+  assign chk_n_o     = POS_W'(s2_n_q);
 
   // Settings of the other units and the completion ring
   logic unused_fetch;

@@ -19,6 +19,7 @@ module erw_jobq_table
   input  logic                      chk_valid_i,
   input  logic      [   SLOT_W-1:0] chk_slot_i,
   input  logic                      chk_bad_i,
+  input  logic      [    POS_W-1:0] chk_n_i,
   output logic      [NUM_SLOTS-1:0] slot_free_o,
   output logic      [NUM_CODES-1:0] code_lock_o,
   output logic                      idle_o,
@@ -752,13 +753,14 @@ module erw_jobq_table
         job_s_q[new_desc_i.slot]          <= new_desc_i.s;
         job_p_q[new_desc_i.slot]          <= new_desc_i.p;
         job_combine_q[new_desc_i.slot]    <= HAS_HARQ && new_desc_i.harq_combine;
-        job_n_q[new_desc_i.slot]          <= POS_W'(new_hdr_i.nb) * POS_W'(new_hdr_i.z);
       end
 
+      // N comes from the check pipeline, which has already multiplied it out
       if (chk_valid_i) begin
         job_state_q[chk_slot_i] <= JOB_WAIT;
         job_bad_q[chk_slot_i]   <= chk_bad_i;
         job_wait_q[chk_slot_i]  <= '0;
+        job_n_q[chk_slot_i]     <= chk_n_i;
       end
 
       if (decide && head_act == HEAD_ACCEPT) begin

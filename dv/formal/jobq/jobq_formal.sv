@@ -371,6 +371,8 @@ module jobq_formal
                  u_dut.u_table.enc_state_q == 3'd2 :
                  u_dut.u_table.ctx_state_q[u_dut.u_table.out_cmd_q.ctx] == 4'd4);
     inv_queue &= u_dut.u_table.enc_state_q <= 3'd4;
+    inv_queue &= !u_dut.u_fetch.new_valid_q ||
+                 u_dut.u_table.job_state_q[u_dut.u_fetch.new_q.slot] == 3'd0;
     inv_queue &= u_dut.u_table.enc_status_q != ST_PREEMPTED;
 
     // Frame, reservation and load bookkeeping agree with the environment. An

@@ -651,7 +651,8 @@ module tb;
     end
   end
 
-  // The entry of every fetched descriptor is locked in the cycle it is taken
+  // The entry of every fetched descriptor is locked in the cycle it enters
+  // the table, the first cycle of the new ring head
   // Every record belongs to exactly one fetched job; a halt drops records
   int                     acct_errors = 0;
   bit                     halt_seen;
@@ -752,7 +753,6 @@ module tb;
   int                                   lock_errors = 0;
   int                                   entry_log       [$];
   logic [NUM_RINGS-1:0][RING_PTR_W-1:0] head_prev;
-  logic [NUM_CODES-1:0]                 lock_prev;
   logic [  NUM_RINGS:0]                 ring_reset_prev;
 
   always @(posedge clk_i) begin
@@ -761,7 +761,7 @@ module tb;
         if (stat.desc_head[r] != head_prev[r] && !ring_reset_prev[r]) begin
           desc_t d;
           d = desc_t'(mem_read(RING_BASE_ADDR[r] + {head_prev[r], 4'b0000}));
-          if (!lock_prev[d.code]) lock_errors++;
+          if (!code_lock[d.code]) lock_errors++;
           entry_log.push_back(r);
           if (open_job[d.slot] && !halt_seen) acct_errors++;
           open_job[d.slot]   = 1'b1;
@@ -771,7 +771,6 @@ module tb;
       end
     end
     head_prev       <= stat.desc_head;
-    lock_prev       <= code_lock;
     ring_reset_prev <= cfg_dut.ring_reset;
   end
 
