@@ -525,7 +525,7 @@ preempted job completes with status ``PREEMPTED``. While a fetched urgent job
 awaits its frame, a lower-class frame at the stream head that finds no context
 is consumed and dropped, and its job completes with ``PREEMPTED``.
 
-With HARQ built, a frame that finds no context is accepted at once and
+With HARQ built, a decode frame that finds no context is accepted at once and
 written into its HARQ process only. Its job becomes ready at the frame's end
 and waits in the process for a context. A preempted job also becomes ready,
 in the cycle it is preempted, because its frame is complete in its process.
@@ -703,9 +703,15 @@ starts at the frame's last input beat.
 The block has one encoder, which holds one encode job at a time. A frame
 for a valid encode job is accepted when the encoder is free, and otherwise it
 waits at the stream head until the encoder has sent the packet of its
-current job. While it waits, the frame-missing timers do not run. An encode
-frame is never dropped for a waiting urgent job, and it never takes or
-preempts a decode context. HARQ processes are not used.
+current job. While it waits, the frame-missing timers do not run.
+
+This holds in every build and for every class. An encode frame is never
+dropped for a waiting urgent job, and it never takes a decode context, not
+even a free one, nor preempts one. With HARQ built it is not written into a
+HARQ process either, because slots 8 to 15 have none, so it keeps waiting
+where a decode frame would go to its process. A decode context therefore
+never holds an encode job, and a job that is preempted and returns to its
+process is always a decode job.
 
 The encoder takes the information symbols one block column at a time and
 adds each block of the column to the info syndrome of its block row. After

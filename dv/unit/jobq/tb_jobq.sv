@@ -58,6 +58,8 @@ module tb;
   jobq_evt_t                   evt;
   logic       [ NUM_CODES-1:0] code_valid;
   code_hdr_t  [ NUM_CODES-1:0] code_hdr;
+  logic       [ NUM_CODES-1:0] code_enc_ok;
+  logic                        enc_ready;
   logic       [ NUM_CODES-1:0] code_lock;
 
   logic                        frm_head_valid;
@@ -120,7 +122,7 @@ module tb;
     .evt_o           (evt),
     .code_valid_i    (code_valid),
     .code_hdr_i      (code_hdr),
-    .code_enc_ok_i   ('0),
+    .code_enc_ok_i   (code_enc_ok),
     .code_lock_o     (code_lock),
     .frm_head_valid_i(frm_head_valid),
     .frm_slot_i      (frm_slot),
@@ -154,7 +156,7 @@ module tb;
     .harq_end_ok_o   (harq_end_ok),
     .harq_end_q32_o  (harq_end_q32),
     .harq_end_n_o    (harq_end_n),
-    .enc_ready_i     (1'b0)
+    .enc_ready_i     (enc_ready)
   );
 
   // ===========================================================================
@@ -310,8 +312,10 @@ module tb;
   bit       frm_accepted;
   bit       frm_ctx;
   bit       frm_len_err;
+  bit       frm_enc;
   int       done_delay      [        $];
   bit       done_ctx        [        $];
+  bit       done_enc        [        $];
   bit       done_err        [        $];
   int       acts_accept = 0;
   int       acts_drop = 0;
@@ -331,6 +335,7 @@ module tb;
       frm_state = 0;
       done_delay.delete();
       done_ctx.delete();
+      done_enc.delete();
       done_err.delete();
     end else begin
       frm_last       <= 1'b0;
@@ -356,6 +361,7 @@ module tb;
             frm_head_valid <= 1'b0;
             frm_accepted = frm_act.act == FRM_ACCEPT;
             frm_ctx      = frm_act.ctx;
+            frm_enc      = frm_act.enc;
             frm_slot_cur = f.slot;
             frm_len_err  = f.len_err;
             frm_count    = f.beats;
@@ -373,6 +379,7 @@ module tb;
               last_cycle[frm_slot_cur] = cycle;
               done_delay.push_back(cycle + 4);
               done_ctx.push_back(frm_ctx);
+              done_enc.push_back(frm_enc);
               done_err.push_back(frm_len_err);
             end
             frm_state = 0;
@@ -384,6 +391,7 @@ module tb;
         void'(done_delay.pop_front());
         frm_done_valid   <= 1'b1;
         frm_done.ctx     <= done_ctx.pop_front();
+        frm_done.enc     <= done_enc.pop_front();
         frm_done.dropped <= 1'b0;
         frm_done.len_err <= done_err.pop_front();
       end
@@ -425,6 +433,7 @@ module tb;
   int                              load_rows      [$];
   int                              load_ctx_log   [$];
   int                              load_cycle     [$];
+  int                              harq_end_log   [$];
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -436,6 +445,7 @@ module tb;
     end else begin
       hl_done <= 1'b0;
       if (harq_end) begin
+        harq_end_log.push_back(int'(harq_end_proc));
         proc_valid[harq_end_proc] <= harq_end_ok;
         proc_q32[harq_end_proc]   <= harq_end_q32;
         proc_n[harq_end_proc]     <= harq_end_n;
@@ -691,7 +701,7 @@ module tb;
     if (!rst_ni) begin
       frm_act_ctx_off <= 1'b0;
     end else if (frm_act_valid) begin
-      frm_act_ctx_off <= frm_act.act == FRM_ACCEPT && frm_act.ctx_off;
+      frm_act_ctx_off <= frm_act.act == FRM_ACCEPT && (frm_act.ctx_off || frm_act.enc);
     end
   end
 
@@ -717,7 +727,7 @@ module tb;
         ctx_loaded[frm_done.ctx]  <= !frm_done.len_err;
       end
       if (dec_cmd_valid && dec_cmd_ready) ctx_started[dec_cmd.ctx] <= 1'b1;
-      if (frm_act_valid && frm_act.act == FRM_ACCEPT && !frm_act.ctx_off) begin
+      if (frm_act_valid && frm_act.act == FRM_ACCEPT && !frm_act.ctx_off && !frm_act.enc) begin
         ctx_urgent[frm_act.ctx]  <= slot_class[frm_slot] == CLASS_URGENT;
         ctx_loading[frm_act.ctx] <= 1'b1;
         ctx_loaded[frm_act.ctx]  <= 1'b0;
@@ -746,9 +756,21 @@ module tb;
 
   a_urgent_kept :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   frm_act_valid && frm_act.act == FRM_ACCEPT && !frm_act.ctx_off |->
-                   !urgent_ready[frm_act.ctx])
+                   frm_act_valid && frm_act.act == FRM_ACCEPT && !frm_act.ctx_off &&
+                   !frm_act.enc |-> !urgent_ready[frm_act.ctx])
   else $error("ready urgent job preempted");
+
+  // A frame of an encode slot goes to the encoder, never to a context or a
+  // process, so no context ever holds an encode-slot job
+  a_enc_slot_no_context :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   frm_act_valid && frm_act.act == FRM_ACCEPT && frm_slot[SLOT_W-1] |->
+                   frm_act.enc && !frm_act.ctx_off)
+  else $error("encode-slot frame given a context or a process");
+
+  a_enc_slot_no_decode :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dec_cmd_valid |-> !dec_cmd.slot[SLOT_W-1])
+  else $error("encode-slot job decoded");
 
   int                                   lock_errors = 0;
   int                                   entry_log       [$];
@@ -797,7 +819,10 @@ module tb;
     load_rows.delete();
     load_ctx_log.delete();
     load_cycle.delete();
-    load_time = 12;
+    harq_end_log.delete();
+    load_time   = 12;
+    enc_ready   = 1'b1;
+    code_enc_ok = '0;
     mem.delete();
     rd_err_next  = 1'b0;
     wr_err_next  = 1'b0;
@@ -1182,6 +1207,79 @@ module tb;
     end_test();
   endtask
 
+
+  task automatic test_enc_slot();
+    begin_test("encode-slot frames never take, preempt or wait for a context");
+    do_reset();
+    set_timeout(80);
+    set_dec(1'b0);
+    enable();
+    code_enc_ok[0] = 1'b1;
+    enc_ready      = 1'b0;
+    // Both contexts hold loaded jobs that have not started, and context 1
+    // holds a background job that an urgent decode frame could preempt
+    put_desc(1, 1, 0, 1);
+    put_desc(2, 2, 0, 2);
+    send_frame(1, 0);
+    send_frame(2, 0);
+    cycles(60);
+    check(stat.ctx_busy == 2'b11, "both contexts bound");
+
+    // Two urgent encode jobs and a background decode job queued behind them
+    put_desc(0, 8, 0, 8, .encode(1'b1));
+    put_desc(0, 9, 0, 9, .encode(1'b1));
+    put_desc(2, 3, 0, 3);
+    cycles(30);
+    send_frame(8, 0);
+    send_frame(9, 0);
+    send_frame(3, 0);
+    cycles(150);
+    if (HAS_ENC) begin
+      // The first frame holds the encoder and the second waits at the head
+      // for it, with every frame-missing timer held
+      check(acts_accept == 3 && acts_drop == 0, "only the first encode frame taken");
+      check(act_log.size() == 3 && act_log[2].enc && !act_log[2].ctx_off,
+            "encode frame taken by the encoder");
+      check(frame_q.size() == 2 && frame_q[0].slot == 9, "second encode frame waits at the head");
+      check(cpl_log.size() == 0, "no frame-missing record while the head waits");
+      check(stat.harq_ready == '0 && load_log.size() == 0, "no context preempted or loaded");
+      check(stat.ctx_busy == 2'b11, "contexts kept by their decode jobs");
+      enc_ready = 1'b1;
+      wait_cpl(2, 2000);
+      expect_cpl(8, ST_OK);
+      expect_cpl(9, ST_OK);
+      check(act_log.size() == 5 && act_log[3].enc && !act_log[3].ctx_off,
+            "second encode frame taken once the encoder is free");
+      cycles(40);
+      if (HAS_HARQ) begin
+        // The background frame behind them finds no context and goes to its
+        // process only
+        check(act_log.size() == 5 && act_log[4].ctx_off, "decode frame into its process only");
+        check(stat.harq_ready == 8'b0000_1000, "decode job ready in its process");
+      end
+    end else begin
+      // Without the encoder an encode descriptor is invalid and its frame is
+      // dropped
+      expect_cpl(8, ST_DESC_INVALID);
+      expect_cpl(9, ST_DESC_INVALID);
+      check(stat.ctx_busy == 2'b11, "contexts kept by their decode jobs");
+    end
+
+    // No process is written by an encode frame
+    foreach (harq_end_log[k]) begin
+      check(harq_end_log[k] inside {1, 2, 3}, "process written only by decode frames");
+    end
+    set_dec(1'b1);
+    wait_cpl(5, 4000);
+    expect_cpl(1, ST_OK);
+    expect_cpl(2, ST_OK);
+    expect_cpl(3, ST_OK);
+    check(load_log.size() == (HAS_HARQ ? 1 : 0), "only the ready decode job loaded");
+    code_enc_ok = '0;
+    wait_idle();
+    end_test();
+  endtask
+
   // ===========================================================================
   // HARQ builds
   // ===========================================================================
@@ -1527,6 +1625,8 @@ module tb;
     code_hdr[1]   = '{q32: 1'b1, z: 8'd16, nb: 6'd8, mb: 3'd2};
     code_valid[2] = 1'b0;
     code_hdr[2]   = '{q32: 1'b0, z: 8'd16, nb: 6'd8, mb: 3'd2};
+    code_enc_ok   = '0;
+    enc_ready     = 1'b1;
 
     verbose       = $test$plusargs("verbose");
     test_basic();
@@ -1539,6 +1639,7 @@ module tb;
     test_frame_length();
     test_preempt();
     test_urgent_wait();
+    test_enc_slot();
     if (HAS_HARQ) begin
       test_harq_ready();
       test_harq_reserve();
