@@ -215,6 +215,8 @@ SYNTH_EXTRA_erw_qmem    = rtl/erw_app_array.sv
 SYNTH_EXTRA_erw_c2v     = rtl/erw_rf_1r1w.sv
 SYNTH_EXTRA_erw_codetab = rtl/erw_ram_sp.sv
 SYNTH_EXTRA_erw_cnu32   = rtl/erw_rf_1r1w.sv
+SYNTH_EXTRA_erw_enc     = rtl/erw_ram_sp.sv
+SYNTH_EXTRA_erw_harq    = rtl/erw_ram_sp.sv
 
 .PHONY: synth synth-report synth-unit
 
