@@ -705,13 +705,13 @@ for a valid encode job is accepted when the encoder is free, and otherwise it
 waits at the stream head until the encoder has sent the packet of its
 current job. While it waits, the frame-missing timers do not run.
 
-This holds in every build and for every class. An encode frame is never
-dropped for a waiting urgent job, and it never takes a decode context, not
-even a free one, nor preempts one. With HARQ built it is not written into a
-HARQ process either, because slots 8 to 15 have none, so it keeps waiting
+An encode frame is handled this way in every build and whatever its class.
+It is never dropped for a waiting urgent job, and it never takes a decode
+context, even a free one, nor preempts one. With HARQ built it is not written
+into a HARQ process either, because slots 8 to 15 have none, so it waits
 where a decode frame would go to its process. A decode context therefore
-never holds an encode job, and a job that is preempted and returns to its
-process is always a decode job.
+never holds an encode job, and a preempted job, which returns to its
+process, is always a decode job.
 
 The encoder takes the information symbols one block column at a time and
 adds each block of the column to the info syndrome of its block row. After
