@@ -9,12 +9,12 @@ account: depth 2
 urgent: mode prove
 urgent: depth 2
 cover: mode cover
-cover: depth 20
+cover: depth 30
 
 [engines]
 account: smtbmc bitwuzla
 urgent: smtbmc bitwuzla
-cover: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 account: read_slang -DJOBQ_ACCOUNT -DJOBQ_TAG -I. erw_pkg.sv erw_jobq_fetch.sv erw_jobq_ready.sv erw_jobq_table.sv erw_jobq_cpl.sv erw_jobq.sv jobq_formal.sv --top jobq_formal
