@@ -336,9 +336,9 @@ module erw_jobq
 
   // Tail, idle and error info are delayed to change at the edge where the
   // counters and IRQ_STATUS change, two edges after the write response.
-  logic [ 1:0][RING_PTR_W-1:0] cpl_tail_q;
-  logic [ 1:0]                 idle_q;
-  logic [15:0]                 err_info_late_q;
+  logic [1:0][RING_PTR_W-1:0] cpl_tail_q;
+  logic [1:0]                 idle_q;
+  logic [1:0][          15:0] err_info_late_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -348,7 +348,7 @@ module erw_jobq
     end else begin
       cpl_tail_q      <= cfg_i.ring_reset[NUM_RINGS] ? '0 : {cpl_tail_q[0], cpl_tail};
       idle_q          <= {idle_q[0], idle};
-      err_info_late_q <= err_info_q;
+      err_info_late_q <= {err_info_late_q[0], err_info_q};
     end
   end
 
@@ -359,7 +359,7 @@ module erw_jobq
     stat_o.halted     = halted_q;
     stat_o.idle       = idle_q[1];
     stat_o.ctx_busy   = ctx_busy;
-    stat_o.err_info   = err_info_late_q;
+    stat_o.err_info   = err_info_late_q[1];
     stat_o.fatal_info = fatal_info_q;
     stat_o.slot_live  = ~slot_free[NUM_PROC-1:0];
     stat_o.harq_valid = HAS_HARQ ? harq_valid_i : '0;
