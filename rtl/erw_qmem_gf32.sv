@@ -43,7 +43,17 @@ module erw_qmem_gf32
     return products;
   endfunction
 
+  function automatic logic [Q32-1:0][GF32_W-1:0] gf32_inverses();
+    logic [Q32-1:0][GF32_W-1:0] inverses;
+    for (int a = 0; a < Q32; a++) begin
+      inverses[a] = gf32_inv(GF32_W'(a));
+    end
+    return inverses;
+  endfunction
+
+  // Tables of 32 entries, so that a coefficient read never passes their end
   localparam logic [Q32-1:0][Q32-1:0][GF32_W-1:0] GF32_PRODUCT = gf32_products();
+  localparam logic [Q32-1:0][GF32_W-1:0] GF32_INVERSE = gf32_inverses();
 
   // Rotation of the power-order deltas by k places toward higher powers,
   // five fixed steps of a barrel
@@ -92,7 +102,7 @@ module erw_qmem_gf32
     logic [GF32_W-1:0] back;
     back = (GF32_LOG[h] == '0) ? '0 : GF32_W'(ROWS32) - GF32_LOG[h];
     return from_power(
-      rotate_up(to_power(perm), back), GF32_PRODUCT[gf32_inv(h)][perm[0][GF32_W-1:0]]
+      rotate_up(to_power(perm), back), GF32_PRODUCT[GF32_INVERSE[h]][perm[0][GF32_W-1:0]]
     );
   endfunction
 
