@@ -150,6 +150,32 @@ module erw_qmem
   end
 
   // ===========================================================================
+  // Word write and process load modes
+  // ===========================================================================
+
+  // The intake and the job queue set their q32 flags when a load is bound
+  // to a context, cycles before its first write. Each context keeps its own
+  // copy so that the flag reaches every cell from a local register.
+  logic [NUM_CTX-1:0] ld_q32_q;
+  logic [NUM_CTX-1:0] hl_q32_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ld_q32_q <= '0;
+      hl_q32_q <= '0;
+    end else begin
+      for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+        if (ld_ctx_i == 1'(ctx)) begin
+          ld_q32_q[ctx] <= HAS_GF32 && ld_q32_i;
+        end
+        if (hl_ctx_i == 1'(ctx)) begin
+          hl_q32_q[ctx] <= HAS_GF32 && hl_q32_i;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
   // Context arrays
   // ===========================================================================
 
@@ -184,13 +210,13 @@ module erw_qmem
       .wr_en2_i    (wb_sel ? wb_en2 : '0),
       .wr_data_i   (wb_data),
       .ld_valid_i  (ld_sel ? ld_valid_i : 2'b00),
-      .ld_q32_i    (HAS_GF32 && ld_q32_i),
+      .ld_q32_i    (ld_q32_q[ctx]),
       .ld_bank_i   (ld_bank_i),
       .ld_word_i   (ld_word_i),
       .ld_lane_en_i(ld_lane_en_i),
       .ld_data_i   (ld_data_i),
       .hl_valid_i  (hl_valid_i && hl_ctx_i == 1'(ctx)),
-      .hl_q32_i    (HAS_GF32 && hl_q32_i),
+      .hl_q32_i    (hl_q32_q[ctx]),
       .hl_group_i  (hl_group_i),
       .hl_row_en_i (hl_row_en_i),
       .hl_data_i   (hl_data_i),
@@ -368,6 +394,10 @@ module erw_qmem
   `ERW_ASSERT(a_ctx_hl_iss, hl_valid_i && iss_i.valid |-> hl_ctx_i != iss_i.ctx)
   `ERW_ASSERT(a_ctx_hl_wb, hl_valid_i && wb_i.valid |-> hl_ctx_i != wb_i.ctx)
   `ERW_ASSERT(a_ctx_hl_ld, hl_valid_i && |ld_valid_i |-> hl_ctx_i != ld_ctx_i)
+
+  // Load modes held from the cycle before every load write
+  `ERW_ASSERT(a_ld_q32_held, |ld_valid_i |-> (HAS_GF32 && ld_q32_i) == ld_q32_q[ld_ctx_i])
+  `ERW_ASSERT(a_hl_q32_held, hl_valid_i |-> (HAS_GF32 && hl_q32_i) == hl_q32_q[hl_ctx_i])
 
   // Control known
   `ERW_ASSERT_KNOWN(a_iss_valid_known, 1'b1, iss_i.valid)

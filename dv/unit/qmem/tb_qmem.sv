@@ -705,6 +705,9 @@ module tb;
   // Every word of both contexts through the word write ports
   task automatic fill_all();
     for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+      // Bind the context a cycle ahead, as the intake does
+      ld_req_ctx = 1'(ctx);
+      cycle();
       for (int bank = 0; bank < MAX_COLS; bank++) begin
         for (int word = 0; word < words(); word += 2) begin
           ld_req     = 2'b11;
