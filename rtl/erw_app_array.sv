@@ -8,12 +8,10 @@ module erw_app_array
   input logic clk_i,
 
   // ---------------------------------------------------------------------------
-  // Decode reads, words w and w2 of every bank
+  // Decode read, one word per slot of every bank
   // ---------------------------------------------------------------------------
-  input  logic [MAX_COLS-1:0][WORD_W-1:0]            rd_word_i,
-  input  logic [MAX_COLS-1:0][WORD_W-1:0]            rd_word2_i,
-  output logic [MAX_COLS-1:0][ LANES-1:0][SYM_W-1:0] rd_data_o,
-  output logic [MAX_COLS-1:0][ LANES-1:0][SYM_W-1:0] rd_data2_o,
+  input  logic [MAX_COLS-1:0][LANES-1:0][WORD_W-1:0] rd_word_i,
+  output logic [MAX_COLS-1:0][LANES-1:0][ SYM_W-1:0] rd_data_o,
 
   // ---------------------------------------------------------------------------
   // Decode write, one slot vector into words w and w2 of every bank
@@ -214,13 +212,9 @@ module erw_app_array
   always_comb begin
     for (int bank = 0; bank < MAX_COLS; bank++) begin
       for (int slot = 0; slot < LANES; slot++) begin
-        rd_data_o[bank][slot]  = '0;
-        rd_data2_o[bank][slot] = '0;
-        if (int'(rd_word_i[bank]) < ROWS) begin
-          rd_data_o[bank][slot][APP_SLOT_W-1:0] = mem_q[bank][rd_word_i[bank]][slot];
-        end
-        if (int'(rd_word2_i[bank]) < ROWS) begin
-          rd_data2_o[bank][slot][APP_SLOT_W-1:0] = mem_q[bank][rd_word2_i[bank]][slot];
+        rd_data_o[bank][slot] = '0;
+        if (int'(rd_word_i[bank][slot]) < ROWS) begin
+          rd_data_o[bank][slot][APP_SLOT_W-1:0] = mem_q[bank][rd_word_i[bank][slot]][slot];
         end
       end
     end
@@ -241,9 +235,7 @@ module erw_app_array
       for (int slot = 0; slot < LANES; slot++) begin
         for (int bank = 0; bank < MAX_COLS; bank++) begin
           rd_data_o[bank][slot][APP_SLOT_W*chunk+:APP_SLOT_W] =
-              mem_q[bank][WORDS32*chunk+int'(rd_word_i[bank][WORD32_W-1:0])][slot];
-          rd_data2_o[bank][slot][APP_SLOT_W*chunk+:APP_SLOT_W] =
-              mem_q[bank][WORDS32*chunk+int'(rd_word2_i[bank][WORD32_W-1:0])][slot];
+              mem_q[bank][WORDS32*chunk+int'(rd_word_i[bank][slot][WORD32_W-1:0])][slot];
         end
         for (int port = 0; port < 2; port++) begin
           lr_data_o[port][slot][APP_SLOT_W*chunk+:APP_SLOT_W] =

@@ -109,16 +109,15 @@ module erw_qmem
   // array are shared and only the beat and the wider coefficient are added
   localparam int COEF_W = HAS_GF32 ? GF_W : GF4_W;
 
-  logic                            iss_q32;
-  logic                            wb_q32;
-  logic                            iss_rd4_q;
-  logic                            iss_rd32_q;
-  logic                            iss_ctx_q;
-  logic [  BEAT_W-1:0]             iss_beat_q;
-  logic [MAX_COLS-1:0][WORD_W-1:0] iss_word_q;
-  logic [MAX_COLS-1:0][WORD_W-1:0] iss_word2_q;
-  logic [MAX_COLS-1:0][LANE_W-1:0] iss_rot_q;
-  logic [MAX_COLS-1:0][COEF_W-1:0] iss_coef_q;
+  logic                                                     iss_q32;
+  logic                                                     wb_q32;
+  logic                                                     iss_rd4_q;
+  logic                                                     iss_rd32_q;
+  logic                                                     iss_ctx_q;
+  logic [  BEAT_W-1:0]                                      iss_beat_q;
+  logic [MAX_COLS-1:0][  LANE_W-1:0]                        iss_rot_q;
+  logic [MAX_COLS-1:0][  COEF_W-1:0]                        iss_coef_q;
+  logic [ NUM_CTX-1:0][MAX_COLS-1:0][LANES-1:0][WORD_W-1:0] iss_word_q;
 
   assign iss_q32 = HAS_GF32 && iss_i.q32;
   assign wb_q32  = HAS_GF32 && wb_i.q32;
@@ -141,10 +140,26 @@ module erw_qmem
     if (iss_i.valid) begin
       iss_beat_q <= iss_i.beat;
       for (int col = 0; col < MAX_COLS; col++) begin
-        iss_word_q[col]  <= iss_i.addr.word[col];
-        iss_word2_q[col] <= next_word(iss_i.addr.word[col], iss_i.addr.last_word);
-        iss_rot_q[col]   <= iss_i.addr.rot[col];
-        iss_coef_q[col]  <= iss_i.addr.coef[col][COEF_W-1:0];
+        iss_rot_q[col]  <= iss_i.addr.rot[col];
+        iss_coef_q[col] <= iss_i.addr.coef[col][COEF_W-1:0];
+      end
+    end
+  end
+
+  // Each slot reads the one word it keeps after the splice, word w at or
+  // above rot and w2 below it. The addresses are held per context so that
+  // each array has its own copy near its cells.
+  always_ff @(posedge clk_i) begin
+    for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+      if (iss_i.valid && iss_i.ctx == 1'(ctx)) begin
+        for (int col = 0; col < MAX_COLS; col++) begin
+          for (int slot = 0; slot < LANES; slot++) begin
+            iss_word_q[ctx][col][slot] <=
+                (LANE_W'(slot) >= iss_i.addr.rot[col]) ? iss_i.addr.word[col]
+                                                       : next_word(iss_i.addr.word[col],
+                                                                   iss_i.addr.last_word);
+          end
+        end
       end
     end
   end
@@ -180,7 +195,6 @@ module erw_qmem
   // ===========================================================================
 
   logic [ NUM_CTX-1:0][MAX_COLS-1:0][LANES-1:0][SYM_W-1:0] arr_rd_data;
-  logic [ NUM_CTX-1:0][MAX_COLS-1:0][LANES-1:0][SYM_W-1:0] arr_rd_data2;
   logic [ NUM_CTX-1:0][         1:0][LANES-1:0][SYM_W-1:0] arr_lr_data;
   logic [ NUM_CTX-1:0][   MAX_Z-1:0][ GF_W-1:0]            arr_hd;
 
@@ -199,10 +213,8 @@ module erw_qmem
 
     erw_app_array u_array (
       .clk_i       (clk_i),
-      .rd_word_i   (iss_word_q),
-      .rd_word2_i  (iss_word2_q),
+      .rd_word_i   (iss_word_q[ctx]),
       .rd_data_o   (arr_rd_data[ctx]),
-      .rd_data2_o  (arr_rd_data2[ctx]),
       .wr_q32_i    (wb_q32),
       .wr_word_i   (wb_word),
       .wr_word2_i  (wb_word2),
@@ -233,15 +245,12 @@ module erw_qmem
   // ===========================================================================
 
   logic [MAX_COLS-1:0][LANES-1:0][SYM_W-1:0] rd_sel;
-  logic [MAX_COLS-1:0][LANES-1:0][SYM_W-1:0] rd_sel2;
 
-  assign rd_sel  = arr_rd_data[iss_ctx_q];
-  assign rd_sel2 = arr_rd_data2[iss_ctx_q];
+  assign rd_sel = arr_rd_data[iss_ctx_q];
 
   // Only the GF(4) part of each slot is kept
   logic                                        app_valid_q;
-  logic [MAX_COLS-1:0][ LANES-1:0][SYM4_W-1:0] app_lo_q;
-  logic [MAX_COLS-1:0][ LANES-1:0][SYM4_W-1:0] app_hi_q;
+  logic [MAX_COLS-1:0][ LANES-1:0][SYM4_W-1:0] app_slot_q;
   logic [MAX_COLS-1:0][LANE_W-1:0]             app_rot_q;
   logic [MAX_COLS-1:0][ GF4_W-1:0]             app_coef_q;
 
@@ -257,8 +266,7 @@ module erw_qmem
     if (iss_rd4_q) begin
       for (int col = 0; col < MAX_COLS; col++) begin
         for (int slot = 0; slot < LANES; slot++) begin
-          app_lo_q[col][slot] <= rd_sel[col][slot][SYM4_W-1:0];
-          app_hi_q[col][slot] <= rd_sel2[col][slot][SYM4_W-1:0];
+          app_slot_q[col][slot] <= rd_sel[col][slot][SYM4_W-1:0];
         end
         app_coef_q[col] <= iss_coef_q[col][GF4_W-1:0];
       end
@@ -267,24 +275,19 @@ module erw_qmem
   end
 
   // ===========================================================================
-  // Decode read, stage 2: splice, rotate, permute
+  // Decode read, stage 2: rotate, permute
   // ===========================================================================
 
-  // Lane k takes symbol rot+k of word w followed by word w2. Slots at or
-  // above rot come from w and the ones below from w2, then a rotation by rot
-  // aligns the lanes.
+  // Lane k takes slot rot+k, which holds symbol rot+k of word w or, past the
+  // end of the word, the matching symbol of w2
   cnu_app4_t [LANES-1:0] rd_app_d;
   cnu_app4_t [LANES-1:0] rd_app_q;
 
   always_comb begin
-    logic [LANES-1:0][SYM4_W-1:0] spliced;
     for (int col = 0; col < MAX_COLS; col++) begin
-      for (int slot = 0; slot < LANES; slot++) begin
-        spliced[slot] = (LANE_W'(slot) >= app_rot_q[col]) ? app_lo_q[col][slot]
-                                                           : app_hi_q[col][slot];
-      end
       for (int lane = 0; lane < LANES; lane++) begin
-        rd_app_d[lane][col] = permute4(spliced[LANE_W'(lane)+app_rot_q[col]], app_coef_q[col]);
+        rd_app_d[lane][col] =
+          permute4(app_slot_q[col][LANE_W'(lane)+app_rot_q[col]], app_coef_q[col]);
       end
     end
   end
@@ -312,7 +315,6 @@ module erw_qmem
       .rd_rot_i  (iss_rot_q),
       .rd_coef_i (iss_coef_q),
       .rd_data_i (rd_sel),
-      .rd_data2_i(rd_sel2),
       .rd_app32_o(rd_app32_o),
       .wb_i      (wb_i),
       .wb_app32_i(wb_app32_i),
@@ -329,7 +331,7 @@ module erw_qmem
     end
 
     logic unused_gf32;
-    assign unused_gf32 = ^{wb_app32_i, iss_rd32_q, iss_beat_q, wb_data32};
+    assign unused_gf32 = ^{wb_app32_i, iss_rd32_q, iss_beat_q};
   end
 
   // ===========================================================================

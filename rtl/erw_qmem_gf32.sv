@@ -15,7 +15,6 @@ module erw_qmem_gf32
   input  logic       [MAX_COLS-1:0][LANE_W-1:0]            rd_rot_i,
   input  logic       [MAX_COLS-1:0][  GF_W-1:0]            rd_coef_i,
   input  logic       [MAX_COLS-1:0][ LANES-1:0][SYM_W-1:0] rd_data_i,
-  input  logic       [MAX_COLS-1:0][ LANES-1:0][SYM_W-1:0] rd_data2_i,
   output cnu_app32_t [   LANES-1:0]                        rd_app32_o,
 
   input  dec_wb_t                                         wb_i,
@@ -107,10 +106,11 @@ module erw_qmem_gf32
   endfunction
 
   // ===========================================================================
-  // Read stage 1: bank select and splice
+  // Read stage 1: bank select
   // ===========================================================================
 
-  // Slots at or above rot come from word w, the ones below from w2
+  // The array has already taken slots at or above rot from word w and the
+  // ones below from w2
   logic                                   s1_valid_q;
   logic [COLS-1:0][ LANES-1:0][SYM_W-1:0] s1_data_q;
   logic [COLS-1:0][LANE_W-1:0]            s1_rot_q;
@@ -130,8 +130,7 @@ module erw_qmem_gf32
         logic [COL_W-1:0] bank;
         bank = {rd_beat_i, COL32_W'(col)};
         for (int slot = 0; slot < LANES; slot++) begin
-          s1_data_q[col][slot] <= (LANE_W'(slot) >= rd_rot_i[bank]) ? rd_data_i[bank][slot]
-                                                                  : rd_data2_i[bank][slot];
+          s1_data_q[col][slot] <= rd_data_i[bank][slot];
         end
         s1_rot_q[col]  <= rd_rot_i[bank];
         s1_coef_q[col] <= rd_coef_i[bank];
