@@ -14,14 +14,12 @@ module erw_app_array
   output logic [MAX_COLS-1:0][LANES-1:0][ SYM_W-1:0] rd_data_o,
 
   // ---------------------------------------------------------------------------
-  // Decode write, one slot vector into words w and w2 of every bank
+  // Decode write, one word per slot of every bank
   // ---------------------------------------------------------------------------
-  input logic                                       wr_q32_i,
-  input logic [MAX_COLS-1:0][WORD_W-1:0]            wr_word_i,
-  input logic [MAX_COLS-1:0][WORD_W-1:0]            wr_word2_i,
-  input logic [MAX_COLS-1:0][ LANES-1:0]            wr_en_i,
-  input logic [MAX_COLS-1:0][ LANES-1:0]            wr_en2_i,
-  input logic [MAX_COLS-1:0][ LANES-1:0][SYM_W-1:0] wr_data_i,
+  input logic [MAX_COLS-1:0]                        wr_q32_i,
+  input logic [MAX_COLS-1:0]                        wr_en_i,
+  input logic [MAX_COLS-1:0][LANES-1:0][WORD_W-1:0] wr_word_i,
+  input logic [MAX_COLS-1:0][LANES-1:0][ SYM_W-1:0] wr_data_i,
 
   // ---------------------------------------------------------------------------
   // Word writes and reads
@@ -72,8 +70,7 @@ module erw_app_array
 
   logic [           1:0][ ROWS-1:0]                             ld_row;
   logic [           1:0][LANES-1:0][GROUPS-1:0][APP_SLOT_W-1:0] ld_cell;
-  logic [  MAX_COLS-1:0][ ROWS-1:0]                             wr_row;
-  logic [  MAX_COLS-1:0][ ROWS-1:0]                             wr_row2;
+  logic [  MAX_COLS-1:0][LANES-1:0][  ROWS-1:0]                 wr_row;
   logic [  MAX_COLS-1:0][LANES-1:0][GROUPS-1:0][APP_SLOT_W-1:0] wr_cell;
 
   if (HAS_GF32) begin : g_write32
@@ -84,10 +81,11 @@ module erw_app_array
                                        : (ld_word_i[port] == WORD_W'(row));
         end
         for (int bank = 0; bank < MAX_COLS; bank++) begin
-          wr_row[bank][row]  = wr_q32_i ? (wr_word_i[bank] == WORD_W'(row % WORDS32))
-                                        : (wr_word_i[bank] == WORD_W'(row));
-          wr_row2[bank][row] = wr_q32_i ? (wr_word2_i[bank] == WORD_W'(row % WORDS32))
-                                        : (wr_word2_i[bank] == WORD_W'(row));
+          for (int slot = 0; slot < LANES; slot++) begin
+            wr_row[bank][slot][row] =
+                wr_q32_i[bank] ? (wr_word_i[bank][slot] == WORD_W'(row % WORDS32))
+                               : (wr_word_i[bank][slot] == WORD_W'(row));
+          end
         end
       end
       for (int group = 0; group < GROUPS; group++) begin
@@ -98,7 +96,7 @@ module erw_app_array
           end
           for (int bank = 0; bank < MAX_COLS; bank++) begin
             wr_cell[bank][slot][group] =
-                wr_data_i[bank][slot][APP_SLOT_W*(wr_q32_i ? group : 0)+:APP_SLOT_W];
+                wr_data_i[bank][slot][APP_SLOT_W*(wr_q32_i[bank] ? group : 0)+:APP_SLOT_W];
           end
         end
       end
@@ -110,8 +108,9 @@ module erw_app_array
           ld_row[port][row] = ld_word_i[port] == WORD_W'(row);
         end
         for (int bank = 0; bank < MAX_COLS; bank++) begin
-          wr_row[bank][row]  = wr_word_i[bank] == WORD_W'(row);
-          wr_row2[bank][row] = wr_word2_i[bank] == WORD_W'(row);
+          for (int slot = 0; slot < LANES; slot++) begin
+            wr_row[bank][slot][row] = wr_word_i[bank][slot] == WORD_W'(row);
+          end
         end
       end
       for (int group = 0; group < GROUPS; group++) begin
@@ -194,8 +193,7 @@ module erw_app_array
             mem_q[bank][row][slot] <= ld_cell[0][slot][row/WORDS32];
           end else if (hl_hit[bank][row][slot]) begin
             mem_q[bank][row][slot] <= hl_cell[bank][row][slot];
-          end else if ((wr_en_i[bank][slot] && wr_row[bank][row])
-                       || (wr_en2_i[bank][slot] && wr_row2[bank][row])) begin
+          end else if (wr_en_i[bank] && wr_row[bank][slot][row]) begin
             mem_q[bank][row][slot] <= wr_cell[bank][slot][row/WORDS32];
           end
         end

@@ -194,33 +194,28 @@ module erw_qmem
   // Context arrays
   // ===========================================================================
 
-  logic [ NUM_CTX-1:0][MAX_COLS-1:0][LANES-1:0][SYM_W-1:0] arr_rd_data;
-  logic [ NUM_CTX-1:0][         1:0][LANES-1:0][SYM_W-1:0] arr_lr_data;
-  logic [ NUM_CTX-1:0][   MAX_Z-1:0][ GF_W-1:0]            arr_hd;
+  logic [ NUM_CTX-1:0][MAX_COLS-1:0][ LANES-1:0][SYM_W-1:0] arr_rd_data;
+  logic [ NUM_CTX-1:0][         1:0][ LANES-1:0][SYM_W-1:0] arr_lr_data;
+  logic [ NUM_CTX-1:0][   MAX_Z-1:0][  GF_W-1:0]            arr_hd;
 
-  logic [MAX_COLS-1:0][  WORD_W-1:0]                       wb_word;
-  logic [MAX_COLS-1:0][  WORD_W-1:0]                       wb_word2;
-  logic [MAX_COLS-1:0][   LANES-1:0]                       wb_en;
-  logic [MAX_COLS-1:0][   LANES-1:0]                       wb_en2;
-  logic [MAX_COLS-1:0][   LANES-1:0][SYM_W-1:0]            wb_data;
+  logic [MAX_COLS-1:0]                                      wr_q32_q;
+  logic [ NUM_CTX-1:0][MAX_COLS-1:0]                        wr_en_q;
+  logic [MAX_COLS-1:0][   LANES-1:0][WORD_W-1:0]            wr_word_q;
+  logic [MAX_COLS-1:0][   LANES-1:0][ SYM_W-1:0]            wr_data;
 
   for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_ctx
-    logic wb_sel;
     logic ld_sel;
 
-    assign wb_sel = wb_i.valid && (wb_i.ctx == 1'(ctx));
     assign ld_sel = (ld_ctx_i == 1'(ctx));
 
     erw_app_array u_array (
       .clk_i       (clk_i),
       .rd_word_i   (iss_word_q[ctx]),
       .rd_data_o   (arr_rd_data[ctx]),
-      .wr_q32_i    (wb_q32),
-      .wr_word_i   (wb_word),
-      .wr_word2_i  (wb_word2),
-      .wr_en_i     (wb_sel ? wb_en : '0),
-      .wr_en2_i    (wb_sel ? wb_en2 : '0),
-      .wr_data_i   (wb_data),
+      .wr_q32_i    (wr_q32_q),
+      .wr_en_i     (wr_en_q[ctx]),
+      .wr_word_i   (wr_word_q),
+      .wr_data_i   (wr_data),
       .ld_valid_i  (ld_sel ? ld_valid_i : 2'b00),
       .ld_q32_i    (ld_q32_q[ctx]),
       .ld_bank_i   (ld_bank_i),
@@ -335,28 +330,82 @@ module erw_qmem
   end
 
   // ===========================================================================
-  // Decode write
+  // Decode write, stage 0: address, enables and data
   // ===========================================================================
 
-  // Inverse of the read: slot i of both words takes lane i-rot, word w keeps
-  // the slots at or above rot and w2 the ones below. A GF(32) beat writes the
-  // eight banks of its columns.
+  // Inverse of the read: slot i takes lane i-rot and goes to word w at or
+  // above rot, to w2 below it. A GF(32) beat writes the eight banks of its
+  // columns.
+  logic [MAX_COLS-1:0]                        wb_col;
+  logic [MAX_COLS-1:0][LANES-1:0][WORD_W-1:0] wb_word;
+  logic [MAX_COLS-1:0][LANES-1:0][SYM4_W-1:0] wb_low;
+
   always_comb begin
     for (int col = 0; col < MAX_COLS; col++) begin
-      logic in_beat;
-      in_beat       = !wb_q32 || (col / COLS_PER_BEAT == int'(wb_i.beat));
-      wb_word[col]  = wb_i.addr.word[col];
-      wb_word2[col] = next_word(wb_i.addr.word[col], wb_i.addr.last_word);
+      wb_col[col] = wb_i.addr.col_en[col] && (!wb_q32 || col / COLS_PER_BEAT == int'(wb_i.beat));
       for (int slot = 0; slot < LANES; slot++) begin
-        wb_en[col][slot]   = wb_i.valid && wb_i.addr.col_en[col] && in_beat
-                           && (LANE_W'(slot) >= wb_i.addr.rot[col]);
-        wb_en2[col][slot]  = wb_i.valid && wb_i.addr.col_en[col] && in_beat
-                           && (LANE_W'(slot) < wb_i.addr.rot[col]);
-        wb_data[col][slot] = wb_q32 ? wb_data32[col][slot] :
-          SYM_W'(unpermute4(wb_app_i[LANE_W'(slot)-wb_i.addr.rot[col]][col],
-                            wb_i.addr.coef[col][GF4_W-1:0]));
+        wb_word[col][slot] = (LANE_W'(slot) >= wb_i.addr.rot[col])
+                           ? wb_i.addr.word[col]
+                           : next_word(wb_i.addr.word[col], wb_i.addr.last_word);
+        wb_low[col][slot] = wb_q32 ? wb_data32[col][slot][SYM4_W-1:0] : unpermute4(
+          wb_app_i[LANE_W'(slot)-wb_i.addr.rot[col]][col], wb_i.addr.coef[col][GF4_W-1:0]);
       end
     end
+  end
+
+  // ===========================================================================
+  // Decode write, stage 1: register, then write the cells
+  // ===========================================================================
+
+  // The cells are written a cycle after the write stage, to keep the
+  // scheduler's write record off the cell enables. This is still in time
+  // for a group that issues in the cycle after the write stage, because its
+  // array read comes a cycle after its issue.
+  logic [MAX_COLS-1:0][LANES-1:0][SYM4_W-1:0] wr_low_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_en_q <= '0;
+    end else begin
+      for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+        wr_en_q[ctx] <= (wb_i.valid && wb_i.ctx == 1'(ctx)) ? wb_col : '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int col = 0; col < MAX_COLS; col++) begin
+      if (wb_i.valid && wb_col[col]) begin
+        wr_q32_q[col]  <= wb_q32;
+        wr_word_q[col] <= wb_word[col];
+        wr_low_q[col]  <= wb_low[col];
+      end
+    end
+  end
+
+  // GF(32) chunks above chunk 0 are the same for the four beats' banks
+  if (HAS_GF32) begin : g_wr_high
+    logic [COLS_PER_BEAT-1:0][LANES-1:0][SYM_W-SYM4_W-1:0] wr_high_q;
+
+    always_ff @(posedge clk_i) begin
+      if (wb_i.valid && wb_q32) begin
+        for (int col = 0; col < COLS_PER_BEAT; col++) begin
+          for (int slot = 0; slot < LANES; slot++) begin
+            wr_high_q[col][slot] <= wb_data32[col][slot][SYM_W-1:SYM4_W];
+          end
+        end
+      end
+    end
+
+    always_comb begin
+      for (int col = 0; col < MAX_COLS; col++) begin
+        for (int slot = 0; slot < LANES; slot++) begin
+          wr_data[col][slot] = {wr_high_q[col%COLS_PER_BEAT][slot], wr_low_q[col][slot]};
+        end
+      end
+    end
+  end else begin : g_wr_low
+    assign wr_data = wr_low_q;
   end
 
   // ===========================================================================
