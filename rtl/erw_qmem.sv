@@ -109,16 +109,15 @@ module erw_qmem
   // array are shared and only the beat and the wider coefficient are added
   localparam int COEF_W = HAS_GF32 ? GF_W : GF4_W;
 
-  logic                            iss_q32;
-  logic                            wb_q32;
-  logic                            iss_rd4_q;
-  logic                            iss_rd32_q;
-  logic                            iss_ctx_q;
-  logic [  BEAT_W-1:0]             iss_beat_q;
-  logic [MAX_COLS-1:0][WORD_W-1:0] iss_word_q;
-  logic [MAX_COLS-1:0][WORD_W-1:0] iss_word2_q;
-  logic [MAX_COLS-1:0][LANE_W-1:0] iss_rot_q;
-  logic [MAX_COLS-1:0][COEF_W-1:0] iss_coef_q;
+  logic                                                     iss_q32;
+  logic                                                     wb_q32;
+  logic                                                     iss_rd4_q;
+  logic                                                     iss_rd32_q;
+  logic                                                     iss_ctx_q;
+  logic [  BEAT_W-1:0]                                      iss_beat_q;
+  logic [MAX_COLS-1:0][  LANE_W-1:0]                        iss_rot_q;
+  logic [MAX_COLS-1:0][  COEF_W-1:0]                        iss_coef_q;
+  logic [ NUM_CTX-1:0][MAX_COLS-1:0][LANES-1:0][WORD_W-1:0] iss_word_q;
 
   assign iss_q32 = HAS_GF32 && iss_i.q32;
   assign wb_q32  = HAS_GF32 && wb_i.q32;
@@ -141,10 +140,52 @@ module erw_qmem
     if (iss_i.valid) begin
       iss_beat_q <= iss_i.beat;
       for (int col = 0; col < MAX_COLS; col++) begin
-        iss_word_q[col]  <= iss_i.addr.word[col];
-        iss_word2_q[col] <= next_word(iss_i.addr.word[col], iss_i.addr.last_word);
-        iss_rot_q[col]   <= iss_i.addr.rot[col];
-        iss_coef_q[col]  <= iss_i.addr.coef[col][COEF_W-1:0];
+        iss_rot_q[col]  <= iss_i.addr.rot[col];
+        iss_coef_q[col] <= iss_i.addr.coef[col][COEF_W-1:0];
+      end
+    end
+  end
+
+  // Each slot reads the one word it keeps after the splice, word w at or
+  // above rot and w2 below it. The addresses are held per context so that
+  // each array has its own copy near its cells.
+  always_ff @(posedge clk_i) begin
+    for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+      if (iss_i.valid && iss_i.ctx == 1'(ctx)) begin
+        for (int col = 0; col < MAX_COLS; col++) begin
+          for (int slot = 0; slot < LANES; slot++) begin
+            iss_word_q[ctx][col][slot] <=
+                (LANE_W'(slot) >= iss_i.addr.rot[col]) ? iss_i.addr.word[col]
+                                                       : next_word(iss_i.addr.word[col],
+                                                                   iss_i.addr.last_word);
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Word write and process load modes
+  // ===========================================================================
+
+  // The intake and the job queue set their q32 flags when a load is bound
+  // to a context, cycles before its first write. Each context keeps its own
+  // copy so that the flag reaches every cell from a local register.
+  logic [NUM_CTX-1:0] ld_q32_q;
+  logic [NUM_CTX-1:0] hl_q32_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ld_q32_q <= '0;
+      hl_q32_q <= '0;
+    end else begin
+      for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+        if (ld_ctx_i == 1'(ctx)) begin
+          ld_q32_q[ctx] <= HAS_GF32 && ld_q32_i;
+        end
+        if (hl_ctx_i == 1'(ctx)) begin
+          hl_q32_q[ctx] <= HAS_GF32 && hl_q32_i;
+        end
       end
     end
   end
@@ -153,44 +194,36 @@ module erw_qmem
   // Context arrays
   // ===========================================================================
 
-  logic [ NUM_CTX-1:0][MAX_COLS-1:0][LANES-1:0][SYM_W-1:0] arr_rd_data;
-  logic [ NUM_CTX-1:0][MAX_COLS-1:0][LANES-1:0][SYM_W-1:0] arr_rd_data2;
-  logic [ NUM_CTX-1:0][         1:0][LANES-1:0][SYM_W-1:0] arr_lr_data;
-  logic [ NUM_CTX-1:0][   MAX_Z-1:0][ GF_W-1:0]            arr_hd;
+  logic [ NUM_CTX-1:0][MAX_COLS-1:0][ LANES-1:0][SYM_W-1:0] arr_rd_data;
+  logic [ NUM_CTX-1:0][         1:0][ LANES-1:0][SYM_W-1:0] arr_lr_data;
+  logic [ NUM_CTX-1:0][   MAX_Z-1:0][  GF_W-1:0]            arr_hd;
 
-  logic [MAX_COLS-1:0][  WORD_W-1:0]                       wb_word;
-  logic [MAX_COLS-1:0][  WORD_W-1:0]                       wb_word2;
-  logic [MAX_COLS-1:0][   LANES-1:0]                       wb_en;
-  logic [MAX_COLS-1:0][   LANES-1:0]                       wb_en2;
-  logic [MAX_COLS-1:0][   LANES-1:0][SYM_W-1:0]            wb_data;
+  logic [MAX_COLS-1:0]                                      wr_q32_q;
+  logic [ NUM_CTX-1:0][MAX_COLS-1:0]                        wr_en_q;
+  logic [MAX_COLS-1:0][   LANES-1:0][WORD_W-1:0]            wr_word_q;
+  logic [MAX_COLS-1:0][   LANES-1:0][ SYM_W-1:0]            wr_data;
 
   for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_ctx
-    logic wb_sel;
     logic ld_sel;
 
-    assign wb_sel = wb_i.valid && (wb_i.ctx == 1'(ctx));
     assign ld_sel = (ld_ctx_i == 1'(ctx));
 
     erw_app_array u_array (
       .clk_i       (clk_i),
-      .rd_word_i   (iss_word_q),
-      .rd_word2_i  (iss_word2_q),
+      .rd_word_i   (iss_word_q[ctx]),
       .rd_data_o   (arr_rd_data[ctx]),
-      .rd_data2_o  (arr_rd_data2[ctx]),
-      .wr_q32_i    (wb_q32),
-      .wr_word_i   (wb_word),
-      .wr_word2_i  (wb_word2),
-      .wr_en_i     (wb_sel ? wb_en : '0),
-      .wr_en2_i    (wb_sel ? wb_en2 : '0),
-      .wr_data_i   (wb_data),
+      .wr_q32_i    (wr_q32_q),
+      .wr_en_i     (wr_en_q[ctx]),
+      .wr_word_i   (wr_word_q),
+      .wr_data_i   (wr_data),
       .ld_valid_i  (ld_sel ? ld_valid_i : 2'b00),
-      .ld_q32_i    (HAS_GF32 && ld_q32_i),
+      .ld_q32_i    (ld_q32_q[ctx]),
       .ld_bank_i   (ld_bank_i),
       .ld_word_i   (ld_word_i),
       .ld_lane_en_i(ld_lane_en_i),
       .ld_data_i   (ld_data_i),
       .hl_valid_i  (hl_valid_i && hl_ctx_i == 1'(ctx)),
-      .hl_q32_i    (HAS_GF32 && hl_q32_i),
+      .hl_q32_i    (hl_q32_q[ctx]),
       .hl_group_i  (hl_group_i),
       .hl_row_en_i (hl_row_en_i),
       .hl_data_i   (hl_data_i),
@@ -207,15 +240,12 @@ module erw_qmem
   // ===========================================================================
 
   logic [MAX_COLS-1:0][LANES-1:0][SYM_W-1:0] rd_sel;
-  logic [MAX_COLS-1:0][LANES-1:0][SYM_W-1:0] rd_sel2;
 
-  assign rd_sel  = arr_rd_data[iss_ctx_q];
-  assign rd_sel2 = arr_rd_data2[iss_ctx_q];
+  assign rd_sel = arr_rd_data[iss_ctx_q];
 
   // Only the GF(4) part of each slot is kept
   logic                                        app_valid_q;
-  logic [MAX_COLS-1:0][ LANES-1:0][SYM4_W-1:0] app_lo_q;
-  logic [MAX_COLS-1:0][ LANES-1:0][SYM4_W-1:0] app_hi_q;
+  logic [MAX_COLS-1:0][ LANES-1:0][SYM4_W-1:0] app_slot_q;
   logic [MAX_COLS-1:0][LANE_W-1:0]             app_rot_q;
   logic [MAX_COLS-1:0][ GF4_W-1:0]             app_coef_q;
 
@@ -231,8 +261,7 @@ module erw_qmem
     if (iss_rd4_q) begin
       for (int col = 0; col < MAX_COLS; col++) begin
         for (int slot = 0; slot < LANES; slot++) begin
-          app_lo_q[col][slot] <= rd_sel[col][slot][SYM4_W-1:0];
-          app_hi_q[col][slot] <= rd_sel2[col][slot][SYM4_W-1:0];
+          app_slot_q[col][slot] <= rd_sel[col][slot][SYM4_W-1:0];
         end
         app_coef_q[col] <= iss_coef_q[col][GF4_W-1:0];
       end
@@ -241,24 +270,19 @@ module erw_qmem
   end
 
   // ===========================================================================
-  // Decode read, stage 2: splice, rotate, permute
+  // Decode read, stage 2: rotate, permute
   // ===========================================================================
 
-  // Lane k takes symbol rot+k of word w followed by word w2. Slots at or
-  // above rot come from w and the ones below from w2, then a rotation by rot
-  // aligns the lanes.
+  // Lane k takes slot rot+k, which holds symbol rot+k of word w or, past the
+  // end of the word, the matching symbol of w2
   cnu_app4_t [LANES-1:0] rd_app_d;
   cnu_app4_t [LANES-1:0] rd_app_q;
 
   always_comb begin
-    logic [LANES-1:0][SYM4_W-1:0] spliced;
     for (int col = 0; col < MAX_COLS; col++) begin
-      for (int slot = 0; slot < LANES; slot++) begin
-        spliced[slot] = (LANE_W'(slot) >= app_rot_q[col]) ? app_lo_q[col][slot]
-                                                           : app_hi_q[col][slot];
-      end
       for (int lane = 0; lane < LANES; lane++) begin
-        rd_app_d[lane][col] = permute4(spliced[LANE_W'(lane)+app_rot_q[col]], app_coef_q[col]);
+        rd_app_d[lane][col] =
+          permute4(app_slot_q[col][LANE_W'(lane)+app_rot_q[col]], app_coef_q[col]);
       end
     end
   end
@@ -286,7 +310,6 @@ module erw_qmem
       .rd_rot_i  (iss_rot_q),
       .rd_coef_i (iss_coef_q),
       .rd_data_i (rd_sel),
-      .rd_data2_i(rd_sel2),
       .rd_app32_o(rd_app32_o),
       .wb_i      (wb_i),
       .wb_app32_i(wb_app32_i),
@@ -303,32 +326,86 @@ module erw_qmem
     end
 
     logic unused_gf32;
-    assign unused_gf32 = ^{wb_app32_i, iss_rd32_q, iss_beat_q, wb_data32};
+    assign unused_gf32 = ^{wb_app32_i, iss_rd32_q, iss_beat_q};
   end
 
   // ===========================================================================
-  // Decode write
+  // Decode write, stage 0: address, enables and data
   // ===========================================================================
 
-  // Inverse of the read: slot i of both words takes lane i-rot, word w keeps
-  // the slots at or above rot and w2 the ones below. A GF(32) beat writes the
-  // eight banks of its columns.
+  // Inverse of the read: slot i takes lane i-rot and goes to word w at or
+  // above rot, to w2 below it. A GF(32) beat writes the eight banks of its
+  // columns.
+  logic [MAX_COLS-1:0]                        wb_col;
+  logic [MAX_COLS-1:0][LANES-1:0][WORD_W-1:0] wb_word;
+  logic [MAX_COLS-1:0][LANES-1:0][SYM4_W-1:0] wb_low;
+
   always_comb begin
     for (int col = 0; col < MAX_COLS; col++) begin
-      logic in_beat;
-      in_beat       = !wb_q32 || (col / COLS_PER_BEAT == int'(wb_i.beat));
-      wb_word[col]  = wb_i.addr.word[col];
-      wb_word2[col] = next_word(wb_i.addr.word[col], wb_i.addr.last_word);
+      wb_col[col] = wb_i.addr.col_en[col] && (!wb_q32 || col / COLS_PER_BEAT == int'(wb_i.beat));
       for (int slot = 0; slot < LANES; slot++) begin
-        wb_en[col][slot]   = wb_i.valid && wb_i.addr.col_en[col] && in_beat
-                           && (LANE_W'(slot) >= wb_i.addr.rot[col]);
-        wb_en2[col][slot]  = wb_i.valid && wb_i.addr.col_en[col] && in_beat
-                           && (LANE_W'(slot) < wb_i.addr.rot[col]);
-        wb_data[col][slot] = wb_q32 ? wb_data32[col][slot] :
-          SYM_W'(unpermute4(wb_app_i[LANE_W'(slot)-wb_i.addr.rot[col]][col],
-                            wb_i.addr.coef[col][GF4_W-1:0]));
+        wb_word[col][slot] = (LANE_W'(slot) >= wb_i.addr.rot[col])
+                           ? wb_i.addr.word[col]
+                           : next_word(wb_i.addr.word[col], wb_i.addr.last_word);
+        wb_low[col][slot] = wb_q32 ? wb_data32[col][slot][SYM4_W-1:0] : unpermute4(
+          wb_app_i[LANE_W'(slot)-wb_i.addr.rot[col]][col], wb_i.addr.coef[col][GF4_W-1:0]);
       end
     end
+  end
+
+  // ===========================================================================
+  // Decode write, stage 1: register, then write the cells
+  // ===========================================================================
+
+  // The cells are written a cycle after the write stage, to keep the
+  // scheduler's write record off the cell enables. This is still in time
+  // for a group that issues in the cycle after the write stage, because its
+  // array read comes a cycle after its issue.
+  logic [MAX_COLS-1:0][LANES-1:0][SYM4_W-1:0] wr_low_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_en_q <= '0;
+    end else begin
+      for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+        wr_en_q[ctx] <= (wb_i.valid && wb_i.ctx == 1'(ctx)) ? wb_col : '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int col = 0; col < MAX_COLS; col++) begin
+      if (wb_i.valid && wb_col[col]) begin
+        wr_q32_q[col]  <= wb_q32;
+        wr_word_q[col] <= wb_word[col];
+        wr_low_q[col]  <= wb_low[col];
+      end
+    end
+  end
+
+  // GF(32) chunks above chunk 0 are the same for the four beats' banks
+  if (HAS_GF32) begin : g_wr_high
+    logic [COLS_PER_BEAT-1:0][LANES-1:0][SYM_W-SYM4_W-1:0] wr_high_q;
+
+    always_ff @(posedge clk_i) begin
+      if (wb_i.valid && wb_q32) begin
+        for (int col = 0; col < COLS_PER_BEAT; col++) begin
+          for (int slot = 0; slot < LANES; slot++) begin
+            wr_high_q[col][slot] <= wb_data32[col][slot][SYM_W-1:SYM4_W];
+          end
+        end
+      end
+    end
+
+    always_comb begin
+      for (int col = 0; col < MAX_COLS; col++) begin
+        for (int slot = 0; slot < LANES; slot++) begin
+          wr_data[col][slot] = {wr_high_q[col%COLS_PER_BEAT][slot], wr_low_q[col][slot]};
+        end
+      end
+    end
+  end else begin : g_wr_low
+    assign wr_data = wr_low_q;
   end
 
   // ===========================================================================
@@ -368,6 +445,10 @@ module erw_qmem
   `ERW_ASSERT(a_ctx_hl_iss, hl_valid_i && iss_i.valid |-> hl_ctx_i != iss_i.ctx)
   `ERW_ASSERT(a_ctx_hl_wb, hl_valid_i && wb_i.valid |-> hl_ctx_i != wb_i.ctx)
   `ERW_ASSERT(a_ctx_hl_ld, hl_valid_i && |ld_valid_i |-> hl_ctx_i != ld_ctx_i)
+
+  // Load modes held from the cycle before every load write
+  `ERW_ASSERT(a_ld_q32_held, |ld_valid_i |-> (HAS_GF32 && ld_q32_i) == ld_q32_q[ld_ctx_i])
+  `ERW_ASSERT(a_hl_q32_held, hl_valid_i |-> (HAS_GF32 && hl_q32_i) == hl_q32_q[hl_ctx_i])
 
   // Control known
   `ERW_ASSERT_KNOWN(a_iss_valid_known, 1'b1, iss_i.valid)
