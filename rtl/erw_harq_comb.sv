@@ -98,6 +98,8 @@ module erw_harq_comb
   logic   [     SUM_W-1:0]            s2_min32_q;
   logic   [     LANES-1:0][SUM_W-1:0] min4;
   logic   [     SUM_W-1:0]            min32;
+  logic   [           3:0][SUM_W-1:0] min_pair;
+  logic   [           1:0][SUM_W-1:0] min_quad;
 
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
@@ -107,10 +109,15 @@ module erw_harq_comb
       m23     = (s1_sum_q[4*l+2] < s1_sum_q[4*l+3]) ? s1_sum_q[4*l+2] : s1_sum_q[4*l+3];
       min4[l] = (m01 < m23) ? m01 : m23;
     end
-    min32 = min4[0];
-    for (int l = 1; l < LANES; l++) begin
-      if (min4[l] < min32) min32 = min4[l];
+
+    // Balanced tree over the eight lanes, not a chain
+    for (int l = 0; l < 4; l++) begin
+      min_pair[l] = (min4[2*l] < min4[2*l+1]) ? min4[2*l] : min4[2*l+1];
     end
+    for (int l = 0; l < 2; l++) begin
+      min_quad[l] = (min_pair[2*l] < min_pair[2*l+1]) ? min_pair[2*l] : min_pair[2*l+1];
+    end
+    min32 = (min_quad[0] < min_quad[1]) ? min_quad[0] : min_quad[1];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
