@@ -168,12 +168,15 @@ package erw_pkg;
   // Field tables
   // ===========================================================================
 
+  // The power tables hold q entries, the last being alpha^(q-1) = 1, so that
+  // every index a 2-bit or 5-bit exponent can take reads a defined entry.
+
   // GF(4), x^2 + x + 1, alpha = x
-  localparam logic [GF4_W-1:0] GF4_EXP[3] = '{2'd1, 2'd2, 2'd3};
+  localparam logic [GF4_W-1:0] GF4_EXP[4] = '{2'd1, 2'd2, 2'd3, 2'd1};
   localparam logic [1:0] GF4_LOG[4] = '{2'd0, 2'd0, 2'd1, 2'd2};
 
   // GF(32), x^5 + x^2 + 1, alpha = x
-  localparam logic [GF32_W-1:0] GF32_EXP[31] = '{
+  localparam logic [GF32_W-1:0] GF32_EXP[32] = '{
     5'd1,
     5'd2,
     5'd4,
@@ -204,7 +207,8 @@ package erw_pkg;
     5'd11,
     5'd22,
     5'd9,
-    5'd18
+    5'd18,
+    5'd1
   };
   localparam logic [4:0] GF32_LOG[32] = '{
     5'd0,
@@ -254,7 +258,6 @@ package erw_pkg;
 
   function automatic logic [GF4_W-1:0] gf4_inv(input logic [GF4_W-1:0] a);
     if (a == '0) return '0;
-    if (GF4_LOG[a] == '0) return GF4_EXP[0];
     return GF4_EXP[2'd3-GF4_LOG[a]];
   endfunction
 
@@ -269,7 +272,6 @@ package erw_pkg;
 
   function automatic logic [GF32_W-1:0] gf32_inv(input logic [GF32_W-1:0] a);
     if (a == '0) return '0;
-    if (GF32_LOG[a] == '0) return GF32_EXP[0];
     return GF32_EXP[5'd31-GF32_LOG[a]];
   endfunction
 
