@@ -591,6 +591,79 @@ package erw_pkg;
 
   localparam int C2V_REC32_W = $bits(c2v_rec32_t);
 
+  // ===========================================================================
+  // Check-node trees
+  // ===========================================================================
+
+  // Tree entries and configuration sums are 6-bit costs with one bit above,
+  // which also marks an absent column in the minimum trees
+  localparam int CNU_SUM_W = C2V_W + 1;
+
+  typedef logic [CNU_SUM_W-1:0] cnu_sum_t;
+
+  localparam cnu_sum_t TREE_ABSENT = cnu_sum_t'(1) << C2V_W;
+
+  typedef struct packed {
+    cnu_sum_t         m1;
+    logic [COL_W-1:0] idx1;
+    cnu_sum_t         m2;
+    logic [COL_W-1:0] idx2;
+  } min2_t;
+
+  typedef struct packed {
+    cnu_sum_t         total;
+    logic             pair;
+    logic [COL_W-1:0] col0;
+    logic [COL_W-1:0] col1;
+  } config_t;
+
+  // Minimum of a GF(32) cost vector and its element
+  typedef struct packed {
+    logic [COST_W:0]   value;
+    logic [GF32_W-1:0] arg;
+  } arg_min_t;
+
+  // Operands come from lower columns in lo, so ties keep lo
+  function automatic min2_t min2_merge(input min2_t lo, input min2_t hi);
+    min2_t res;
+    if (hi.m1 < lo.m1) begin
+      res.m1   = hi.m1;
+      res.idx1 = hi.idx1;
+      if (hi.m2 < lo.m1) begin
+        res.m2   = hi.m2;
+        res.idx2 = hi.idx2;
+      end else begin
+        res.m2   = lo.m1;
+        res.idx2 = lo.idx1;
+      end
+    end else begin
+      res.m1   = lo.m1;
+      res.idx1 = lo.idx1;
+      if (hi.m1 < lo.m2) begin
+        res.m2   = hi.m1;
+        res.idx2 = hi.idx1;
+      end else begin
+        res.m2   = lo.m2;
+        res.idx2 = lo.idx2;
+      end
+    end
+    return res;
+  endfunction
+
+  // Earlier candidate wins ties
+  function automatic config_t config_min(input config_t first, input config_t second);
+    return (second.total < first.total) ? second : first;
+  endfunction
+
+  // Lower elements sit in lo, so ties keep the lowest index
+  function automatic arg_min_t arg_min(input arg_min_t lo, input arg_min_t hi);
+    return (hi.value < lo.value) ? hi : lo;
+  endfunction
+
+  // ===========================================================================
+  // C2V regeneration
+  // ===========================================================================
+
   // One delta-domain output entry of column p for delta row e, before the
   // offset: the extra column where the configuration of e does not deviate
   // in p, else the row minimum that excludes p.
