@@ -29,63 +29,12 @@ module erw_cnu
   localparam int ROWS = Q4 - 1;
   localparam int PAIRS = MAX_COLS / 2;
   localparam int NORM_W = COST_W + 1;
-  localparam int TREE_W = C2V_W + 1;
   localparam int SUM_W = C2V_W + 1;
 
   typedef logic [NORM_W-1:0] norm_t;
-  typedef logic [TREE_W-1:0] tree_t;
   typedef logic [SUM_W-1:0] sum_t;
   typedef logic [MAX_COLS-1:0][GF4_W-1:0] zcol_t;
   typedef logic [Q4-1:0][COST_W-1:0] delta_t;
-
-  // An absent column enters the minimum trees one above the largest cost
-  localparam tree_t TREE_ABSENT = tree_t'(1) << C2V_W;
-
-  typedef struct packed {
-    tree_t            m1;
-    logic [COL_W-1:0] idx1;
-    tree_t            m2;
-    logic [COL_W-1:0] idx2;
-  } min2_t;
-
-  typedef struct packed {
-    sum_t             total;
-    logic             pair;
-    logic [COL_W-1:0] col0;
-    logic [COL_W-1:0] col1;
-  } config_t;
-
-  // Operands come from lower columns in lo, so ties keep lo
-  function automatic min2_t min2_merge(input min2_t lo, input min2_t hi);
-    min2_t res;
-    if (hi.m1 < lo.m1) begin
-      res.m1   = hi.m1;
-      res.idx1 = hi.idx1;
-      if (hi.m2 < lo.m1) begin
-        res.m2   = hi.m2;
-        res.idx2 = hi.idx2;
-      end else begin
-        res.m2   = lo.m1;
-        res.idx2 = lo.idx1;
-      end
-    end else begin
-      res.m1   = lo.m1;
-      res.idx1 = lo.idx1;
-      if (hi.m1 < lo.m2) begin
-        res.m2   = hi.m1;
-        res.idx2 = hi.idx1;
-      end else begin
-        res.m2   = lo.m2;
-        res.idx2 = lo.idx2;
-      end
-    end
-    return res;
-  endfunction
-
-  // Earlier candidate wins ties
-  function automatic config_t config_min(input config_t first, input config_t second);
-    return (second.total < first.total) ? second : first;
-  endfunction
 
   function automatic sum_t tree_sum(input c2v_t a, input c2v_t b);
     return sum_t'(a) + sum_t'(b);
@@ -294,7 +243,7 @@ module erw_cnu
       v2c_delta[p][0] = '0;
       for (int e = 1; e < Q4; e++) begin
         v2c_delta[p][e]   = v2c8_q[p][zp2_q[p]^GF4_W'(e)];
-        leaf[e-1][p].m1   = present ? tree_t'(v2c6_q[p][zp2_q[p]^GF4_W'(e)]) : TREE_ABSENT;
+        leaf[e-1][p].m1   = present ? cnu_sum_t'(v2c6_q[p][zp2_q[p]^GF4_W'(e)]) : TREE_ABSENT;
         leaf[e-1][p].idx1 = COL_W'(p);
         leaf[e-1][p].m2   = TREE_ABSENT;
         leaf[e-1][p].idx2 = COL_W'(p);

@@ -37,31 +37,12 @@ module erw_cnu32_cfg
 
   localparam int SLOTS = COLS_PER_BEAT;
   localparam int CANDS = Q32 / 2;
-  localparam int TREE_W = C2V_W + 1;
   localparam int SUM_W = C2V_W + 1;
 
-  typedef logic [TREE_W-1:0] tree_t;
   typedef logic [SUM_W-1:0] sum_t;
-
-  // An absent column enters the minimum trees one above the largest cost
-  localparam tree_t TREE_ABSENT = tree_t'(1) << C2V_W;
 
   // A pair candidate that nc = 1 rules out loses to every single deviation
   localparam sum_t SUM_OFF = '1;
-
-  typedef struct packed {
-    tree_t            m1;
-    logic [COL_W-1:0] idx1;
-    tree_t            m2;
-    logic [COL_W-1:0] idx2;
-  } min2_t;
-
-  typedef struct packed {
-    sum_t             total;
-    logic             pair;
-    logic [COL_W-1:0] col0;
-    logic [COL_W-1:0] col1;
-  } config_t;
 
   typedef logic [Q32-1:0][CANDS-1:1][GF32_W-1:0] pair_table_t;
 
@@ -83,38 +64,6 @@ module erw_cnu32_cfg
   endfunction
 
   localparam pair_table_t PAIR_ROW = pair_table();
-
-  // Operands come from lower columns in lo, so ties keep lo
-  function automatic min2_t min2_merge(input min2_t lo, input min2_t hi);
-    min2_t res;
-    if (hi.m1 < lo.m1) begin
-      res.m1   = hi.m1;
-      res.idx1 = hi.idx1;
-      if (hi.m2 < lo.m1) begin
-        res.m2   = hi.m2;
-        res.idx2 = hi.idx2;
-      end else begin
-        res.m2   = lo.m1;
-        res.idx2 = lo.idx1;
-      end
-    end else begin
-      res.m1   = lo.m1;
-      res.idx1 = lo.idx1;
-      if (hi.m1 < lo.m2) begin
-        res.m2   = hi.m1;
-        res.idx2 = hi.idx1;
-      end else begin
-        res.m2   = lo.m2;
-        res.idx2 = lo.idx2;
-      end
-    end
-    return res;
-  endfunction
-
-  // Earlier candidate wins ties
-  function automatic config_t config_min(input config_t first, input config_t second);
-    return (second.total < first.total) ? second : first;
-  endfunction
 
   function automatic sum_t row_sum(input c2v_t a, input c2v_t b);
     return sum_t'(a) + sum_t'(b);
@@ -160,7 +109,7 @@ module erw_cnu32_cfg
       min2_t [  SLOTS-1:0] leaf;
       min2_t [SLOTS/2-1:0] level1;
       for (int k = 0; k < SLOTS; k++) begin
-        leaf[k].m1   = col_en_i[k] ? tree_t'(delta_i[k][r]) : TREE_ABSENT;
+        leaf[k].m1   = col_en_i[k] ? cnu_sum_t'(delta_i[k][r]) : TREE_ABSENT;
         leaf[k].idx1 = {beat_i, LANE_W'(k)};
         leaf[k].m2   = TREE_ABSENT;
         leaf[k].idx2 = {beat_i, LANE_W'(k)};

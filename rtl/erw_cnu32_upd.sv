@@ -36,16 +36,6 @@ module erw_cnu32_upd
   typedef logic [NORM_W-1:0] norm_t;
   typedef logic [GF32_W-1:0] elem_t;
 
-  typedef struct packed {
-    norm_t value;
-    elem_t arg;
-  } arg_min_t;
-
-  // Lower elements sit in lo, so ties keep the lowest index
-  function automatic arg_min_t arg_min(input arg_min_t lo, input arg_min_t hi);
-    return (hi.value < lo.value) ? hi : lo;
-  endfunction
-
   // ===========================================================================
   // Stage 1: output select, normal domain, APP sum, first minimum level
   // ===========================================================================

@@ -30,16 +30,6 @@ module erw_cnu32_v2c
   typedef logic [NORM_W-1:0] norm_t;
   typedef logic [GF32_W-1:0] elem_t;
 
-  typedef struct packed {
-    norm_t value;
-    elem_t arg;
-  } arg_min_t;
-
-  // Lower elements sit in lo, so ties keep the lowest index
-  function automatic arg_min_t arg_min(input arg_min_t lo, input arg_min_t hi);
-    return (hi.value < lo.value) ? hi : lo;
-  endfunction
-
   // ===========================================================================
   // Stage 1: permuted APP in element order, V2C, first minimum level
   // ===========================================================================
