@@ -306,7 +306,15 @@ module erw_sched
 
   assign load_start      = (front_q == FRONT_START);
   assign next_layer      = (load_start || cand_last_layer) ? '0 : cand_layer_q + ROW_W'(1);
-  assign start_row       = rows_q[next_layer];
+
+  // An and-or select over the loaded rows keeps the read inside the array for
+  // every value of the 3-bit layer.
+  always_comb begin
+    start_row = '0;
+    for (int l = 0; l < MAX_ROWS; l++) begin
+      start_row = start_row | ((next_layer == ROW_W'(l)) ? rows_q[l] : '0);
+    end
+  end
 
   // First group of a layer
   always_comb begin
