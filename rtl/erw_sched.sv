@@ -188,6 +188,16 @@ module erw_sched
   logic       [ NumTags-1:0][ITER_W-1:0] acct_cap_q;
   logic       [ NumTags-1:0][ITER_W-1:0] acct_iter_q;
   logic                                  wb_live;
+  logic                                  bubble;
+  logic                                  flag_valid_q;
+  logic                                  flag_tag_q;
+  logic                                  flag_last_q;
+  logic                                  flag_check_q;
+  logic                                  flag_q32_q;
+  logic                                  flag_sat4_q;
+  logic                                  flag_chg4_q;
+  logic                                  flag_sat32_q;
+  logic                                  flag_chg32_q;
   logic                                  grp_sat;
   logic                                  grp_chg;
   logic                                  iter_sat;
@@ -475,12 +485,18 @@ module erw_sched
     follow_stage.iss.beat = pipe_q[0].iss.beat + BEAT_W'(1);
   end
 
+  // The iteration flags are counted a cycle after the write stage, so the
+  // first group of an iteration issues at least two cycles after the last
+  // group of the previous one. Its writes then always see the stop.
+  assign bubble = pipe_valid_q[0] && pipe_q[0].last_iter
+               && (!pipe_q32[0] || pipe_q[0].iss.beat == BEAT_W'(BEATS32 - 1));
+
   // A job whose q differs from the previous job's waits until every write of
   // that job has retired, because the datapaths differ in depth.
-  assign pipe_busy   = |pipe_live;
-  assign qhold       = job_qhold_q && pipe_busy;
-  assign front_stop  = (front_q == FRONT_RUN) && acct_stop_q[job_tag_q];
-  assign fire        = cand_valid_q && !front_stop && !qhold && !hazard && !follow;
+  assign pipe_busy = |pipe_live;
+  assign qhold = job_qhold_q && pipe_busy;
+  assign front_stop = (front_q == FRONT_RUN) && acct_stop_q[job_tag_q];
+  assign fire = cand_valid_q && !front_stop && !qhold && !hazard && !follow && !bubble;
   assign issue_valid = fire || follow;
 
   always_comb begin
@@ -573,14 +589,34 @@ module erw_sched
   // Termination
   // ===========================================================================
 
-  assign grp_sat      = wb32_sel ? &cnu32_sat_i : &cnu_sat_i;
-  assign grp_chg      = wb32_sel ? |cnu32_changed_i : |cnu_changed_i;
-  assign iter_sat     = acct_sat_q[wb_tag] && grp_sat;
-  assign iter_chg     = acct_chg_q[wb_tag] || grp_chg;
+  // Group flags, reduced over the eight CNUs and registered
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flag_valid_q <= 1'b0;
+    end else begin
+      flag_valid_q <= wb_group_end;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    flag_tag_q   <= wb_tag;
+    flag_last_q  <= wb_last_iter;
+    flag_check_q <= wb_check;
+    flag_q32_q   <= wb32_sel;
+    flag_sat4_q  <= &cnu_sat_i;
+    flag_chg4_q  <= |cnu_changed_i;
+    flag_sat32_q <= &cnu32_sat_i;
+    flag_chg32_q <= |cnu32_changed_i;
+  end
+
+  assign grp_sat  = flag_q32_q ? flag_sat32_q : flag_sat4_q;
+  assign grp_chg  = flag_q32_q ? flag_chg32_q : flag_chg4_q;
+  assign iter_sat = acct_sat_q[flag_tag_q] && grp_sat;
+  assign iter_chg = acct_chg_q[flag_tag_q] || grp_chg;
 
   always_comb begin
     for (int t = 0; t < NumTags; t++) begin
-      tag_in_flight[t] = 1'b0;
+      tag_in_flight[t] = flag_valid_q && flag_tag_q == 1'(t);
       for (int s = 0; s <= PipeLast; s++) begin
         tag_in_flight[t] = tag_in_flight[t] || (pipe_live[s] && pipe_q[s].tag == 1'(t));
       end
@@ -604,24 +640,24 @@ module erw_sched
     end else begin
       dec_done_valid_o <= 1'b0;
 
-      // Iteration flags at the write stage
-      if (wb_group_end) begin
-        acct_sat_q[wb_tag] <= iter_sat;
-        acct_chg_q[wb_tag] <= iter_chg;
-        if (wb_last_iter) begin
-          acct_sat_q[wb_tag] <= 1'b1;
-          acct_chg_q[wb_tag] <= 1'b0;
-          if (wb_check) begin
-            acct_stop_q[wb_tag] <= 1'b1;
-            acct_ok_q[wb_tag]   <= iter_sat;
-          end else if (!acct_et_dis_q[wb_tag] && iter_sat && !iter_chg) begin
-            acct_stop_q[wb_tag] <= 1'b1;
-            acct_ok_q[wb_tag]   <= 1'b1;
-          end else if (acct_iter_q[wb_tag] == acct_cap_q[wb_tag]) begin
-            acct_stop_q[wb_tag] <= !iter_chg;
-            acct_ok_q[wb_tag]   <= iter_sat;
+      // Iteration flags, a cycle after the write stage
+      if (flag_valid_q) begin
+        acct_sat_q[flag_tag_q] <= iter_sat;
+        acct_chg_q[flag_tag_q] <= iter_chg;
+        if (flag_last_q) begin
+          acct_sat_q[flag_tag_q] <= 1'b1;
+          acct_chg_q[flag_tag_q] <= 1'b0;
+          if (flag_check_q) begin
+            acct_stop_q[flag_tag_q] <= 1'b1;
+            acct_ok_q[flag_tag_q]   <= iter_sat;
+          end else if (!acct_et_dis_q[flag_tag_q] && iter_sat && !iter_chg) begin
+            acct_stop_q[flag_tag_q] <= 1'b1;
+            acct_ok_q[flag_tag_q]   <= 1'b1;
+          end else if (acct_iter_q[flag_tag_q] == acct_cap_q[flag_tag_q]) begin
+            acct_stop_q[flag_tag_q] <= !iter_chg;
+            acct_ok_q[flag_tag_q]   <= iter_sat;
           end else begin
-            acct_iter_q[wb_tag] <= acct_iter_q[wb_tag] + ITER_W'(1);
+            acct_iter_q[flag_tag_q] <= acct_iter_q[flag_tag_q] + ITER_W'(1);
           end
         end
       end

@@ -146,8 +146,8 @@ module tb;
     mb  = int'(cmd.hdr.mb);
     cap = int'(cmd.cap);
     if (cmd.hdr.q32)
-      return (cap + 1) * mb * (BEATS32 * g + DEC32_DEPTH - BEATS32) + 2 * DEC32_DEPTH;
-    return (cap + 1) * mb * (g + DEC4_DEPTH - 1) + 2 * DEC4_DEPTH;
+      return (cap + 1) * mb * (BEATS32 * g + DEC32_DEPTH - BEATS32) + 2 * DEC32_DEPTH + 1;
+    return (cap + 1) * mb * (g + DEC4_DEPTH - 1) + 2 * DEC4_DEPTH + 1;
   endfunction
 
   function automatic void fail(input string msg);
@@ -466,8 +466,10 @@ module tb;
         end
 
         // a late issue must have had a real hit one cycle earlier: an older
-        // GF(32) beat b counts while its beat 0 is within DEC32_WB cycles
-        if (seq > 0 && last_issue_cycle[front_job] != int'(cycle) - (f.q32 ? BEATS32 : 1)) begin
+        // GF(32) beat b counts while its beat 0 is within DEC32_WB cycles.
+        // The first group of an iteration may take one cycle more.
+        if (seq > 0 && last_issue_cycle[front_job] != int'(cycle) - (f.q32 ? BEATS32 : 1)
+            - ((f.layer == 0 && f.index == 0) ? 1 : 0)) begin
           bit hit;
           hit = 1'b0;
           for (int s = 0; s < History; s++) begin
