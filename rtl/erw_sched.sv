@@ -168,9 +168,14 @@ module erw_sched
   logic                                  issue_valid;
   logic                                  follow;
   stage_t                                follow_stage;
-  logic                                  wb4_sel;
-  logic                                  wb32_sel;
-  stage_t                                wb_stage;
+  logic                                  wb4_next;
+  logic                                  wb32_next;
+  stage_t                                wb_next;
+  logic                                  wb4_sel_q;
+  logic                                  wb32_sel_q;
+  logic                                  wb_stop_q;
+  logic                                  wb_valid_q;
+  stage_t                                wb_stage_q;
   logic                                  wb_group_end;
   logic                                  wb_tag;
   logic                                  wb_last_iter;
@@ -179,6 +184,8 @@ module erw_sched
 
   logic       [ NumTags-1:0]             acct_busy_q;
   logic       [ NumTags-1:0]             acct_stop_q;
+  logic       [ NumTags-1:0]             acct_stop_d;
+  logic                                  stop_now;
   logic       [ NumTags-1:0]             acct_ok_q;
   logic       [ NumTags-1:0]             acct_sat_q;
   logic       [ NumTags-1:0]             acct_chg_q;
@@ -343,6 +350,10 @@ module erw_sched
       start_word_oh[j]     = word_decode(word);
       start_pair_oh[j]     = word_oh_t'(word_decode(word) << 1);
       if (word == job_last_word_q) start_pair_oh[j] = word_oh_t'(1);
+      if (!start_row[j].present) begin
+        start_word_oh[j] = '0;
+        start_pair_oh[j] = '0;
+      end
       start_lane_hi[j] = lane_mask_t'('1) << start_row[j].shift[LANE_W-1:0];
     end
   end
@@ -411,16 +422,18 @@ module erw_sched
 
   // One pending bit per symbol, set when its group issues and cleared so that
   // a group issuing DEC4_DEPTH cycles later passes. Groups of one layer pass
-  // read disjoint symbols, so only older passes can hold a group back.
+  // read disjoint symbols, so only older passes can hold a group back. The
+  // word one-hots of an absent column are zero, which keeps the column
+  // enables off the hazard path.
   always_comb begin
     hazard = 1'b0;
     for (int j = 0; j < int'(NumCols); j++) begin
       for (int w = 0; w < int'(NumWords); w++) begin
         cand_mask[j][w] = '0;
-        if (cand_addr_q.col_en[j] && cand_word_oh_q[j][w]) begin
+        if (cand_word_oh_q[j][w]) begin
           cand_mask[j][w] = cand_mask[j][w] | cand_lane_hi_q[j];
         end
-        if (cand_addr_q.col_en[j] && cand_pair_oh_q[j][w]) begin
+        if (cand_pair_oh_q[j][w]) begin
           cand_mask[j][w] = cand_mask[j][w] | ~cand_lane_hi_q[j];
         end
         hazard = hazard | (|(pend_q[j][w] & cand_mask[j][w]));
@@ -431,23 +444,38 @@ module erw_sched
   // A GF(32) group holds its bits from beat 0 until beat 0 reaches the stage
   // before its write. Its later beats read and write their columns the same
   // number of cycles later, so no beat of a following group can overtake one.
-  logic      clear_valid;
-  app_addr_t clear_addr;
+  // The clear is selected a cycle early and registered with its column
+  // enables already gated, so the pending bits are cleared from flops.
+  app_addr_t                clear_next;
+  app_addr_t                clear_addr_q;
+  logic      [MAX_COLS-1:0] clear_en_q;
 
   always_comb begin
-    clear_valid = pipe_valid_q[DEC4_WB-1] && !pipe_q32[DEC4_WB-1];
-    clear_addr  = pipe_q[DEC4_WB-1].iss.addr;
-    if (pipe_valid_q[Wb32-1] && pipe_q32[Wb32-1] && pipe_q[Wb32-1].iss.beat == '0) begin
-      clear_valid = 1'b1;
-      clear_addr  = pipe_q[Wb32-1].iss.addr;
+    clear_next = pipe_q[DEC4_WB-2].iss.addr;
+    if (!pipe_valid_q[DEC4_WB-2] || pipe_q32[DEC4_WB-2]) clear_next.col_en = '0;
+    if (pipe_valid_q[Wb32-2] && pipe_q32[Wb32-2] && pipe_q[Wb32-2].iss.beat == '0) begin
+      clear_next = pipe_q[Wb32-2].iss.addr;
     end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_en_q <= '0;
+    end else begin
+      clear_en_q <= clear_next.col_en;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    clear_addr_q <= clear_next;
   end
 
   always_comb begin
     for (int j = 0; j < int'(NumCols); j++) begin
       clear_mask[j] = '0;
-      if (clear_valid && clear_addr.col_en[j]) begin
-        clear_mask[j] = read_mask(clear_addr.word[j], clear_addr.rot[j], clear_addr.last_word);
+      if (clear_en_q[j]) begin
+        clear_mask[j] =
+          read_mask(clear_addr_q.word[j], clear_addr_q.rot[j], clear_addr_q.last_word);
       end
     end
   end
@@ -560,30 +588,50 @@ module erw_sched
   // Write stage
   // ===========================================================================
 
-  assign wb4_sel      = pipe_valid_q[DEC4_WB] && !pipe_q32[DEC4_WB];
-  assign wb32_sel     = pipe_valid_q[Wb32] && pipe_q32[Wb32];
-  assign wb_stage     = wb32_sel ? pipe_q[Wb32] : pipe_q[DEC4_WB];
+  // The write stage is selected a cycle early and registered, so the write
+  // port and the APP enables behind it start at flops. Its stop bit is the
+  // next value of the tag's stop.
+  assign wb4_next  = pipe_valid_q[DEC4_WB-1] && !pipe_q32[DEC4_WB-1];
+  assign wb32_next = pipe_valid_q[Wb32-1] && pipe_q32[Wb32-1];
+  assign wb_next   = wb32_next ? pipe_q[Wb32-1] : pipe_q[DEC4_WB-1];
 
-  assign wb_tag       = wb_stage.tag;
-  assign wb_last_iter = wb_stage.last_iter;
-  assign wb_check     = wb_stage.check;
-  assign wb_live      = (wb4_sel || wb32_sel) && !acct_stop_q[wb_tag];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wb4_sel_q  <= 1'b0;
+      wb32_sel_q <= 1'b0;
+      wb_valid_q <= 1'b0;
+    end else begin
+      wb4_sel_q  <= wb4_next;
+      wb32_sel_q <= wb32_next;
+      wb_valid_q <= (wb4_next || wb32_next) && !acct_stop_d[wb_next.tag] && !wb_next.check;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    wb_stage_q <= wb_next;
+    wb_stop_q  <= acct_stop_d[wb_next.tag];
+  end
+
+  assign wb_tag       = wb_stage_q.tag;
+  assign wb_last_iter = wb_stage_q.last_iter;
+  assign wb_check     = wb_stage_q.check;
+  assign wb_live      = (wb4_sel_q || wb32_sel_q) && !wb_stop_q;
 
   // The flags of a GF(32) check come with its last beat
-  assign wb_group_end = wb_live && (!wb32_sel || wb_stage.iss.beat == BEAT_W'(BEATS32 - 1));
+  assign wb_group_end = wb_live && (!wb32_sel_q || wb_stage_q.iss.beat == BEAT_W'(BEATS32 - 1));
 
   // Writes of the check-only pass and of groups issued after the stop are
   // dropped here, their scoreboard bits having cleared a cycle earlier.
-  assign wb_o.valid   = wb_live && !wb_check;
-  assign wb_o.ctx     = wb_stage.iss.ctx;
-  assign wb_o.q32     = wb_stage.iss.q32;
-  assign wb_o.beat    = wb_stage.iss.beat;
-  assign wb_o.addr    = wb_stage.iss.addr;
-  assign wb_o.group   = wb_stage.iss.group;
+  assign wb_o.valid   = wb_valid_q;
+  assign wb_o.ctx     = wb_stage_q.iss.ctx;
+  assign wb_o.q32     = wb_stage_q.iss.q32;
+  assign wb_o.beat    = wb_stage_q.iss.beat;
+  assign wb_o.addr    = wb_stage_q.iss.addr;
+  assign wb_o.group   = wb_stage_q.iss.group;
 
   // Fields that the write and the scoreboard clear do not need
   logic unused_stage;
-  assign unused_stage = ^{wb_stage.nc2, clear_addr.coef};
+  assign unused_stage = ^{wb_stage_q.nc2, clear_addr_q.col_en, clear_addr_q.coef};
 
   // ===========================================================================
   // Termination
@@ -602,17 +650,30 @@ module erw_sched
     flag_tag_q   <= wb_tag;
     flag_last_q  <= wb_last_iter;
     flag_check_q <= wb_check;
-    flag_q32_q   <= wb32_sel;
+    flag_q32_q   <= wb32_sel_q;
     flag_sat4_q  <= &cnu_sat_i;
     flag_chg4_q  <= |cnu_changed_i;
     flag_sat32_q <= &cnu32_sat_i;
     flag_chg32_q <= |cnu32_changed_i;
   end
 
-  assign grp_sat  = flag_q32_q ? flag_sat32_q : flag_sat4_q;
-  assign grp_chg  = flag_q32_q ? flag_chg32_q : flag_chg4_q;
+  assign grp_sat = flag_q32_q ? flag_sat32_q : flag_sat4_q;
+  assign grp_chg = flag_q32_q ? flag_chg32_q : flag_chg4_q;
   assign iter_sat = acct_sat_q[flag_tag_q] && grp_sat;
   assign iter_chg = acct_chg_q[flag_tag_q] || grp_chg;
+
+  // Stop after a clean iteration, at the cap without a change, or after the
+  // check-only pass
+  assign stop_now = flag_valid_q && flag_last_q
+                 && (flag_check_q || (!acct_et_dis_q[flag_tag_q] && iter_sat && !iter_chg)
+                     || (acct_iter_q[flag_tag_q] == acct_cap_q[flag_tag_q] && !iter_chg));
+
+  always_comb begin
+    for (int t = 0; t < NumTags; t++) begin
+      acct_stop_d[t] = acct_stop_q[t] || (stop_now && flag_tag_q == 1'(t));
+      if (cmd_fire && job_tag_q != 1'(t)) acct_stop_d[t] = 1'b0;
+    end
+  end
 
   always_comb begin
     for (int t = 0; t < NumTags; t++) begin
@@ -639,6 +700,7 @@ module erw_sched
       dec_done_o       <= '0;
     end else begin
       dec_done_valid_o <= 1'b0;
+      acct_stop_q      <= acct_stop_d;
 
       // Iteration flags, a cycle after the write stage
       if (flag_valid_q) begin
@@ -648,14 +710,11 @@ module erw_sched
           acct_sat_q[flag_tag_q] <= 1'b1;
           acct_chg_q[flag_tag_q] <= 1'b0;
           if (flag_check_q) begin
-            acct_stop_q[flag_tag_q] <= 1'b1;
-            acct_ok_q[flag_tag_q]   <= iter_sat;
+            acct_ok_q[flag_tag_q] <= iter_sat;
           end else if (!acct_et_dis_q[flag_tag_q] && iter_sat && !iter_chg) begin
-            acct_stop_q[flag_tag_q] <= 1'b1;
-            acct_ok_q[flag_tag_q]   <= 1'b1;
+            acct_ok_q[flag_tag_q] <= 1'b1;
           end else if (acct_iter_q[flag_tag_q] == acct_cap_q[flag_tag_q]) begin
-            acct_stop_q[flag_tag_q] <= !iter_chg;
-            acct_ok_q[flag_tag_q]   <= iter_sat;
+            acct_ok_q[flag_tag_q] <= iter_sat;
           end else begin
             acct_iter_q[flag_tag_q] <= acct_iter_q[flag_tag_q] + ITER_W'(1);
           end
@@ -675,7 +734,6 @@ module erw_sched
       // New job on the other tag
       if (cmd_fire) begin
         acct_busy_q[!job_tag_q] <= 1'b1;
-        acct_stop_q[!job_tag_q] <= 1'b0;
         acct_ok_q[!job_tag_q]   <= 1'b0;
         acct_sat_q[!job_tag_q]  <= 1'b1;
         acct_chg_q[!job_tag_q]  <= 1'b0;
@@ -710,10 +768,11 @@ module erw_sched
   `ERW_ASSERT_HANDSHAKE(a_row_rd_row, row_rd_valid_o, row_rd_ready_i, row_rd_row_o)
   `ERW_ASSERT(a_cmd_legal, cmd_fire |-> cmd_legal)
   `ERW_ASSERT(a_fire_clean, fire |-> !hazard)
-  `ERW_ASSERT(a_cnu_in_step, cnu_valid_i == {LANES{wb4_sel}})
-  `ERW_ASSERT(a_cnu32_in_step, cnu32_valid_i == {LANES{wb32_sel}})
-  `ERW_ASSERT(a_one_write_stage, !(wb4_sel && wb32_sel))
+  `ERW_ASSERT(a_cnu_in_step, cnu_valid_i == {LANES{wb4_sel_q}})
+  `ERW_ASSERT(a_cnu32_in_step, cnu32_valid_i == {LANES{wb32_sel_q}})
+  `ERW_ASSERT(a_one_write_stage, !(wb4_sel_q && wb32_sel_q))
   `ERW_ASSERT(a_follow_clean, follow |-> !fire)
+  `ERW_ASSERT(a_flag_live, flag_valid_q |-> !acct_stop_q[flag_tag_q])
 
   // Ready never waits for valid: it is raised whenever the front is idle and
   // the next tag is free, and held until a command is taken
@@ -804,6 +863,8 @@ module erw_sched
           (cand_word_oh_q[j] == word_decode(cand_addr_q.word[j]));
         cand_consistent = cand_consistent && (cand_pair_oh_q[j] == word_decode(pair));
         cand_consistent = cand_consistent && (cand_lane_hi_q[j] == lane_hi);
+      end else begin
+        cand_consistent = cand_consistent && (cand_word_oh_q[j] == '0) && (cand_pair_oh_q[j] == '0);
       end
     end
   end
