@@ -125,6 +125,190 @@ package tb_pkg;
   endfunction
 
   // ===========================================================================
+  // Ring pointers seen by the testbench
+  // ===========================================================================
+
+  // Kept from the register writes the testbench makes, so every descriptor
+  // read and record write can be checked against its ring.
+  logic [31:0] ring_base[4];
+  logic [15:0] ring_size[4];
+  logic [15:0] ring_head[4];
+  logic [15:0] ring_tail[4];
+  logic [31:0] record_failed_addr = '1;
+  logic [31:0] read_failed_addr = '1;
+  bit code_q32[16];
+
+  function automatic void rings_reset();
+    for (int r = 0; r < 4; r++) begin
+      ring_base[r] = '0;
+      ring_size[r] = '0;
+      ring_head[r] = '0;
+      ring_tail[r] = '0;
+    end
+    record_failed_addr = '1;
+    read_failed_addr   = '1;
+  endfunction
+
+  function automatic void note_register_write(input logic [15:0] addr, input logic [31:0] data);
+    int ring;
+    if (addr >= 16'h4000 && addr[9:0] == 10'h000) code_q32[addr[13:10]] = data[0];
+    if (addr < 16'h0040 || addr > 16'h007C) return;
+    ring = int'(addr[5:4]);
+    case (addr[3:2])
+      2'd0:    ring_base[ring] = {data[31:4], 4'h0};
+      2'd1: begin
+        ring_size[ring] = data[15:0];
+        ring_head[ring] = '0;
+        ring_tail[ring] = '0;
+      end
+      2'd2:    if (ring == 3) ring_head[3] = data[15:0];
+      default: if (ring < 3) ring_tail[ring] = data[15:0];
+    endcase
+  endfunction
+
+  function automatic logic [15:0] next_index(input int ring, input logic [15:0] index);
+    return (32'(index) + 1 >= 32'(ring_size[ring])) ? 16'd0 : index + 16'd1;
+  endfunction
+
+  // A descriptor whose read failed may be read again after the halt.
+  function automatic void check_descriptor_read(input logic [31:0] addr);
+    if (addr == read_failed_addr) begin
+      read_failed_addr = '1;
+      return;
+    end
+    for (int r = 0; r < 3; r++) begin
+      if (ring_head[r] != ring_tail[r] && addr == ring_base[r] + 32'(ring_head[r]) * 16) begin
+        ring_head[r] = next_index(r, ring_head[r]);
+        return;
+      end
+    end
+    fail($sformatf("read at %08h is not the head descriptor of a non-empty ring", addr));
+  endfunction
+
+  // A record after a failed write may take the failed address again.
+  function automatic void check_record_addr(input logic [31:0] addr);
+    logic [31:0] expected;
+    expected = ring_base[3] + 32'(ring_tail[3]) * 16;
+    if (addr == record_failed_addr) begin
+      record_failed_addr = '1;
+      return;
+    end
+    if (addr != expected) begin
+      fail($sformatf("record written at %08h, completion ring tail is at %08h", addr, expected));
+      return;
+    end
+    if (next_index(3, ring_tail[3]) == ring_head[3]) begin
+      fail($sformatf(
+           "record written at %08h into a full completion ring (head %0d)", addr, ring_head[3]));
+    end
+    ring_tail[3] = next_index(3, ring_tail[3]);
+  endfunction
+
+  // ===========================================================================
+  // Cover events
+  // ===========================================================================
+
+  typedef enum int {
+    COVER_STATUS_OK,
+    COVER_STATUS_DECODE_FAIL,
+    COVER_STATUS_DESC_INVALID,
+    COVER_STATUS_FRAME_LENGTH,
+    COVER_STATUS_FRAME_MISSING,
+    COVER_STATUS_PREEMPTED,
+    COVER_URGENT_FIRST,
+    COVER_HARQ_RELOAD,
+    COVER_CPL_RING_FULL,
+    COVER_Q_SWITCH,
+    COVER_SHARED_OUTPUT,
+    COVER_SHARED_INPUT,
+    COVER_COUNT
+  } cover_t;
+
+  localparam string COVER_NAMES[COVER_COUNT] = '{
+    "status_ok",
+    "status_decode_fail",
+    "status_desc_invalid",
+    "status_frame_length",
+    "status_frame_missing",
+    "status_preempted",
+    "urgent_first",
+    "harq_reload",
+    "cpl_ring_full",
+    "q_switch",
+    "shared_output",
+    "shared_input"
+  };
+
+  int cover_events[COVER_COUNT];
+  int cover_hits[COVER_COUNT];
+
+  typedef struct {
+    int         ring;
+    logic [3:0] code;
+    logic [7:0] tuser;
+    bit         encode;
+    bit         recorded;
+  } job_t;
+
+  job_t jobs_by_tag[logic [31:0]];
+  longint unsigned frame_done[logic [7:0]];
+  bit last_q32;
+  bit last_q_valid = 1'b0;
+  bit last_out_encode;
+  bit last_in_encode;
+  bit last_in_valid = 1'b0;
+  bit frame_ended = 1'b0;
+
+  function automatic void note_fetch(input logic [31:0] addr, input logic [127:0] desc);
+    job_t job;
+    job.ring = -1;
+    for (int r = 0; r < 3; r++) begin
+      if (addr >= ring_base[r] && addr < ring_base[r] + 32'(ring_size[r]) * 16) job.ring = r;
+    end
+    job.code                = desc[43:40];
+    job.tuser               = desc[39:32];
+    job.encode              = desc[44];
+    job.recorded            = 1'b0;
+    jobs_by_tag[desc[31:0]] = job;
+  endfunction
+
+  // An urgent record ahead of a lower-class decode whose frame ended first
+  function automatic void cover_record(input logic [31:0] tag, input logic [7:0] status);
+    job_t job;
+    if (status <= 8'd5) cover_events[status]++;
+    if (!jobs_by_tag.exists(tag)) return;
+    job = jobs_by_tag[tag];
+    if (job.ring == 0 && !job.encode && frame_done.exists(job.tuser)) begin
+      foreach (jobs_by_tag[other]) begin
+        if (jobs_by_tag[other].ring > 0 && !jobs_by_tag[other].encode &&
+            !jobs_by_tag[other].recorded && frame_done.exists(
+            jobs_by_tag[other].tuser
+          ) && frame_done[jobs_by_tag[other].tuser] < frame_done[job.tuser]) begin
+          cover_events[COVER_URGENT_FIRST]++;
+          break;
+        end
+      end
+    end
+    if (status <= 8'd1 && !job.encode) begin
+      if (last_q_valid && code_q32[job.code] != last_q32) cover_events[COVER_Q_SWITCH]++;
+      last_q32     = code_q32[job.code];
+      last_q_valid = 1'b1;
+    end
+    jobs_by_tag[tag].recorded = 1'b1;
+
+    // A later job may take the same slot and sequence number
+    frame_done.delete(job.tuser);
+  endfunction
+
+  function automatic void cover_frame_end(input logic [7:0] tuser);
+    frame_done[tuser] = cycle;
+    frame_ended       = 1'b1;
+    if (last_in_valid && last_in_encode != tuser[3]) cover_events[COVER_SHARED_INPUT]++;
+    last_in_encode = tuser[3];
+    last_in_valid  = 1'b1;
+  endfunction
+
+  // ===========================================================================
   // Completion record check
   // ===========================================================================
 
@@ -157,6 +341,8 @@ package tb_pkg;
     if (rec[63:55] != '0 || rec[127:96] != '0) begin
       fail($sformatf("%s reserved bits not zero %032h", where, rec));
     end
+
+    cover_record(tag, status);
 
     index = -1;
     for (int i = 0; i < exps.size(); i++) begin
@@ -236,6 +422,9 @@ package tb_pkg;
       return;
     end
 
+    if (packets_seen > 1 && last_out_encode != tuser[3]) cover_events[COVER_SHARED_OUTPUT]++;
+    last_out_encode       = tuser[3];
+
     exps[index].pkt_seen  = 1'b1;
     exps[index].pkt_cycle = cycle;
     exps[index].latency   = -1;
@@ -269,82 +458,26 @@ package tb_pkg;
   endfunction
 
   // ===========================================================================
-  // Ring pointers seen by the testbench
+  // Completion records between their write and its response
   // ===========================================================================
 
-  // Kept from the register writes the testbench makes, so every descriptor
-  // read and record write can be checked against its ring.
-  logic [31:0] ring_base[4];
-  logic [15:0] ring_size[4];
-  logic [15:0] ring_head[4];
-  logic [15:0] ring_tail[4];
-  logic [31:0] record_failed_addr = '1;
-  logic [31:0] read_failed_addr = '1;
+  typedef struct packed {
+    logic [31:0]  addr;
+    logic [127:0] data;
+  } record_t;
 
-  function automatic void rings_reset();
-    for (int r = 0; r < 4; r++) begin
-      ring_base[r] = '0;
-      ring_size[r] = '0;
-      ring_head[r] = '0;
-      ring_tail[r] = '0;
-    end
-    record_failed_addr = '1;
-    read_failed_addr   = '1;
-  endfunction
+  record_t records_pending[$];
+  int records_answered = 0;
+  longint unsigned last_answer_edge = 0;
 
-  function automatic void note_register_write(input logic [15:0] addr, input logic [31:0] data);
-    int ring;
-    if (addr < 16'h0040 || addr > 16'h007C) return;
-    ring = int'(addr[5:4]);
-    case (addr[3:2])
-      2'd0:    ring_base[ring] = {data[31:4], 4'h0};
-      2'd1: begin
-        ring_size[ring] = data[15:0];
-        ring_head[ring] = '0;
-        ring_tail[ring] = '0;
-      end
-      2'd2:    if (ring == 3) ring_head[3] = data[15:0];
-      default: if (ring < 3) ring_tail[ring] = data[15:0];
-    endcase
-  endfunction
+  // The probe picks the edge at which the memory answers one record, so that
+  // a register read lands on the edge where that record first shows.
+  int b_presented = 0;
+  int b_release_record = 0;
+  longint unsigned b_release_edge = 0;
 
-  function automatic logic [15:0] next_index(input int ring, input logic [15:0] index);
-    return (32'(index) + 1 >= 32'(ring_size[ring])) ? 16'd0 : index + 16'd1;
-  endfunction
-
-  // A descriptor whose read failed may be read again after the halt.
-  function automatic void check_descriptor_read(input logic [31:0] addr);
-    if (addr == read_failed_addr) begin
-      read_failed_addr = '1;
-      return;
-    end
-    for (int r = 0; r < 3; r++) begin
-      if (ring_head[r] != ring_tail[r] && addr == ring_base[r] + 32'(ring_head[r]) * 16) begin
-        ring_head[r] = next_index(r, ring_head[r]);
-        return;
-      end
-    end
-    fail($sformatf("read at %08h is not the head descriptor of a non-empty ring", addr));
-  endfunction
-
-  // A record after a failed write may take the failed address again.
-  function automatic void check_record_addr(input logic [31:0] addr);
-    logic [31:0] expected;
-    expected = ring_base[3] + 32'(ring_tail[3]) * 16;
-    if (addr == record_failed_addr) begin
-      record_failed_addr = '1;
-      return;
-    end
-    if (addr != expected) begin
-      fail($sformatf("record written at %08h, completion ring tail is at %08h", addr, expected));
-      return;
-    end
-    if (next_index(3, ring_tail[3]) == ring_head[3]) begin
-      fail($sformatf(
-           "record written at %08h into a full completion ring (head %0d)", addr, ring_head[3]));
-    end
-    ring_tail[3] = next_index(3, ring_tail[3]);
-  endfunction
+  int cpl_reads_checked = 0;
+  int cpl_edge_reads = 0;
 
   // ===========================================================================
   // Memory model requests
@@ -356,6 +489,7 @@ package tb_pkg;
   logic [27:0] err_line[$];
   logic [1:0] err_resp[$];
   int mem_reads = 0;
+  int desc_fetched = 0;
   int mem_writes = 0;
 
   function automatic logic [1:0] take_error(input logic [31:0] addr);
