@@ -5,12 +5,15 @@
 module miter_out
   import erw_pkg::*;
 (
-  input logic                           clk_i,
-  input logic                           rst_ni,
-  input logic                           out_cmd_valid_i,
-  input out_cmd_t                       out_cmd_i,
-  input logic     [MAX_Z-1:0][GF_W-1:0] dr_hd_i,
-  input logic                           m_axis_tready_i
+  input logic                                clk_i,
+  input logic                                rst_ni,
+  input logic                                out_cmd_valid_i,
+  input out_cmd_t                            out_cmd_i,
+  input logic     [     MAX_Z-1:0][GF_W-1:0] dr_hd_i,
+  input logic                                m_axis_tready_i,
+  input logic                                enc_valid_i,
+  input logic     [OUT_DATA_W-1:0]           enc_data_i,
+  input logic                                enc_last_i
 );
 
   // ===========================================================================
@@ -27,6 +30,7 @@ module miter_out
   logic      [1:0][OUT_DATA_W-1:0] tdata;
   logic      [1:0][   TUSER_W-1:0] tuser;
   logic      [1:0]                 tlast;
+  logic      [1:0]                 enc_ready;
 
   erw_out gold (
     .clk_i           (clk_i),
@@ -44,7 +48,11 @@ module miter_out
     .m_axis_tready_i (m_axis_tready_i),
     .m_axis_tdata_o  (tdata[0]),
     .m_axis_tuser_o  (tuser[0]),
-    .m_axis_tlast_o  (tlast[0])
+    .m_axis_tlast_o  (tlast[0]),
+    .enc_valid_i     (enc_valid_i),
+    .enc_ready_o     (enc_ready[0]),
+    .enc_data_i      (enc_data_i),
+    .enc_last_i      (enc_last_i)
   );
 
   erw_out_mutant mutant (
@@ -63,7 +71,11 @@ module miter_out
     .m_axis_tready_i (m_axis_tready_i),
     .m_axis_tdata_o  (tdata[1]),
     .m_axis_tuser_o  (tuser[1]),
-    .m_axis_tlast_o  (tlast[1])
+    .m_axis_tlast_o  (tlast[1]),
+    .enc_valid_i     (enc_valid_i),
+    .enc_ready_o     (enc_ready[1]),
+    .enc_data_i      (enc_data_i),
+    .enc_last_i      (enc_last_i)
   );
 
   // ===========================================================================
@@ -93,6 +105,7 @@ module miter_out
     assert (done_valid[0] == done_valid[1]);
     assert (dr_valid[0] == dr_valid[1]);
     assert (tvalid[0] == tvalid[1]);
+    assert (enc_ready[0] == enc_ready[1]);
     assert (!done_valid[0] || done[0] == done[1]);
     assert (!dr_valid[0] || (dr_ctx[0] == dr_ctx[1] && dr_bank[0] == dr_bank[1]));
     assert (!tvalid[0] || (tdata[0] == tdata[1] && tuser[0] == tuser[1] && tlast[0] == tlast[1]));
@@ -107,16 +120,18 @@ module miter_out
   always_comb begin
     `include "match.svh"
     assert (gold.ctx_q == mutant.ctx_q ||
-            (2'(gold.state_q) <= 2'd1 && gold.fifo_cnt_q == '0 && !gold.done_valid_q));
+            (3'(gold.state_q) <= 3'd1 && gold.fifo_cnt_q == '0 && !gold.done_valid_q));
   end
 
   // ===========================================================================
   // Reachability
   // ===========================================================================
 
+  // A decode result and an encoded codeword (OS_ENC is state code 4)
   always_comb begin
     if (!init_q) begin
       cover (done_valid[0] && done[0].ctx);
+      cover (tvalid[0] && tlast[0] && 3'(gold.state_q) == 3'd4);
     end
   end
 
