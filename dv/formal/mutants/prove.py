@@ -33,9 +33,34 @@ ROWS = {
     "43": ("miter_enc", ["erw_pkg.sv", "erw_sram_sp_model.sv", "erw_ram_sp.sv", "erw_enc_pack.sv",
                          "erw_enc.sv"],
            ["read_pend_q"], 1, 24),
+    "46": ("miter_sched", ["erw_pkg.sv", "erw_sched.sv"], [], 1, 24),
+}
+
+# Rows whose miter is written from the module's ports
+PORT_MITERS = {
+    # The FORMAL define keeps the invariant block of the scheduler in both
+    # copies, and their own assertions are removed, because the copies differ
+    # only in what those assertions check. The block does not elaborate in
+    # reasonable time at full size, so the scheduler is read at the size of
+    # the interlock proof. A committed code has 1 to MAX_ROWS block rows, and
+    # the lemmas keep the row table read inside its MAX_ROWS entries, because
+    # past them neither copy holds a defined value.
+    "46": {
+        "defines": ["FORMAL"],
+        "params": {"NumCols": 3, "NumWords": 2},
+        "assume": ["!(dec_cmd_valid_i && dec_cmd_ready_o[0]) || (gold.dec_cmd_i.hdr.mb != '0 "
+                   "&& gold.dec_cmd_i.hdr.mb <= ROW_W'(MAX_ROWS))"],
+        "lemmas": ["2'(gold.front_q) == 2'd0 || gold.job_last_row_q < ROW_W'(MAX_ROWS)",
+                   "!gold.cand_valid_q || (2'(gold.front_q) == 2'd3 "
+                   "&& gold.cand_layer_q <= gold.job_last_row_q)"],
+        "cover": ["gold.iss_o.valid", "gold.wb_o.valid", "gold.rows_legal != mutant.rows_legal"],
+    },
 }
 
 TIMEOUT = 1800
+
+# A port left open in the miter would be a free input of each copy on its own
+STRICT = "-Werror=unconnected-port"
 
 FF_TYPES = {"$dff", "$dffe", "$sdff", "$sdffe", "$sdffce", "$ff"}
 ASYNC_TYPES = {"$adff", "$adffe", "$aldff", "$aldffe", "$dffsr", "$dffsre"}
@@ -55,7 +80,8 @@ def stage(row, files, miter, src):
     (src / "rtl").mkdir(parents=True)
     for path in list((ROOT / "rtl").glob("*.sv")) + list((ROOT / "rtl").glob("*.svh")):
         shutil.copy2(path, src / "rtl" / path.name)
-    shutil.copy2(HERE / f"{miter}.sv", src / f"{miter}.sv")
+    if row["id"] not in PORT_MITERS:
+        shutil.copy2(HERE / f"{miter}.sv", src / f"{miter}.sv")
 
     text = mutants.mutate((ROOT / "rtl" / row["file"]).read_text(), row)
     if text is None:
@@ -80,9 +106,10 @@ def stage(row, files, miter, src):
 # other register is asserted equal in both copies, which makes the outputs
 # inductive; those that the mutant can change are left to the miter.
 # Memories have no reset and are treated word by word in the same way.
-def couple(module, files, src, yosys, differ):
+def couple(module, files, src, yosys, differ, defines, params):
     reads = " ".join(f"rtl/{name}" for name in files)
-    script = (f"read_slang -D SYNTHESIS -I rtl {reads} --top {module}; "
+    overrides = "".join(f" -G {name}={value}" for name, value in params.items())
+    script = (f"read_slang {defines} -I rtl {reads} --top {module}{overrides}; "
               f"proc; flatten; write_json couple.json")
     proc = subprocess.run([yosys, "-q", "-p", script], cwd=src, capture_output=True, text=True)
     if proc.returncode != 0:
@@ -119,16 +146,64 @@ def couple(module, files, src, yosys, differ):
     (src / "couple.svh").write_text("\n".join(lines) + "\n")
     lines = [f"    assert (gold.{name} == mutant.{name});" for name in matched]
     (src / "match.svh").write_text("\n".join(lines) + "\n")
-    return len(unreset), len(matched)
+    return len(unreset), len(matched), netlist["ports"]
+
+
+# =============================================================================
+# Miter written from the ports
+# =============================================================================
+
+# Both copies share every input, and every output is compared in every cycle.
+# Ports are declared as plain vectors of their packed width.
+def port_miter(miter, module, ports, facts, src):
+    def vector(width):
+        return f"[{width - 1}:0] " if width > 1 else ""
+
+    inputs = [(name, len(port["bits"])) for name, port in ports.items()
+              if port["direction"] == "input"]
+    outputs = [(name, len(port["bits"])) for name, port in ports.items()
+               if port["direction"] == "output"]
+    if any(port["direction"] not in ("input", "output") for port in ports.values()):
+        fail(f"{module} has a port that is neither input nor output")
+    if "clk_i" not in dict(inputs) or "rst_ni" not in dict(inputs):
+        fail(f"{module} has no clk_i or rst_ni")
+
+    params = facts["params"]
+    lines = [f"module {miter}", "  import erw_pkg::*;", "("]
+    lines += [f"  input logic {vector(width)}{name}," for name, width in inputs]
+    lines[-1] = lines[-1].rstrip(",")
+    lines += [");", ""]
+    lines += [f"  logic [1:0]{vector(width)}{name};" for name, width in outputs]
+    settings = ", ".join(f".{name}({value})" for name, value in params.items())
+    settings = f" #({settings})" if params else ""
+    for index, (copy, name) in enumerate([(module, "gold"), (f"{module}_mutant", "mutant")]):
+        connections = [f"    .{port}({port})" for port, _ in inputs]
+        connections += [f"    .{port}({port}[{index}])" for port, _ in outputs]
+        lines += ["", f"  {copy}{settings} {name} (", ",\n".join(connections), "  );"]
+    lines += [
+        "", "  logic init_q = 1'b1;", "",
+        "  always_ff @(posedge clk_i) begin", "    init_q <= 1'b0;", "  end", "",
+        "  always_comb begin", "    if (init_q) begin", "      assume (!rst_ni);",
+        "      `include \"couple.svh\"", "    end", "  end", "",
+        "  always_comb begin"]
+    lines += [f"    assume ({rule});" for rule in facts["assume"]]
+    lines += [f"    assert ({name}[0] == {name}[1]);" for name, _ in outputs]
+    lines += [f"    assert ({rule});" for rule in facts["lemmas"]]
+    lines += ["    `include \"match.svh\"", "  end", "",
+              "  always_comb begin", "    if (!init_q) begin"]
+    lines += [f"      cover ({goal});" for goal in facts["cover"]]
+    lines += ["    end", "  end", "", "endmodule", ""]
+    (src / f"{miter}.sv").write_text("\n".join(lines))
 
 
 # =============================================================================
 # Proof and cover
 # =============================================================================
 
-def sby_file(miter, module, files, induction, depth):
+def sby_file(miter, module, files, induction, depth, defines, strip):
     reads = " ".join([f"rtl/{name}" for name in files] +
                      [f"mutant/{module}_mutant.sv", f"{miter}.sv"])
+    prepare = ["chformal -remove c:gold.* c:mutant.*"] if strip else []
     copies = [f"rtl/{name} rtl/{name}" for name in files + ["erw_assert.svh"]]
     copies += [f"mutant/{module}_mutant.sv mutant/{module}_mutant.sv",
                f"{miter}.sv {miter}.sv", "couple.svh couple.svh", "match.svh match.svh"]
@@ -137,7 +212,8 @@ def sby_file(miter, module, files, induction, depth):
         "[options]", "prove: mode prove", f"prove: depth {induction}", "cover: mode cover",
         f"cover: depth {depth}", f"timeout {TIMEOUT}", "",
         "[engines]", "smtbmc bitwuzla", "",
-        "[script]", f"read_slang -D SYNTHESIS -I rtl {reads} --top {miter}", f"prep -top {miter}", "",
+        "[script]", f"read_slang {defines} -I rtl {reads} --top {miter} {STRICT}", *prepare,
+        f"prep -top {miter}", "",
         "[files]", *copies, ""])
 
 
@@ -170,9 +246,15 @@ def main():
     work = Path(args.out).resolve() / f"row{args.row}"
     src = work / "src"
     (work / "result").unlink(missing_ok=True)
+    facts = PORT_MITERS.get(args.row, {"defines": [], "params": {}})
+    defines = " ".join(f"-D {name}" for name in ["SYNTHESIS"] + facts["defines"])
     module = stage(row, files, miter, src)
-    unreset, matched = couple(module, files, src, args.yosys, differ)
-    (src / "miter.sby").write_text(sby_file(miter, module, files, induction, depth))
+    unreset, matched, ports = couple(module, files, src, args.yosys, differ, defines,
+                                     facts["params"])
+    if args.row in PORT_MITERS:
+        port_miter(miter, module, ports, facts, src)
+    (src / "miter.sby").write_text(sby_file(miter, module, files, induction, depth, defines,
+                                            args.row in PORT_MITERS))
 
     cover, cover_time = run_sby(args.sby, src, work, "cover")
     proof, proof_time = run_sby(args.sby, src, work, "prove")
