@@ -59,6 +59,9 @@ PORT_MITERS = {
 
 TIMEOUT = 1800
 
+# Traces are written from the witness by the simulator, because the solver
+# takes minutes to dump a trace through the encoder's memory on a busy machine
+
 # A port left open in the miter would be a free input of each copy on its own
 STRICT = "-Werror=unconnected-port"
 
@@ -210,7 +213,7 @@ def sby_file(miter, module, files, induction, depth, defines, strip):
     return "\n".join([
         "[tasks]", "prove", "cover", "",
         "[options]", "prove: mode prove", f"prove: depth {induction}", "cover: mode cover",
-        f"cover: depth {depth}", f"timeout {TIMEOUT}", "",
+        f"cover: depth {depth}", f"timeout {TIMEOUT}", "vcd_sim on", "",
         "[engines]", "smtbmc bitwuzla", "",
         "[script]", f"read_slang {defines} -I rtl {reads} --top {miter} {STRICT}", *prepare,
         f"prep -top {miter}", "",
