@@ -108,6 +108,7 @@ TOP_TESTS  = $(foreach b,$(BUILDS),test-top-$(b) test-top-sim-$(b))
 $(STIM_DIR)/%/.done: dv/tests/gen_tests.py dv/tests/gen_harq.py $(wildcard dv/model/*.py dv/fer/*.py) | venv
 	@mkdir -p $(STIM_DIR)/$*
 	$(VPY) dv/tests/gen_tests.py --out $(STIM_DIR)/$* --build $* --jobs $(JOBS)
+	$(VPY) dv/tests/gen_conflict.py --out $(STIM_DIR)/$* --build $*
 	touch $@
 
 test-top-%: $(STIM_DIR)/%/.done
@@ -120,7 +121,8 @@ test-top-sim-%: $(STIM_DIR)/%/.done
 # Top-level measurements, printed as MEASURE lines
 # =============================================================================
 
-MEASURE_CASES = latency throughput gf32_timing
+MEASURE_CASES = latency latency_harq throughput gf32_timing urgent_wait urgent_wait_gf32 \
+                urgent_wait_gf32_max
 
 .PHONY: measure-top
 
@@ -136,8 +138,12 @@ measure-top: $(STIM_DIR)/default/.done
 # Suites
 # =============================================================================
 
+# The suite runs up to JOBS targets at once and each top-level list runs its
+# own cases side by side, so the lists take half as many each to bound memory
+SUITE_TB_JOBS = $(shell echo $$(( ($(JOBS) + 1) / 2 )))
+
 test: venv
-	@dv/suite.sh $(BUILD)/suite/test $(JOBS) $(UNIT_TESTS) $(TOP_TESTS)
+	@TB_JOBS=$(SUITE_TB_JOBS) dv/suite.sh $(BUILD)/suite/test $(JOBS) $(UNIT_TESTS) $(TOP_TESTS)
 
 FORMAL_TARGETS = formal-jobq formal-harq formal-interlock formal-streams formal-cnu-fill \
                  mutant-proofs
@@ -215,6 +221,8 @@ SYNTH_EXTRA_erw_qmem    = rtl/erw_app_array.sv
 SYNTH_EXTRA_erw_c2v     = rtl/erw_rf_1r1w.sv
 SYNTH_EXTRA_erw_codetab = rtl/erw_ram_sp.sv
 SYNTH_EXTRA_erw_cnu32   = rtl/erw_rf_1r1w.sv
+SYNTH_EXTRA_erw_enc     = rtl/erw_ram_sp.sv
+SYNTH_EXTRA_erw_harq    = rtl/erw_ram_sp.sv
 
 .PHONY: synth synth-report synth-unit
 
