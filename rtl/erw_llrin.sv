@@ -78,35 +78,6 @@ module erw_llrin
     ST_ENC
   } state_e;
 
-  function automatic sym4_t sym_norm(input sym4_t cost);
-    cost_t m01;
-    cost_t m23;
-    cost_t m;
-    sym4_t r;
-    m01 = (cost[0] < cost[1]) ? cost[0] : cost[1];
-    m23 = (cost[2] < cost[3]) ? cost[2] : cost[3];
-    m   = (m01 < m23) ? m01 : m23;
-    for (int a = 0; a < Q4; a++) begin
-      r[a] = cost[a] - m;
-    end
-    return r;
-  endfunction
-
-  function automatic logic [SYM32_W-1:0] sym_norm32(input logic [SYM32_W-1:0] cost);
-    logic [Q32-1:0][COST_W-1:0] level;
-    logic [Q32-1:0][COST_W-1:0] r;
-    level = cost;
-    for (int width = Q32 / 2; width >= 1; width = width / 2) begin
-      for (int j = 0; j < width; j++) begin
-        level[j] = (level[2*j] < level[2*j+1]) ? level[2*j] : level[2*j+1];
-      end
-    end
-    for (int a = 0; a < Q32; a++) begin
-      r[a] = cost[COST_W*a+:COST_W] - level[0];
-    end
-    return r;
-  endfunction
-
   // ===========================================================================
   // Input skid buffer
   // ===========================================================================
@@ -313,38 +284,18 @@ module erw_llrin
   assign frm_done_o = done_q;
 
   // ===========================================================================
-  // Held beat, normalized vectors
+  // Held beat
   // ===========================================================================
 
-  logic  [    CNT_W-1:0] count_q;
-  logic  [    LEN_W-1:0] pop_len;
-  logic                  fits32;
-  sym4_t [BEAT_SYMS-1:0] hold_next;
+  logic [CNT_W-1:0] count_q;
+  logic [LEN_W-1:0] pop_len;
+  logic             fits32;
 
   assign fits32    = (CNT_W + 1)'(count_q) - (CNT_W + 1)'(pop_len) + (CNT_W + 1)'(hold_cnt_q) <=
                      (CNT_W + 1)'(RING32_DEPTH);
   assign hold_push = hold_valid_q && (!q32_q || fits32) &&
                      ((CNT_W + 1)'(count_q) - (CNT_W + 1)'(pop_len) + (CNT_W + 1)'(hold_cnt_q) <=
                       (CNT_W + 1)'(RING_DEPTH));
-
-  if (HAS_GF32) begin : g_norm32
-    always_comb begin
-      for (int i = 0; i < BEAT_SYMS; i++) begin
-        hold_next[i] = sym_norm(in_data[i*SYM4_W+:SYM4_W]);
-      end
-      if (q32_q) begin
-        for (int i = 0; i < SYMS_PER_BEAT32; i++) begin
-          hold_next[i*SYM32_W/SYM4_W+:SYM32_W/SYM4_W] = sym_norm32(in_data[i*SYM32_W+:SYM32_W]);
-        end
-      end
-    end
-  end else begin : g_norm4
-    always_comb begin
-      for (int i = 0; i < BEAT_SYMS; i++) begin
-        hold_next[i] = sym_norm(in_data[i*SYM4_W+:SYM4_W]);
-      end
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -358,10 +309,13 @@ module erw_llrin
     end
   end
 
+  // The beat is held as it came, without its minimum taken off. Both update
+  // pipelines subtract the minimum of the nine-bit sum of stored and incoming
+  // costs, which removes that offset exactly, and the beat path stays short.
   always_ff @(posedge clk_i) begin
     if (hold_load) begin
       hold_cnt_q <= beat_last_exp ? LEN_W'(in_rem_q) : LEN_W'(beat_syms);
-      hold_sym_q <= hold_next;
+      hold_sym_q <= in_data;
     end
   end
 
