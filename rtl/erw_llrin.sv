@@ -426,6 +426,47 @@ module erw_llrin
     .word_o   (walk_word)
   );
 
+  // ===========================================================================
+  // Read stage
+  // ===========================================================================
+
+  // Each issue is registered before the context read, so the read address
+  // leaves a flop. The symbols popped from the ring travel with it, and the
+  // ring entries they came from can be refilled in the next cycle.
+  logic                              rd_issue_q;
+  logic                              rd_new_q;
+  logic                              rd_add_q;
+  logic                              rd_sure_q;
+  logic [    LANE_W-1:0]             rd_lane_q;
+  logic [     LEN_W-1:0]             rd_len_q;
+  logic [           1:0]             rd_read_q;
+  logic [           1:0][ COL_W-1:0] rd_bank_q;
+  logic [           1:0][WORD_W-1:0] rd_word_q;
+  logic [LLR_DATA_W-1:0]             rd_sym_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_issue_q <= 1'b0;
+      rd_read_q  <= '0;
+    end else begin
+      rd_issue_q <= walk_issue;
+      rd_read_q  <= (walk_issue && walk_add && harq_bypass) ? walk_word_en : 2'b00;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (walk_issue) begin
+      rd_new_q  <= walk_new;
+      rd_add_q  <= walk_add && harq_bypass;
+      rd_sure_q <= walk_sure;
+      rd_lane_q <= walk_lane;
+      rd_len_q  <= walk_len;
+      rd_bank_q <= walk_bank;
+      rd_word_q <= walk_word;
+      rd_sym_q  <= (HAS_GF32 && q32_q) ? LLR_DATA_W'(window32) : LLR_DATA_W'(window);
+    end
+  end
+
   logic                              upd4_empty;
   logic [1:0]                        upd4_valid;
   logic [1:0][ COL_W-1:0]            upd4_bank;
@@ -442,15 +483,15 @@ module erw_llrin
   erw_llrin_upd u_upd (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
-    .issue_i     (walk_issue && !q32_q),
-    .new_i       (walk_new),
-    .add_i       (walk_add && harq_bypass),
-    .sure_i      (walk_sure),
-    .lane_i      (walk_lane),
-    .len_i       (walk_len),
-    .bank_i      (walk_bank),
-    .word_i      (walk_word),
-    .sym_i       (window),
+    .issue_i     (rd_issue_q && !q32_q),
+    .new_i       (rd_new_q),
+    .add_i       (rd_add_q),
+    .sure_i      (rd_sure_q),
+    .lane_i      (rd_lane_q),
+    .len_i       (rd_len_q),
+    .bank_i      (rd_bank_q),
+    .word_i      (rd_word_q),
+    .sym_i       (rd_sym_q),
     .lr_data_i   (lr_data_i),
     .empty_o     (upd4_empty),
     .ld_valid_o  (upd4_valid),
@@ -464,15 +505,15 @@ module erw_llrin
     erw_llrin_upd32 u_upd32 (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .issue_i     (walk_issue && q32_q),
-      .new_i       (walk_new),
-      .add_i       (walk_add && harq_bypass),
-      .sure_i      (walk_sure),
-      .lane_i      (walk_lane),
-      .len_i       (walk_len),
-      .bank_i      (walk_bank),
-      .word_i      (walk_word),
-      .sym_i       (window32),
+      .issue_i     (rd_issue_q && q32_q),
+      .new_i       (rd_new_q),
+      .add_i       (rd_add_q),
+      .sure_i      (rd_sure_q),
+      .lane_i      (rd_lane_q),
+      .len_i       (rd_len_q),
+      .bank_i      (rd_bank_q),
+      .word_i      (rd_word_q),
+      .sym_i       (rd_sym_q),
       .lr_data_i   (lr_data_i),
       .empty_o     (upd32_empty),
       .ld_valid_o  (upd32_valid),
@@ -488,9 +529,6 @@ module erw_llrin
     assign upd32_word    = '0;
     assign upd32_lane_en = '0;
     assign upd32_data    = '0;
-
-    logic unused_window32;
-    assign unused_window32 = ^window32;
   end
 
   // Only one of the two pipelines runs in a frame, and a frame starts only
@@ -507,7 +545,7 @@ module erw_llrin
   assign up_word    = q32_q ? upd32_word : upd4_word;
   assign up_lane_en = q32_q ? upd32_lane_en : upd4_lane_en;
   assign up_data    = q32_q ? upd32_data : upd4_data;
-  assign pipe_empty = upd4_empty && upd32_empty && harq_empty;
+  assign pipe_empty = !rd_issue_q && upd4_empty && upd32_empty && harq_empty;
   assign ld_q32_o   = q32_q;
 
   // ===========================================================================
@@ -579,9 +617,9 @@ module erw_llrin
 
   assign ld_ctx_o    = ctx_q;
   assign lr_ctx_o    = ctx_q;
-  assign lr_valid_o  = (walk_issue && walk_add && harq_bypass) ? walk_word_en : 2'b00;
-  assign lr_bank_o   = walk_bank;
-  assign lr_word_o   = walk_word;
+  assign lr_valid_o  = rd_read_q;
+  assign lr_bank_o   = rd_bank_q;
+  assign lr_word_o   = rd_word_q;
 
   // ===========================================================================
   // Encoder frames
@@ -611,7 +649,7 @@ module erw_llrin
   `ERW_ASSERT(a_llr_ring_pop, CNT_W'(pop_len) <= count_q)
   `ERW_ASSERT(a_llr_write_in_frame,
               (ld_valid_o != '0) |-> (state_q inside {ST_RUN, ST_DRAIN, ST_END}))
-  `ERW_ASSERT(a_llr_read_in_frame, (lr_valid_o != '0) |-> (state_q == ST_RUN))
+  `ERW_ASSERT(a_llr_read_in_frame, (lr_valid_o != '0) |-> $past(state_q == ST_RUN))
   `ERW_ASSERT(a_llr_act_on_head, frm_act_valid_i |-> (state_q == ST_HEAD && head_valid_q))
   `ERW_ASSERT(a_llr_done_idle_walk, frm_done_valid_o |-> !walk_busy)
   `ERW_ASSERT(a_llr_enc_done, enc_done_i |-> state_q == ST_ENC)

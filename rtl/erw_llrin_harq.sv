@@ -46,12 +46,13 @@ module erw_llrin_harq
   input logic [1:0][HARQ_ROW_W-1:0] c_data_i
 );
 
-  // Issue to write port is three cycles at q = 4 and four at q = 32. The
+  // Issue to write port is four cycles at q = 4 and five at q = 32. The
   // walker is held while the queue could not take every issue in flight.
-  localparam int DEPTH = 6;
+  // The depth is a power of two so that the head read stays in range.
+  localparam int DEPTH = 8;
   localparam int PTR_W = $clog2(DEPTH);
   localparam int CNT_W = PTR_W + 1;
-  localparam int FLIGHT = 4;
+  localparam int FLIGHT = 5;
   localparam int WR_LAT = 5;
 
   typedef struct packed {
@@ -90,7 +91,7 @@ module erw_llrin_harq
     end
   end
 
-  assign up_add = q32_i ? add_q[3] : add_q[2];
+  assign up_add = q32_i ? add_q[4] : add_q[3];
 
   always_comb begin
     flight = '0;

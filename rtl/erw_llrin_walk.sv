@@ -31,9 +31,10 @@ module erw_llrin_walk
   localparam int PW = POS_W + 1;
   localparam int LEN_W = 5;
   localparam int BEAT_SYMS = SYMS_PER_BEAT4;
-  // GF(4) writes land three cycles after issue and GF(32) writes four. One
-  // more cycle of history covers a memory that shows a write to reads only a
-  // cycle later.
+  // GF(4) writes land three cycles after the context read and GF(32) writes
+  // four. The read is registered after issue, which delays reads and writes
+  // alike, so the history is counted from issue. One more cycle covers a
+  // memory that shows a write to reads only a cycle later.
   localparam int HIST = 5;
 
   typedef enum logic [1:0] {
