@@ -8,22 +8,18 @@ module erw_app_array
   input logic clk_i,
 
   // ---------------------------------------------------------------------------
-  // Decode reads, words w and w2 of every bank
+  // Decode read, one word per slot of every bank
   // ---------------------------------------------------------------------------
-  input  logic [MAX_COLS-1:0][WORD_W-1:0]            rd_word_i,
-  input  logic [MAX_COLS-1:0][WORD_W-1:0]            rd_word2_i,
-  output logic [MAX_COLS-1:0][ LANES-1:0][SYM_W-1:0] rd_data_o,
-  output logic [MAX_COLS-1:0][ LANES-1:0][SYM_W-1:0] rd_data2_o,
+  input  logic [MAX_COLS-1:0][LANES-1:0][WORD_W-1:0] rd_word_i,
+  output logic [MAX_COLS-1:0][LANES-1:0][ SYM_W-1:0] rd_data_o,
 
   // ---------------------------------------------------------------------------
-  // Decode write, one slot vector into words w and w2 of every bank
+  // Decode write, one word per slot of every bank
   // ---------------------------------------------------------------------------
-  input logic                                       wr_q32_i,
-  input logic [MAX_COLS-1:0][WORD_W-1:0]            wr_word_i,
-  input logic [MAX_COLS-1:0][WORD_W-1:0]            wr_word2_i,
-  input logic [MAX_COLS-1:0][ LANES-1:0]            wr_en_i,
-  input logic [MAX_COLS-1:0][ LANES-1:0]            wr_en2_i,
-  input logic [MAX_COLS-1:0][ LANES-1:0][SYM_W-1:0] wr_data_i,
+  input logic [MAX_COLS-1:0]                        wr_q32_i,
+  input logic [MAX_COLS-1:0]                        wr_en_i,
+  input logic [MAX_COLS-1:0][LANES-1:0][WORD_W-1:0] wr_word_i,
+  input logic [MAX_COLS-1:0][LANES-1:0][ SYM_W-1:0] wr_data_i,
 
   // ---------------------------------------------------------------------------
   // Word writes and reads
@@ -74,8 +70,7 @@ module erw_app_array
 
   logic [           1:0][ ROWS-1:0]                             ld_row;
   logic [           1:0][LANES-1:0][GROUPS-1:0][APP_SLOT_W-1:0] ld_cell;
-  logic [  MAX_COLS-1:0][ ROWS-1:0]                             wr_row;
-  logic [  MAX_COLS-1:0][ ROWS-1:0]                             wr_row2;
+  logic [  MAX_COLS-1:0][LANES-1:0][  ROWS-1:0]                 wr_row;
   logic [  MAX_COLS-1:0][LANES-1:0][GROUPS-1:0][APP_SLOT_W-1:0] wr_cell;
 
   if (HAS_GF32) begin : g_write32
@@ -86,10 +81,11 @@ module erw_app_array
                                        : (ld_word_i[port] == WORD_W'(row));
         end
         for (int bank = 0; bank < MAX_COLS; bank++) begin
-          wr_row[bank][row]  = wr_q32_i ? (wr_word_i[bank] == WORD_W'(row % WORDS32))
-                                        : (wr_word_i[bank] == WORD_W'(row));
-          wr_row2[bank][row] = wr_q32_i ? (wr_word2_i[bank] == WORD_W'(row % WORDS32))
-                                        : (wr_word2_i[bank] == WORD_W'(row));
+          for (int slot = 0; slot < LANES; slot++) begin
+            wr_row[bank][slot][row] =
+                wr_q32_i[bank] ? (wr_word_i[bank][slot] == WORD_W'(row % WORDS32))
+                               : (wr_word_i[bank][slot] == WORD_W'(row));
+          end
         end
       end
       for (int group = 0; group < GROUPS; group++) begin
@@ -100,7 +96,7 @@ module erw_app_array
           end
           for (int bank = 0; bank < MAX_COLS; bank++) begin
             wr_cell[bank][slot][group] =
-                wr_data_i[bank][slot][APP_SLOT_W*(wr_q32_i ? group : 0)+:APP_SLOT_W];
+                wr_data_i[bank][slot][APP_SLOT_W*(wr_q32_i[bank] ? group : 0)+:APP_SLOT_W];
           end
         end
       end
@@ -112,8 +108,9 @@ module erw_app_array
           ld_row[port][row] = ld_word_i[port] == WORD_W'(row);
         end
         for (int bank = 0; bank < MAX_COLS; bank++) begin
-          wr_row[bank][row]  = wr_word_i[bank] == WORD_W'(row);
-          wr_row2[bank][row] = wr_word2_i[bank] == WORD_W'(row);
+          for (int slot = 0; slot < LANES; slot++) begin
+            wr_row[bank][slot][row] = wr_word_i[bank][slot] == WORD_W'(row);
+          end
         end
       end
       for (int group = 0; group < GROUPS; group++) begin
@@ -196,8 +193,7 @@ module erw_app_array
             mem_q[bank][row][slot] <= ld_cell[0][slot][row/WORDS32];
           end else if (hl_hit[bank][row][slot]) begin
             mem_q[bank][row][slot] <= hl_cell[bank][row][slot];
-          end else if ((wr_en_i[bank][slot] && wr_row[bank][row])
-                       || (wr_en2_i[bank][slot] && wr_row2[bank][row])) begin
+          end else if (wr_en_i[bank] && wr_row[bank][slot][row]) begin
             mem_q[bank][row][slot] <= wr_cell[bank][slot][row/WORDS32];
           end
         end
@@ -214,13 +210,9 @@ module erw_app_array
   always_comb begin
     for (int bank = 0; bank < MAX_COLS; bank++) begin
       for (int slot = 0; slot < LANES; slot++) begin
-        rd_data_o[bank][slot]  = '0;
-        rd_data2_o[bank][slot] = '0;
-        if (int'(rd_word_i[bank]) < ROWS) begin
-          rd_data_o[bank][slot][APP_SLOT_W-1:0] = mem_q[bank][rd_word_i[bank]][slot];
-        end
-        if (int'(rd_word2_i[bank]) < ROWS) begin
-          rd_data2_o[bank][slot][APP_SLOT_W-1:0] = mem_q[bank][rd_word2_i[bank]][slot];
+        rd_data_o[bank][slot] = '0;
+        if (int'(rd_word_i[bank][slot]) < ROWS) begin
+          rd_data_o[bank][slot][APP_SLOT_W-1:0] = mem_q[bank][rd_word_i[bank][slot]][slot];
         end
       end
     end
@@ -241,9 +233,7 @@ module erw_app_array
       for (int slot = 0; slot < LANES; slot++) begin
         for (int bank = 0; bank < MAX_COLS; bank++) begin
           rd_data_o[bank][slot][APP_SLOT_W*chunk+:APP_SLOT_W] =
-              mem_q[bank][WORDS32*chunk+int'(rd_word_i[bank][WORD32_W-1:0])][slot];
-          rd_data2_o[bank][slot][APP_SLOT_W*chunk+:APP_SLOT_W] =
-              mem_q[bank][WORDS32*chunk+int'(rd_word2_i[bank][WORD32_W-1:0])][slot];
+              mem_q[bank][WORDS32*chunk+int'(rd_word_i[bank][slot][WORD32_W-1:0])][slot];
         end
         for (int port = 0; port < 2; port++) begin
           lr_data_o[port][slot][APP_SLOT_W*chunk+:APP_SLOT_W] =
