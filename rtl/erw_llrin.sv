@@ -78,35 +78,6 @@ module erw_llrin
     ST_ENC
   } state_e;
 
-  function automatic sym4_t sym_norm(input sym4_t cost);
-    cost_t m01;
-    cost_t m23;
-    cost_t m;
-    sym4_t r;
-    m01 = (cost[0] < cost[1]) ? cost[0] : cost[1];
-    m23 = (cost[2] < cost[3]) ? cost[2] : cost[3];
-    m   = (m01 < m23) ? m01 : m23;
-    for (int a = 0; a < Q4; a++) begin
-      r[a] = cost[a] - m;
-    end
-    return r;
-  endfunction
-
-  function automatic logic [SYM32_W-1:0] sym_norm32(input logic [SYM32_W-1:0] cost);
-    logic [Q32-1:0][COST_W-1:0] level;
-    logic [Q32-1:0][COST_W-1:0] r;
-    level = cost;
-    for (int width = Q32 / 2; width >= 1; width = width / 2) begin
-      for (int j = 0; j < width; j++) begin
-        level[j] = (level[2*j] < level[2*j+1]) ? level[2*j] : level[2*j+1];
-      end
-    end
-    for (int a = 0; a < Q32; a++) begin
-      r[a] = cost[COST_W*a+:COST_W] - level[0];
-    end
-    return r;
-  endfunction
-
   // ===========================================================================
   // Input skid buffer
   // ===========================================================================
@@ -313,38 +284,18 @@ module erw_llrin
   assign frm_done_o = done_q;
 
   // ===========================================================================
-  // Held beat, normalized vectors
+  // Held beat
   // ===========================================================================
 
-  logic  [    CNT_W-1:0] count_q;
-  logic  [    LEN_W-1:0] pop_len;
-  logic                  fits32;
-  sym4_t [BEAT_SYMS-1:0] hold_next;
+  logic [CNT_W-1:0] count_q;
+  logic [LEN_W-1:0] pop_len;
+  logic             fits32;
 
   assign fits32    = (CNT_W + 1)'(count_q) - (CNT_W + 1)'(pop_len) + (CNT_W + 1)'(hold_cnt_q) <=
                      (CNT_W + 1)'(RING32_DEPTH);
   assign hold_push = hold_valid_q && (!q32_q || fits32) &&
                      ((CNT_W + 1)'(count_q) - (CNT_W + 1)'(pop_len) + (CNT_W + 1)'(hold_cnt_q) <=
                       (CNT_W + 1)'(RING_DEPTH));
-
-  if (HAS_GF32) begin : g_norm32
-    always_comb begin
-      for (int i = 0; i < BEAT_SYMS; i++) begin
-        hold_next[i] = sym_norm(in_data[i*SYM4_W+:SYM4_W]);
-      end
-      if (q32_q) begin
-        for (int i = 0; i < SYMS_PER_BEAT32; i++) begin
-          hold_next[i*SYM32_W/SYM4_W+:SYM32_W/SYM4_W] = sym_norm32(in_data[i*SYM32_W+:SYM32_W]);
-        end
-      end
-    end
-  end else begin : g_norm4
-    always_comb begin
-      for (int i = 0; i < BEAT_SYMS; i++) begin
-        hold_next[i] = sym_norm(in_data[i*SYM4_W+:SYM4_W]);
-      end
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -358,10 +309,13 @@ module erw_llrin
     end
   end
 
+  // The beat is held as it came, without its minimum taken off. Both update
+  // pipelines subtract the minimum of the nine-bit sum of stored and incoming
+  // costs, which removes that offset exactly, and the beat path stays short.
   always_ff @(posedge clk_i) begin
     if (hold_load) begin
       hold_cnt_q <= beat_last_exp ? LEN_W'(in_rem_q) : LEN_W'(beat_syms);
-      hold_sym_q <= hold_next;
+      hold_sym_q <= in_data;
     end
   end
 
@@ -472,6 +426,47 @@ module erw_llrin
     .word_o   (walk_word)
   );
 
+  // ===========================================================================
+  // Read stage
+  // ===========================================================================
+
+  // Each issue is registered before the context read, so the read address
+  // leaves a flop. The symbols popped from the ring travel with it, and the
+  // ring entries they came from can be refilled in the next cycle.
+  logic                              rd_issue_q;
+  logic                              rd_new_q;
+  logic                              rd_add_q;
+  logic                              rd_sure_q;
+  logic [    LANE_W-1:0]             rd_lane_q;
+  logic [     LEN_W-1:0]             rd_len_q;
+  logic [           1:0]             rd_read_q;
+  logic [           1:0][ COL_W-1:0] rd_bank_q;
+  logic [           1:0][WORD_W-1:0] rd_word_q;
+  logic [LLR_DATA_W-1:0]             rd_sym_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_issue_q <= 1'b0;
+      rd_read_q  <= '0;
+    end else begin
+      rd_issue_q <= walk_issue;
+      rd_read_q  <= (walk_issue && walk_add && harq_bypass) ? walk_word_en : 2'b00;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (walk_issue) begin
+      rd_new_q  <= walk_new;
+      rd_add_q  <= walk_add && harq_bypass;
+      rd_sure_q <= walk_sure;
+      rd_lane_q <= walk_lane;
+      rd_len_q  <= walk_len;
+      rd_bank_q <= walk_bank;
+      rd_word_q <= walk_word;
+      rd_sym_q  <= (HAS_GF32 && q32_q) ? LLR_DATA_W'(window32) : LLR_DATA_W'(window);
+    end
+  end
+
   logic                              upd4_empty;
   logic [1:0]                        upd4_valid;
   logic [1:0][ COL_W-1:0]            upd4_bank;
@@ -488,15 +483,15 @@ module erw_llrin
   erw_llrin_upd u_upd (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
-    .issue_i     (walk_issue && !q32_q),
-    .new_i       (walk_new),
-    .add_i       (walk_add && harq_bypass),
-    .sure_i      (walk_sure),
-    .lane_i      (walk_lane),
-    .len_i       (walk_len),
-    .bank_i      (walk_bank),
-    .word_i      (walk_word),
-    .sym_i       (window),
+    .issue_i     (rd_issue_q && !q32_q),
+    .new_i       (rd_new_q),
+    .add_i       (rd_add_q),
+    .sure_i      (rd_sure_q),
+    .lane_i      (rd_lane_q),
+    .len_i       (rd_len_q),
+    .bank_i      (rd_bank_q),
+    .word_i      (rd_word_q),
+    .sym_i       (rd_sym_q),
     .lr_data_i   (lr_data_i),
     .empty_o     (upd4_empty),
     .ld_valid_o  (upd4_valid),
@@ -510,15 +505,15 @@ module erw_llrin
     erw_llrin_upd32 u_upd32 (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .issue_i     (walk_issue && q32_q),
-      .new_i       (walk_new),
-      .add_i       (walk_add && harq_bypass),
-      .sure_i      (walk_sure),
-      .lane_i      (walk_lane),
-      .len_i       (walk_len),
-      .bank_i      (walk_bank),
-      .word_i      (walk_word),
-      .sym_i       (window32),
+      .issue_i     (rd_issue_q && q32_q),
+      .new_i       (rd_new_q),
+      .add_i       (rd_add_q),
+      .sure_i      (rd_sure_q),
+      .lane_i      (rd_lane_q),
+      .len_i       (rd_len_q),
+      .bank_i      (rd_bank_q),
+      .word_i      (rd_word_q),
+      .sym_i       (rd_sym_q),
       .lr_data_i   (lr_data_i),
       .empty_o     (upd32_empty),
       .ld_valid_o  (upd32_valid),
@@ -534,9 +529,6 @@ module erw_llrin
     assign upd32_word    = '0;
     assign upd32_lane_en = '0;
     assign upd32_data    = '0;
-
-    logic unused_window32;
-    assign unused_window32 = ^window32;
   end
 
   // Only one of the two pipelines runs in a frame, and a frame starts only
@@ -553,7 +545,7 @@ module erw_llrin
   assign up_word    = q32_q ? upd32_word : upd4_word;
   assign up_lane_en = q32_q ? upd32_lane_en : upd4_lane_en;
   assign up_data    = q32_q ? upd32_data : upd4_data;
-  assign pipe_empty = upd4_empty && upd32_empty && harq_empty;
+  assign pipe_empty = !rd_issue_q && upd4_empty && upd32_empty && harq_empty;
   assign ld_q32_o   = q32_q;
 
   // ===========================================================================
@@ -625,9 +617,9 @@ module erw_llrin
 
   assign ld_ctx_o    = ctx_q;
   assign lr_ctx_o    = ctx_q;
-  assign lr_valid_o  = (walk_issue && walk_add && harq_bypass) ? walk_word_en : 2'b00;
-  assign lr_bank_o   = walk_bank;
-  assign lr_word_o   = walk_word;
+  assign lr_valid_o  = rd_read_q;
+  assign lr_bank_o   = rd_bank_q;
+  assign lr_word_o   = rd_word_q;
 
   // ===========================================================================
   // Encoder frames
@@ -657,7 +649,7 @@ module erw_llrin
   `ERW_ASSERT(a_llr_ring_pop, CNT_W'(pop_len) <= count_q)
   `ERW_ASSERT(a_llr_write_in_frame,
               (ld_valid_o != '0) |-> (state_q inside {ST_RUN, ST_DRAIN, ST_END}))
-  `ERW_ASSERT(a_llr_read_in_frame, (lr_valid_o != '0) |-> (state_q == ST_RUN))
+  `ERW_ASSERT(a_llr_read_in_frame, (lr_valid_o != '0) |-> $past(state_q == ST_RUN))
   `ERW_ASSERT(a_llr_act_on_head, frm_act_valid_i |-> (state_q == ST_HEAD && head_valid_q))
   `ERW_ASSERT(a_llr_done_idle_walk, frm_done_valid_o |-> !walk_busy)
   `ERW_ASSERT(a_llr_enc_done, enc_done_i |-> state_q == ST_ENC)
