@@ -49,7 +49,7 @@ covers it. A second review of the plan found the cases of section 2.
      - Bind a context at frame start. An urgent job preempts a context whose
        job has not started, and the preempted job completes with
        ``PREEMPTED``. Urgent jobs decode first.
-     - unit ``jobq`` preemption and urgent cases; ``formal-jobq`` urgent order proof (undecided since the HARQ rules were added, listed in the README); top-level ``preempt_no_harq`` (minimum build) and ``urgent_wait`` (both builds)
+     - unit ``jobq`` preemption and urgent cases; ``formal-jobq`` urgent order proof (k-induction); top-level ``preempt_no_harq`` (minimum build) and ``urgent_wait`` (both builds)
    * - 5
      - A frame dropped for a late descriptor left its job waiting forever, so
        the slot stayed live and its ring blocked.
@@ -89,7 +89,11 @@ covers it. A second review of the plan found the cases of section 2.
        every frame paid a 122-cycle load.
      - medium
      - Bind a context at frame start and write the frame straight into it.
-     - top-level ``latency`` and ``latency_harq`` (the frame's process in use), both within 1,200 cycles
+     - top-level ``latency`` and ``latency_harq`` (the frame's process in
+       use), both within 1,200 cycles for the full-length frame. The short
+       first transmission of ``latency_harq`` (E = 400) takes 1,233 cycles,
+       because its unsent positions are filled after the last beat (README
+       known issues)
    * - 11
      - The urgent bound assumed a 10-iteration GF(4) decode in progress, but a
        cap-31 or GF(32) job can take about 7,400 cycles.
@@ -102,7 +106,12 @@ covers it. A second review of the plan found the cases of section 2.
        the stall in one cycle, about 2 ns.
      - medium
      - Form the next group's addresses a cycle ahead.
-     - ``make synth`` on the GF(4) scheduler, before the GF(32) scheduler and check-node units were placed at the top: the addresses are formed a cycle ahead, and no issue path was among the failing paths (worst slack −66 ps, in the intake and APP memory). Not rerun on this release
+     - ``make synth`` of the whole default build on this release: the
+       addresses are formed a cycle ahead, and no scheduler path is among the
+       failing paths of the full run, which misses by 36 ps at module borders
+       between the APP memory and the check-node units (README known
+       issues); ``make synth-unit UNIT=erw_sched`` meets the layout estimate
+       with 45 ps to spare
 
 2. Second review of the plan
 ============================
