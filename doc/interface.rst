@@ -264,6 +264,13 @@ fills each shortened position with a certain zero symbol (cost 0 for element
 0 and 255 for every other element), and fills punctured and unsent positions
 with a zero vector (all costs 0, hard decision 0).
 
+Every position that a frame does not carry is written before the frame's
+first symbol: the punctured and shortened positions, then, when E < L, the
+unsent positions. The frame's symbols follow in frame order. The work left
+after the last input beat therefore does not depend on E, S, P or k0. The
+input stream is held while fill is written, at up to 16 GF(4) or 2 GF(32)
+positions per cycle.
+
 With HARQ built, the running sum of a position can start from a HARQ process
 vector instead (section 8.7).
 

@@ -31,6 +31,7 @@ module erw_llrin_walk
   localparam int PW = POS_W + 1;
   localparam int LEN_W = 5;
   localparam int BEAT_SYMS = SYMS_PER_BEAT4;
+  localparam int SUM_W = E_W + 2;
   // GF(4) writes land three cycles after the context read and GF(32) writes
   // four. The read is registered after issue, which delays reads and writes
   // alike, so the history is counted from issue. One more cycle covers a
@@ -67,6 +68,7 @@ module erw_llrin_walk
   logic    [    PW-1:0] s_q;
   logic    [    PW-1:0] p_q;
   logic    [    PW-1:0] k0_q;
+  logic    [ SUM_W-1:0] k0_end_q;
   logic    [    PW-1:0] n_q;
   logic    [    PW-1:0] km_q;
   logic    [    PW-1:0] data1_len_q;
@@ -76,8 +78,10 @@ module erw_llrin_walk
 
   logic    [    PW-1:0] rem_n_q;
   logic    [    PW-1:0] rem_p_q;
+  logic    [    PW-1:0] rem_s_q;
   logic    [ COL_W-2:0] quo_n_q;
   logic    [ COL_W-2:0] quo_p_q;
+  logic    [ COL_W-2:0] quo_s_q;
   logic                 q32_q;
   logic                 unused_act;
 
@@ -89,13 +93,21 @@ module erw_llrin_walk
 
   region_e                               region_q;
   logic                                  circle_q;
+  logic                                  fill_regions_q;
   logic    [    PW-1:0]                  region_left_q;
   logic    [    PW-1:0]                  circle_left_q;
   logic    [   E_W-1:0]                  data_left_q;
+  logic    [    PW-1:0]                  fill_left_q;
   waddr_t                                pos_q;
   logic    [LANE_W-1:0]                  lane_q;
   waddr_t                                pos_p_q;
   logic    [LANE_W-1:0]                  lane_p_q;
+  waddr_t                                pos_s_q;
+  logic    [LANE_W-1:0]                  lane_s_q;
+  waddr_t                                pos_k_q;
+  logic    [LANE_W-1:0]                  lane_k_q;
+  region_e                               region_k_q;
+  logic    [    PW-1:0]                  left_k_q;
 
   logic    [  HIST-1:0][1:0]             hist_en_q;
   logic    [  HIST-1:0][1:0][ COL_W-1:0] hist_bank_q;
@@ -123,21 +135,11 @@ module erw_llrin_walk
     return len;
   endfunction
 
-  function automatic logic [PW-1:0] region_len(input region_e r, input logic [PW-1:0] p,
-                                               input logic [PW-1:0] data1, input logic [PW-1:0] s,
-                                               input logic [PW-1:0] data2);
-    unique case (r)
-      RG_PUNCT: return p;
-      RG_DATA1: return data1;
-      RG_SHORT: return s;
-      default:  return data2;
-    endcase
-  endfunction
-
   waddr_t             addr0;
   waddr_t             addr1;
   waddr_t             addr2;
   logic               data_region;
+  logic               filling;
   logic               take_new;
   logic   [LEN_W-1:0] len;
   logic   [LEN_W-1:0] end_lane;
@@ -149,15 +151,18 @@ module erw_llrin_walk
   assign addr1       = next_word(addr0, word_last_q);
   assign addr2       = next_word(addr1, word_last_q);
   assign data_region = (region_q == RG_DATA1) || (region_q == RG_DATA2);
-  assign take_new    = data_region && (data_left_q != '0);
+  assign filling     = data_region && (fill_left_q != '0);
+  assign take_new    = data_region && (fill_left_q == '0) && (data_left_q != '0);
 
   always_comb begin
     len = q32_q ? LEN_W'(SYMS_PER_BEAT32) : LEN_W'(BEAT_SYMS) - LEN_W'(lane_q);
     len = clip(len, E_W'(region_left_q));
-    if (circle_q) begin
+    if (circle_q && !fill_regions_q) begin
       len = clip(len, E_W'(circle_left_q));
     end
-    if (take_new) begin
+    if (filling) begin
+      len = clip(len, E_W'(fill_left_q));
+    end else if (take_new) begin
       len = clip(len, data_left_q);
     end
   end
@@ -206,17 +211,21 @@ module erw_llrin_walk
   logic    [    PW-1:0] region_rest;
   logic    [    PW-1:0] circle_left_d;
   logic    [   E_W-1:0] data_left_d;
+  logic    [    PW-1:0] fill_left_d;
   logic                 circle_d;
+  logic                 fill_regions_d;
   waddr_t               pos_d;
   logic    [LANE_W-1:0] lane_d;
 
   always_comb begin
-    region_rest   = region_left_q - PW'(len);
-    circle_left_d = circle_q ? circle_left_q - PW'(len) : circle_left_q;
-    data_left_d   = take_new ? data_left_q - E_W'(len) : data_left_q;
-    circle_d      = circle_q && (circle_left_d != '0);
-    region_d      = region_q;
-    region_left_d = region_rest;
+    region_rest    = region_left_q - PW'(len);
+    circle_left_d  = (circle_q && !fill_regions_q) ? circle_left_q - PW'(len) : circle_left_q;
+    data_left_d    = take_new ? data_left_q - E_W'(len) : data_left_q;
+    fill_left_d    = filling ? fill_left_q - PW'(len) : fill_left_q;
+    circle_d       = circle_q && (fill_regions_q || circle_left_d != '0);
+    fill_regions_d = fill_regions_q;
+    region_d       = region_q;
+    region_left_d  = region_rest;
 
     if (end_lane[LEN_W-1]) begin
       pos_d  = addr2;
@@ -229,23 +238,20 @@ module erw_llrin_walk
       lane_d = end_lane[LANE_W-1:0];
     end
 
-    // Region change: contiguous around the circle, a jump to the next data
-    // region between repeats. The circle ends on a region end only where it
-    // began on fill, and the repeats then take the jump to symbol k0.
+    // Region change: the punctured region, the shortened region, then the
+    // data regions in buffer order from the first data position
     if (region_rest == '0) begin
-      if (circle_d) begin
-        unique case (region_q)
-          RG_PUNCT: region_d = (data1_len_q != '0) ? RG_DATA1 : (s_q != '0) ? RG_SHORT : RG_DATA2;
-          RG_DATA1: region_d = (s_q != '0) ? RG_SHORT : RG_DATA2;
-          RG_SHORT: region_d = RG_DATA2;
-          default: begin
-            region_d = (p_q != '0) ? RG_PUNCT : (data1_len_q != '0) ? RG_DATA1 :
-                       (s_q != '0) ? RG_SHORT : RG_DATA2;
-            pos_d = '0;
-            lane_d = '0;
-          end
-        endcase
-        region_left_d = region_len(region_d, p_q, data1_len_q, s_q, data2_len_q);
+      if (fill_regions_q && region_q == RG_PUNCT && s_q != '0) begin
+        region_d      = RG_SHORT;
+        region_left_d = s_q;
+        pos_d         = pos_s_q;
+        lane_d        = lane_s_q;
+      end else if (fill_regions_q) begin
+        fill_regions_d = 1'b0;
+        region_d       = region_k_q;
+        region_left_d  = left_k_q;
+        pos_d          = pos_k_q;
+        lane_d         = lane_k_q;
       end else if (region_q == RG_DATA1 || data1_len_q == '0) begin
         region_d      = RG_DATA2;
         region_left_d = data2_len_q;
@@ -268,8 +274,10 @@ module erw_llrin_walk
   logic    [PW-1:0] divisor;
   logic    [PW-1:0] rem_n_d;
   logic    [PW-1:0] rem_p_d;
+  logic    [PW-1:0] rem_s_d;
   logic             fits_n;
   logic             fits_p;
+  logic             fits_s;
   logic    [PW-1:0] start_n;
   region_e          start_region;
   logic    [PW-1:0] start_left;
@@ -277,32 +285,28 @@ module erw_llrin_walk
   assign divisor = PW'(z_q) << (3'd7 - step_q);
   assign fits_n  = rem_n_q >= divisor;
   assign fits_p  = rem_p_q >= divisor;
+  assign fits_s  = rem_s_q >= divisor;
   assign rem_n_d = fits_n ? rem_n_q - divisor : rem_n_q;
   assign rem_p_d = fits_p ? rem_p_q - divisor : rem_p_q;
+  assign rem_s_d = fits_s ? rem_s_q - divisor : rem_s_q;
 
-  // First position of the circle: the data symbol k0, moved back over the
-  // fill regions right before it so that fill is not left for the frame's end
+  // Unsent data positions L - E, and k0 + E - L
+  logic [SUM_W-1:0] unsent;
+  logic [SUM_W-1:0] k0_wrap;
+
+  assign unsent  = SUM_W'(n_q) - SUM_W'(s_q) - SUM_W'(p_q) - SUM_W'(data_left_q);
+  assign k0_wrap = k0_end_q + SUM_W'(s_q) + SUM_W'(p_q) - SUM_W'(n_q);
+
+  // First data position: symbol k0, or the first unsent position when E < L
   always_comb begin
-    if (k0_q > data1_len_q) begin
-      start_n      = p_q + k0_q + s_q;
-      start_region = RG_DATA2;
-      start_left   = data1_len_q + data2_len_q - k0_q;
-    end else if (k0_q == data1_len_q && data1_len_q == '0) begin
-      start_n      = '0;
-      start_region = (p_q != '0) ? RG_PUNCT : RG_SHORT;
-      start_left   = (p_q != '0) ? p_q : s_q;
-    end else if (k0_q == data1_len_q) begin
-      start_n      = (s_q != '0) ? km_q - s_q : km_q;
-      start_region = (s_q != '0) ? RG_SHORT : RG_DATA2;
-      start_left   = (s_q != '0) ? s_q : data2_len_q;
-    end else if (k0_q == '0 && p_q != '0) begin
-      start_n      = '0;
-      start_region = RG_PUNCT;
-      start_left   = p_q;
-    end else begin
+    if (k0_q < data1_len_q) begin
       start_n      = p_q + k0_q;
       start_region = RG_DATA1;
       start_left   = data1_len_q - k0_q;
+    end else begin
+      start_n      = p_q + k0_q + s_q;
+      start_region = RG_DATA2;
+      start_left   = data1_len_q + data2_len_q - k0_q;
     end
   end
 
@@ -325,8 +329,10 @@ module erw_llrin_walk
     end
   end
 
-  // Setup: sizes and start region, then the start position and P are divided
-  // by Z in five restoring steps for their bank, word and lane
+  // Setup: sizes and start regions, then the first data position, P and
+  // Km - S are divided by Z in five restoring steps for bank, word and lane.
+  // The punctured and shortened regions are walked first, so that no fill is
+  // left for the frame's end.
   always_ff @(posedge clk_i) begin
     if (start_i) begin
       q32_q       <= HAS_GF32 && act_i.hdr.q32;
@@ -344,44 +350,84 @@ module erw_llrin_walk
           km_q        <= PW'(nb_q - 6'(mb_q)) * PW'(z_q);
           km_bank_q   <= COL_W'(nb_q - 6'(mb_q));
           word_last_q <= WORD_W'(z_q >> 3) - WORD_W'(1);
+          k0_end_q    <= SUM_W'(k0_q) + SUM_W'(data_left_q);
         end
         3'd1: begin
           data1_len_q <= km_q - s_q - p_q;
           data2_len_q <= n_q - km_q;
+          // Frame shorter than its buffer
+          if (!unsent[SUM_W-1] && unsent != '0) begin
+            fill_left_q <= PW'(unsent);
+            k0_q        <= k0_wrap[SUM_W-1] ? PW'(k0_end_q) : PW'(k0_wrap);
+          end else begin
+            fill_left_q <= '0;
+          end
         end
         3'd2: begin
-          circle_left_q <= n_q;
-          circle_q      <= 1'b1;
-          rem_n_q       <= start_n;
-          rem_p_q       <= p_q;
-          quo_n_q       <= '0;
-          quo_p_q       <= '0;
-          region_q      <= start_region;
-          region_left_q <= start_left;
+          circle_left_q  <= data1_len_q + data2_len_q;
+          circle_q       <= 1'b1;
+          fill_regions_q <= (p_q != '0) || (s_q != '0);
+          rem_n_q        <= start_n;
+          rem_p_q        <= p_q;
+          rem_s_q        <= km_q - s_q;
+          quo_n_q        <= '0;
+          quo_p_q        <= '0;
+          quo_s_q        <= '0;
+          region_k_q     <= start_region;
+          left_k_q       <= start_left;
+          if (p_q != '0) begin
+            region_q      <= RG_PUNCT;
+            region_left_q <= p_q;
+          end else if (s_q != '0) begin
+            region_q      <= RG_SHORT;
+            region_left_q <= s_q;
+          end else begin
+            region_q      <= start_region;
+            region_left_q <= start_left;
+          end
         end
         default: begin
           rem_n_q <= rem_n_d;
           rem_p_q <= rem_p_d;
+          rem_s_q <= rem_s_d;
           quo_n_q <= {quo_n_q[COL_W-3:0], fits_n};
           quo_p_q <= {quo_p_q[COL_W-3:0], fits_p};
+          quo_s_q <= {quo_s_q[COL_W-3:0], fits_s};
           if (step_q == 3'd7) begin
-            pos_q.bank   <= {quo_n_q, fits_n};
-            pos_q.word   <= WORD_W'(rem_n_d >> 3);
-            lane_q       <= rem_n_d[LANE_W-1:0];
+            pos_k_q.bank <= {quo_n_q, fits_n};
+            pos_k_q.word <= WORD_W'(rem_n_d >> 3);
+            lane_k_q     <= rem_n_d[LANE_W-1:0];
             pos_p_q.bank <= {quo_p_q, fits_p};
             pos_p_q.word <= WORD_W'(rem_p_d >> 3);
             lane_p_q     <= rem_p_d[LANE_W-1:0];
+            pos_s_q.bank <= {quo_s_q, fits_s};
+            pos_s_q.word <= WORD_W'(rem_s_d >> 3);
+            lane_s_q     <= rem_s_d[LANE_W-1:0];
+            if (p_q != '0) begin
+              pos_q  <= '0;
+              lane_q <= '0;
+            end else if (s_q != '0) begin
+              pos_q.bank <= {quo_s_q, fits_s};
+              pos_q.word <= WORD_W'(rem_s_d >> 3);
+              lane_q     <= rem_s_d[LANE_W-1:0];
+            end else begin
+              pos_q.bank <= {quo_n_q, fits_n};
+              pos_q.word <= WORD_W'(rem_n_d >> 3);
+              lane_q     <= rem_n_d[LANE_W-1:0];
+            end
           end
         end
       endcase
     end else if (issue) begin
-      region_q      <= region_d;
-      region_left_q <= region_left_d;
-      circle_left_q <= circle_left_d;
-      data_left_q   <= data_left_d;
-      circle_q      <= circle_d;
-      pos_q         <= pos_d;
-      lane_q        <= lane_d;
+      region_q       <= region_d;
+      region_left_q  <= region_left_d;
+      circle_left_q  <= circle_left_d;
+      data_left_q    <= data_left_d;
+      fill_left_q    <= fill_left_d;
+      circle_q       <= circle_d;
+      fill_regions_q <= fill_regions_d;
+      pos_q          <= pos_d;
+      lane_q         <= lane_d;
     end
   end
 

@@ -9,6 +9,7 @@ module tb;
   localparam int NWORD = BANK_WORDS;
   localparam logic [SYM4_W-1:0] SENTINEL = 32'hA5C3_5A3C;
   localparam logic [SYM4_W-1:0] SURE = 32'hFFFF_FF00;
+  localparam int TAIL_MAX = 32;
 
   // ===========================================================================
   // Clock, reset, design under test
@@ -877,6 +878,26 @@ module tb;
     run_frame("team code, k0 inside", 0, 0);
     $display("intake: E %0d k0 %0d, first beat to done %0d cycles, last beat to done %0d", e_p,
              k0_p, done_cycle - first_beat_cycle, done_cycle - last_beat_cycle);
+
+    // Fill is written ahead of the data, so a short frame, or one whose last
+    // symbols follow the shortened region, ends as soon after its last beat
+    // as a full one
+    for (int i = 0; i < 2; i++) begin
+      pick_code(1);
+      s_p  = (i == 0) ? 0 : 1000;
+      p_p  = (i == 0) ? 2 * z_p : 0;
+      l_p  = n_p - s_p - p_p;
+      k0_p = (i == 0) ? 0 : km_p - s_p - p_p + 20;
+      e_p  = (i == 0) ? 400 : l_p;
+      run_frame(i == 0 ? "team code, short frame" : "team code, shortened", 0, 0);
+      $display("intake: S %0d P %0d k0 %0d E %0d of L %0d, last beat to done %0d cycles", s_p, p_p,
+               k0_p, e_p, l_p, done_cycle - last_beat_cycle);
+      if (done_cycle - last_beat_cycle > TAIL_MAX) begin
+        $display("FAIL fill after the last beat: %0d cycles from last beat to done, over %0d",
+                 done_cycle - last_beat_cycle, TAIL_MAX);
+        failed++;
+      end
+    end
 
     // Random codes and rates
     act_delay_max = 4;
