@@ -35,37 +35,6 @@ module erw_llrin_upd
 
   typedef logic [Q4-1:0][SUM_W-1:0] sum4_t;
 
-  // Cost vector of a stored symbol
-  function automatic sym4_t sym_unpack(input logic [SYM4_W-1:0] stored);
-    sym4_t             cost;
-    logic  [GF4_W-1:0] z;
-    logic  [GF4_W-1:0] e;
-    z = stored[GF4_W-1:0];
-    for (int a = 0; a < Q4; a++) begin
-      e       = GF4_W'(a) ^ z;
-      cost[a] = (e == '0) ? '0 : stored[COST_W*e+:COST_W];
-    end
-    return cost;
-  endfunction
-
-  // Hard decision and deltas of a normalized cost vector
-  function automatic logic [SYM4_W-1:0] sym_pack(input sym4_t cost);
-    logic [ GF4_W-1:0] z;
-    logic [SYM4_W-1:0] stored;
-    z = GF4_W'(Q4 - 1);
-    for (int a = Q4 - 1; a >= 0; a--) begin
-      if (cost[a] == '0) begin
-        z = GF4_W'(a);
-      end
-    end
-    stored            = '0;
-    stored[GF4_W-1:0] = z;
-    for (int e = 1; e < Q4; e++) begin
-      stored[COST_W*e+:COST_W] = cost[GF4_W'(e)^z];
-    end
-    return stored;
-  endfunction
-
   // ===========================================================================
   // Stage B: incoming and stored vectors, read data arrives
   // ===========================================================================
@@ -80,11 +49,7 @@ module erw_llrin_upd
   sym4_t [SLOTS-1:0]             b_sym_q;
   logic  [SLOTS-1:0]             mask;
 
-  always_comb begin
-    for (int s = 0; s < SLOTS; s++) begin
-      mask[s] = (5'(s) >= 5'(lane_i)) && (5'(s) < 5'(lane_i) + len_i);
-    end
-  end
+  assign mask = chunk_mask(lane_i, len_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -111,22 +76,11 @@ module erw_llrin_upd
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      sym4_t             old;
-      sym4_t             inc;
-      logic  [SUM_W-1:0] m01;
-      logic  [SUM_W-1:0] m23;
-      old = b_add_q ? sym_unpack(lr_data_i[s/LANES][s%LANES][SYM4_W-1:0]) : '0;
-      if (b_sure_q) begin
-        inc    = '1;
-        inc[0] = '0;
-      end else if (b_new_q) begin
-        inc = b_sym_q[s];
-      end else begin
-        inc = '0;
-      end
-      for (int a = 0; a < Q4; a++) begin
-        b_sum[s][a] = SUM_W'(old[a]) + SUM_W'(inc[a]);
-      end
+      cost_vec_t             old;
+      logic      [SUM_W-1:0] m01;
+      logic      [SUM_W-1:0] m23;
+      old      = b_add_q ? sym_unpack(SYM32_W'(lr_data_i[s/LANES][s%LANES][SYM4_W-1:0]), Q4) : '0;
+      b_sum[s] = sum4_t'(sym_add(old, b_sure_q, b_new_q, cost_vec_t'(b_sym_q[s]), Q4));
       m01      = (b_sum[s][0] < b_sum[s][1]) ? b_sum[s][0] : b_sum[s][1];
       m23      = (b_sum[s][2] < b_sum[s][3]) ? b_sum[s][2] : b_sum[s][3];
       b_min[s] = (m01 < m23) ? m01 : m23;
@@ -166,13 +120,7 @@ module erw_llrin_upd
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      sym4_t             cost;
-      logic  [SUM_W-1:0] diff;
-      for (int a = 0; a < Q4; a++) begin
-        diff    = c_sum_q[s][a] - c_min_q[s];
-        cost[a] = diff[SUM_W-1] ? COST_MAX : diff[COST_W-1:0];
-      end
-      c_stored[s] = sym_pack(cost);
+      c_stored[s] = SYM4_W'(sym_pack(sym_normalize(cost_sum_t'(c_sum_q[s]), c_min_q[s], Q4), Q4));
     end
   end
 

@@ -35,40 +35,6 @@ module erw_llrin_upd32
   localparam int SUM_W = COST_W + 1;
   localparam int SLOT_IDX_W = $clog2(SLOTS);
 
-  typedef logic [Q32-1:0][COST_W-1:0] vec32_t;
-  typedef logic [Q32-1:0][SUM_W-1:0] sum32_t;
-
-  // Cost vector of a stored symbol
-  function automatic vec32_t sym_unpack(input logic [SYM32_W-1:0] stored);
-    vec32_t              cost;
-    logic   [GF32_W-1:0] z;
-    logic   [GF32_W-1:0] e;
-    z = stored[GF32_W-1:0];
-    for (int a = 0; a < Q32; a++) begin
-      e       = GF32_W'(a) ^ z;
-      cost[a] = (e == '0) ? '0 : stored[COST_W*e+:COST_W];
-    end
-    return cost;
-  endfunction
-
-  // Hard decision and deltas of a normalized cost vector
-  function automatic logic [SYM32_W-1:0] sym_pack(input vec32_t cost);
-    logic [ GF32_W-1:0] z;
-    logic [SYM32_W-1:0] stored;
-    z = GF32_W'(Q32 - 1);
-    for (int a = Q32 - 1; a >= 0; a--) begin
-      if (cost[a] == '0) begin
-        z = GF32_W'(a);
-      end
-    end
-    stored             = '0;
-    stored[GF32_W-1:0] = z;
-    for (int e = 1; e < Q32; e++) begin
-      stored[COST_W*e+:COST_W] = cost[GF32_W'(e)^z];
-    end
-    return stored;
-  endfunction
-
   // ===========================================================================
   // Stage B: read data arrives, unpack and add
   // ===========================================================================
@@ -84,11 +50,7 @@ module erw_llrin_upd32
   logic [  SYMS-1:0][SYM32_W-1:0] b_sym_q;
   logic [ SLOTS-1:0]              mask;
 
-  always_comb begin
-    for (int s = 0; s < SLOTS; s++) begin
-      mask[s] = (5'(s) >= 5'(lane_i)) && (5'(s) < 5'(lane_i) + len_i);
-    end
-  end
+  assign mask = chunk_mask(lane_i, len_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -111,26 +73,16 @@ module erw_llrin_upd32
     end
   end
 
-  sum32_t [SYMS-1:0] b_sum;
+  cost_sum_t [SYMS-1:0] b_sum;
 
   always_comb begin
     for (int i = 0; i < SYMS; i++) begin
-      logic   [SLOT_IDX_W-1:0] slot;
-      vec32_t                  old;
-      vec32_t                  inc;
+      logic      [SLOT_IDX_W-1:0] slot;
+      cost_vec_t                  old;
       slot = SLOT_IDX_W'(b_lane_q) + SLOT_IDX_W'(i);
-      old = b_add_q ? sym_unpack(lr_data_i[slot[SLOT_IDX_W-1]][slot[LANE_W-1:0]][SYM32_W-1:0]) : '0;
-      if (b_sure_q) begin
-        inc    = '1;
-        inc[0] = '0;
-      end else if (b_new_q) begin
-        inc = b_sym_q[i];
-      end else begin
-        inc = '0;
-      end
-      for (int a = 0; a < Q32; a++) begin
-        b_sum[i][a] = SUM_W'(old[a]) + SUM_W'(inc[a]);
-      end
+      old = b_add_q ?
+        sym_unpack(lr_data_i[slot[SLOT_IDX_W-1]][slot[LANE_W-1:0]][SYM32_W-1:0], Q32) : '0;
+      b_sum[i] = sym_add(old, b_sure_q, b_new_q, b_sym_q[i], Q32);
     end
   end
 
@@ -138,12 +90,12 @@ module erw_llrin_upd32
   // Stage C: minimum
   // ===========================================================================
 
-  logic                            c_valid_q;
-  logic   [LANE_W-1:0]             c_lane_q;
-  logic   [ SLOTS-1:0]             c_mask_q;
-  logic   [       1:0][ COL_W-1:0] c_bank_q;
-  logic   [       1:0][WORD_W-1:0] c_word_q;
-  sum32_t [  SYMS-1:0]             c_sum_q;
+  logic                               c_valid_q;
+  logic      [LANE_W-1:0]             c_lane_q;
+  logic      [ SLOTS-1:0]             c_mask_q;
+  logic      [       1:0][ COL_W-1:0] c_bank_q;
+  logic      [       1:0][WORD_W-1:0] c_word_q;
+  cost_sum_t [  SYMS-1:0]             c_sum_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -182,13 +134,13 @@ module erw_llrin_upd32
   // Stage D: normalize, saturate, convert
   // ===========================================================================
 
-  logic                            d_valid_q;
-  logic   [LANE_W-1:0]             d_lane_q;
-  logic   [ SLOTS-1:0]             d_mask_q;
-  logic   [       1:0][ COL_W-1:0] d_bank_q;
-  logic   [       1:0][WORD_W-1:0] d_word_q;
-  sum32_t [  SYMS-1:0]             d_sum_q;
-  logic   [  SYMS-1:0][ SUM_W-1:0] d_min_q;
+  logic                               d_valid_q;
+  logic      [LANE_W-1:0]             d_lane_q;
+  logic      [ SLOTS-1:0]             d_mask_q;
+  logic      [       1:0][ COL_W-1:0] d_bank_q;
+  logic      [       1:0][WORD_W-1:0] d_word_q;
+  cost_sum_t [  SYMS-1:0]             d_sum_q;
+  logic      [  SYMS-1:0][ SUM_W-1:0] d_min_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -213,13 +165,7 @@ module erw_llrin_upd32
 
   always_comb begin
     for (int i = 0; i < SYMS; i++) begin
-      vec32_t             cost;
-      logic   [SUM_W-1:0] diff;
-      for (int a = 0; a < Q32; a++) begin
-        diff    = d_sum_q[i][a] - d_min_q[i];
-        cost[a] = diff[SUM_W-1] ? COST_MAX : diff[COST_W-1:0];
-      end
-      d_stored[i] = sym_pack(cost);
+      d_stored[i] = sym_pack(sym_normalize(d_sum_q[i], d_min_q[i], Q32), Q32);
     end
   end
 

@@ -691,5 +691,83 @@ package erw_pkg;
     return vec;
   endfunction
 
+  // ===========================================================================
+  // Rate recovery arithmetic
+  // ===========================================================================
+
+  // Vectors are GF(32) wide and a GF(4) symbol uses entries 0 to 3. The
+  // field size q is a constant at every call, so the unused entries fold away.
+  typedef logic [Q32-1:0][COST_W-1:0] cost_vec_t;
+  typedef logic [Q32-1:0][COST_W:0] cost_sum_t;
+
+  // Slots of a chunk of len symbols from lane, over two words
+  function automatic logic [2*LANES-1:0] chunk_mask(input logic [LANE_W-1:0] lane,
+                                                    input logic [4:0] len);
+    logic [2*LANES-1:0] mask;
+    for (int s = 0; s < 2 * LANES; s++) begin
+      mask[s] = (5'(s) >= 5'(lane)) && (5'(s) < 5'(lane) + len);
+    end
+    return mask;
+  endfunction
+
+  // Cost vector of a stored symbol
+  function automatic cost_vec_t sym_unpack(input logic [SYM32_W-1:0] stored, input int q);
+    cost_vec_t              cost;
+    logic      [GF32_W-1:0] z;
+    logic      [GF32_W-1:0] e;
+    z    = stored[GF32_W-1:0] & GF32_W'(q - 1);
+    cost = '0;
+    for (int a = 0; a < Q32; a++) begin
+      e = GF32_W'(a) ^ z;
+      if (a < q && e != '0) cost[a] = stored[COST_W*e+:COST_W];
+    end
+    return cost;
+  endfunction
+
+  // Hard decision and deltas of a normalized cost vector
+  function automatic logic [SYM32_W-1:0] sym_pack(input cost_vec_t cost, input int q);
+    logic [ GF32_W-1:0] z;
+    logic [SYM32_W-1:0] stored;
+    z = GF32_W'(q - 1);
+    for (int a = Q32 - 1; a >= 0; a--) begin
+      if (a < q && cost[a] == '0) z = GF32_W'(a);
+    end
+    stored             = '0;
+    stored[GF32_W-1:0] = z;
+    for (int e = 1; e < Q32; e++) begin
+      if (e < q) stored[COST_W*e+:COST_W] = cost[GF32_W'(e)^z];
+    end
+    return stored;
+  endfunction
+
+  // Stored costs plus a certain zero, a received vector or nothing
+  function automatic cost_sum_t sym_add(input cost_vec_t stored, input logic sure,
+                                        input logic received, input cost_vec_t incoming,
+                                        input int q);
+    cost_sum_t              sum;
+    logic      [COST_W-1:0] inc;
+    sum = '0;
+    for (int a = 0; a < Q32; a++) begin
+      if (sure) inc = (a == 0) ? '0 : COST_MAX;
+      else if (received) inc = incoming[a];
+      else inc = '0;
+      if (a < q) sum[a] = (COST_W + 1)'(stored[a]) + (COST_W + 1)'(inc);
+    end
+    return sum;
+  endfunction
+
+  // Sum less its minimum, saturated
+  function automatic cost_vec_t sym_normalize(input cost_sum_t sum, input logic [COST_W:0] min,
+                                              input int q);
+    cost_vec_t            cost;
+    logic      [COST_W:0] diff;
+    cost = '0;
+    for (int a = 0; a < Q32; a++) begin
+      diff = sum[a] - min;
+      if (a < q) cost[a] = diff[COST_W] ? COST_MAX : diff[COST_W-1:0];
+    end
+    return cost;
+  endfunction
+
 endpackage
 /* verilator lint_on UNUSEDPARAM */

@@ -257,15 +257,6 @@ module miter_llrin
   // Read stage
   // ===========================================================================
 
-  function automatic logic [2*LANES-1:0] chunk_mask(input logic [LANE_W-1:0] lane,
-                                                    input logic [4:0] len);
-    logic [2*LANES-1:0] mask;
-    for (int s = 0; s < 2 * LANES; s++) begin
-      mask[s] = (5'(s) >= 5'(lane)) && (5'(s) < 5'(lane) + len);
-    end
-    return mask;
-  endfunction
-
   // The walker and the read stage work only inside a frame, and every stage
   // is empty outside ST_RUN, ST_DRAIN and ST_END, so q32_q holds while a
   // chunk is in flight. Symbols may differ only where the chunk carries no
