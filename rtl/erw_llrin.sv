@@ -646,6 +646,7 @@ module erw_llrin
   `ERW_ASSERT(a_llr_ring_bound32, q32_q |-> count_q <= CNT_W'(RING32_DEPTH))
   `ERW_ASSERT(a_llr_skid_room, port_beat |-> !skid_valid_q)
   `ERW_ASSERT(a_llr_ring_order, ring_tail_q == ring_head_q + count_q[RING_W-1:0])
+  `ERW_ASSERT_KNOWN(a_llr_ring_known, 1'b1, {hold_valid_q, count_q, ring_head_q, ring_tail_q})
   `ERW_ASSERT(a_llr_ring_pop, CNT_W'(pop_len) <= count_q)
   `ERW_ASSERT(a_llr_write_in_frame,
               (ld_valid_o != '0) |-> (state_q inside {ST_RUN, ST_DRAIN, ST_END}))

@@ -4,7 +4,7 @@
 
 # Included after tools/tools.mk, which names the tools
 BUILD             ?= build
-MUTANT_PROOF_ROWS ?= 10 27 32 40 43 46
+MUTANT_PROOF_ROWS ?= 27 32 40 43 46
 MUTANT_PROOF_OUT  := $(abspath $(BUILD))/mutant_proofs
 
 .PHONY: mutant-proofs

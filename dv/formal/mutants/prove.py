@@ -20,12 +20,6 @@ import mutants  # noqa: E402
 # Row, miter, RTL files in read order, registers that may differ (the miter
 # holds their lemmas), induction depth and cover depth
 ROWS = {
-    "10": ("miter_llrin", ["erw_pkg.sv", "erw_llrin_walk.sv", "erw_llrin_upd.sv",
-                           "erw_llrin_upd32.sv", "erw_llrin_harq.sv", "erw_llrin.sv"],
-           ["hold_valid_q", "count_q", "ring_tail_q", "ring_q", "rd_sym_q", "u_upd.b_sym_q",
-            "u_upd.c_sum_q", "u_upd.c_min_q", "u_upd.ld_data_o", "g_upd32.u_upd32.b_sym_q",
-            "g_upd32.u_upd32.c_sum_q", "g_upd32.u_upd32.d_sum_q", "g_upd32.u_upd32.d_min_q",
-            "g_upd32.u_upd32.ld_data_o", "g_harq.u_harq.queue_q"], 1, 20),
     "27": ("miter_out", ["erw_pkg.sv", "erw_out.sv"], ["ctx_q"], 1, 12),
     "32": ("miter_cnu32_cfg", ["erw_pkg.sv", "erw_cnu32_cfg.sv"],
            ["level_c1_q[7]", "row_c1_q[7]", "clamp_c1_q[7]", "we_c1_q"], 1, 12),

@@ -11,7 +11,9 @@ FRAMES ?= 300
 PYTHON ?= python3
 FRAMES32 ?= 40
 VECTORS32 = $(BUILD)/gf32_vectors_$(SEED).txt
+FRAMES_X ?= 40
 PLUSARGS = +seed=$(SEED) +frames=$(FRAMES) +vectors32=$(VECTORS32)
+PLUSARGS_X = +seed=$(SEED) +frames=$(FRAMES_X) +vectors32=$(VECTORS32)
 # +define+ERW_MIN_BUILD for the minimum build
 DEFINES ?=
 
@@ -33,10 +35,15 @@ verilator: $(VECTORS32)
 	  -Mdir $(BUILD)/vobj >$(BUILD)/verilator_build.log
 	cd $(ROOT) && $(BUILD)/vobj/Vtb +verilator+rand+reset+2 $(PLUSARGS)
 
+# The second run starts from unknown register values instead of random ones,
+# so control state that takes a value from a register without reset shows
+# as X in the known-value assertions
 sim: $(VECTORS32)
 	mkdir -p $(BUILD)
 	cd $(ROOT) && $(SIM) $(SIM_FLAGS) $(DEFINES) -f dv/unit/llrin/llrin.f $(call SIM_TOP,tb) $(call SIM_SEED,$(SEED)) \
 	  $(call SIM_RANDOM,$(SEED),erw_llrin) $(PLUSARGS)
+	cd $(ROOT) && $(SIM) $(SIM_FLAGS) $(DEFINES) -f dv/unit/llrin/llrin.f $(call SIM_TOP,tb) $(call SIM_SEED,$(SEED)) \
+	  $(PLUSARGS_X)
 
 # The same cases with the real APP memory beside the model, which checks every
 # read. Its Verilator build takes about ten minutes.
