@@ -737,6 +737,51 @@ module erw_top
   // Interface assertions
   // ===========================================================================
 
+  // Block outputs held until taken
+  `ERW_ASSERT_HANDSHAKE(a_axil_b_hold, s_axil_bvalid_o, s_axil_bready_i, s_axil_bresp_o)
+  `ERW_ASSERT_HANDSHAKE(a_axil_r_hold, s_axil_rvalid_o, s_axil_rready_i, {s_axil_rdata_o,
+                                                                          s_axil_rresp_o})
+  `ERW_ASSERT_HANDSHAKE(a_axi_aw_hold, m_axi_awvalid_o, m_axi_awready_i, {
+                        m_axi_awid_o, m_axi_awaddr_o, m_axi_awlen_o, m_axi_awsize_o,
+                        m_axi_awburst_o, m_axi_awcache_o, m_axi_awprot_o})
+  `ERW_ASSERT_HANDSHAKE(a_axi_w_hold, m_axi_wvalid_o, m_axi_wready_i, {
+                        m_axi_wdata_o, m_axi_wstrb_o, m_axi_wlast_o})
+  `ERW_ASSERT_HANDSHAKE(a_axi_ar_hold, m_axi_arvalid_o, m_axi_arready_i, {
+                        m_axi_arid_o, m_axi_araddr_o, m_axi_arlen_o, m_axi_arsize_o,
+                        m_axi_arburst_o, m_axi_arcache_o, m_axi_arprot_o})
+  `ERW_ASSERT_HANDSHAKE(a_out_hold, m_axis_tvalid_o, m_axis_tready_i, {
+                        m_axis_tdata_o, m_axis_tuser_o, m_axis_tlast_o})
+
+  // Block inputs held until taken
+  `ERW_ASSERT_HANDSHAKE(a_axil_aw_in_hold, s_axil_awvalid_i, s_axil_awready_o, {s_axil_awaddr_i,
+                                                                                s_axil_awprot_i})
+  `ERW_ASSERT_HANDSHAKE(a_axil_w_in_hold, s_axil_wvalid_i, s_axil_wready_o, {s_axil_wdata_i,
+                                                                             s_axil_wstrb_i})
+  `ERW_ASSERT_HANDSHAKE(a_axil_ar_in_hold, s_axil_arvalid_i, s_axil_arready_o, {s_axil_araddr_i,
+                                                                                s_axil_arprot_i})
+  `ERW_ASSERT_HANDSHAKE(a_axi_b_in_hold, m_axi_bvalid_i, m_axi_bready_o, {
+                        m_axi_bid_i, m_axi_bresp_i})
+  `ERW_ASSERT_HANDSHAKE(a_axi_r_in_hold, m_axi_rvalid_i, m_axi_rready_o, {
+                        m_axi_rid_i, m_axi_rdata_i, m_axi_rresp_i, m_axi_rlast_i})
+  `ERW_ASSERT_HANDSHAKE(a_llr_in_hold, s_axis_tvalid_i, s_axis_tready_o, {
+                        s_axis_tdata_i, s_axis_tuser_i, s_axis_tlast_i})
+
+  // Known control outputs
+  `ERW_ASSERT_KNOWN(a_known_valid_ready, 1'b1, {
+                    s_axil_awready_o, s_axil_wready_o, s_axil_bvalid_o, s_axil_arready_o,
+                    s_axil_rvalid_o, m_axi_awvalid_o, m_axi_wvalid_o, m_axi_bready_o,
+                    m_axi_arvalid_o, m_axi_rready_o, s_axis_tready_o, m_axis_tvalid_o, irq_o})
+  `ERW_ASSERT_KNOWN(a_known_axil_b, s_axil_bvalid_o, s_axil_bresp_o)
+  `ERW_ASSERT_KNOWN(a_known_axil_r, s_axil_rvalid_o, s_axil_rresp_o)
+  `ERW_ASSERT_KNOWN(a_known_axi_aw, m_axi_awvalid_o, {m_axi_awid_o, m_axi_awaddr_o, m_axi_awlen_o,
+                                                      m_axi_awsize_o, m_axi_awburst_o,
+                                                      m_axi_awcache_o, m_axi_awprot_o})
+  `ERW_ASSERT_KNOWN(a_known_axi_w, m_axi_wvalid_o, {m_axi_wstrb_o, m_axi_wlast_o})
+  `ERW_ASSERT_KNOWN(a_known_axi_ar, m_axi_arvalid_o, {m_axi_arid_o, m_axi_araddr_o, m_axi_arlen_o,
+                                                      m_axi_arsize_o, m_axi_arburst_o,
+                                                      m_axi_arcache_o, m_axi_arprot_o})
+  `ERW_ASSERT_KNOWN(a_known_out, m_axis_tvalid_o, {m_axis_tuser_o, m_axis_tlast_o})
+
 `ifndef SYNTHESIS
   // No port offers or takes a transfer while the block is in reset. Only
   // resets after the first release are checked here, because a simulation
