@@ -8,7 +8,10 @@ module erw_top
   import erw_pkg::*;
 (
   input logic clk_i,
+  // The port reset clears the synchronizer and also gates the port assertions
+  /* verilator lint_off SYNCASYNCNET */
   input logic rst_ni,
+  /* verilator lint_on SYNCASYNCNET */
 
   // ---------------------------------------------------------------------------
   // AXI4-Lite subordinate
