@@ -25,7 +25,7 @@ module erw_cnu
   // Local formats
   // ===========================================================================
 
-  localparam int STAGES = 8;
+  localparam int STAGES = 9;
   localparam int ROWS = Q4 - 1;
   localparam int PAIRS = MAX_COLS / 2;
   localparam int NORM_W = COST_W + 1;
@@ -94,8 +94,8 @@ module erw_cnu
   logic  [    STAGES:1] valid_q;
   logic  [MAX_COLS-1:0] col_en_q    [  1:STAGES];
   logic  [  STAGES-1:1] synd_zero_q;
-  logic  [         4:1] nc2_q;
-  logic  [OFFSET_W-1:0] offset_q    [       1:4];
+  logic  [         5:1] nc2_q;
+  logic  [OFFSET_W-1:0] offset_q    [       1:5];
   zcol_t                zin_q       [1:STAGES-1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -134,8 +134,8 @@ module erw_cnu
       zin_q[s] <= zin_q[s-1];
     end
     synd_zero_q[STAGES-1:2] <= synd_zero_q[STAGES-2:1];
-    nc2_q[4:2]              <= nc2_q[3:1];
-    for (int s = 2; s <= 4; s++) begin
+    nc2_q[5:2]              <= nc2_q[4:1];
+    for (int s = 2; s <= 5; s++) begin
       offset_q[s] <= offset_q[s-1];
     end
   end
@@ -226,17 +226,18 @@ module erw_cnu
   end
 
   // ===========================================================================
-  // Stage 3: delta domain, merge levels one and two, beta
+  // Stage 3: delta domain, merge level one, beta
   // ===========================================================================
 
-  delta_t [MAX_COLS-1:0]              v2c_delta;
-  min2_t  [    ROWS-1:0][PAIRS/2-1:0] level2;
-  zcol_t                              zp_masked;
-  logic   [   GF4_W-1:0]              beta;
+  // The five merge levels of the row minima are spread over stages 3 to 5,
+  // because three levels and the delta select in one stage missed the clock.
+  delta_t [MAX_COLS-1:0]            v2c_delta;
+  min2_t  [    ROWS-1:0][PAIRS-1:0] level1;
+  zcol_t                            zp_masked;
+  logic   [   GF4_W-1:0]            beta;
 
   always_comb begin
     min2_t [ROWS-1:0][MAX_COLS-1:0] leaf;
-    min2_t [ROWS-1:0][   PAIRS-1:0] level1;
     for (int p = 0; p < MAX_COLS; p++) begin
       logic present;
       present         = col_en_q[2][p];
@@ -254,9 +255,6 @@ module erw_cnu
       for (int k = 0; k < PAIRS; k++) begin
         level1[r][k] = min2_merge(leaf[r][2*k], leaf[r][2*k+1]);
       end
-      for (int k = 0; k < PAIRS / 2; k++) begin
-        level2[r][k] = min2_merge(level1[r][2*k], level1[r][2*k+1]);
-      end
     end
     beta = '0;
     for (int p = 0; p < MAX_COLS; p++) begin
@@ -264,62 +262,88 @@ module erw_cnu
     end
   end
 
-  delta_t [MAX_COLS-1:0]              delta3_q;
-  min2_t  [    ROWS-1:0][PAIRS/2-1:0] level2_q;
-  zcol_t                              zp3_q;
-  logic   [   GF4_W-1:0]              beta3_q;
+  delta_t [MAX_COLS-1:0]            delta3_q;
+  min2_t  [    ROWS-1:0][PAIRS-1:0] level1_q;
+  zcol_t                            zp3_q;
+  logic   [   GF4_W-1:0]            beta3_q;
 
   always_ff @(posedge clk_i) begin
     delta3_q <= v2c_delta;
-    level2_q <= level2;
+    level1_q <= level1;
     zp3_q    <= zp_masked;
     beta3_q  <= beta;
   end
 
   // ===========================================================================
-  // Stage 4: merge levels three to five
+  // Stage 4: merge levels two and three
+  // ===========================================================================
+
+  min2_t [ROWS-1:0][PAIRS/4-1:0] level3;
+
+  always_comb begin
+    min2_t [PAIRS/2-1:0] level2;
+    for (int r = 0; r < ROWS; r++) begin
+      for (int k = 0; k < PAIRS / 2; k++) begin
+        level2[k] = min2_merge(level1_q[r][2*k], level1_q[r][2*k+1]);
+      end
+      for (int k = 0; k < PAIRS / 4; k++) begin
+        level3[r][k] = min2_merge(level2[2*k], level2[2*k+1]);
+      end
+    end
+  end
+
+  delta_t [MAX_COLS-1:0]              delta4_q;
+  min2_t  [    ROWS-1:0][PAIRS/4-1:0] level3_q;
+  zcol_t                              zp4_q;
+  logic   [   GF4_W-1:0]              beta4_q;
+
+  always_ff @(posedge clk_i) begin
+    delta4_q <= delta3_q;
+    level3_q <= level3;
+    zp4_q    <= zp3_q;
+    beta4_q  <= beta3_q;
+  end
+
+  // ===========================================================================
+  // Stage 5: merge levels four and five
   // ===========================================================================
 
   min2_t [ROWS-1:0] row_min;
 
   always_comb begin
-    min2_t [PAIRS/4-1:0] level3;
-    min2_t [        1:0] level4;
+    min2_t [1:0] level4;
     for (int r = 0; r < ROWS; r++) begin
-      for (int k = 0; k < PAIRS / 4; k++) begin
-        level3[k] = min2_merge(level2_q[r][2*k], level2_q[r][2*k+1]);
-      end
       for (int k = 0; k < 2; k++) begin
-        level4[k] = min2_merge(level3[2*k], level3[2*k+1]);
+        level4[k] = min2_merge(level3_q[r][2*k], level3_q[r][2*k+1]);
       end
       row_min[r] = min2_merge(level4[0], level4[1]);
     end
   end
 
-  delta_t [MAX_COLS-1:0] delta4_q;
+  delta_t [MAX_COLS-1:0] delta5_q;
   min2_t  [    ROWS-1:0] row_min_q;
-  zcol_t                 zp4_q;
-  logic   [   GF4_W-1:0] beta4_q;
+  zcol_t                 zp5_q;
+  logic   [   GF4_W-1:0] beta5_q;
 
   always_ff @(posedge clk_i) begin
-    delta4_q  <= delta3_q;
+    delta5_q  <= delta4_q;
     row_min_q <= row_min;
-    zp4_q     <= zp3_q;
-    beta4_q   <= beta3_q;
+    zp5_q     <= zp4_q;
+    beta5_q   <= beta4_q;
   end
 
   // ===========================================================================
-  // Stage 5: extra column and record
+  // Stage 6: extra column and record
   // ===========================================================================
 
   c2v_rec4_t rec;
 
   always_comb begin
-    rec.zp   = zp4_q;
-    rec.beta = beta4_q;
+    rec.zp   = zp5_q;
+    rec.beta = beta5_q;
     for (int e = 1; e < Q4; e++) begin
       config_t best;
-      best                    = extra_config(row_min_q, e, nc2_q[4]);
+      best                    = extra_config(row_min_q, e, nc2_q[5]);
 
       rec.row[e-1].w          = (best.total > sum_t'(C2V_MAX)) ? C2V_MAX : best.total[C2V_W-1:0];
       rec.row[e-1].dev0_valid = 1'b1;
@@ -333,30 +357,30 @@ module erw_cnu
   end
 
   // The offset is applied per row here, ahead of the per-column select of
-  // stage 6, which then runs with a zero offset. Select and clamp commute.
+  // stage 7, which then runs with a zero offset. Select and clamp commute.
   c2v_rec4_t rec_clamped;
 
   always_comb begin
     rec_clamped = rec;
     for (int r = 0; r < ROWS; r++) begin
-      rec_clamped.row[r].w  = offset_clamp(rec.row[r].w, offset_q[4]);
-      rec_clamped.row[r].m1 = offset_clamp(rec.row[r].m1, offset_q[4]);
-      rec_clamped.row[r].m2 = offset_clamp(rec.row[r].m2, offset_q[4]);
+      rec_clamped.row[r].w  = offset_clamp(rec.row[r].w, offset_q[5]);
+      rec_clamped.row[r].m1 = offset_clamp(rec.row[r].m1, offset_q[5]);
+      rec_clamped.row[r].m2 = offset_clamp(rec.row[r].m2, offset_q[5]);
     end
   end
 
-  delta_t    [MAX_COLS-1:0] delta5_q;
-  c2v_rec4_t                rec5_q;
-  c2v_rec4_t                clamped5_q;
+  delta_t    [MAX_COLS-1:0] delta6_q;
+  c2v_rec4_t                rec6_q;
+  c2v_rec4_t                clamped6_q;
 
   always_ff @(posedge clk_i) begin
-    delta5_q   <= delta4_q;
-    rec5_q     <= rec;
-    clamped5_q <= rec_clamped;
+    delta6_q   <= delta5_q;
+    rec6_q     <= rec;
+    clamped6_q <= rec_clamped;
   end
 
   // ===========================================================================
-  // Stage 6: output select, offset, normal domain, APP sum
+  // Stage 7: output select, offset, normal domain, APP sum
   // ===========================================================================
 
   norm_t [MAX_COLS-1:0][Q4-1:0] app_sum;
@@ -366,25 +390,25 @@ module erw_cnu
       c2v4_t             c2v_new;
       cost_t             v2c8_out;
       logic  [GF4_W-1:0] zp;
-      zp      = clamped5_q.zp[p];
-      c2v_new = c2v_regen4(clamped5_q, COL_W'(p), '0);
+      zp      = clamped6_q.zp[p];
+      c2v_new = c2v_regen4(clamped6_q, COL_W'(p), '0);
       for (int a = 0; a < Q4; a++) begin
-        v2c8_out      = delta5_q[p][GF4_W'(a)^zp];
+        v2c8_out      = delta6_q[p][GF4_W'(a)^zp];
         app_sum[p][a] = norm_t'(v2c8_out) + norm_t'(c2v_new[a]);
       end
     end
   end
 
   norm_t     [MAX_COLS-1:0][Q4-1:0] app_sum_q;
-  c2v_rec4_t                        rec6_q;
+  c2v_rec4_t                        rec7_q;
 
   always_ff @(posedge clk_i) begin
     app_sum_q <= app_sum;
-    rec6_q    <= rec5_q;
+    rec7_q    <= rec6_q;
   end
 
   // ===========================================================================
-  // Stage 7: APP minimum and hard decision
+  // Stage 8: APP minimum and hard decision
   // ===========================================================================
 
   norm_t [MAX_COLS-1:0] app_min;
@@ -401,20 +425,20 @@ module erw_cnu
     end
   end
 
-  norm_t     [MAX_COLS-1:0][Q4-1:0] app_sum7_q;
+  norm_t     [MAX_COLS-1:0][Q4-1:0] app_sum8_q;
   norm_t     [MAX_COLS-1:0]         app_min_q;
   zcol_t                            app_arg_q;
-  c2v_rec4_t                        rec7_q;
+  c2v_rec4_t                        rec8_q;
 
   always_ff @(posedge clk_i) begin
-    app_sum7_q <= app_sum_q;
+    app_sum8_q <= app_sum_q;
     app_min_q  <= app_min;
     app_arg_q  <= app_arg;
-    rec7_q     <= rec6_q;
+    rec8_q     <= rec7_q;
   end
 
   // ===========================================================================
-  // Stage 8: APP deltas and changed flag
+  // Stage 9: APP deltas and changed flag
   // ===========================================================================
 
   cnu_app4_t app_new;
@@ -427,7 +451,7 @@ module erw_cnu
       norm_t diff;
       sym[0] = cost_t'(app_arg_q[p]);
       for (int e = 1; e < Q4; e++) begin
-        diff   = app_sum7_q[p][app_arg_q[p]^GF4_W'(e)] - app_min_q[p];
+        diff   = app_sum8_q[p][app_arg_q[p]^GF4_W'(e)] - app_min_q[p];
         sym[e] = (diff > norm_t'(COST_MAX)) ? COST_MAX : diff[COST_W-1:0];
       end
       app_new[p] = sym;
@@ -439,7 +463,7 @@ module erw_cnu
 
   always_ff @(posedge clk_i) begin
     app_o     <= app_new;
-    rec_o     <= rec7_q;
+    rec_o     <= rec8_q;
     sat_o     <= synd_zero_q[STAGES-1];
     changed_o <= changed;
   end
@@ -469,17 +493,17 @@ module erw_cnu
 
   // The minimum trees start from the absent marker, which must never survive
   for (genvar r = 0; r < ROWS; r++) begin : g_row_check
-    `ERW_ASSERT(a_m1_filled, valid_q[4] |-> !row_min_q[r].m1[C2V_W])
-    `ERW_ASSERT(a_m2_filled, valid_q[4] |-> !row_min_q[r].m2[C2V_W])
-    `ERW_ASSERT(a_idx1_present, valid_q[4] |-> col_en_q[4][row_min_q[r].idx1])
-    `ERW_ASSERT(a_idx2_present, valid_q[4] |-> col_en_q[4][row_min_q[r].idx2])
-    `ERW_ASSERT(a_idx_distinct, valid_q[4] |-> row_min_q[r].idx1 != row_min_q[r].idx2)
+    `ERW_ASSERT(a_m1_filled, valid_q[5] |-> !row_min_q[r].m1[C2V_W])
+    `ERW_ASSERT(a_m2_filled, valid_q[5] |-> !row_min_q[r].m2[C2V_W])
+    `ERW_ASSERT(a_idx1_present, valid_q[5] |-> col_en_q[5][row_min_q[r].idx1])
+    `ERW_ASSERT(a_idx2_present, valid_q[5] |-> col_en_q[5][row_min_q[r].idx2])
+    `ERW_ASSERT(a_idx_distinct, valid_q[5] |-> row_min_q[r].idx1 != row_min_q[r].idx2)
     `ERW_ASSERT(a_dev0_present,
-                valid_q[4] |-> rec.row[r].dev0_valid && col_en_q[4][rec.row[r].dev0_col])
+                valid_q[5] |-> rec.row[r].dev0_valid && col_en_q[5][rec.row[r].dev0_col])
     `ERW_ASSERT(a_dev1_present,
-                (valid_q[4] && rec.row[r].dev1_valid) |->
-                col_en_q[4][rec.row[r].dev1_col] && rec.row[r].dev1_col != rec.row[r].dev0_col)
-    `ERW_ASSERT(a_dev1_nc2, (valid_q[4] && rec.row[r].dev1_valid) |-> nc2_q[4])
+                (valid_q[5] && rec.row[r].dev1_valid) |->
+                col_en_q[5][rec.row[r].dev1_col] && rec.row[r].dev1_col != rec.row[r].dev0_col)
+    `ERW_ASSERT(a_dev1_nc2, (valid_q[5] && rec.row[r].dev1_valid) |-> nc2_q[5])
   end
 
   for (genvar p = 0; p < MAX_COLS; p++) begin : g_col_check

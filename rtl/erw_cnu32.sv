@@ -27,15 +27,15 @@ module erw_cnu32
   // ===========================================================================
 
   localparam int COLS = COLS_PER_BEAT;
-  localparam int STAGES = 16;
+  localparam int STAGES = 17;
 
   // Pipeline stage of a beat at each step. V8 is written in stage V8_WR,
   // the row minima enter the configuration at CFG, and the output update
   // starts at UPD, when the last row group of its check has been written.
-  localparam int V8_WR = 2;
-  localparam int CFG = 3;
-  localparam int ZP = 4;
-  localparam int UPD = 13;
+  localparam int V8_WR = 3;
+  localparam int CFG = 4;
+  localparam int ZP = 5;
+  localparam int UPD = 14;
   localparam int REC = STAGES - 1;
 
   localparam int V8_DEPTH = 16;
@@ -73,9 +73,10 @@ module erw_cnu32
   // Checks alternate between the two record banks
   logic                 in_bank_q;
   beat_ctl_t            ctl_in;
+  beat_ctl_t            ctl_synd;
   logic      [STAGES:1] valid_q;
   beat_ctl_t            ctl_q     [1:STAGES];
-  zcol_t                zin_q     [ 1:V8_WR];
+  zcol_t                zin_q     [ 2:V8_WR];
 
   always_comb begin
     ctl_in        = '0;
@@ -84,9 +85,6 @@ module erw_cnu32
     ctl_in.nc2    = ctl_i.nc2;
     ctl_in.offset = ctl_i.offset;
     ctl_in.bank   = in_bank_q;
-    for (int k = 0; k < COLS; k++) begin
-      if (ctl_i.col_en[k]) ctl_in.synd ^= app_i[k][GF32_W-1:0];
-    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -101,15 +99,38 @@ module erw_cnu32
     end
   end
 
+  // ===========================================================================
+  // Input register
+  // ===========================================================================
+
+  // The APP and old C2V are registered on entry, so that no logic of this
+  // unit shares a cycle with the APP read of the memory.
+  cnu_app32_t app_q;
+  cnu_c2v32_t c2v_q;
+
+  always_ff @(posedge clk_i) begin
+    app_q <= app_i;
+    c2v_q <= c2v_i;
+  end
+
+  always_comb begin
+    ctl_synd      = ctl_q[1];
+    ctl_synd.synd = '0;
+    for (int k = 0; k < COLS; k++) begin
+      if (ctl_q[1].col_en[k]) ctl_synd.synd ^= app_q[k][GF32_W-1:0];
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     ctl_q[1] <= ctl_in;
-    for (int s = 2; s <= STAGES; s++) begin
+    ctl_q[2] <= ctl_synd;
+    for (int s = 3; s <= STAGES; s++) begin
       ctl_q[s] <= ctl_q[s-1];
     end
     for (int k = 0; k < COLS; k++) begin
-      zin_q[1][k] <= app_i[k][GF32_W-1:0];
+      zin_q[2][k] <= app_q[k][GF32_W-1:0];
     end
-    for (int s = 2; s <= V8_WR; s++) begin
+    for (int s = 3; s <= V8_WR; s++) begin
       zin_q[s] <= zin_q[s-1];
     end
   end
@@ -125,10 +146,10 @@ module erw_cnu32
   erw_cnu32_v2c u_v2c (
     .clk_i   (clk_i),
     .rst_ni  (rst_ni),
-    .valid_i (ctl_i.valid),
-    .col_en_i(ctl_i.col_en),
-    .app_i   (app_i),
-    .c2v_i   (c2v_i),
+    .valid_i (valid_q[1]),
+    .col_en_i(ctl_q[1].col_en),
+    .app_i   (app_q),
+    .c2v_i   (c2v_q),
     .v8_o    (v8),
     .zp_o    (zp),
     .delta_o (delta)

@@ -142,7 +142,7 @@ package erw_pkg;
   // APP and C2V writes in cycle APP_RD_LAT + CNU4_LAT. A group issued
   // DEC4_DEPTH cycles after another sees all of its writes.
   localparam int APP_RD_LAT = 3;
-  localparam int CNU4_LAT = 8;
+  localparam int CNU4_LAT = 9;
   localparam int DEC4_WB = APP_RD_LAT + CNU4_LAT;
   localparam int DEC4_DEPTH = DEC4_WB + 1;
   localparam int CT_RD_LAT = 1;
@@ -160,7 +160,7 @@ package erw_pkg;
   localparam int COLS_PER_BEAT = MAX_COLS / BEATS32;
   localparam int ROWS32 = Q32 - 1;
   localparam int APP_RD_LAT32 = 4;
-  localparam int CNU32_LAT = 16;
+  localparam int CNU32_LAT = 17;
   localparam int DEC32_WB = APP_RD_LAT32 + CNU32_LAT;
   localparam int DEC32_DEPTH = DEC32_WB + 1;
 
