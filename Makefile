@@ -212,10 +212,11 @@ format-check:
 	$(VERIBLE_FORMAT) $(FORMAT_FLAGS) --verify --inplace $(FORMAT_FILES)
 
 # =============================================================================
-# Synthesis at the slow corner: the default build, or one unit (UNIT=erw_cnu)
+# Synthesis at the slow corner: both builds, or one unit (UNIT=erw_cnu)
 # =============================================================================
 
 SYNTH_DIR               = $(BUILD)/synth
+SYNTH_BUILD            ?= default
 UNIT                   ?= erw_cnu
 SYNTH_EXTRA_erw_qmem    = rtl/erw_app_array.sv
 SYNTH_EXTRA_erw_c2v     = rtl/erw_rf_1r1w.sv
@@ -224,16 +225,33 @@ SYNTH_EXTRA_erw_cnu32   = rtl/erw_rf_1r1w.sv
 SYNTH_EXTRA_erw_enc     = rtl/erw_ram_sp.sv
 SYNTH_EXTRA_erw_harq    = rtl/erw_ram_sp.sv
 
-.PHONY: synth synth-report synth-unit
+# Units run with half the period on each side of their ports
+BORDER_SDC   = syn/erw_border.sdc
+BORDER_UNITS = erw_cnu erw_cnu32 erw_c2v erw_sched
 
+.PHONY: synth synth-build synth-report synth-unit synth-border
+
+# One build at a time, because the default build alone takes about 11 GB
 synth:
-	$(call synth_run,erw_top,$(SYNTH_DIR)/default,$(FLIST_default),1)
-	$(MAKE) --no-print-directory synth-report
+	$(MAKE) --no-print-directory synth-build SYNTH_BUILD=default
+	$(MAKE) --no-print-directory synth-build SYNTH_BUILD=min
+
+synth-build:
+	$(call synth_run,erw_top,$(SYNTH_DIR)/$(SYNTH_BUILD),$(FLIST_$(SYNTH_BUILD)),1)
+	$(MAKE) --no-print-directory synth-report SYNTH_BUILD=$(SYNTH_BUILD)
 
 synth-report:
-	$(call synth_figures,erw_top,$(SYNTH_DIR)/default)
-	$(PYTHON) syn/synth_report.py $(SYNTH_DIR)/default erw_top
+	$(call synth_figures,erw_top,$(SYNTH_DIR)/$(SYNTH_BUILD))
+	$(PYTHON) syn/synth_report.py $(SYNTH_DIR)/$(SYNTH_BUILD) erw_top \
+	  > $(SYNTH_DIR)/$(SYNTH_BUILD)/erw_top.report
+	@cat $(SYNTH_DIR)/$(SYNTH_BUILD)/erw_top.report
 
 synth-unit:
 	$(call synth_run,$(UNIT),$(SYNTH_DIR)/$(UNIT),rtl/erw_pkg.sv $(SYNTH_EXTRA_$(UNIT)) $(wildcard rtl/$(UNIT)*.sv))
 	$(call synth_check_met,$(UNIT),$(SYNTH_DIR)/$(UNIT))
+
+synth-border:
+	@for unit in $(BORDER_UNITS); do \
+	  $(MAKE) --no-print-directory synth-unit UNIT=$$unit SYNTH_SDC=$(BORDER_SDC) \
+	    SYNTH_DIR=$(SYNTH_DIR)/border || exit 1; \
+	done

@@ -10,6 +10,7 @@ from pathlib import Path
 FLOP_PREFIXES = ("DFF", "ASYNC_DFF", "SDF", "DHL", "DLL", "ICG")
 MACRO_PREFIXES = ("fakeram", "fakeregfile")
 PATH_COUNT = 10
+WORST_COUNT = 5
 
 
 class ReportError(Exception):
@@ -149,6 +150,8 @@ ESTIMATE_PATH_RE = re.compile(
     r"Path from (\S+?)(?:/Q|/QN)? to (\S+): starts at (-?[\d.]+), arrives at (-?[\d.]+), "
     r"is needed at (-?[\d.]+), slack (-?[\d.]+)")
 ESTIMATE_ROW_RE = re.compile(r"-?[\d.]+\s+[\d.]+\s+[\d.]+\s+\d+\s+\S+( \(.*\))?")
+ESTIMATE_HEAD = ("Figures ", "Times count ")
+ESTIMATE_TRAILER = "Operators that were built whole"
 
 
 def parse_estimate_paths(lines):
@@ -162,19 +165,26 @@ def parse_estimate_paths(lines):
             module = header.group(1)
             state = "header"
             continue
+        if state == "none":
+            raise ReportError(f"estimate line before any module: {line}")
+        if state == "trailer" or not text:
+            continue
         match = ESTIMATE_PATH_RE.fullmatch(text)
-        if match and state != "none":
+        if match:
             paths.append({"start": match.group(1), "end": match.group(2),
                           "slack": float(match.group(6)), "cells": 0, "module": module})
             state = "path"
             continue
-        if state != "path" or not text or text.startswith("arrival "):
+        if text.startswith(ESTIMATE_TRAILER):
+            state = "trailer"
             continue
-        if ESTIMATE_ROW_RE.fullmatch(text):
-            paths[-1]["cells"] += 1
+        if state == "header" and text.startswith(ESTIMATE_HEAD):
             continue
-        # Text after the paths of a module, up to the next module
-        state = "trailer"
+        if state == "path" and (text.startswith("arrival ") or ESTIMATE_ROW_RE.fullmatch(text)):
+            if not text.startswith("arrival "):
+                paths[-1]["cells"] += 1
+            continue
+        raise ReportError(f"estimate line not parsed: {line}")
     if not paths:
         raise ReportError("estimate report has no path")
     return sorted(paths, key=lambda path: path["slack"])
@@ -204,6 +214,12 @@ def main():
           f"area {figures['area']:.0f} um2")
     print()
 
+    for path in latest:
+        if path["module"] != top:
+            path["start"] = f"({path['module']}) {path['start']}"
+    print_paths(f"{WORST_COUNT} worst paths, layout estimate", latest[:WORST_COUNT])
+    print()
+
     glue = {top: {**modules[top], "subs": {}}}
     units = [(top, 1, rollup(glue, top))]
     for sub, count in sorted(modules[top]["subs"].items()):
@@ -219,9 +235,6 @@ def main():
               f"  {macros or '-'}")
     print()
 
-    for path in latest:
-        if path["module"] != top:
-            path["start"] = f"({path['module']}) {path['start']}"
     print_paths("Latest paths of each kind in each module, layout estimate", latest)
     print()
     print_paths(f"{len(paths)} worst endpoints, ideal clock and fan-out wires before repair", paths)
