@@ -191,7 +191,47 @@ gives its reason and the runs that cover it.
        of any column is regenerated from every delta row of its check's
        record, so beat 0 already needs the eight records whole, and a read
        spread over the four beats would reach beat 0 too late.
-     - about 240 kbit of register file and 35,000 flops of regeneration
-       pipeline more than planned
+     - about 164 kbit of register file and 10,000 flops (the record hold
+       register) more than planned. Each bank is tiled from 109 register
+       files of 32 x 46 bits, 218 in all with a quarter of their rows
+       unused, about 18,000 um² against about 6,000 um² for the GF(4) store
      - unit ``c2v32`` and ``cnu32`` against the model; the twelve GF(32)
        top-level cases and ``gf32_timing``
+
+4. Review of the GF(32) record banks
+====================================
+
+The separate GF(32) record banks of change 18 were reviewed after they were
+built, by a reviewer who had no part in the change. Cases of the next visit
+of a check, the read and write of one address, the record hold, early
+termination, two contexts and q switching were worked through and raised no
+fault. The table gives the one finding, on the stated cost.
+
+.. list-table:: Finding of the record bank review
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 19
+     - The cost given for change 18 was wrong. The planned shared store
+       already held 192 GF(32) records of 1,250 bits (240 kbit), so keeping
+       the GF(4) store of 120 x 1,368 bits beside two GF(32) banks of
+       24 x 5,000 bits adds about 164 kbit, and the record hold register
+       about 10,000 flops. In macros each bank takes 109 register files of
+       32 x 46 bits, with 8 of every 32 rows unused.
+     - low
+     - The cost of change 18 is restated. The bank shape stays, because no
+       shape wastes less. A bank needs only 24 words, every one-read
+       one-write register file has at least 32, and a record set of 5,000
+       bits must leave in one read, so each macro gives at most one word
+       per read and the width alone sets the macro count. Tiles of 64 x 64
+       bits need 79 macros per bank at about twice the area, and flops
+       would take more area still.
+     - ``make synth-unit UNIT=erw_c2v``: 218 register files of 32 x 46 bits
+       (17,966 um²) for the GF(32) banks and 22 of 128 x 64 bits (6,054 um²)
+       for the GF(4) store, in a unit of 59,167 um²
+
