@@ -366,7 +366,7 @@ status ``DECODE_FAIL``, and its hard decisions are still delivered.
 ---------------
 
 A group that reads a symbol of an earlier group is issued at least D cycles
-after that group, with D = 12 for GF(4) and D32 = 21 for GF(32). A GF(4)
+after that group, with D = 13 for GF(4) and D32 = 22 for GF(32). A GF(4)
 group takes one issue cycle and a GF(32) group four, one per beat. The first
 group of an iteration, or of the check-only pass, is issued no earlier than
 two cycles after the last issue cycle of the iteration before it. With
@@ -391,13 +391,13 @@ gives the bounds for the team's codes and for the largest GF(32) decode.
      - Bound (cycles)
    * - GF(4) team code (Z = 144, mb = 3)
      - 10
-     - 982
+     - 1,017
    * - GF(32) team code (Z = 32, mb = 4)
      - 10
-     - 1,495
+     - 1,541
    * - GF(32), Z = 32, mb = 6
      - 31
-     - 6,379
+     - 6,573
 
 An urgent job that arrives while both contexts are busy starts decoding
 within the bound of the decode in progress plus 200 cycles, provided no

@@ -29,7 +29,7 @@ URGENT, NORMAL, BACKGROUND = range(3)
 SLVERR = 2
 
 # Pipeline depth D and issue beats per check group, by q
-DEPTH = {4: 12, 32: 21}
+DEPTH = {4: 13, 32: 22}
 GROUP_BEATS = {4: 1, 32: 4}
 GF32_SHORTENED = 91
 URGENT_MARGIN = 200
