@@ -36,6 +36,24 @@ module erw_cnu32_upd
   typedef logic [NORM_W-1:0] norm_t;
   typedef logic [GF32_W-1:0] elem_t;
 
+  function automatic logic at_least(input norm_t [Q32-1:0] sums, input norm_t floor);
+    logic result;
+    result = 1'b1;
+    for (int a = 0; a < Q32; a++) begin
+      if (sums[a] < floor) result = 1'b0;
+    end
+    return result;
+  endfunction
+
+  function automatic logic clamp_ordered(input logic [ROWS32-1:0][2:0][C2V_W-1:0] clamp);
+    logic result;
+    result = 1'b1;
+    for (int e = 0; e < ROWS32; e++) begin
+      if (clamp[e][0] > clamp[e][1] || clamp[e][1] > clamp[e][2]) result = 1'b0;
+    end
+    return result;
+  endfunction
+
   // ===========================================================================
   // Stage 1: output select, normal domain, APP sum, first minimum level
   // ===========================================================================
@@ -133,24 +151,24 @@ module erw_cnu32_upd
   // Stage 3: hard decision, APP deltas, changed flag
   // ===========================================================================
 
-  cnu_app32_t app_new;
-  logic       changed;
+  cnu_app32_t            app_new;
+  logic                  changed;
+  arg_min_t   [COLS-1:0] best;
 
   always_comb begin
     changed = 1'b0;
     app_new = '0;
     for (int k = 0; k < COLS; k++) begin
-      arg_min_t best;
-      norm_t    diff;
-      best = arg_min(level4_q[k][0], level4_q[k][1]);
-      diff = '0;
+      norm_t diff;
+      best[k] = arg_min(level4_q[k][0], level4_q[k][1]);
+      diff    = '0;
       if (col_en2_q[k]) begin
-        app_new[k][COST_W-1:0] = cost_t'(best.arg);
+        app_new[k][COST_W-1:0] = cost_t'(best[k].arg);
         for (int e = 1; e < Q32; e++) begin
-          diff                         = app_sum2_q[k][best.arg^elem_t'(e)] - best.value;
+          diff                         = app_sum2_q[k][best[k].arg^elem_t'(e)] - best[k].value;
           app_new[k][COST_W*e+:COST_W] = (diff > norm_t'(COST_MAX)) ? COST_MAX : diff[COST_W-1:0];
         end
-        if (best.arg != zin2_q[k]) changed = 1'b1;
+        if (best[k].arg != zin2_q[k]) changed = 1'b1;
       end
     end
   end
@@ -166,5 +184,30 @@ module erw_cnu32_upd
   end
 
   assign changed_o = changed_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  // Pipeline alignment
+  `ERW_ASSERT(a_valid_latency, valid_i |-> ##2 valid2_q)
+  `ERW_ASSERT(a_valid_origin, valid2_q |-> $past(valid_i, 2))
+  `ERW_ASSERT(a_beat_follows, valid2_q && beat2_q != '0 |-> $past(valid2_q) && beat2_q == $past
+                              (beat2_q) + BEAT_W'(1))
+
+  // Record of the check
+  `ERW_ASSERT_KNOWN(a_record_known, valid_i, {row_i, clamp_i, beta_i})
+  `ERW_ASSERT(a_clamp_order, valid_i |-> clamp_ordered(clamp_i))
+
+  // V8 and new APP normalized, saturation limits
+  for (genvar k = 0; k < COLS; k++) begin : g_col_check
+    `ERW_ASSERT_KNOWN(a_in_known, valid_i && col_en_i[k], {zin_i[k], v8_i[k], zp_i[k]})
+    `ERW_ASSERT(a_v8_zero, valid_i && col_en_i[k] |-> v8_i[k][zp_i[k]] == '0)
+    `ERW_ASSERT(a_min_zero,
+                valid2_q && col_en2_q[k] |-> app_sum2_q[k][best[k].arg] == best[k].value)
+    `ERW_ASSERT(a_min_floor, valid2_q && col_en2_q[k] |-> at_least(app_sum2_q[k], best[k].value))
+    `ERW_ASSERT(a_min_limit, valid2_q && col_en2_q[k] |-> best[k].value <= norm_t'(C2V_MAX))
+    `ERW_ASSERT(a_hard_format, valid2_q |=> app_o[k][COST_W-1:GF32_W] == '0)
+  end
 
 endmodule
