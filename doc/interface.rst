@@ -574,6 +574,18 @@ values that include the record at the second rising edge after T (T + 2), and
 held at the rising edge that raises ``RVALID``. A record that is discarded
 while the rings are halted changes none of these.
 
+A record write whose response is SLVERR or DECERR is not a completion. The
+failing record changes neither the completion ``RING_TAIL`` nor any counter,
+nor ``ERR_INFO``, nor bits 0 to 2 of ``IRQ_STATUS``, and the job's slot is
+freed at T. The rings stop fetching at once. ``STATUS.HALTED``,
+``FATAL_INFO`` and ``IRQ_STATUS.FATAL`` take their new values at T + 2, and
+``irq_o`` follows at T + 3 when ``FATAL`` is enabled, as for any other record
+event. An error response on a descriptor read sets them at the same edges,
+with T the edge at which the read data beat is accepted. While the rings are
+halted, later completions write no record and change none of these registers.
+``STATUS.HALTED`` returns to 0 at the edge at which the clear releases the
+rings, and the next record is then written at the unchanged tail.
+
 .. list-table:: Completion record layout (16 bytes)
    :header-rows: 1
 
@@ -783,7 +795,7 @@ Every error case and its outcome is listed below.
      - the job completes with ``DECODE_FAIL`` and its output
      - ``FAIL``
    * - AXI error response on a descriptor read or record write
-     - all rings halt, ``STATUS.HALTED`` and ``FATAL_INFO`` are set, jobs in progress finish but no record is written
+     - all rings halt, ``STATUS.HALTED`` and ``FATAL_INFO`` are set (section 8.5), jobs in progress finish but no record is written
      - ``FATAL``
    * - AXI-Lite write to a locked code entry, to a read-only or unmapped address
      - SLVERR, no effect

@@ -274,23 +274,48 @@ module erw_jobq
   // ===========================================================================
 
   logic       fatal;
-  logic [7:0] fatal_info_q;
+  logic [7:0] fatal_info;
 
   assign fatal = (rd_err || wr_err) && !halted_q;
 
+  always_comb begin
+    if (wr_err) begin
+      fatal_info = {2'b00, wr_err_resp, 1'b0, 2'(NUM_RINGS), 1'b1};
+    end else begin
+      fatal_info = {2'b00, rd_err_resp, 1'b0, rd_err_ring, 1'b0};
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      halted_q     <= 1'b0;
-      fatal_info_q <= '0;
+      halted_q <= 1'b0;
     end else if (fatal) begin
       halted_q <= 1'b1;
-      if (wr_err) begin
-        fatal_info_q <= {2'b00, wr_err_resp, 1'b0, 2'(NUM_RINGS), 1'b1};
-      end else begin
-        fatal_info_q <= {2'b00, rd_err_resp, 1'b0, rd_err_ring, 1'b0};
-      end
     end else if (cfg_i.fatal_clear) begin
       halted_q <= 1'b0;
+    end
+  end
+
+  // The rings stop at once, but software sees the halt two edges after the
+  // error response, with IRQ_STATUS.FATAL. A clear shows at once.
+  logic [1:0]      halted_late_q;
+  logic [1:0]      fatal_late_q;
+  logic [1:0][7:0] fatal_info_late_q;
+  logic [7:0]      fatal_info_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      halted_late_q     <= '0;
+      fatal_late_q      <= '0;
+      fatal_info_late_q <= '0;
+      fatal_info_q      <= '0;
+    end else begin
+      halted_late_q     <= {halted_late_q[0] && halted_q, halted_q};
+      fatal_late_q      <= {fatal_late_q[0], fatal};
+      fatal_info_late_q <= {fatal_info_late_q[0], fatal_info};
+      if (fatal_late_q[1]) begin
+        fatal_info_q <= fatal_info_late_q[1];
+      end
     end
   end
 
@@ -356,7 +381,7 @@ module erw_jobq
     stat_o            = '0;
     stat_o.desc_head  = desc_head;
     stat_o.cpl_tail   = cpl_tail_q[1];
-    stat_o.halted     = halted_q;
+    stat_o.halted     = halted_q && halted_late_q[1];
     stat_o.idle       = idle_q[1];
     stat_o.ctx_busy   = ctx_busy;
     stat_o.err_info   = err_info_late_q[1];
@@ -375,6 +400,8 @@ module erw_jobq
   `ERW_ASSERT_HANDSHAKE(a_araddr_stable, m_axi_arvalid_o, m_axi_arready_i, m_axi_araddr_o)
   `ERW_ASSERT(a_no_record_halted, $rose(m_axi_awvalid_o) |-> !halted_q)
   `ERW_ASSERT(a_lock_live, !idle |-> |code_lock_o)
+  `ERW_ASSERT(a_halt_shown, fatal_late_q[1] && halted_q && !cfg_i.fatal_clear |=> stat_o.halted)
+  `ERW_ASSERT(a_halt_late, $rose(stat_o.halted) |-> $past(fatal_late_q[1]))
   `ERW_ASSERT(a_fatal_resp, fatal |-> (rd_err ? rd_err_resp : wr_err_resp) != RespOkay)
 
 endmodule

@@ -201,18 +201,19 @@ module tb;
     32'h0008_0000
   };
 
-  logic [AXI_DATA_W-1:0] mem                [logic [27:0]];
+  logic [AXI_DATA_W-1:0] mem                 [logic [27:0]];
 
   int                    ready_pct = 70;
   bit                    rd_err_next = 1'b0;
   bit                    wr_err_next = 1'b0;
-  logic [AXI_ADDR_W-1:0] ar_log             [$];
-  logic [AXI_ADDR_W-1:0] rd_pending         [$];
-  logic [AXI_ADDR_W-1:0] aw_pending         [$];
-  logic [AXI_DATA_W-1:0] w_pending          [$];
+  logic [           1:0] wr_err_resp = 2'b10;
+  logic [AXI_ADDR_W-1:0] ar_log              [$];
+  logic [AXI_ADDR_W-1:0] rd_pending          [$];
+  logic [AXI_ADDR_W-1:0] aw_pending          [$];
+  logic [AXI_DATA_W-1:0] w_pending           [$];
   int                    b_owed = 0;
-  cpl_t                  cpl_log            [$];
-  int                    cpl_cycle          [$];
+  cpl_t                  cpl_log             [$];
+  int                    cpl_cycle           [$];
   int                    attr_errors = 0;
 
   function automatic logic [AXI_DATA_W-1:0] mem_read(input logic [AXI_ADDR_W-1:0] addr);
@@ -288,7 +289,7 @@ module tb;
         m_axi_bvalid <= 1'b0;
       end else if (!m_axi_bvalid && b_owed > 0 && $urandom_range(99) < ready_pct) begin
         m_axi_bvalid <= 1'b1;
-        m_axi_bresp  <= wr_err_next ? 2'b10 : 2'b00;
+        m_axi_bresp  <= wr_err_next ? wr_err_resp : 2'b00;
         wr_err_next = 1'b0;
         b_owed--;
       end
@@ -647,6 +648,110 @@ module tb;
       if (slot >= 0) check(cpl_log[i].slot == SLOT_W'(slot), $sformatf("tag %0d slot", tag));
     end
   endtask
+
+  // ===========================================================================
+  // Register block
+  // ===========================================================================
+
+  logic                       s_axil_awvalid = 1'b0;
+  logic                       s_axil_awready;
+  logic     [AXIL_ADDR_W-1:0] s_axil_awaddr = '0;
+  logic                       s_axil_wvalid = 1'b0;
+  logic                       s_axil_wready;
+  logic     [AXIL_DATA_W-1:0] s_axil_wdata = '0;
+  logic                       s_axil_bvalid;
+  logic                       s_axil_bready = 1'b0;
+  logic     [            1:0] s_axil_bresp;
+  logic                       s_axil_arready;
+  logic                       s_axil_rvalid;
+  logic     [AXIL_DATA_W-1:0] s_axil_rdata;
+  logic     [            1:0] s_axil_rresp;
+  csr_cfg_t                   csr_cfg;
+  logic                       ct_req_valid;
+  ct_req_t                    ct_req;
+  logic                       irq;
+
+  // The job queue runs from cfg, the register block only watches its status
+  erw_csr u_csr (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .s_axil_awvalid_i(s_axil_awvalid),
+    .s_axil_awready_o(s_axil_awready),
+    .s_axil_awaddr_i (s_axil_awaddr),
+    .s_axil_awprot_i (3'b000),
+    .s_axil_wvalid_i (s_axil_wvalid),
+    .s_axil_wready_o (s_axil_wready),
+    .s_axil_wdata_i  (s_axil_wdata),
+    .s_axil_wstrb_i  (4'hF),
+    .s_axil_bvalid_o (s_axil_bvalid),
+    .s_axil_bready_i (s_axil_bready),
+    .s_axil_bresp_o  (s_axil_bresp),
+    .s_axil_arvalid_i(1'b0),
+    .s_axil_arready_o(s_axil_arready),
+    .s_axil_araddr_i ('0),
+    .s_axil_arprot_i (3'b000),
+    .s_axil_rvalid_o (s_axil_rvalid),
+    .s_axil_rready_i (1'b1),
+    .s_axil_rdata_o  (s_axil_rdata),
+    .s_axil_rresp_o  (s_axil_rresp),
+    .cfg_o           (csr_cfg),
+    .stat_i          (stat),
+    .evt_i           (evt),
+    .ct_refused_i    (1'b0),
+    .ct_req_valid_o  (ct_req_valid),
+    .ct_req_ready_i  (1'b0),
+    .ct_req_o        (ct_req),
+    .ct_rsp_valid_i  (1'b0),
+    .ct_rsp_i        ('0),
+    .irq_o           (irq)
+  );
+
+  task automatic lite_write(input logic [AXIL_ADDR_W-1:0] addr, input logic [31:0] data);
+    bit aw_done;
+    bit w_done;
+    aw_done = 1'b0;
+    w_done  = 1'b0;
+    @(negedge clk_i);
+    s_axil_awvalid = 1'b1;
+    s_axil_awaddr  = addr;
+    s_axil_wvalid  = 1'b1;
+    s_axil_wdata   = data;
+    while (!(aw_done && w_done)) begin
+      @(posedge clk_i);
+      if (s_axil_awvalid && s_axil_awready) aw_done = 1'b1;
+      if (s_axil_wvalid && s_axil_wready) w_done = 1'b1;
+      @(negedge clk_i);
+      if (aw_done) s_axil_awvalid = 1'b0;
+      if (w_done) s_axil_wvalid = 1'b0;
+    end
+    s_axil_bready = 1'b1;
+    do @(posedge clk_i); while (!s_axil_bvalid);
+    @(negedge clk_i);
+    s_axil_bready = 1'b0;
+  endtask
+
+  // Registers that a failed or discarded record must leave alone
+  logic [RING_PTR_W+16+6*32+3-1:0] quiet_view;
+
+  assign quiet_view = {
+    stat.cpl_tail,
+    stat.err_info,
+    u_csr.cnt_frames_q,
+    u_csr.cnt_iters_q,
+    u_csr.cnt_fails_q,
+    u_csr.cnt_lat_max_q,
+    u_csr.cnt_drops_q,
+    u_csr.cnt_errors_q,
+    u_csr.irq_status_q[IRQ_FAIL:IRQ_CPL]
+  };
+
+  int err_edge = -1;
+  int aw_count = 0;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && m_axi_bvalid && m_axi_bready && m_axi_bresp != 2'b00) err_edge = cycle + 1;
+    if (rst_ni && m_axi_awvalid && m_axi_awready) aw_count++;
+  end
 
   // Reset with every valid and ready output checked low
   int reset_violations = 0;
@@ -1526,6 +1631,99 @@ module tb;
     end_test();
   endtask
 
+  task automatic test_record_error();
+    logic [$bits(quiet_view)-1:0] quiet_ref;
+    logic [                  7:0] info_ref;
+    logic [       RING_PTR_W-1:0] tail_ref;
+    int                           edge_t;
+    int                           aw_ref;
+    int                           wait_count;
+    begin_test("record write error edges");
+    do_reset();
+    set_timeout(60);
+    enable();
+    lite_write(16'h0018, 32'(1 << IRQ_FATAL));
+
+    // One good record moves the tail off zero
+    put_desc(1, 1, 0, 11);
+    send_frame(1, 0);
+    wait_cpl(1);
+    cycles(10);
+    lite_write(16'h0014, 32'h7);
+    cycles(4);
+    check(stat.cpl_tail == 1 && u_csr.cnt_frames_q == 1, "first record counted");
+    check(u_csr.irq_status_q[IRQ_FAIL:IRQ_CPL] == '0 && !irq, "causes cleared");
+
+    // Job 3 is held at the decoder, job 2 times out and its record fails
+    set_dec(1'b0);
+    put_desc(1, 3, 0, 13);
+    send_frame(3, 0);
+    put_desc(1, 2, 0, 12);
+    wr_err_resp = 2'b11;
+    wr_err_next = 1'b1;
+    err_edge    = -1;
+    wait_count  = 0;
+    forever begin
+      @(negedge clk_i);
+      if (err_edge >= 0 || wait_count == 400) break;
+      quiet_ref = quiet_view;
+      info_ref  = stat.fatal_info;
+      tail_ref  = stat.cpl_tail;
+      aw_ref    = aw_count;
+      check(!stat.halted && !u_csr.irq_status_q[IRQ_FATAL], "halted before the error");
+      wait_count++;
+    end
+    check(err_edge >= 0, "no error response");
+    edge_t = err_edge;
+    check(cycle == edge_t, "edge count");
+
+    // Edges T to T + 12
+    for (int k = 0; k <= 12; k++) begin
+      check(quiet_view == quiet_ref, $sformatf("T + %0d tail, counters, ERR_INFO or causes moved", k
+            ));
+      check(stat.halted == (k >= 2), $sformatf("T + %0d STATUS.HALTED %b", k, stat.halted));
+      check(stat.fatal_info == (k >= 2 ? 8'b0011_0111 : info_ref), $sformatf(
+            "T + %0d FATAL_INFO %b", k, stat.fatal_info));
+      check(u_csr.irq_status_q[IRQ_FATAL] == (k >= 2), $sformatf("T + %0d IRQ_STATUS.FATAL", k));
+      check(irq == (k >= 3), $sformatf("T + %0d irq_o %b", k, irq));
+      check(!stat.slot_live[2], $sformatf("T + %0d slot 2 still held", k));
+      @(negedge clk_i);
+    end
+    check(find_cpl(12) < 0, "failed record logged");
+
+    // Job 3 completes while halted and leaves every register alone
+    set_dec(1'b1);
+    wait_count = 0;
+    while (!stat.idle && wait_count < 1000) begin
+      @(negedge clk_i);
+      check(quiet_view == quiet_ref, "halted completion moved a register");
+      wait_count++;
+    end
+    check(stat.idle, "job 3 finished");
+    cycles(8);
+    @(negedge clk_i);
+    check(quiet_view == quiet_ref, "registers after the halted completion");
+    check(aw_count == aw_ref && find_cpl(13) < 0, "record written while halted");
+    check(stat.halted && irq, "halt held");
+
+    // After the clear the next record lands at the unchanged tail
+    pulse_fatal_clear();
+    lite_write(16'h0014, 32'(1 << IRQ_FATAL));
+    check(!stat.halted && !irq, "halt cleared");
+    put_desc(1, 4, 0, 14);
+    send_frame(4, 0);
+    wait_cpl(2);
+    expect_cpl(14, ST_OK, 4);
+    check(cpl_log.size() == 2, "one record after the clear");
+    check(mem_read(RING_BASE_ADDR[3] + {tail_ref, 4'b0000}) == AXI_DATA_W'(cpl_log[1]),
+          "record at the unchanged tail");
+    cycles(4);
+    check(stat.cpl_tail == tail_ref + 1'b1, "tail advanced once");
+    wait_idle();
+    wr_err_resp = 2'b10;
+    end_test();
+  endtask
+
   task automatic test_ring_reset();
     begin_test("ring reset");
     do_reset();
@@ -1647,6 +1845,7 @@ module tb;
     end
     test_cpl_full();
     test_axi_error();
+    test_record_error();
     test_ring_reset();
     test_reset_mid_job();
     test_random_traffic();
