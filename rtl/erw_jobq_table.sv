@@ -1,5 +1,5 @@
 // =============================================================================
-// erw_jobq_table.sv : job table, frame matching and decode contexts
+// erw_jobq_table.sv : job table, frame answers and completions
 // =============================================================================
 
 `include "erw_assert.svh"
@@ -84,26 +84,6 @@ module erw_jobq_table
     JOB_FAILED
   } job_state_e;
 
-  typedef enum logic [3:0] {
-    CTX_FREE,
-    CTX_LOAD,
-    CTX_READY,
-    CTX_DECODE,
-    CTX_DECODED,
-    CTX_OUTPUT,
-    CTX_FINISH,
-    CTX_RESERVE,
-    CTX_FILL
-  } ctx_state_e;
-
-  typedef enum logic [2:0] {
-    ENC_FREE,
-    ENC_LOAD,
-    ENC_BUSY,
-    ENC_OUTPUT,
-    ENC_FINISH
-  } enc_state_e;
-
   typedef enum logic [1:0] {
     HEAD_WAIT,
     HEAD_ACCEPT,
@@ -132,47 +112,6 @@ module erw_jobq_table
   logic       [NUM_SLOTS-1:0]                job_combine_q;
   logic       [NUM_SLOTS-1:0][    POS_W-1:0] job_n_q;
   logic       [NUM_SLOTS-1:0]                job_harq_reset_q;
-  logic       [ NUM_PROC-1:0][    LAT_W-1:0] job_last_q;
-
-  // ===========================================================================
-  // Contexts
-  // ===========================================================================
-
-  ctx_state_e [  NUM_CTX-1:0]                ctx_state_q;
-  logic       [  NUM_CTX-1:0][   SLOT_W-1:0] ctx_slot_q;
-  class_e     [  NUM_CTX-1:0]                ctx_class_q;
-  status_e    [  NUM_CTX-1:0]                ctx_status_q;
-  logic       [  NUM_CTX-1:0][   ITER_W-1:0] ctx_iters_q;
-  logic       [  NUM_CTX-1:0][    LAT_W-1:0] ctx_lat_q;
-  logic       [  NUM_CTX-1:0]                ctx_lat_run_q;
-  logic                                      recv_proc_q;
-  logic       [   SLOT_W-1:0]                recv_slot_q;
-  logic                                      recv_resv_q;
-  logic       [    LAT_W-1:0]                now_q;
-  logic                                      load_busy_q;
-  logic                                      load_ctx_q;
-  logic                                      bind_older_q;
-  logic                                      out_older_q;
-  logic                                      recv_ctx_q;
-
-  // ===========================================================================
-  // Encoder
-  // ===========================================================================
-
-  enc_state_e                                enc_state_q;
-  logic       [   SLOT_W-1:0]                enc_slot_q;
-  status_e                                   enc_status_q;
-  logic       [    LAT_W-1:0]                enc_lat_q;
-  logic                                      enc_lat_run_q;
-  logic                                      recv_enc_q;
-  logic                                      enc_cand;
-  logic                                      enc_cand_q;
-  logic       [  NUM_CTX-1:0]                enc_older_q;
-  logic       [  NUM_CTX-1:0]                enc_older_d;
-  logic       [  NUM_CTX-1:0]                ctx_decoded_q;
-  logic                                      enc_first;
-  logic                                      head_enc;
-  logic                                      enc_wait;
 
   // ===========================================================================
   // Frame at the stream head
@@ -185,9 +124,6 @@ module erw_jobq_table
   logic                                      head_older;
   logic                                      head_bad;
   logic       [NUM_SLOTS-1:0]                urgent_waiting;
-  logic       [  NUM_CTX-1:0]                ctx_free;
-  logic       [  NUM_CTX-1:0]                preemptable;
-  logic       [  NUM_CTX-1:0]                dispatch;
   logic                                      any_free;
   logic                                      any_preempt;
   logic                                      free_ctx;
@@ -221,76 +157,40 @@ module erw_jobq_table
   end
 
   // ===========================================================================
-  // Contexts claimed by HARQ jobs
+  // Contexts and encoder
   // ===========================================================================
 
-  // A free context goes first to a reserving urgent frame, then to the first
-  // ready job unless a frame of a higher class starts. A ready urgent job
-  // without one preempts a loaded job of a lower class.
-  logic                 sel_valid;
-  logic   [ PROC_W-1:0] sel_proc;
-  class_e               sel_class;
-  logic   [NUM_CTX-1:0] ctx_loaded;
-  logic   [NUM_CTX-1:0] ready_victims;
-  logic                 head_start;
-  logic                 claim_resv;
-  logic                 claim_ready;
-  logic                 claim_preempt;
-  logic                 claim_ctx;
-  logic   [NUM_CTX-1:0] claim_mask;
-  logic                 ready_victim;
+  logic                              sel_valid;
+  logic    [ PROC_W-1:0]             sel_proc;
+  class_e                            sel_class;
+  logic                              head_start;
+  logic                              accept;
+  logic                              claim_ready;
+  logic                              claim_preempt;
+  logic                              claim_ctx;
+  logic                              recv_proc;
+  logic                              recv_resv;
+  logic    [ SLOT_W-1:0]             recv_slot;
+  logic                              proc_end;
+  logic    [NUM_CTX-1:0]             ctx_busy;
+  logic    [NUM_CTX-1:0]             ctx_decoding;
+  logic    [NUM_CTX-1:0]             ctx_decoded;
+  logic    [NUM_CTX-1:0]             ctx_finish;
+  logic    [NUM_CTX-1:0][SLOT_W-1:0] ctx_slot;
+  status_e [NUM_CTX-1:0]             ctx_status;
+  logic    [NUM_CTX-1:0][ITER_W-1:0] ctx_iters;
+  logic    [NUM_CTX-1:0][ LAT_W-1:0] ctx_lat;
+  logic                              recv_enc;
+  logic                              enc_free;
+  logic                              enc_finish;
+  logic    [ SLOT_W-1:0]             enc_slot;
+  status_e                           enc_status;
+  logic    [  LAT_W-1:0]             enc_lat;
+  logic                              out_fire;
+  logic                              head_enc;
+  logic                              enc_wait;
 
-  function automatic logic pick_victim(input logic [NUM_CTX-1:0] cand,
-                                       input class_e [NUM_CTX-1:0] cls, input logic older);
-    if (&cand) begin
-      if (cls[0] != cls[1]) return cls[1] > cls[0];
-      return !older;
-    end
-    return !cand[0];
-  endfunction
-
-  // With HARQ built a preempted job returns to its process, so an encode
-  // slot, which has none, is never preempted
-  for (genvar c = 0; c < NUM_CTX; c++) begin : g_ctx_free
-    assign ctx_free[c] = ctx_state_q[c] == CTX_FREE;
-    assign ctx_loaded[c]    = ctx_state_q[c] == CTX_READY && !dispatch[c] &&
-                              !(HAS_HARQ && ctx_slot_q[c][SLOT_W-1]);
-    assign ready_victims[c] = ctx_loaded[c] && ctx_class_q[c] != CLASS_URGENT;
-  end
-
-  assign head_start   = frm_head_valid_i && !frm_act_valid_o && head_matched && !head_bad;
-  assign ready_victim = pick_victim(ready_victims, ctx_class_q, bind_older_q);
-
-  if (HAS_HARQ) begin : g_claim
-    assign claim_resv    = recv_proc_q && !recv_resv_q && |ctx_free &&
-                           job_class_q[recv_slot_q] == CLASS_URGENT &&
-                           !(frm_done_valid_i && !frm_done_i.dropped);
-    assign claim_ready   = !claim_resv && sel_valid && |ctx_free &&
-                           !(head_start && head_class < sel_class);
-    assign claim_preempt = !claim_resv && sel_valid && !(|ctx_free) && sel_class == CLASS_URGENT &&
-                           |ready_victims;
-  end else begin : g_no_claim
-    assign claim_resv    = 1'b0;
-    assign claim_ready   = 1'b0;
-    assign claim_preempt = 1'b0;
-
-    logic unused_claim;
-    assign unused_claim = ^{recv_proc_q, recv_resv_q, recv_slot_q, sel_valid, sel_proc, sel_class,
-                            ready_victim, head_start};
-  end
-
-  assign claim_ctx  = claim_preempt ? ready_victim : !ctx_free[0];
-  assign claim_mask = (claim_resv || claim_ready || claim_preempt) ? NUM_CTX'(1) << claim_ctx : '0;
-
-  // A context handed to the decoder in this cycle cannot be preempted
-  for (genvar c = 0; c < NUM_CTX; c++) begin : g_ctx_avail
-    assign preemptable[c] = ctx_loaded[c] && ctx_class_q[c] > head_class && !claim_mask[c];
-  end
-
-  assign any_free    = |(ctx_free & ~claim_mask);
-  assign any_preempt = |preemptable;
-  assign free_ctx    = !(ctx_free[0] && !claim_mask[0]);
-  assign victim_ctx  = pick_victim(preemptable, ctx_class_q, bind_older_q);
+  assign head_start = frm_head_valid_i && !frm_act_valid_o && head_matched && !head_bad;
 
   // Encode frames wait for the encoder only, never for a context. With HARQ
   // built a decode frame never waits either. The match is formed per slot,
@@ -303,8 +203,7 @@ module erw_jobq_table
   end
 
   assign head_enc = frm_slot_i[SLOT_W-1];
-  assign enc_wait = frm_head_valid_i && |slot_head[NUM_SLOTS-1:NUM_SLOTS/2] &&
-                    enc_state_q != ENC_FREE;
+  assign enc_wait = frm_head_valid_i && |slot_head[NUM_SLOTS-1:NUM_SLOTS/2] && !enc_free;
   assign ctx_wait = !HAS_HARQ && frm_head_valid_i && |slot_head[NUM_SLOTS/2-1:0] &&
                     !any_free && !any_preempt &&
                     !(head_class != CLASS_URGENT && |urgent_waiting);
@@ -344,7 +243,7 @@ module erw_jobq_table
         head_act  = HEAD_DROP;
         head_push = 1'b1;
       end else if (head_enc) begin
-        if (HAS_ENC && enc_state_q == ENC_FREE) begin
+        if (HAS_ENC && enc_free) begin
           head_act = HEAD_ACCEPT;
         end
       end else if (any_free) begin
@@ -372,6 +271,7 @@ module erw_jobq_table
   // One answer per frame head; the head changes only after the answer
   assign decide = frm_head_valid_i && !frm_act_valid_o && head_act != HEAD_WAIT &&
                   (!head_push || push_ready_i);
+  assign accept = decide && head_act == HEAD_ACCEPT;
 
   // Unmatched frames age, frames that wait for a context do not
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -429,141 +329,9 @@ module erw_jobq_table
   assign drop_o = drop_q;
 
   // ===========================================================================
-  // Decode dispatch
-  // ===========================================================================
-
-  logic     [NUM_CTX-1:0] ctx_ready;
-  logic     [NUM_CTX-1:0] ctx_urgent;
-  logic     [NUM_CTX-1:0] ctx_decoding;
-  logic                   dec_ctx;
-  logic                   dec_offer;
-  logic                   dec_valid_q;
-  dec_cmd_t               dec_cmd_q;
-
-  for (genvar c = 0; c < NUM_CTX; c++) begin : g_dec
-    assign ctx_ready[c]    = ctx_state_q[c] == CTX_READY;
-    assign ctx_urgent[c]   = ctx_class_q[c] == CLASS_URGENT;
-    assign ctx_decoding[c] = ctx_state_q[c] == CTX_DECODE;
-    assign dispatch[c]     = dec_offer && dec_ctx == 1'(c);
-  end
-
-  // Urgent first, then bind order
-  always_comb begin
-    dec_ctx = !ctx_ready[0];
-    if (&ctx_ready) begin
-      if (ctx_urgent[0] != ctx_urgent[1]) begin
-        dec_ctx = ctx_urgent[1];
-      end else begin
-        dec_ctx = bind_older_q;
-      end
-    end
-  end
-
-  // A context leaves CTX_READY when its command is offered, so an offered job
-  // is never preempted. The offer waits until no decode is in progress, which
-  // keeps the urgent choice open for as long as the decoder is busy.
-  assign dec_offer = !dec_valid_q && |ctx_ready && !(|ctx_decoding);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      dec_valid_q <= 1'b0;
-      dec_cmd_q   <= '0;
-    end else if (dec_offer) begin
-      dec_valid_q          <= 1'b1;
-      dec_cmd_q.ctx        <= dec_ctx;
-      dec_cmd_q.slot       <= ctx_slot_q[dec_ctx];
-      dec_cmd_q.code       <= job_code_q[ctx_slot_q[dec_ctx]];
-      dec_cmd_q.hdr        <= job_hdr_q[ctx_slot_q[dec_ctx]];
-      dec_cmd_q.nc2        <= job_nc2_q[ctx_slot_q[dec_ctx]];
-      dec_cmd_q.cap        <= job_cap_q[ctx_slot_q[dec_ctx]];
-      dec_cmd_q.et_disable <= job_et_disable_q[ctx_slot_q[dec_ctx]];
-      dec_cmd_q.offset     <= cfg_i.offset;
-    end else if (dec_cmd_ready_i) begin
-      dec_valid_q <= 1'b0;
-    end
-  end
-
-  assign dec_cmd_valid_o = dec_valid_q;
-  assign dec_cmd_o       = dec_cmd_q;
-
-  // ===========================================================================
-  // Output dispatch
-  // ===========================================================================
-
-  logic                   out_cmd_valid_q;
-  out_cmd_t               out_cmd_q;
-  logic     [NUM_CTX-1:0] ctx_decoded;
-  logic                   out_ctx;
-  logic                   out_start;
-  logic                   out_fire;
-
-  for (genvar c = 0; c < NUM_CTX; c++) begin : g_out
-    assign ctx_decoded[c] = ctx_state_q[c] == CTX_DECODED;
-  end
-
-  assign out_ctx   = (&ctx_decoded) ? out_older_q : !ctx_decoded[0];
-  assign out_start = !out_cmd_valid_q && (|ctx_decoded || enc_first) && push_ready_i;
-  assign out_fire  = out_cmd_valid_q && out_cmd_ready_i;
-
-  // The encoder goes ahead of a context only when it became ready in an
-  // earlier cycle; in the same cycle the contexts go first
-  assign enc_cand  = HAS_ENC && enc_state_q == ENC_BUSY && enc_ready_i;
-
-  for (genvar c = 0; c < NUM_CTX; c++) begin : g_enc_order
-    assign enc_older_d[c] = (enc_cand && !enc_cand_q) ? !ctx_decoded[c] :
-                            (ctx_decoded[c] && !ctx_decoded_q[c]) ? enc_cand_q :
-                            enc_older_q[c];
-  end
-
-  assign enc_first = enc_cand && &(~ctx_decoded | enc_older_d);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      enc_cand_q    <= 1'b0;
-      enc_older_q   <= '0;
-      ctx_decoded_q <= '0;
-    end else begin
-      enc_cand_q    <= enc_cand;
-      enc_older_q   <= enc_older_d;
-      ctx_decoded_q <= ctx_decoded;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_cmd_valid_q <= 1'b0;
-      out_cmd_q       <= '0;
-    end else begin
-      if (out_start && enc_first) begin
-        out_cmd_valid_q <= 1'b1;
-        out_cmd_q.ctx   <= 1'b0;
-        out_cmd_q.enc   <= 1'b1;
-        out_cmd_q.slot  <= enc_slot_q;
-        out_cmd_q.seq   <= job_seq_q[enc_slot_q];
-        out_cmd_q.hdr   <= job_hdr_q[enc_slot_q];
-        out_cmd_q.s     <= job_s_q[enc_slot_q];
-      end else if (out_start) begin
-        out_cmd_valid_q <= 1'b1;
-        out_cmd_q.ctx   <= out_ctx;
-        out_cmd_q.enc   <= 1'b0;
-        out_cmd_q.slot  <= ctx_slot_q[out_ctx];
-        out_cmd_q.seq   <= job_seq_q[ctx_slot_q[out_ctx]];
-        out_cmd_q.hdr   <= job_hdr_q[ctx_slot_q[out_ctx]];
-        out_cmd_q.s     <= job_s_q[ctx_slot_q[out_ctx]];
-      end else if (out_fire) begin
-        out_cmd_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  assign out_cmd_valid_o = out_cmd_valid_q;
-  assign out_cmd_o       = out_cmd_q;
-
-  // ===========================================================================
   // Completions
   // ===========================================================================
 
-  logic [  NUM_CTX-1:0] ctx_finish;
   logic [NUM_SLOTS-1:0] wait_over;
   logic [NUM_SLOTS-1:0] job_expired;
   logic                 expired_any;
@@ -574,10 +342,6 @@ module erw_jobq_table
   logic                 push_timeout;
   logic                 push_enc;
   logic [   SLOT_W-1:0] push_slot;
-
-  for (genvar c = 0; c < NUM_CTX; c++) begin : g_finish
-    assign ctx_finish[c] = ctx_state_q[c] == CTX_FINISH;
-  end
 
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_expired
     assign wait_over[s] = cfg_i.frame_timeout != '0 && job_wait_q[s] >= cfg_i.frame_timeout;
@@ -600,17 +364,17 @@ module erw_jobq_table
   assign push_head    = decide && head_push;
   assign push_ctx     = !push_head && |ctx_finish && push_ready_i;
   assign push_ctx_sel = !ctx_finish[0];
-  assign push_enc     = !push_head && !push_ctx && enc_state_q == ENC_FINISH && push_ready_i;
+  assign push_enc     = !push_head && !push_ctx && enc_finish && push_ready_i;
   assign push_timeout = !decide && !push_ctx && !push_enc && expired_any && push_ready_i;
 
   always_comb begin
     push_slot = expired_slot;
     if (push_head) begin
-      push_slot = head_preempt ? ctx_slot_q[head_ctx] : frm_slot_i;
+      push_slot = head_preempt ? ctx_slot[head_ctx] : frm_slot_i;
     end else if (push_ctx) begin
-      push_slot = ctx_slot_q[push_ctx_sel];
+      push_slot = ctx_slot[push_ctx_sel];
     end else if (push_enc) begin
-      push_slot = enc_slot_q;
+      push_slot = enc_slot;
     end
   end
 
@@ -622,15 +386,15 @@ module erw_jobq_table
     if (push_head) begin
       push_o.status = head_status;
     end else if (push_ctx) begin
-      push_o.status = ctx_status_q[push_ctx_sel];
-      push_o.iters = ctx_iters_q[push_ctx_sel];
-      push_o.unsat = ctx_status_q[push_ctx_sel] == ST_DECODE_FAIL;
+      push_o.status = ctx_status[push_ctx_sel];
+      push_o.iters = ctx_iters[push_ctx_sel];
+      push_o.unsat = ctx_status[push_ctx_sel] == ST_DECODE_FAIL;
       push_o.harq_reset = job_harq_reset_q[push_slot];
-      push_o.latency = ctx_status_q[push_ctx_sel] inside {ST_OK, ST_DECODE_FAIL} ?
-                       ctx_lat_q[push_ctx_sel] : '0;
+      push_o.latency = ctx_status[push_ctx_sel] inside {ST_OK, ST_DECODE_FAIL} ?
+                       ctx_lat[push_ctx_sel] : '0;
     end else if (push_enc) begin
-      push_o.status  = enc_status_q;
-      push_o.latency = enc_status_q == ST_OK ? enc_lat_q : '0;
+      push_o.status  = enc_status;
+      push_o.latency = enc_status == ST_OK ? enc_lat : '0;
     end else if (job_state_q[push_slot] == JOB_FAILED) begin
       push_o.status     = ST_FRAME_LENGTH;
       push_o.harq_reset = job_harq_reset_q[push_slot];
@@ -642,31 +406,23 @@ module erw_jobq_table
   assign push_valid_o = push_head || push_ctx || push_enc || push_timeout;
 
   // ===========================================================================
-  // Job table update
-  // ===========================================================================
-
-  // ===========================================================================
   // HARQ jobs waiting for a context
   // ===========================================================================
 
   logic   [NUM_PROC-1:0] ready_now;
   logic   [NUM_PROC-1:0] ready_set;
   class_e [NUM_PROC-1:0] ready_class;
-  logic                  resv_ctx;
-  logic                  proc_end;
   logic   [  SLOT_W-1:0] head_victim_slot;
   logic   [  SLOT_W-1:0] claim_victim_slot;
 
-  assign resv_ctx          = ctx_state_q[1] == CTX_RESERVE;
-  assign proc_end          = frm_done_valid_i && !frm_done_i.dropped && recv_proc_q;
-  assign head_victim_slot  = ctx_slot_q[head_ctx];
-  assign claim_victim_slot = ctx_slot_q[claim_ctx];
+  assign head_victim_slot  = ctx_slot[head_ctx];
+  assign claim_victim_slot = ctx_slot[claim_ctx];
 
   always_comb begin
     ready_set = '0;
     if (HAS_HARQ) begin
-      if (proc_end && !frm_done_i.len_err && !recv_resv_q) begin
-        ready_set[recv_slot_q[PROC_W-1:0]] = 1'b1;
+      if (proc_end && !frm_done_i.len_err && !recv_resv) begin
+        ready_set[recv_slot[PROC_W-1:0]] = 1'b1;
       end
       if (decide && head_preempt) begin
         ready_set[head_victim_slot[PROC_W-1:0]] = 1'b1;
@@ -730,7 +486,6 @@ module erw_jobq_table
       job_combine_q    <= '0;
       job_n_q          <= '0;
       job_harq_reset_q <= '0;
-      job_last_q       <= '0;
     end else begin
       for (int s = 0; s < NUM_SLOTS; s++) begin
         if (job_state_q[s] == JOB_WAIT && wait_run && job_wait_q[s] != '1) begin
@@ -763,20 +518,16 @@ module erw_jobq_table
         job_n_q[chk_slot_i]     <= chk_n_i;
       end
 
-      if (decide && head_act == HEAD_ACCEPT) begin
+      if (accept) begin
         job_state_q[frm_slot_i]      <= head_proc_only ? JOB_PROC : JOB_BOUND;
         job_harq_reset_q[frm_slot_i] <= head_harq_reset;
       end
 
-      if (frm_last_i && !recv_slot_q[SLOT_W-1]) begin
-        job_last_q[recv_slot_q[PROC_W-1:0]] <= now_q;
-      end
-
       if (proc_end) begin
         if (frm_done_i.len_err) begin
-          job_state_q[recv_slot_q] <= JOB_FAILED;
+          job_state_q[recv_slot] <= JOB_FAILED;
         end else begin
-          job_state_q[recv_slot_q] <= recv_resv_q ? JOB_BOUND : JOB_READY;
+          job_state_q[recv_slot] <= recv_resv ? JOB_BOUND : JOB_READY;
         end
       end
 
@@ -803,286 +554,112 @@ module erw_jobq_table
   end
 
   // ===========================================================================
-  // Context update
+  // Context and encoder units
   // ===========================================================================
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ctx_state_q   <= {NUM_CTX{CTX_FREE}};
-      ctx_slot_q    <= '0;
-      ctx_class_q   <= {NUM_CTX{CLASS_URGENT}};
-      ctx_status_q  <= {NUM_CTX{ST_OK}};
-      ctx_iters_q   <= '0;
-      ctx_lat_q     <= '0;
-      ctx_lat_run_q <= '0;
-      bind_older_q  <= 1'b0;
-      out_older_q   <= 1'b0;
-      recv_ctx_q    <= 1'b0;
-      recv_proc_q   <= 1'b0;
-      recv_slot_q   <= '0;
-      recv_resv_q   <= 1'b0;
-      now_q         <= '0;
-    end else begin
-      now_q <= now_q + 1'b1;
+  erw_jobq_ctx u_ctx (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .offset_i        (cfg_i.offset),
+    .job_class_i     (job_class_q),
+    .job_code_i      (job_code_q),
+    .job_hdr_i       (job_hdr_q),
+    .job_nc2_i       (job_nc2_q),
+    .job_cap_i       (job_cap_q),
+    .job_et_disable_i(job_et_disable_q),
+    .job_n_i         (job_n_q),
+    .head_start_i    (head_start),
+    .head_class_i    (head_class),
+    .accept_i        (accept),
+    .head_proc_only_i(head_proc_only),
+    .head_enc_i      (head_enc),
+    .head_ctx_i      (head_ctx),
+    .head_slot_i     (frm_slot_i),
+    .push_ctx_i      (push_ctx),
+    .push_ctx_sel_i  (push_ctx_sel),
+    .recv_enc_i      (recv_enc),
+    .sel_valid_i     (sel_valid),
+    .sel_proc_i      (sel_proc),
+    .sel_class_i     (sel_class),
+    .any_free_o      (any_free),
+    .any_preempt_o   (any_preempt),
+    .free_ctx_o      (free_ctx),
+    .victim_ctx_o    (victim_ctx),
+    .claim_ready_o   (claim_ready),
+    .claim_preempt_o (claim_preempt),
+    .claim_ctx_o     (claim_ctx),
+    .recv_proc_o     (recv_proc),
+    .recv_resv_o     (recv_resv),
+    .recv_slot_o     (recv_slot),
+    .proc_end_o      (proc_end),
+    .ctx_busy_o      (ctx_busy),
+    .ctx_decoding_o  (ctx_decoding),
+    .ctx_decoded_o   (ctx_decoded),
+    .ctx_finish_o    (ctx_finish),
+    .ctx_slot_o      (ctx_slot),
+    .ctx_status_o    (ctx_status),
+    .ctx_iters_o     (ctx_iters),
+    .ctx_lat_o       (ctx_lat),
+    .frm_last_i      (frm_last_i),
+    .frm_done_valid_i(frm_done_valid_i),
+    .frm_done_i      (frm_done_i),
+    .dec_cmd_valid_o (dec_cmd_valid_o),
+    .dec_cmd_ready_i (dec_cmd_ready_i),
+    .dec_cmd_o       (dec_cmd_o),
+    .dec_done_valid_i(dec_done_valid_i),
+    .dec_done_i      (dec_done_i),
+    .out_fire_i      (out_fire),
+    .out_cmd_enc_i   (out_cmd_o.enc),
+    .out_cmd_ctx_i   (out_cmd_o.ctx),
+    .out_done_valid_i(out_done_valid_i),
+    .out_done_i      (out_done_i),
+    .hl_start_o      (hl_start_o),
+    .hl_proc_o       (hl_proc_o),
+    .hl_rows_o       (hl_rows_o),
+    .hl_ctx_o        (hl_ctx_o),
+    .hl_q32_o        (hl_q32_o),
+    .hl_done_i       (hl_done_i),
+    .harq_end_o      (harq_end_o),
+    .harq_end_proc_o (harq_end_proc_o),
+    .harq_end_ok_o   (harq_end_ok_o),
+    .harq_end_q32_o  (harq_end_q32_o),
+    .harq_end_n_o    (harq_end_n_o)
+  );
 
-      for (int c = 0; c < NUM_CTX; c++) begin
-        if (ctx_lat_run_q[c] && ctx_lat_q[c] != '1) begin
-          ctx_lat_q[c] <= ctx_lat_q[c] + 1'b1;
-        end
-      end
-
-      if (frm_last_i && !recv_proc_q && !recv_enc_q) begin
-        ctx_lat_q[recv_ctx_q]     <= '0;
-        ctx_lat_run_q[recv_ctx_q] <= 1'b1;
-      end
-
-      // Claims come first in the bind order of the cycle
-      if (claim_resv) begin
-        ctx_state_q[claim_ctx] <= CTX_RESERVE;
-        ctx_slot_q[claim_ctx]  <= recv_slot_q;
-        ctx_class_q[claim_ctx] <= CLASS_URGENT;
-        recv_resv_q            <= 1'b1;
-        bind_older_q           <= !claim_ctx;
-      end
-
-      if (claim_ready || claim_preempt) begin
-        ctx_state_q[claim_ctx]   <= CTX_FILL;
-        ctx_slot_q[claim_ctx]    <= {1'b0, sel_proc};
-        ctx_class_q[claim_ctx]   <= sel_class;
-        ctx_iters_q[claim_ctx]   <= '0;
-        ctx_lat_q[claim_ctx]     <= now_q - job_last_q[sel_proc];
-        ctx_lat_run_q[claim_ctx] <= 1'b1;
-        bind_older_q             <= !claim_ctx;
-      end
-
-      if (proc_end) begin
-        recv_proc_q <= 1'b0;
-        recv_resv_q <= 1'b0;
-        if (recv_resv_q) begin
-          ctx_state_q[resv_ctx] <= frm_done_i.len_err ? CTX_FREE : CTX_FILL;
-          if (!frm_done_i.len_err) begin
-            ctx_iters_q[resv_ctx]   <= '0;
-            ctx_lat_q[resv_ctx]     <= now_q - job_last_q[recv_slot_q[PROC_W-1:0]];
-            ctx_lat_run_q[resv_ctx] <= 1'b1;
-          end
-        end
-      end
-
-      if (decide && head_act == HEAD_ACCEPT) begin
-        recv_proc_q <= head_proc_only;
-        recv_slot_q <= frm_slot_i;
-        recv_resv_q <= 1'b0;
-      end
-
-      if (decide && head_act == HEAD_ACCEPT && !head_proc_only && !head_enc) begin
-        ctx_state_q[head_ctx]   <= CTX_LOAD;
-        ctx_slot_q[head_ctx]    <= frm_slot_i;
-        ctx_class_q[head_ctx]   <= head_class;
-        ctx_iters_q[head_ctx]   <= '0;
-        ctx_lat_q[head_ctx]     <= '0;
-        ctx_lat_run_q[head_ctx] <= 1'b0;
-        bind_older_q            <= !head_ctx;
-        recv_ctx_q              <= head_ctx;
-      end
-
-      // Reports on dropped frames carry no context and are ignored
-      if (frm_done_valid_i && !frm_done_i.dropped && !recv_proc_q && !frm_done_i.enc &&
-          ctx_state_q[frm_done_i.ctx] == CTX_LOAD) begin
-        if (frm_done_i.len_err) begin
-          ctx_state_q[frm_done_i.ctx]   <= CTX_FINISH;
-          ctx_status_q[frm_done_i.ctx]  <= ST_FRAME_LENGTH;
-          ctx_lat_q[frm_done_i.ctx]     <= '0;
-          ctx_lat_run_q[frm_done_i.ctx] <= 1'b0;
-        end else begin
-          ctx_state_q[frm_done_i.ctx] <= CTX_READY;
-        end
-      end
-
-      if (hl_done_i) begin
-        ctx_state_q[load_ctx_q] <= CTX_READY;
-      end
-
-      if (dec_offer) begin
-        ctx_state_q[dec_ctx] <= CTX_DECODE;
-      end
-
-      if (dec_done_valid_i && ctx_state_q[dec_done_i.ctx] == CTX_DECODE) begin
-        ctx_state_q[dec_done_i.ctx] <= CTX_DECODED;
-        ctx_iters_q[dec_done_i.ctx] <= dec_done_i.iters;
-        ctx_status_q[dec_done_i.ctx] <= dec_done_i.ok ? ST_OK : ST_DECODE_FAIL;
-        out_older_q <= ctx_decoded[!dec_done_i.ctx] ? !dec_done_i.ctx : dec_done_i.ctx;
-      end
-
-      if (out_fire && !out_cmd_q.enc) begin
-        ctx_state_q[out_cmd_q.ctx] <= CTX_OUTPUT;
-      end
-
-      if (out_done_valid_i && !out_done_i.slot[SLOT_W-1] &&
-          ctx_state_q[out_done_i.ctx] == CTX_OUTPUT) begin
-        ctx_state_q[out_done_i.ctx]   <= CTX_FINISH;
-        ctx_lat_run_q[out_done_i.ctx] <= 1'b0;
-      end
-
-      if (push_ctx) begin
-        ctx_state_q[push_ctx_sel] <= CTX_FREE;
-      end
-    end
-  end
-
-  // ===========================================================================
-  // Loads from the HARQ processes
-  // ===========================================================================
-
-  // One load at a time. A context claimed while another loads waits in
-  // CTX_FILL for its turn.
-  logic      [  NUM_CTX-1:0] fill_wait;
-  logic                      load_go;
-  logic                      load_pick;
-  logic                      hl_start_q;
-  logic      [   PROC_W-1:0] hl_proc_q;
-  logic      [HARQ_ROW_AW:0] hl_rows_q;
-  logic                      hl_q32_q;
-  code_hdr_t                 load_hdr;
-
-  for (genvar c = 0; c < NUM_CTX; c++) begin : g_fill
-    assign fill_wait[c] = ctx_state_q[c] == CTX_FILL && !(load_busy_q && load_ctx_q == 1'(c));
-  end
-
-  assign load_go   = HAS_HARQ && !load_busy_q && |fill_wait;
-  assign load_pick = !fill_wait[0];
-  assign load_hdr  = job_hdr_q[ctx_slot_q[load_pick]];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      load_busy_q <= 1'b0;
-      load_ctx_q  <= 1'b0;
-      hl_start_q  <= 1'b0;
-      hl_proc_q   <= '0;
-      hl_rows_q   <= '0;
-      hl_q32_q    <= 1'b0;
-    end else begin
-      hl_start_q <= load_go;
-      if (load_go) begin
-        load_busy_q <= 1'b1;
-        load_ctx_q <= load_pick;
-        hl_proc_q <= ctx_slot_q[load_pick][PROC_W-1:0];
-        hl_q32_q <= HAS_GF32 && load_hdr.q32;
-        hl_rows_q   <= (HAS_GF32 && load_hdr.q32) ?
-                       (HARQ_ROW_AW + 1)'(load_hdr.nb) * (HARQ_ROW_AW + 1)'(MAX_Z32) :
-                       (HARQ_ROW_AW + 1)'(load_hdr.nb) * (HARQ_ROW_AW + 1)'(BANK_WORDS);
-      end else if (hl_done_i) begin
-        load_busy_q <= 1'b0;
-      end
-    end
-  end
-
-  // ===========================================================================
-  // Encoder update
-  // ===========================================================================
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      enc_state_q   <= ENC_FREE;
-      enc_slot_q    <= '0;
-      enc_status_q  <= ST_OK;
-      enc_lat_q     <= '0;
-      enc_lat_run_q <= 1'b0;
-      recv_enc_q    <= 1'b0;
-    end else begin
-      if (enc_lat_run_q && enc_lat_q != '1) begin
-        enc_lat_q <= enc_lat_q + 1'b1;
-      end
-
-      if (decide && head_act == HEAD_ACCEPT) begin
-        recv_enc_q <= head_enc;
-        if (head_enc) begin
-          enc_state_q   <= ENC_LOAD;
-          enc_slot_q    <= frm_slot_i;
-          enc_status_q  <= ST_OK;
-          enc_lat_q     <= '0;
-          enc_lat_run_q <= 1'b0;
-        end
-      end
-
-      if (frm_last_i && recv_enc_q) begin
-        enc_lat_q     <= '0;
-        enc_lat_run_q <= 1'b1;
-      end
-
-      if (frm_done_valid_i && !frm_done_i.dropped && frm_done_i.enc && enc_state_q == ENC_LOAD) begin
-        if (frm_done_i.len_err) begin
-          enc_state_q   <= ENC_FINISH;
-          enc_status_q  <= ST_FRAME_LENGTH;
-          enc_lat_q     <= '0;
-          enc_lat_run_q <= 1'b0;
-        end else begin
-          enc_state_q <= ENC_BUSY;
-        end
-      end
-
-      if (out_fire && out_cmd_q.enc) begin
-        enc_state_q <= ENC_OUTPUT;
-      end
-
-      if (out_done_valid_i && out_done_i.slot[SLOT_W-1] && enc_state_q == ENC_OUTPUT) begin
-        enc_state_q   <= ENC_FINISH;
-        enc_lat_run_q <= 1'b0;
-      end
-
-      if (push_enc) begin
-        enc_state_q <= ENC_FREE;
-      end
-    end
-  end
-
-  assign hl_start_o = hl_start_q;
-  assign hl_proc_o  = hl_proc_q;
-  assign hl_rows_o  = hl_rows_q;
-  assign hl_ctx_o   = load_ctx_q;
-  assign hl_q32_o   = hl_q32_q;
-
-  logic unused_load_hdr;
-  assign unused_load_hdr = ^{load_hdr.z, load_hdr.mb};
-
-  // ===========================================================================
-  // HARQ process state
-  // ===========================================================================
-
-  // A frame written into a context has also been written into its process
-  logic              harq_end_q;
-  logic [PROC_W-1:0] harq_end_proc_q;
-  logic              harq_end_ok_q;
-  logic              harq_end_q32_q;
-  logic [ POS_W-1:0] harq_end_n_q;
-  logic [SLOT_W-1:0] done_slot;
-
-  assign done_slot = recv_proc_q ? recv_slot_q : ctx_slot_q[frm_done_i.ctx];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      harq_end_q      <= 1'b0;
-      harq_end_proc_q <= '0;
-      harq_end_ok_q   <= 1'b0;
-      harq_end_q32_q  <= 1'b0;
-      harq_end_n_q    <= '0;
-    end else begin
-      harq_end_q <= HAS_HARQ && frm_done_valid_i && !frm_done_i.dropped && !frm_done_i.enc &&
-                    (recv_proc_q || ctx_state_q[frm_done_i.ctx] == CTX_LOAD) &&
-                    !done_slot[SLOT_W-1];
-      if (frm_done_valid_i) begin
-        harq_end_proc_q <= done_slot[PROC_W-1:0];
-        harq_end_ok_q   <= !frm_done_i.len_err;
-        harq_end_q32_q  <= job_hdr_q[done_slot].q32;
-        harq_end_n_q    <= job_n_q[done_slot];
-      end
-    end
-  end
-
-  assign harq_end_o      = harq_end_q;
-  assign harq_end_proc_o = harq_end_proc_q;
-  assign harq_end_ok_o   = harq_end_ok_q;
-  assign harq_end_q32_o  = harq_end_q32_q;
-  assign harq_end_n_o    = harq_end_n_q;
+  erw_jobq_enc u_enc (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .job_seq_i       (job_seq_q),
+    .job_hdr_i       (job_hdr_q),
+    .job_s_i         (job_s_q),
+    .accept_i        (accept),
+    .head_enc_i      (head_enc),
+    .head_slot_i     (frm_slot_i),
+    .push_enc_i      (push_enc),
+    .push_ready_i    (push_ready_i),
+    .recv_proc_i     (recv_proc),
+    .recv_enc_o      (recv_enc),
+    .enc_free_o      (enc_free),
+    .enc_finish_o    (enc_finish),
+    .enc_slot_o      (enc_slot),
+    .enc_status_o    (enc_status),
+    .enc_lat_o       (enc_lat),
+    .ctx_decoding_i  (ctx_decoding),
+    .ctx_decoded_i   (ctx_decoded),
+    .ctx_slot_i      (ctx_slot),
+    .frm_last_i      (frm_last_i),
+    .frm_done_valid_i(frm_done_valid_i),
+    .frm_done_i      (frm_done_i),
+    .dec_done_valid_i(dec_done_valid_i),
+    .dec_done_i      (dec_done_i),
+    .enc_ready_i     (enc_ready_i),
+    .out_cmd_valid_o (out_cmd_valid_o),
+    .out_cmd_ready_i (out_cmd_ready_i),
+    .out_cmd_o       (out_cmd_o),
+    .out_fire_o      (out_fire),
+    .out_done_valid_i(out_done_valid_i),
+    .out_done_i      (out_done_i)
+  );
 
   // ===========================================================================
   // Status
@@ -1098,11 +675,9 @@ module erw_jobq_table
     end
   end
 
-  assign idle_o = &slot_free_o;
+  assign idle_o     = &slot_free_o;
 
-  for (genvar c = 0; c < NUM_CTX; c++) begin : g_busy
-    assign ctx_busy_o[c] = ctx_state_q[c] != CTX_FREE;
-  end
+  assign ctx_busy_o = ctx_busy;
 
   // Settings of the other units and descriptor fields without a use here
   logic unused_table;
@@ -1125,9 +700,9 @@ module erw_jobq_table
     for (int s = 0; s < NUM_SLOTS; s++) begin
       holders = 0;
       for (int c = 0; c < NUM_CTX; c++) begin
-        if (ctx_state_q[c] != CTX_FREE && ctx_slot_q[c] == SLOT_W'(s)) holders++;
+        if (ctx_busy[c] && ctx_slot[c] == SLOT_W'(s)) holders++;
       end
-      if (enc_state_q != ENC_FREE && enc_slot_q == SLOT_W'(s)) holders++;
+      if (!enc_free && enc_slot == SLOT_W'(s)) holders++;
       // A job writing its process only may hold a reserved context
       if (job_state_q[s] == JOB_PROC) begin
         if (holders > 1) job_one_place = 1'b0;
@@ -1137,9 +712,6 @@ module erw_jobq_table
     end
   end
 
-  `ERW_ASSERT(
-    a_ctx_one_owner,
-    !(ctx_state_q[0] != CTX_FREE && ctx_state_q[1] != CTX_FREE && ctx_slot_q[0] == ctx_slot_q[1]))
   `ERW_ASSERT(a_job_one_place, job_one_place)
   `ERW_ASSERT(a_job_state_known, !$isunknown(job_state_q))
   `ERW_ASSERT(a_new_slot_free, new_valid_i |-> job_state_q[new_desc_i.slot] == JOB_FREE)
@@ -1148,28 +720,10 @@ module erw_jobq_table
   `ERW_ASSERT(a_push_ready, push_valid_o |-> push_ready_i)
   `ERW_ASSERT(a_push_live,
               push_valid_o |-> job_state_q[push_slot] inside {JOB_WAIT, JOB_BOUND, JOB_FAILED})
-  `ERW_ASSERT(
-    a_frm_done_loading,
-    frm_done_valid_i && !frm_done_i.dropped && !recv_proc_q |-> (frm_done_i.enc ? enc_state_q == ENC_LOAD : ctx_state_q[frm_done_i.ctx] == CTX_LOAD))
-  `ERW_ASSERT(a_one_reserve, !(ctx_state_q[0] == CTX_RESERVE && ctx_state_q[1] == CTX_RESERVE))
-  `ERW_ASSERT(a_reserve_proc, ctx_state_q[resv_ctx] == CTX_RESERVE |-> recv_proc_q && recv_resv_q)
-  `ERW_ASSERT(a_load_done_fill, hl_done_i |-> load_busy_q && ctx_state_q[load_ctx_q] == CTX_FILL)
   if (HAS_HARQ) begin : g_harq_asserts
     `ERW_ASSERT(a_no_preempted_harq, push_valid_o |-> push_o.status != ST_PREEMPTED)
   end
-  `ERW_ASSERT(a_dec_done_decoding, dec_done_valid_i |-> ctx_state_q[dec_done_i.ctx] == CTX_DECODE)
-  `ERW_ASSERT(
-    a_out_done_output,
-    out_done_valid_i |-> (out_done_i.slot[SLOT_W-1] ? enc_state_q == ENC_OUTPUT : ctx_state_q[out_done_i.ctx] == CTX_OUTPUT))
   `ERW_ASSERT_HANDSHAKE(a_head_stable, frm_head_valid_i, frm_act_valid_o, {frm_slot_i, frm_seq_i})
-  `ERW_ASSERT_HANDSHAKE(a_out_cmd_stable, out_cmd_valid_o, out_cmd_ready_i, out_cmd_o)
-  `ERW_ASSERT_HANDSHAKE(a_dec_cmd_stable, dec_cmd_valid_o, dec_cmd_ready_i, dec_cmd_o)
-  `ERW_ASSERT(a_dec_offer_alone, $rose(dec_cmd_valid_o) |-> $past(!(|ctx_decoding)))
-  `ERW_ASSERT(a_dec_offered_decoding, dec_cmd_valid_o |-> ctx_state_q[dec_cmd_o.ctx] == CTX_DECODE)
-  `ERW_ASSERT(a_dec_done_slot, dec_done_valid_i |-> dec_done_i.slot == ctx_slot_q[dec_done_i.ctx])
-  `ERW_ASSERT(
-    a_out_done_slot,
-    out_done_valid_i |-> out_done_i.slot == (out_done_i.slot[SLOT_W-1] ? enc_slot_q : ctx_slot_q[out_done_i.ctx]))
   `ERW_ASSERT(a_act_on_head, frm_act_valid_o |-> frm_head_valid_i)
 `endif
 

@@ -10,6 +10,8 @@ rtl/erw_csr.sv
 rtl/erw_codetab.sv
 rtl/erw_jobq_fetch.sv
 rtl/erw_jobq_ready.sv
+rtl/erw_jobq_ctx.sv
+rtl/erw_jobq_enc.sv
 rtl/erw_jobq_table.sv
 rtl/erw_jobq_cpl.sv
 rtl/erw_jobq.sv

@@ -17,15 +17,15 @@ urgent: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-account: read_slang -DJOBQ_ACCOUNT -DJOBQ_TAG -I. erw_pkg.sv erw_jobq_fetch.sv erw_jobq_ready.sv erw_jobq_table.sv erw_jobq_cpl.sv erw_jobq.sv jobq_formal.sv --top jobq_formal
-cover: read_slang -DJOBQ_COVER -I. erw_pkg.sv erw_jobq_fetch.sv erw_jobq_ready.sv erw_jobq_table.sv erw_jobq_cpl.sv erw_jobq.sv jobq_formal.sv --top jobq_formal
-urgent: read_slang -DJOBQ_ACCOUNT -DJOBQ_URGENT -I. erw_pkg.sv erw_jobq_fetch.sv erw_jobq_ready.sv erw_jobq_table.sv erw_jobq_cpl.sv erw_jobq.sv jobq_formal.sv --top jobq_formal
+account: read_slang -DJOBQ_ACCOUNT -DJOBQ_TAG -I. erw_pkg.sv erw_jobq_fetch.sv erw_jobq_ready.sv erw_jobq_ctx.sv erw_jobq_enc.sv erw_jobq_table.sv erw_jobq_cpl.sv erw_jobq.sv jobq_formal.sv --top jobq_formal
+cover: read_slang -DJOBQ_COVER -I. erw_pkg.sv erw_jobq_fetch.sv erw_jobq_ready.sv erw_jobq_ctx.sv erw_jobq_enc.sv erw_jobq_table.sv erw_jobq_cpl.sv erw_jobq.sv jobq_formal.sv --top jobq_formal
+urgent: read_slang -DJOBQ_ACCOUNT -DJOBQ_URGENT -I. erw_pkg.sv erw_jobq_fetch.sv erw_jobq_ready.sv erw_jobq_ctx.sv erw_jobq_enc.sv erw_jobq_table.sv erw_jobq_cpl.sv erw_jobq.sv jobq_formal.sv --top jobq_formal
 prep -flatten -top jobq_formal
 # Timer values, latency stamps, the ready age order and the descriptor check
 # result are left free, which only adds behaviour, so a proof with them free
 # holds for the design
 cutpoint w:u_dut.u_table.wait_over w:u_dut.u_table.head_expired w:u_dut.chk_bad w:u_dut.u_fetch.buf_q
-cutpoint w:u_dut.u_table.now_q w:u_dut.u_table.job_last_q w:u_dut.u_table.g_ready.u_ready.older_q
+cutpoint w:u_dut.u_table.u_ctx.now_q w:u_dut.u_table.u_ctx.job_last_q w:u_dut.u_table.g_ready.u_ready.older_q
 opt_clean
 
 [files]
@@ -33,6 +33,8 @@ opt_clean
 ../../../rtl/erw_pkg.sv
 ../../../rtl/erw_jobq_fetch.sv
 ../../../rtl/erw_jobq_ready.sv
+../../../rtl/erw_jobq_ctx.sv
+../../../rtl/erw_jobq_enc.sv
 ../../../rtl/erw_jobq_table.sv
 ../../../rtl/erw_jobq_cpl.sv
 ../../../rtl/erw_jobq.sv

@@ -287,7 +287,7 @@ module jobq_formal
     assume (!frm_last_i || open_frame_q);
     if (frm_done_valid_i) begin
       assume (!frm_done_i.dropped && open_frame_q && frm_done_i.enc == open_enc_q);
-      assume (frm_done_i.enc ? u_dut.u_table.enc_state_q == 3'd1 :
+      assume (frm_done_i.enc ? u_dut.u_table.u_enc.enc_state_q == 3'd1 :
               (open_proc_q || (frm_done_i.ctx == open_ctx_q && loading_q[frm_done_i.ctx])));
     end
     assume (!hl_done_i || (loader_q && !hl_start));
@@ -367,13 +367,13 @@ module jobq_formal
     inv_queue = u_dut.u_cpl.fifo_count_q <= 3'(Depth) &&
                 u_dut.u_cpl.fifo_wr_q == 2'(u_dut.u_cpl.fifo_rd_q + 2'(u_dut.u_cpl.fifo_count_q));
     inv_writer = u_dut.u_cpl.wr_state_q != 2'd3 && !u_dut.halted_q;
-    inv_queue &= !u_dut.u_table.out_cmd_valid_q || (u_dut.u_table.out_cmd_q.enc ?
-                 u_dut.u_table.enc_state_q == 3'd2 :
-                 u_dut.u_table.ctx_state_q[u_dut.u_table.out_cmd_q.ctx] == 4'd4);
-    inv_queue &= u_dut.u_table.enc_state_q <= 3'd4;
+    inv_queue &= !u_dut.u_table.u_enc.out_cmd_valid_q || (u_dut.u_table.u_enc.out_cmd_q.enc ?
+                 u_dut.u_table.u_enc.enc_state_q == 3'd2 :
+                 u_dut.u_table.u_ctx.ctx_state_q[u_dut.u_table.u_enc.out_cmd_q.ctx] == 4'd4);
+    inv_queue &= u_dut.u_table.u_enc.enc_state_q <= 3'd4;
     inv_queue &= !u_dut.u_fetch.new_valid_q ||
                  u_dut.u_table.job_state_q[u_dut.u_fetch.new_q.slot] == 3'd0;
-    inv_queue &= u_dut.u_table.enc_status_q != ST_PREEMPTED;
+    inv_queue &= u_dut.u_table.u_enc.enc_status_q != ST_PREEMPTED;
 
     // Frame, reservation and load bookkeeping agree with the environment. An
     // accepted frame counts as open from its answer, one cycle before the
@@ -383,35 +383,35 @@ module jobq_formal
     eff_proc = act_open ? frm_act.ctx_off : open_proc_q;
     eff_enc = act_open ? frm_act.enc : open_enc_q;
     eff_ctx = act_open ? frm_act.ctx : open_ctx_q;
-    inv_load = u_dut.u_table.recv_proc_q == (eff_open && eff_proc) &&
+    inv_load = u_dut.u_table.u_ctx.recv_proc_q == (eff_open && eff_proc) &&
                !(open_frame_q && act_open) && !(open_frame_q && head_wait_q) &&
-               (!eff_open || eff_proc || eff_enc || u_dut.u_table.ctx_state_q[eff_ctx] == 4'd1) &&
+               (!eff_open || eff_proc || eff_enc || u_dut.u_table.u_ctx.ctx_state_q[eff_ctx] == 4'd1) &&
                (!open_frame_q || open_proc_q || open_enc_q || loading_q[open_ctx_q]) &&
                !(eff_proc && eff_enc) &&
-               (!u_dut.u_table.recv_resv_q || u_dut.u_table.recv_proc_q) &&
-               u_dut.u_table.load_busy_q == (loader_q || u_dut.u_table.hl_start_q) &&
-               !(loader_q && u_dut.u_table.hl_start_q) &&
-               (!u_dut.u_table.load_busy_q ||
-                u_dut.u_table.ctx_state_q[u_dut.u_table.load_ctx_q] == 4'd8) &&
-               (!loader_q || hl_ctx_q == u_dut.u_table.load_ctx_q);
+               (!u_dut.u_table.u_ctx.recv_resv_q || u_dut.u_table.u_ctx.recv_proc_q) &&
+               u_dut.u_table.u_ctx.load_busy_q == (loader_q || u_dut.u_table.u_ctx.hl_start_q) &&
+               !(loader_q && u_dut.u_table.u_ctx.hl_start_q) &&
+               (!u_dut.u_table.u_ctx.load_busy_q ||
+                u_dut.u_table.u_ctx.ctx_state_q[u_dut.u_table.u_ctx.load_ctx_q] == 4'd8) &&
+               (!loader_q || hl_ctx_q == u_dut.u_table.u_ctx.load_ctx_q);
     for (int c = 0; c < NUM_CTX; c++) begin
       // A reserved context belongs to the open urgent frame, a filling one to
       // a bound job, and a loading one to the open frame
-      if (u_dut.u_table.ctx_state_q[c] == 4'd7) begin
-        inv_load &= u_dut.u_table.recv_resv_q &&
-                    u_dut.u_table.ctx_slot_q[c] == u_dut.u_table.recv_slot_q;
+      if (u_dut.u_table.u_ctx.ctx_state_q[c] == 4'd7) begin
+        inv_load &= u_dut.u_table.u_ctx.recv_resv_q &&
+                    u_dut.u_table.u_ctx.ctx_slot_q[c] == u_dut.u_table.u_ctx.recv_slot_q;
       end
-      if (u_dut.u_table.ctx_state_q[c] == 4'd8) begin
-        inv_load &= u_dut.u_table.job_state_q[u_dut.u_table.ctx_slot_q[c]] == 3'd3;
+      if (u_dut.u_table.u_ctx.ctx_state_q[c] == 4'd8) begin
+        inv_load &= u_dut.u_table.job_state_q[u_dut.u_table.u_ctx.ctx_slot_q[c]] == 3'd3;
       end
-      if (u_dut.u_table.ctx_state_q[c] == 4'd1) begin
+      if (u_dut.u_table.u_ctx.ctx_state_q[c] == 4'd1) begin
         inv_load &= eff_open && !eff_proc && !eff_enc && eff_ctx == 1'(c);
       end
-      inv_load &= u_dut.u_table.ctx_state_q[c] <= 4'd8;
-      inv_load &= u_dut.u_table.ctx_status_q[c] != ST_PREEMPTED;
+      inv_load &= u_dut.u_table.u_ctx.ctx_state_q[c] <= 4'd8;
+      inv_load &= u_dut.u_table.u_ctx.ctx_status_q[c] != ST_PREEMPTED;
     end
-    if (u_dut.u_table.recv_resv_q) begin
-      inv_load &= u_dut.u_table.ctx_state_q[0] == 4'd7 || u_dut.u_table.ctx_state_q[1] == 4'd7;
+    if (u_dut.u_table.u_ctx.recv_resv_q) begin
+      inv_load &= u_dut.u_table.u_ctx.ctx_state_q[0] == 4'd7 || u_dut.u_table.u_ctx.ctx_state_q[1] == 4'd7;
     end
     if (u_dut.u_cpl.wr_state_q == 2'd2 ||
         (u_dut.u_cpl.wr_state_q == 2'd1 && !u_dut.u_cpl.w_valid_q)) begin
@@ -428,11 +428,12 @@ module jobq_formal
       if (u_dut.u_fetch.s1_valid_q && u_dut.u_fetch.s1_slot_q == 4'(s)) in_pipe++;
       if (u_dut.u_fetch.s2_valid_q && u_dut.u_fetch.s2_slot_q == 4'(s)) in_pipe++;
       for (int c = 0; c < NUM_CTX; c++) begin
-        if (u_dut.u_table.ctx_state_q[c] != 4'd0 && u_dut.u_table.ctx_slot_q[c] == 4'(s)) begin
+        if (u_dut.u_table.u_ctx.ctx_state_q[c] != 4'd0 && u_dut.u_table.u_ctx.ctx_slot_q[c] == 4'(s)) begin
           in_ctx++;
         end
       end
-      if (u_dut.u_table.enc_state_q != 3'd0 && u_dut.u_table.enc_slot_q == 4'(s)) in_ctx++;
+      if (u_dut.u_table.u_enc.enc_state_q != 3'd0 && u_dut.u_table.u_enc.enc_slot_q == 4'(s))
+        in_ctx++;
       for (int i = 0; i < Depth; i++) begin
         if (2'(i - u_dut.u_cpl.fifo_rd_q) < u_dut.u_cpl.fifo_count_q &&
             u_dut.u_cpl.fifo_q[i].slot == 4'(s)) begin
@@ -447,12 +448,12 @@ module jobq_formal
       inv_pipe[s] = in_pipe == int'(state == 3'd1);
       // A job writing its process only holds a context when it reserved one
       if (state == 3'd5) begin
-        inv_ctx[s] = in_ctx == int'(u_dut.u_table.recv_resv_q);
+        inv_ctx[s] = in_ctx == int'(u_dut.u_table.u_ctx.recv_resv_q);
       end else begin
         inv_ctx[s] = in_ctx == int'(state == 3'd3);
       end
-      inv_harq[s] = (state == 3'd5) == (u_dut.u_table.recv_proc_q &&
-                                       u_dut.u_table.recv_slot_q == 4'(s)) &&
+      inv_harq[s] = (state == 3'd5) == (u_dut.u_table.u_ctx.recv_proc_q &&
+                                       u_dut.u_table.u_ctx.recv_slot_q == 4'(s)) &&
                     (s < NUM_PROC || !(state inside {3'd5, 3'd6}));
       inv_cpl[s] &= in_cpl == int'(state == 3'd4);
       inv_open[s] = open_q[s] == (state != 3'd0) &&
@@ -508,8 +509,8 @@ module jobq_formal
 
   // A decode counts as started when its command is offered, because an
   // offered context is never preempted and its command is held until taken
-  assign dec_fire  = u_dut.u_table.dec_offer;
-  assign start_ctx = u_dut.u_table.dec_ctx;
+  assign dec_fire  = u_dut.u_table.u_ctx.dec_offer;
+  assign start_ctx = u_dut.u_table.u_ctx.dec_ctx;
 
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_urgent
     assign urgent_ready[c] = urgent_q[c] && loaded_q[c] && !started_q[c];
@@ -568,22 +569,22 @@ module jobq_formal
       if (open_q[s]) inv_class &= open_class_q[s] == u_dut.u_table.job_class_q[s];
     end
     for (int c = 0; c < NUM_CTX; c++) begin
-      if (u_dut.u_table.ctx_state_q[c] != 4'd0) begin
-        inv_class &= u_dut.u_table.ctx_class_q[c] ==
-                     u_dut.u_table.job_class_q[u_dut.u_table.ctx_slot_q[c]];
+      if (u_dut.u_table.u_ctx.ctx_state_q[c] != 4'd0) begin
+        inv_class &= u_dut.u_table.u_ctx.ctx_class_q[c] ==
+                     u_dut.u_table.job_class_q[u_dut.u_table.u_ctx.ctx_slot_q[c]];
       end
     end
     if (u_dut.u_table.sel_valid) begin
       inv_class &= u_dut.u_table.sel_class == u_dut.u_table.job_class_q[{1'b0, u_dut.u_table.sel_proc}];
     end
-    load_slot = u_dut.u_table.ctx_slot_q[u_dut.u_table.load_ctx_q];
-    if (u_dut.u_table.load_busy_q) begin
-      inv_class &= !load_slot[SLOT_W-1] && u_dut.u_table.hl_proc_q == load_slot[PROC_W-1:0];
+    load_slot = u_dut.u_table.u_ctx.ctx_slot_q[u_dut.u_table.u_ctx.load_ctx_q];
+    if (u_dut.u_table.u_ctx.load_busy_q) begin
+      inv_class &= !load_slot[SLOT_W-1] && u_dut.u_table.u_ctx.hl_proc_q == load_slot[PROC_W-1:0];
     end
     if (frm_act_valid && frm_act.act == FRM_ACCEPT) begin
       inv_class &= head_wait_q;
       if (!frm_act.ctx_off && !frm_act.enc) begin
-        inv_class &= head_slot_q == u_dut.u_table.ctx_slot_q[frm_act.ctx];
+        inv_class &= head_slot_q == u_dut.u_table.u_ctx.ctx_slot_q[frm_act.ctx];
       end
     end
   end
@@ -591,25 +592,25 @@ module jobq_formal
   always_comb begin
     logic state_ok;
     for (int c = 0; c < NUM_CTX; c++) begin
-      tracked[c] = (u_dut.u_table.ctx_state_q[c] == 4'd1 && loading_q[c]) ||
-                   (u_dut.u_table.ctx_state_q[c] == 4'd8 && loader_q && hl_ctx_q == 1'(c)) ||
-                   u_dut.u_table.ctx_state_q[c] == 4'd2;
-      inv_urgent[c] = !loading_q[c] || u_dut.u_table.ctx_state_q[c] == 4'd1;
+      tracked[c] = (u_dut.u_table.u_ctx.ctx_state_q[c] == 4'd1 && loading_q[c]) ||
+                   (u_dut.u_table.u_ctx.ctx_state_q[c] == 4'd8 && loader_q && hl_ctx_q == 1'(c)) ||
+                   u_dut.u_table.u_ctx.ctx_state_q[c] == 4'd2;
+      inv_urgent[c] = !loading_q[c] || u_dut.u_table.u_ctx.ctx_state_q[c] == 4'd1;
       if (tracked[c]) begin
-        inv_urgent[c] &= urgent_q[c] == (u_dut.u_table.ctx_class_q[c] == CLASS_URGENT) &&
+        inv_urgent[c] &= urgent_q[c] == (u_dut.u_table.u_ctx.ctx_class_q[c] == CLASS_URGENT) &&
                          !started_q[c] &&
-                         loaded_q[c] == (u_dut.u_table.ctx_state_q[c] == 4'd2) &&
+                         loaded_q[c] == (u_dut.u_table.u_ctx.ctx_state_q[c] == 4'd2) &&
                          (loaded_q[c] || !passed_q[c]);
       end
       if (urgent_ready[c]) begin
-        inv_urgent[c] &= u_dut.u_table.ctx_state_q[c] == 4'd2 &&
-                         u_dut.u_table.ctx_class_q[c] == CLASS_URGENT;
+        inv_urgent[c] &= u_dut.u_table.u_ctx.ctx_state_q[c] == 4'd2 &&
+                         u_dut.u_table.u_ctx.ctx_class_q[c] == CLASS_URGENT;
       end
       // Once passed, the job is older than any job bound later to the
       // other context
-      state_ok = u_dut.u_table.ctx_state_q[!c] inside {4'd1, 4'd2, 4'd7, 4'd8};
+      state_ok = u_dut.u_table.u_ctx.ctx_state_q[!c] inside {4'd1, 4'd2, 4'd7, 4'd8};
       if (passed_q[c] && urgent_ready[c] && state_ok) begin
-        inv_urgent[c] &= u_dut.u_table.bind_older_q == 1'(c);
+        inv_urgent[c] &= u_dut.u_table.u_ctx.bind_older_q == 1'(c);
       end
     end
   end
@@ -645,14 +646,14 @@ module jobq_formal
       // context only in a cycle where the ready job also takes one. Only an
       // urgent frame that reserves a context goes ahead of it.
       if (u_dut.u_table.sel_valid && u_dut.u_table.sel_class == CLASS_URGENT) begin
-        if (|u_dut.u_table.ctx_free) begin
-          assert (u_dut.u_table.claim_ready || u_dut.u_table.claim_resv);
-        end else if (|u_dut.u_table.ready_victims) begin
-          assert (u_dut.u_table.claim_preempt);
+        if (|u_dut.u_table.u_ctx.ctx_free) begin
+          assert (u_dut.u_table.u_ctx.claim_ready || u_dut.u_table.u_ctx.claim_resv);
+        end else if (|u_dut.u_table.u_ctx.ready_victims) begin
+          assert (u_dut.u_table.u_ctx.claim_preempt);
         end
         if (u_dut.u_table.decide && u_dut.u_table.head_act == 2'd1 &&
             !u_dut.u_table.head_proc_only) begin
-          assert (u_dut.u_table.claim_ready || u_dut.u_table.claim_preempt);
+          assert (u_dut.u_table.u_ctx.claim_ready || u_dut.u_table.u_ctx.claim_preempt);
         end
       end
     end
@@ -674,7 +675,7 @@ module jobq_formal
     for (int p = 0; p < NUM_PROC; p++) begin
       ready_now[p] = u_dut.u_table.job_state_q[p] == 3'd6;
       for (int c = 0; c < NUM_CTX; c++) begin
-        if (u_dut.u_table.ctx_state_q[c] == 4'd8 && u_dut.u_table.ctx_slot_q[c] == 4'(p)) begin
+        if (u_dut.u_table.u_ctx.ctx_state_q[c] == 4'd8 && u_dut.u_table.u_ctx.ctx_slot_q[c] == 4'(p)) begin
           filling[p] = 1'b1;
         end
       end
@@ -684,7 +685,7 @@ module jobq_formal
   always_ff @(posedge clk_i) begin
     ready_prev_q <= init_q ? '0 : ready_now;
     proc_done_q  <= !init_q && frm_done_valid_i && open_proc_q && !frm_done_i.len_err;
-    proc_slot_q  <= u_dut.u_table.recv_slot_q;
+    proc_slot_q  <= u_dut.u_table.u_ctx.recv_slot_q;
   end
 
 `ifdef JOBQ_ACCOUNT
@@ -711,7 +712,7 @@ module jobq_formal
       end
 
       // Ready jobs are served urgent class first
-      if (u_dut.u_table.claim_ready || u_dut.u_table.claim_preempt) begin
+      if (u_dut.u_table.u_ctx.claim_ready || u_dut.u_table.u_ctx.claim_preempt) begin
         for (int p = 0; p < NUM_PROC; p++) begin
           if (ready_prev_q[p] && ready_now[p]) begin
             assert (u_dut.u_table.job_class_q[p] >= u_dut.u_table.sel_class);
@@ -732,8 +733,8 @@ module jobq_formal
       cover (record);
       cover (u_dut.u_table.decide && u_dut.u_table.head_preempt);
       cover (dec_fire && urgent_q[start_ctx]);
-      cover (u_dut.u_table.claim_resv);
-      cover (u_dut.u_table.claim_preempt);
+      cover (u_dut.u_table.u_ctx.claim_resv);
+      cover (u_dut.u_table.u_ctx.claim_preempt);
       cover (hl_done_i && urgent_q[hl_ctx_q]);
       cover (u_dut.u_table.sel_valid && u_dut.u_table.sel_class == CLASS_URGENT &&
              u_dut.u_table.decide && u_dut.u_table.head_act == 2'd1 &&
