@@ -8,4 +8,7 @@ rtl/erw_jobq_table.sv
 rtl/erw_jobq_cpl.sv
 rtl/erw_jobq.sv
 rtl/erw_csr.sv
+rtl/erw_sram_sp_model.sv
+rtl/erw_ram_sp.sv
+rtl/erw_codetab.sv
 dv/unit/jobq/tb_jobq.sv

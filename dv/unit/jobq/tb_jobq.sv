@@ -61,6 +61,9 @@ module tb;
   logic       [ NUM_CODES-1:0] code_enc_ok;
   logic                        enc_ready;
   logic       [ NUM_CODES-1:0] code_lock;
+  logic       [ NUM_CODES-1:0] dut_code_valid;
+  code_hdr_t  [ NUM_CODES-1:0] dut_code_hdr;
+  logic       [ NUM_CODES-1:0] dut_code_enc_ok;
 
   logic                        frm_head_valid;
   logic       [    SLOT_W-1:0] frm_slot;
@@ -120,9 +123,9 @@ module tb;
     .cfg_i           (cfg_dut),
     .stat_o          (stat),
     .evt_o           (evt),
-    .code_valid_i    (code_valid),
-    .code_hdr_i      (code_hdr),
-    .code_enc_ok_i   (code_enc_ok),
+    .code_valid_i    (dut_code_valid),
+    .code_hdr_i      (dut_code_hdr),
+    .code_enc_ok_i   (dut_code_enc_ok),
     .code_lock_o     (code_lock),
     .frm_head_valid_i(frm_head_valid),
     .frm_slot_i      (frm_slot),
@@ -668,7 +671,11 @@ module tb;
   logic     [            1:0] s_axil_rresp;
   csr_cfg_t                   csr_cfg;
   logic                       ct_req_valid;
+  logic                       ct_req_ready;
   ct_req_t                    ct_req;
+  logic                       ct_rsp_valid;
+  ct_rsp_t                    ct_rsp;
+  logic                       ct_refused;
   logic                       irq;
 
   // The job queue runs from cfg, the register block only watches its status
@@ -697,16 +704,49 @@ module tb;
     .cfg_o           (csr_cfg),
     .stat_i          (stat),
     .evt_i           (evt),
-    .ct_refused_i    (1'b0),
+    .ct_refused_i    (ct_refused),
     .ct_req_valid_o  (ct_req_valid),
-    .ct_req_ready_i  (1'b0),
+    .ct_req_ready_i  (ct_req_ready),
     .ct_req_o        (ct_req),
-    .ct_rsp_valid_i  (1'b0),
-    .ct_rsp_i        ('0),
+    .ct_rsp_valid_i  (ct_rsp_valid),
+    .ct_rsp_i        (ct_rsp),
     .irq_o           (irq)
   );
 
-  task automatic lite_write(input logic [AXIL_ADDR_W-1:0] addr, input logic [31:0] data);
+  // The job queue takes its entries from the code table only in the tests
+  // that set use_codetab, the others drive them directly
+  bit                        use_codetab = 1'b0;
+  logic      [NUM_CODES-1:0] ct_valid;
+  code_hdr_t [NUM_CODES-1:0] ct_hdr;
+  logic      [NUM_CODES-1:0] ct_enc_ok;
+  code_row_t                 ct_row;
+
+  erw_codetab u_codetab (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .ct_req_valid_i(ct_req_valid),
+    .ct_req_ready_o(ct_req_ready),
+    .ct_req_i      (ct_req),
+    .ct_rsp_valid_o(ct_rsp_valid),
+    .ct_rsp_o      (ct_rsp),
+    .refused_o     (ct_refused),
+    .lock_i        (code_lock),
+    .valid_o       (ct_valid),
+    .hdr_o         (ct_hdr),
+    .enc_ok_o      (ct_enc_ok),
+    .row_rd_valid_i(1'b0),
+    .row_rd_ready_o(),
+    .row_rd_code_i ('0),
+    .row_rd_row_i  ('0),
+    .row_rd_data_o (ct_row)
+  );
+
+  assign dut_code_valid  = use_codetab ? ct_valid : code_valid;
+  assign dut_code_hdr    = use_codetab ? ct_hdr : code_hdr;
+  assign dut_code_enc_ok = use_codetab ? ct_enc_ok : code_enc_ok;
+
+  task automatic lite_write_resp(input logic [AXIL_ADDR_W-1:0] addr, input logic [31:0] data,
+                                 output logic [1:0] resp);
     bit aw_done;
     bit w_done;
     aw_done = 1'b0;
@@ -726,8 +766,14 @@ module tb;
     end
     s_axil_bready = 1'b1;
     do @(posedge clk_i); while (!s_axil_bvalid);
+    resp = s_axil_bresp;
     @(negedge clk_i);
     s_axil_bready = 1'b0;
+  endtask
+
+  task automatic lite_write(input logic [AXIL_ADDR_W-1:0] addr, input logic [31:0] data);
+    logic [1:0] resp;
+    lite_write_resp(addr, data, resp);
   endtask
 
   // Registers that a failed or discarded record must leave alone
@@ -1724,6 +1770,267 @@ module tb;
     end_test();
   endtask
 
+  // ===========================================================================
+  // Conflicts in one cycle
+  // ===========================================================================
+
+  function automatic logic [AXI_DATA_W-1:0] desc_word(input int slot, input int seq, input int tag,
+                                                      input int e = 128);
+    desc_t d;
+    d      = '0;
+    d.tag  = 32'(tag);
+    d.slot = SLOT_W'(slot);
+    d.seq  = SEQ_W'(seq);
+    d.nc   = 2'd1;
+    d.cap  = ITER_W'(5);
+    d.e    = E_W'(e);
+    return AXI_DATA_W'(d);
+  endfunction
+
+  // Records held back by a full ring are released in one cycle, with one
+  // record of every source waiting
+  task automatic test_cpl_same_cycle();
+    int         expected   [$];
+    int         wait_count;
+    logic [5:0] held;
+    begin_test("completions of one cycle in order");
+    do_reset();
+    set_timeout(0);
+    @(negedge clk_i);
+    auto_consume   = 1'b0;
+    cfg.cpl_head   = 16'd1;
+    code_enc_ok[0] = 1'b1;
+    out_time       = 400;
+    enable();
+
+    // Three records fill the queue behind the full ring
+    put_desc(1, 12, 0, 201);
+    put_desc(1, 13, 0, 202);
+    put_desc(1, 14, 0, 203);
+    cycles(40);
+    set_timeout(4);
+    cycles(10);
+    set_timeout(0);
+    check(u_dut.u_cpl.fifo_count_q == 3, "three records queued");
+
+    // Context 0 starts its output, then a fourth record fills the queue
+    put_desc(1, 0, 0, 210);
+    send_frame(0, 0);
+    wait_count = 0;
+    while (!out_busy && wait_count < 300) begin
+      @(negedge clk_i);
+      wait_count++;
+    end
+    check(out_busy, "context 0 output running");
+    put_desc(1, 15, 0, 204);
+    cycles(20);
+    set_timeout(4);
+    cycles(10);
+    set_timeout(0);
+    check(!u_dut.push_ready, "queue full");
+
+    // Context 1 and the encoder end with a length error, the head frame
+    // belongs to an invalid job, two jobs wait for frames
+    put_desc(1, 1, 0, 211);
+    if (HAS_ENC) put_desc(1, 8, 0, 212, .encode(1'b1));
+    put_desc(1, 2, 0, 213, .code(2));
+    put_desc(1, 6, 0, 215);
+    put_desc(1, 5, 0, 214);
+    cycles(20);
+    send_frame(1, 0, 4, 1'b1);
+    if (HAS_ENC) send_frame(8, 0, 4, 1'b1);
+    send_frame(2, 0);
+    wait_count = 0;
+    while (!u_dut.u_table.ctx_finish[0] && wait_count < 1000) begin
+      @(negedge clk_i);
+      wait_count++;
+    end
+    set_timeout(4);
+    cycles(10);
+    held = {
+      frm_head_valid && u_dut.u_table.head_push,
+      u_dut.u_table.ctx_finish[0],
+      u_dut.u_table.ctx_finish[1],
+      u_dut.u_table.enc_finish || !HAS_ENC,
+      u_dut.u_table.job_expired[5],
+      u_dut.u_table.job_expired[6]
+    };
+    check(held == '1 && !u_dut.push_ready, $sformatf("sources held %b", held));
+
+    // Free the ring and watch the edge the queue gets room
+    @(negedge clk_i);
+    cfg.cpl_head = '0;
+    auto_consume = 1'b1;
+    wait_count   = 0;
+    forever begin
+      @(posedge clk_i);
+      if (u_dut.push_ready || wait_count == 200) break;
+      wait_count++;
+    end
+    held = {
+      u_dut.u_table.decide && u_dut.u_table.head_push,
+      u_dut.u_table.ctx_finish[0],
+      u_dut.u_table.ctx_finish[1],
+      u_dut.u_table.enc_finish || !HAS_ENC,
+      u_dut.u_table.job_expired[5],
+      u_dut.u_table.job_expired[6]
+    };
+    check(held == '1, $sformatf("sources at the release edge %b", held));
+
+    expected = {201, 202, 203, 204, 213, 210, 211};
+    if (HAS_ENC) expected.push_back(212);
+    expected.push_back(214);
+    expected.push_back(215);
+    wait_cpl(expected.size(), 4000);
+    for (int i = 0; i < expected.size() && i < cpl_log.size(); i++) begin
+      check(cpl_log[i].tag == 32'(expected[i]), $sformatf(
+            "record %0d tag %0d, expected %0d", i, cpl_log[i].tag, expected[i]));
+    end
+    expect_cpl(213, ST_DESC_INVALID, 2);
+    expect_cpl(210, ST_OK, 0);
+    expect_cpl(211, ST_FRAME_LENGTH, 1);
+    if (HAS_ENC) expect_cpl(212, ST_FRAME_LENGTH, 8);
+    expect_cpl(214, ST_FRAME_MISSING, 5);
+    expect_cpl(215, ST_FRAME_MISSING, 6);
+    out_time = 6;
+    wait_idle();
+    end_test();
+  endtask
+
+  // A code table write meets the validation of a descriptor naming the same
+  // entry. The doorbell is moved one cycle per trial until both fall on one
+  // edge.
+  int ct_hit_edge = -1;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && use_codetab && u_dut.u_fetch.new_valid_q && u_dut.u_fetch.new_q.code == '0 &&
+        u_codetab.state_q == 3'd1 && u_codetab.req_hdr && u_codetab.req_q.write &&
+        u_codetab.req_code == '0) begin
+      ct_hit_edge = cycle + 1;
+    end
+  end
+
+  task automatic load_tiny_code();
+    lite_write(16'h4000, 32'h0104_0800);
+    lite_write(16'h4100, 32'h0000_8100);
+    lite_write(16'h4104, 32'h0000_8200);
+    lite_write(16'h4108, 32'h0000_8300);
+    lite_write(16'h410C, 32'h0000_8100);
+    lite_write(16'h4004, 32'h0000_0001);
+  endtask
+
+  task automatic test_code_write_validation();
+    logic [1:0] resp;
+    int         hits;
+    int         early;
+    int         late;
+    begin_test("code write and validation in one cycle");
+    hits  = 0;
+    early = 0;
+    late  = 0;
+    for (int shift = -8; shift <= 8; shift++) begin
+      do_reset();
+      use_codetab = 1'b1;
+      ready_pct   = 100;
+      set_timeout(40);
+      load_tiny_code();
+      check(ct_valid[0], "tiny code committed");
+      enable();
+      ct_hit_edge = -1;
+      fork
+        begin
+          if (shift > 0) cycles(shift);
+          lite_write_resp(16'h4000, 32'h0104_0800, resp);
+        end
+        begin
+          if (shift < 0) cycles(-shift);
+          put_desc(1, 0, 0, 300 + shift + 8, .e(32));
+        end
+      join
+      wait_cpl(1, 400);
+      if (cpl_log.size() == 1) begin
+        if (ct_hit_edge >= 0) begin
+          // The validation saw the committed entry and locked it
+          hits++;
+          check(resp == 2'b10, "write in the validation cycle gets SLVERR");
+          check(cpl_log[0].status == ST_FRAME_MISSING, $sformatf(
+                "validation saw status %0d", cpl_log[0].status));
+          check(ct_valid[0], "entry still valid");
+        end else if (resp == 2'b00) begin
+          early++;
+          check(cpl_log[0].status == ST_DESC_INVALID && !ct_valid[0], "write ahead of validation");
+        end else begin
+          late++;
+          check(cpl_log[0].status == ST_FRAME_MISSING && ct_valid[0], "write after validation");
+        end
+      end
+      wait_idle();
+    end
+    $display("code write trials: %0d on the validation edge, %0d before it, %0d after it", hits,
+             early, late);
+    check(hits > 0, "no trial put both on one edge");
+    check(early > 0 && late > 0, $sformatf("trials before %0d, after %0d", early, late));
+    use_codetab = 1'b0;
+    ready_pct   = 70;
+    end_test();
+  endtask
+
+  // A doorbell lands on the edge at which the fetch of its ring starts, and
+  // on an edge at which the empty ring could have been fetched
+  task automatic test_doorbell_fetch();
+    logic [AXI_ADDR_W-1:0] entry_addr;
+    int                    wait_count;
+    bit                    same_edge;
+    begin_test("doorbell and fetch in one cycle");
+    do_reset();
+    ready_pct = 100;
+    enable();
+    cycles(4);
+    for (int i = 0; i < 3; i++) begin
+      mem[RING_BASE_ADDR[1][31:4]+28'(i)] = desc_word(1 + i, 0, 400 + i);
+    end
+
+    // Tail 0 to 1, then 1 to 2 on the edge at which the read of entry 0 starts
+    @(posedge clk_i);
+    cfg.desc_tail[1] <= 16'd1;
+    wait_count = 0;
+    same_edge  = 1'b0;
+    forever begin
+      @(posedge clk_i);
+      if (u_dut.u_fetch.rd_start && u_dut.u_fetch.rd_ring == 2'd1) begin
+        cfg.desc_tail[1] <= 16'd2;
+        same_edge = 1'b1;
+        break;
+      end
+      if (wait_count == 20) break;
+      wait_count++;
+    end
+    check(same_edge, "fetch and doorbell not on one edge");
+    @(negedge clk_i);
+    check(m_axi_arvalid && m_axi_araddr == RING_BASE_ADDR[1], "read of entry 0 first");
+    cycles(30);
+    check(stat.desc_head[1] == 2, "both descriptors fetched");
+    check(ar_log.size() == 2 && ar_log[1] == RING_BASE_ADDR[1] + 16, "entry 1 read once, after");
+
+    // The ring is empty, so a doorbell on this edge is seen one edge later
+    @(posedge clk_i);
+    same_edge = !u_dut.u_fetch.rd_busy_q && u_dut.u_fetch.run && !u_dut.u_fetch.buf_valid_q[1];
+    cfg.desc_tail[1] <= 16'd3;
+    check(same_edge, "fetch unit idle at the doorbell edge");
+    check(!u_dut.u_fetch.rd_start, "fetch started on the old tail");
+    @(posedge clk_i);
+    check(u_dut.u_fetch.rd_start && u_dut.u_fetch.rd_ring == 2'd1, "fetch one edge after");
+    cycles(30);
+    check(stat.desc_head[1] == 3 && ar_log.size() == 3, "third descriptor fetched");
+
+    for (int i = 0; i < 3; i++) send_frame(1 + i, 0);
+    wait_cpl(3);
+    for (int i = 0; i < 3; i++) expect_cpl(400 + i, ST_OK, 1 + i);
+    ready_pct = 70;
+    wait_idle();
+    end_test();
+  endtask
+
   task automatic test_ring_reset();
     begin_test("ring reset");
     do_reset();
@@ -1846,6 +2153,9 @@ module tb;
     test_cpl_full();
     test_axi_error();
     test_record_error();
+    test_cpl_same_cycle();
+    test_code_write_validation();
+    test_doorbell_fetch();
     test_ring_reset();
     test_reset_mid_job();
     test_random_traffic();
