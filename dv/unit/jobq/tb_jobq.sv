@@ -1763,7 +1763,13 @@ module tb;
     check(cpl_log.size() == 2, "one record after the clear");
     check(mem_read(RING_BASE_ADDR[3] + {tail_ref, 4'b0000}) == AXI_DATA_W'(cpl_log[1]),
           "record at the unchanged tail");
-    cycles(4);
+    // The record is logged when its data is taken, ahead of its response
+    wait_count = 0;
+    while (stat.cpl_tail == tail_ref && wait_count < 40) begin
+      @(negedge clk_i);
+      wait_count++;
+    end
+    cycles(10);
     check(stat.cpl_tail == tail_ref + 1'b1, "tail advanced once");
     wait_idle();
     wr_err_resp = 2'b10;
