@@ -505,6 +505,20 @@ module erw_jobq_ctx
   // Assertions
   // ===========================================================================
 
+  // A ready urgent job takes the next free context or a context it may
+  // preempt, and a frame is given a context only along with it
+  if (HAS_HARQ) begin : g_urgent_asserts
+    `ERW_ASSERT(
+      a_urgent_takes_free,
+      sel_valid_i && sel_class_i == CLASS_URGENT && |ctx_free |-> claim_ready || claim_resv)
+    `ERW_ASSERT(a_urgent_preempts,
+                sel_valid_i && sel_class_i == CLASS_URGENT && !(|ctx_free) && |ready_victims |->
+                claim_preempt)
+    `ERW_ASSERT(a_urgent_with_frame,
+                sel_valid_i && sel_class_i == CLASS_URGENT && accept_i && !head_proc_only_i &&
+                !head_enc_i |-> claim_ready || claim_preempt)
+  end
+
   `ERW_ASSERT(
     a_ctx_one_owner,
     !(ctx_state_q[0] != CTX_FREE && ctx_state_q[1] != CTX_FREE && ctx_slot_q[0] == ctx_slot_q[1]))

@@ -840,6 +840,39 @@ module tb;
                                                     open_tag[wrec.slot] == wrec.tag)
   else $error("record without an open job");
 
+  // Every job is held in the table from its entry to its record, and a
+  // record that is discarded or fails while halted also closes it
+  logic [NUM_SLOTS-1:0] acct_open_q;
+  cpl_t                 acct_rec_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acct_open_q <= '0;
+    end else begin
+      if (u_dut.new_valid) acct_open_q[u_dut.new_desc.slot] <= 1'b1;
+      if (m_axi_bvalid && m_axi_bready) acct_open_q[acct_rec_q.slot] <= 1'b0;
+      if (u_dut.free_valid && u_dut.halted_q) acct_open_q[u_dut.free_slot] <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (m_axi_wvalid && m_axi_wready) acct_rec_q <= cpl_t'(m_axi_wdata);
+  end
+
+  a_entry_closed_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   u_dut.new_valid |-> !acct_open_q[u_dut.new_desc.slot])
+  else $error("descriptor entered a slot with an open job");
+
+  a_record_open_job :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   m_axi_bvalid && m_axi_bready |-> acct_open_q[acct_rec_q.slot])
+  else $error("record response without an open job");
+
+  a_open_job_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) acct_open_q == ~u_dut.slot_free)
+  else $error("open jobs %b, table %b", acct_open_q, ~u_dut.slot_free);
+
   // A ready urgent job is passed only by an earlier urgent job, never preempted
   logic       frm_act_ctx_off;
   logic [1:0] ctx_urgent;
@@ -899,6 +932,25 @@ module tb;
     dec_cmd_valid
   ) && urgent_ready_prev[!dec_cmd.ctx] |-> urgent_ready_prev[dec_cmd.ctx])
   else $error("urgent job passed");
+
+  a_urgent_not_loaded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hl_start |-> !urgent_ready[hl_ctx])
+  else $error("ready urgent job overwritten by a load");
+
+  // HARQ scenarios that the proof covers do not reach within their depth
+  int harq_seen[4];
+
+  always @(posedge clk_i) begin
+    if (rst_ni && HAS_HARQ) begin
+      if (u_dut.u_table.u_ctx.claim_resv) harq_seen[0]++;
+      if (u_dut.u_table.u_ctx.claim_preempt) harq_seen[1]++;
+      if (hl_done && ctx_urgent[hl_ctx]) harq_seen[2]++;
+      if (u_dut.u_table.sel_valid && u_dut.u_table.sel_class == CLASS_URGENT &&
+          u_dut.u_table.accept && !u_dut.u_table.head_proc_only && !u_dut.u_table.head_enc) begin
+        harq_seen[3]++;
+      end
+    end
+  end
 
   a_dec_valid_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -2171,6 +2223,15 @@ module tb;
     check(lock_errors == 0, "entry lock");
     check(acct_errors == 0, "descriptor taken into a slot with an open job");
     end_test();
+
+    if (HAS_HARQ) begin
+      begin_test("HARQ claims reached");
+      $display("reserve %0d, preempt %0d, urgent load %0d, urgent claim beside a frame %0d",
+               harq_seen[0], harq_seen[1], harq_seen[2], harq_seen[3]);
+      check(harq_seen[0] > 0 && harq_seen[1] > 0 && harq_seen[2] > 0, "claims");
+      check(harq_seen[3] > 0, "urgent claim beside a starting frame");
+      end_test();
+    end
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("job queue unit test failed");
