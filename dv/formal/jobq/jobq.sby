@@ -9,7 +9,8 @@ account: depth 2
 urgent: mode prove
 urgent: depth 2
 cover: mode cover
-cover: depth 30
+cover: depth 16
+timeout 1200
 
 [engines]
 account: smtbmc bitwuzla

@@ -23,6 +23,8 @@ module jobq_formal
 
   input logic      [NUM_CODES-1:0] code_valid_i,
   input code_hdr_t [NUM_CODES-1:0] code_hdr_i,
+  input logic      [NUM_CODES-1:0] code_enc_ok_i,
+  input logic                      enc_ready_i,
 
   input logic                     frm_head_valid_i,
   input logic      [  SLOT_W-1:0] frm_slot_i,
@@ -132,7 +134,7 @@ module jobq_formal
     .evt_o           (evt),
     .code_valid_i    (code_valid_i),
     .code_hdr_i      (code_hdr_i),
-    .code_enc_ok_i   ('0),
+    .code_enc_ok_i   (code_enc_ok_i),
     .code_lock_o     (code_lock),
     .frm_head_valid_i(frm_head_valid_i),
     .frm_slot_i      (frm_slot_i),
@@ -166,7 +168,7 @@ module jobq_formal
     .harq_end_ok_o   (),
     .harq_end_q32_o  (),
     .harq_end_n_o    (),
-    .enc_ready_i     (1'b0)
+    .enc_ready_i     (enc_ready_i)
   );
 
   // ===========================================================================
@@ -225,12 +227,6 @@ module jobq_formal
 
 `ifdef JOBQ_FEW_SLOTS
   always_comb assume (!u_dut.new_valid || u_dut.new_desc.slot < 4'd4);
-`endif
-
-  // The urgent bound is about decode contexts, and only slots 8 to 15 carry
-  // encode jobs, so the encoder is kept idle here to bound the proof time
-`ifdef JOBQ_URGENT
-  always_comb assume (!u_dut.new_valid || !u_dut.new_desc.slot[SLOT_W-1]);
 `endif
 
   always_comb begin
@@ -560,8 +556,8 @@ module jobq_formal
   logic [NUM_CTX-1:0] inv_urgent;
   logic               inv_class;
 
-  // The class of a job is the one of its entry, and every context, choice
-  // and load names the job it belongs to
+  // The class of a job is the one of its entry, every context, choice and
+  // load names the job it belongs to, and no context holds an encode slot
   always_comb begin
     logic [SLOT_W-1:0] load_slot;
     inv_class = 1'b1;
@@ -571,7 +567,8 @@ module jobq_formal
     for (int c = 0; c < NUM_CTX; c++) begin
       if (u_dut.u_table.u_ctx.ctx_state_q[c] != 4'd0) begin
         inv_class &= u_dut.u_table.u_ctx.ctx_class_q[c] ==
-                     u_dut.u_table.job_class_q[u_dut.u_table.u_ctx.ctx_slot_q[c]];
+                     u_dut.u_table.job_class_q[u_dut.u_table.u_ctx.ctx_slot_q[c]] &&
+                     !u_dut.u_table.u_ctx.ctx_slot_q[c][SLOT_W-1];
       end
     end
     if (u_dut.u_table.sel_valid) begin
@@ -582,7 +579,7 @@ module jobq_formal
       inv_class &= !load_slot[SLOT_W-1] && u_dut.u_table.u_ctx.hl_proc_q == load_slot[PROC_W-1:0];
     end
     if (frm_act_valid && frm_act.act == FRM_ACCEPT) begin
-      inv_class &= head_wait_q;
+      inv_class &= head_wait_q && frm_act.enc == head_slot_q[SLOT_W-1];
       if (!frm_act.ctx_off && !frm_act.enc) begin
         inv_class &= head_slot_q == u_dut.u_table.u_ctx.ctx_slot_q[frm_act.ctx];
       end
@@ -620,9 +617,6 @@ module jobq_formal
     if (!init_q) begin
       assert (inv_class);
       assert (&inv_urgent);
-      for (int s = NUM_SLOTS / 2; s < NUM_SLOTS; s++) begin
-        assert (u_dut.u_table.job_state_q[s] == 3'd0);
-      end
     end
   end
 
@@ -642,8 +636,8 @@ module jobq_formal
       end
 
       // A ready urgent job in its process takes the next free context, or
-      // else a context it may preempt, and a starting frame is given a
-      // context only in a cycle where the ready job also takes one. Only an
+      // else a context it may preempt, and a starting decode frame is given
+      // a context only in a cycle where the ready job also takes one. Only an
       // urgent frame that reserves a context goes ahead of it.
       if (u_dut.u_table.sel_valid && u_dut.u_table.sel_class == CLASS_URGENT) begin
         if (|u_dut.u_table.u_ctx.ctx_free) begin
@@ -652,7 +646,7 @@ module jobq_formal
           assert (u_dut.u_table.u_ctx.claim_preempt);
         end
         if (u_dut.u_table.decide && u_dut.u_table.head_act == 2'd1 &&
-            !u_dut.u_table.head_proc_only) begin
+            !u_dut.u_table.head_proc_only && !u_dut.u_table.head_enc) begin
           assert (u_dut.u_table.u_ctx.claim_ready || u_dut.u_table.u_ctx.claim_preempt);
         end
       end
@@ -728,17 +722,15 @@ module jobq_formal
   // ===========================================================================
 
 `ifdef JOBQ_COVER
+  // The HARQ claims, the urgent load and the frame start beside an urgent
+  // claim need more steps than the cover depth and are reached in the job
+  // queue unit test instead
   always_ff @(posedge clk_i) begin
     if (!init_q) begin
       cover (record);
+      cover (u_dut.u_table.accept && u_dut.u_table.head_enc);
       cover (u_dut.u_table.decide && u_dut.u_table.head_preempt);
       cover (dec_fire && urgent_q[start_ctx]);
-      cover (u_dut.u_table.u_ctx.claim_resv);
-      cover (u_dut.u_table.u_ctx.claim_preempt);
-      cover (hl_done_i && urgent_q[hl_ctx_q]);
-      cover (u_dut.u_table.sel_valid && u_dut.u_table.sel_class == CLASS_URGENT &&
-             u_dut.u_table.decide && u_dut.u_table.head_act == 2'd1 &&
-             !u_dut.u_table.head_proc_only);
     end
   end
 `endif

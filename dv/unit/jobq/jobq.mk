@@ -42,10 +42,19 @@ test-jobq-sim:
 	  done; \
 	done
 
-# The proof file names its sources relative to its own folder
+# The proof file names its sources relative to its own folder. Each task has
+# the time limit of the proof file, and a task passes only when its status
+# file says PASS, so a time-out or an undecided proof fails the target.
+JOBQ_PROOFS = account urgent cover
+
 formal-jobq:
 	@mkdir -p $(JOBQ_OUT)
-	rm -rf $(JOBQ_OUT)/account $(JOBQ_OUT)/urgent $(JOBQ_OUT)/cover
-	cd dv/formal/jobq && $(SBY) -f jobq.sby -d $(abspath $(JOBQ_OUT))/account account
-	cd dv/formal/jobq && $(SBY) -f jobq.sby -d $(abspath $(JOBQ_OUT))/urgent urgent
-	cd dv/formal/jobq && $(SBY) -f jobq.sby -d $(abspath $(JOBQ_OUT))/cover cover
+	@for t in $(JOBQ_PROOFS); do \
+	  rm -rf $(abspath $(JOBQ_OUT))/$$t; \
+	  start=$$(date +%s); \
+	  ( cd dv/formal/jobq && $(SBY) -f jobq.sby -d $(abspath $(JOBQ_OUT))/$$t $$t \
+	    > $(abspath $(JOBQ_OUT))/$$t.log 2>&1 ); \
+	  status=$$(cat $(JOBQ_OUT)/$$t/status 2>/dev/null || echo ERROR); \
+	  echo "formal-jobq $$t: $$status, $$(( $$(date +%s) - start )) s"; \
+	  case "$$status" in PASS*) ;; *) tail -n 5 $(JOBQ_OUT)/$$t.log; exit 1 ;; esac; \
+	done
