@@ -723,8 +723,8 @@ module jobq_formal
 
 `ifdef JOBQ_COVER
   // The HARQ claims, the urgent load and the frame start beside an urgent
-  // claim need more steps than the cover depth and are reached in the job
-  // queue unit test instead
+  // claim need more steps than the cover depth. The job queue unit test
+  // reaches the claims and the load, not the frame start.
   always_ff @(posedge clk_i) begin
     if (!init_q) begin
       cover (record);
