@@ -9,7 +9,7 @@ account: depth 2
 urgent: mode prove
 urgent: depth 2
 cover: mode cover
-cover: depth 16
+cover: depth 17
 timeout 1200
 
 [engines]
