@@ -61,6 +61,9 @@ module tb;
   logic       [ NUM_CODES-1:0] code_enc_ok;
   logic                        enc_ready;
   logic       [ NUM_CODES-1:0] code_lock;
+  logic       [ NUM_CODES-1:0] dut_code_valid;
+  code_hdr_t  [ NUM_CODES-1:0] dut_code_hdr;
+  logic       [ NUM_CODES-1:0] dut_code_enc_ok;
 
   logic                        frm_head_valid;
   logic       [    SLOT_W-1:0] frm_slot;
@@ -120,9 +123,9 @@ module tb;
     .cfg_i           (cfg_dut),
     .stat_o          (stat),
     .evt_o           (evt),
-    .code_valid_i    (code_valid),
-    .code_hdr_i      (code_hdr),
-    .code_enc_ok_i   (code_enc_ok),
+    .code_valid_i    (dut_code_valid),
+    .code_hdr_i      (dut_code_hdr),
+    .code_enc_ok_i   (dut_code_enc_ok),
     .code_lock_o     (code_lock),
     .frm_head_valid_i(frm_head_valid),
     .frm_slot_i      (frm_slot),
@@ -201,18 +204,19 @@ module tb;
     32'h0008_0000
   };
 
-  logic [AXI_DATA_W-1:0] mem                [logic [27:0]];
+  logic [AXI_DATA_W-1:0] mem                 [logic [27:0]];
 
   int                    ready_pct = 70;
   bit                    rd_err_next = 1'b0;
   bit                    wr_err_next = 1'b0;
-  logic [AXI_ADDR_W-1:0] ar_log             [$];
-  logic [AXI_ADDR_W-1:0] rd_pending         [$];
-  logic [AXI_ADDR_W-1:0] aw_pending         [$];
-  logic [AXI_DATA_W-1:0] w_pending          [$];
+  logic [           1:0] wr_err_resp = 2'b10;
+  logic [AXI_ADDR_W-1:0] ar_log              [$];
+  logic [AXI_ADDR_W-1:0] rd_pending          [$];
+  logic [AXI_ADDR_W-1:0] aw_pending          [$];
+  logic [AXI_DATA_W-1:0] w_pending           [$];
   int                    b_owed = 0;
-  cpl_t                  cpl_log            [$];
-  int                    cpl_cycle          [$];
+  cpl_t                  cpl_log             [$];
+  int                    cpl_cycle           [$];
   int                    attr_errors = 0;
 
   function automatic logic [AXI_DATA_W-1:0] mem_read(input logic [AXI_ADDR_W-1:0] addr);
@@ -288,7 +292,7 @@ module tb;
         m_axi_bvalid <= 1'b0;
       end else if (!m_axi_bvalid && b_owed > 0 && $urandom_range(99) < ready_pct) begin
         m_axi_bvalid <= 1'b1;
-        m_axi_bresp  <= wr_err_next ? 2'b10 : 2'b00;
+        m_axi_bresp  <= wr_err_next ? wr_err_resp : 2'b00;
         wr_err_next = 1'b0;
         b_owed--;
       end
@@ -648,6 +652,153 @@ module tb;
     end
   endtask
 
+  // ===========================================================================
+  // Register block
+  // ===========================================================================
+
+  logic                       s_axil_awvalid = 1'b0;
+  logic                       s_axil_awready;
+  logic     [AXIL_ADDR_W-1:0] s_axil_awaddr = '0;
+  logic                       s_axil_wvalid = 1'b0;
+  logic                       s_axil_wready;
+  logic     [AXIL_DATA_W-1:0] s_axil_wdata = '0;
+  logic                       s_axil_bvalid;
+  logic                       s_axil_bready = 1'b0;
+  logic     [            1:0] s_axil_bresp;
+  logic                       s_axil_arready;
+  logic                       s_axil_rvalid;
+  logic     [AXIL_DATA_W-1:0] s_axil_rdata;
+  logic     [            1:0] s_axil_rresp;
+  csr_cfg_t                   csr_cfg;
+  logic                       ct_req_valid;
+  logic                       ct_req_ready;
+  ct_req_t                    ct_req;
+  logic                       ct_rsp_valid;
+  ct_rsp_t                    ct_rsp;
+  logic                       ct_refused;
+  logic                       irq;
+
+  // The job queue runs from cfg, the register block only watches its status
+  erw_csr u_csr (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .s_axil_awvalid_i(s_axil_awvalid),
+    .s_axil_awready_o(s_axil_awready),
+    .s_axil_awaddr_i (s_axil_awaddr),
+    .s_axil_awprot_i (3'b000),
+    .s_axil_wvalid_i (s_axil_wvalid),
+    .s_axil_wready_o (s_axil_wready),
+    .s_axil_wdata_i  (s_axil_wdata),
+    .s_axil_wstrb_i  (4'hF),
+    .s_axil_bvalid_o (s_axil_bvalid),
+    .s_axil_bready_i (s_axil_bready),
+    .s_axil_bresp_o  (s_axil_bresp),
+    .s_axil_arvalid_i(1'b0),
+    .s_axil_arready_o(s_axil_arready),
+    .s_axil_araddr_i ('0),
+    .s_axil_arprot_i (3'b000),
+    .s_axil_rvalid_o (s_axil_rvalid),
+    .s_axil_rready_i (1'b1),
+    .s_axil_rdata_o  (s_axil_rdata),
+    .s_axil_rresp_o  (s_axil_rresp),
+    .cfg_o           (csr_cfg),
+    .stat_i          (stat),
+    .evt_i           (evt),
+    .ct_refused_i    (ct_refused),
+    .ct_req_valid_o  (ct_req_valid),
+    .ct_req_ready_i  (ct_req_ready),
+    .ct_req_o        (ct_req),
+    .ct_rsp_valid_i  (ct_rsp_valid),
+    .ct_rsp_i        (ct_rsp),
+    .irq_o           (irq)
+  );
+
+  // The job queue takes its entries from the code table only in the tests
+  // that set use_codetab, the others drive them directly
+  bit                        use_codetab = 1'b0;
+  logic      [NUM_CODES-1:0] ct_valid;
+  code_hdr_t [NUM_CODES-1:0] ct_hdr;
+  logic      [NUM_CODES-1:0] ct_enc_ok;
+  code_row_t                 ct_row;
+
+  erw_codetab u_codetab (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .ct_req_valid_i(ct_req_valid),
+    .ct_req_ready_o(ct_req_ready),
+    .ct_req_i      (ct_req),
+    .ct_rsp_valid_o(ct_rsp_valid),
+    .ct_rsp_o      (ct_rsp),
+    .refused_o     (ct_refused),
+    .lock_i        (code_lock),
+    .valid_o       (ct_valid),
+    .hdr_o         (ct_hdr),
+    .enc_ok_o      (ct_enc_ok),
+    .row_rd_valid_i(1'b0),
+    .row_rd_ready_o(),
+    .row_rd_code_i ('0),
+    .row_rd_row_i  ('0),
+    .row_rd_data_o (ct_row)
+  );
+
+  assign dut_code_valid  = use_codetab ? ct_valid : code_valid;
+  assign dut_code_hdr    = use_codetab ? ct_hdr : code_hdr;
+  assign dut_code_enc_ok = use_codetab ? ct_enc_ok : code_enc_ok;
+
+  task automatic lite_write_resp(input logic [AXIL_ADDR_W-1:0] addr, input logic [31:0] data,
+                                 output logic [1:0] resp);
+    bit aw_done;
+    bit w_done;
+    aw_done = 1'b0;
+    w_done  = 1'b0;
+    @(negedge clk_i);
+    s_axil_awvalid = 1'b1;
+    s_axil_awaddr  = addr;
+    s_axil_wvalid  = 1'b1;
+    s_axil_wdata   = data;
+    while (!(aw_done && w_done)) begin
+      @(posedge clk_i);
+      if (s_axil_awvalid && s_axil_awready) aw_done = 1'b1;
+      if (s_axil_wvalid && s_axil_wready) w_done = 1'b1;
+      @(negedge clk_i);
+      if (aw_done) s_axil_awvalid = 1'b0;
+      if (w_done) s_axil_wvalid = 1'b0;
+    end
+    s_axil_bready = 1'b1;
+    do @(posedge clk_i); while (!s_axil_bvalid);
+    resp = s_axil_bresp;
+    @(negedge clk_i);
+    s_axil_bready = 1'b0;
+  endtask
+
+  task automatic lite_write(input logic [AXIL_ADDR_W-1:0] addr, input logic [31:0] data);
+    logic [1:0] resp;
+    lite_write_resp(addr, data, resp);
+  endtask
+
+  // Registers that a failed or discarded record must leave alone
+  logic [RING_PTR_W+16+6*32+3-1:0] quiet_view;
+
+  assign quiet_view = {
+    stat.cpl_tail,
+    stat.err_info,
+    u_csr.cnt_frames_q,
+    u_csr.cnt_iters_q,
+    u_csr.cnt_fails_q,
+    u_csr.cnt_lat_max_q,
+    u_csr.cnt_drops_q,
+    u_csr.cnt_errors_q,
+    u_csr.irq_status_q[IRQ_FAIL:IRQ_CPL]
+  };
+
+  int err_edge = -1;
+  int aw_count = 0;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && m_axi_bvalid && m_axi_bready && m_axi_bresp != 2'b00) err_edge = cycle + 1;
+    if (rst_ni && m_axi_awvalid && m_axi_awready) aw_count++;
+  end
+
   // Reset with every valid and ready output checked low
   int reset_violations = 0;
 
@@ -688,6 +839,39 @@ module tb;
                    m_axi_wvalid && m_axi_wready |-> open_job[wrec.slot] &&
                                                     open_tag[wrec.slot] == wrec.tag)
   else $error("record without an open job");
+
+  // Every job is held in the table from its entry to its record, and a
+  // record that is discarded or fails while halted also closes it
+  logic [NUM_SLOTS-1:0] acct_open_q;
+  cpl_t                 acct_rec_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acct_open_q <= '0;
+    end else begin
+      if (u_dut.new_valid) acct_open_q[u_dut.new_desc.slot] <= 1'b1;
+      if (m_axi_bvalid && m_axi_bready) acct_open_q[acct_rec_q.slot] <= 1'b0;
+      if (u_dut.free_valid && u_dut.halted_q) acct_open_q[u_dut.free_slot] <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (m_axi_wvalid && m_axi_wready) acct_rec_q <= cpl_t'(m_axi_wdata);
+  end
+
+  a_entry_closed_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   u_dut.new_valid |-> !acct_open_q[u_dut.new_desc.slot])
+  else $error("descriptor entered a slot with an open job");
+
+  a_record_open_job :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   m_axi_bvalid && m_axi_bready |-> acct_open_q[acct_rec_q.slot])
+  else $error("record response without an open job");
+
+  a_open_job_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) acct_open_q == ~u_dut.slot_free)
+  else $error("open jobs %b, table %b", acct_open_q, ~u_dut.slot_free);
 
   // A ready urgent job is passed only by an earlier urgent job, never preempted
   logic       frm_act_ctx_off;
@@ -748,6 +932,25 @@ module tb;
     dec_cmd_valid
   ) && urgent_ready_prev[!dec_cmd.ctx] |-> urgent_ready_prev[dec_cmd.ctx])
   else $error("urgent job passed");
+
+  a_urgent_not_loaded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hl_start |-> !urgent_ready[hl_ctx])
+  else $error("ready urgent job overwritten by a load");
+
+  // HARQ scenarios that the proof covers do not reach within their depth
+  int harq_seen[4];
+
+  always @(posedge clk_i) begin
+    if (rst_ni && HAS_HARQ) begin
+      if (u_dut.u_table.u_ctx.claim_resv) harq_seen[0]++;
+      if (u_dut.u_table.u_ctx.claim_preempt) harq_seen[1]++;
+      if (hl_done && ctx_urgent[hl_ctx]) harq_seen[2]++;
+      if (u_dut.u_table.sel_valid && u_dut.u_table.sel_class == CLASS_URGENT &&
+          u_dut.u_table.accept && !u_dut.u_table.head_proc_only && !u_dut.u_table.head_enc) begin
+        harq_seen[3]++;
+      end
+    end
+  end
 
   a_dec_valid_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -1526,6 +1729,366 @@ module tb;
     end_test();
   endtask
 
+  task automatic test_record_error();
+    logic [$bits(quiet_view)-1:0] quiet_ref;
+    logic [                  7:0] info_ref;
+    logic [       RING_PTR_W-1:0] tail_ref;
+    int                           edge_t;
+    int                           aw_ref;
+    int                           wait_count;
+    begin_test("record write error edges");
+    do_reset();
+    set_timeout(60);
+    enable();
+    lite_write(16'h0018, 32'(1 << IRQ_FATAL));
+
+    // One good record moves the tail off zero
+    put_desc(1, 1, 0, 11);
+    send_frame(1, 0);
+    wait_cpl(1);
+    cycles(10);
+    lite_write(16'h0014, 32'h7);
+    cycles(4);
+    check(stat.cpl_tail == 1 && u_csr.cnt_frames_q == 1, "first record counted");
+    check(u_csr.irq_status_q[IRQ_FAIL:IRQ_CPL] == '0 && !irq, "causes cleared");
+
+    // Job 3 is held at the decoder, job 2 times out and its record fails
+    set_dec(1'b0);
+    put_desc(1, 3, 0, 13);
+    send_frame(3, 0);
+    put_desc(1, 2, 0, 12);
+    wr_err_resp = 2'b11;
+    wr_err_next = 1'b1;
+    err_edge    = -1;
+    wait_count  = 0;
+    forever begin
+      @(negedge clk_i);
+      if (err_edge >= 0 || wait_count == 400) break;
+      quiet_ref = quiet_view;
+      info_ref  = stat.fatal_info;
+      tail_ref  = stat.cpl_tail;
+      aw_ref    = aw_count;
+      check(!stat.halted && !u_csr.irq_status_q[IRQ_FATAL], "halted before the error");
+      wait_count++;
+    end
+    check(err_edge >= 0, "no error response");
+    edge_t = err_edge;
+    check(cycle == edge_t, "edge count");
+
+    // Edges T to T + 12
+    for (int k = 0; k <= 12; k++) begin
+      check(quiet_view == quiet_ref, $sformatf("T + %0d tail, counters, ERR_INFO or causes moved", k
+            ));
+      check(stat.halted == (k >= 2), $sformatf("T + %0d STATUS.HALTED %b", k, stat.halted));
+      check(stat.fatal_info == (k >= 2 ? 8'b0011_0111 : info_ref), $sformatf(
+            "T + %0d FATAL_INFO %b", k, stat.fatal_info));
+      check(u_csr.irq_status_q[IRQ_FATAL] == (k >= 2), $sformatf("T + %0d IRQ_STATUS.FATAL", k));
+      check(irq == (k >= 3), $sformatf("T + %0d irq_o %b", k, irq));
+      check(!stat.slot_live[2], $sformatf("T + %0d slot 2 still held", k));
+      @(negedge clk_i);
+    end
+    check(find_cpl(12) < 0, "failed record logged");
+
+    // Job 3 completes while halted and leaves every register alone
+    set_dec(1'b1);
+    wait_count = 0;
+    while (!stat.idle && wait_count < 1000) begin
+      @(negedge clk_i);
+      check(quiet_view == quiet_ref, "halted completion moved a register");
+      wait_count++;
+    end
+    check(stat.idle, "job 3 finished");
+    cycles(8);
+    @(negedge clk_i);
+    check(quiet_view == quiet_ref, "registers after the halted completion");
+    check(aw_count == aw_ref && find_cpl(13) < 0, "record written while halted");
+    check(stat.halted && irq, "halt held");
+
+    // After the clear the next record lands at the unchanged tail
+    pulse_fatal_clear();
+    lite_write(16'h0014, 32'(1 << IRQ_FATAL));
+    check(!stat.halted && !irq, "halt cleared");
+    put_desc(1, 4, 0, 14);
+    send_frame(4, 0);
+    wait_cpl(2);
+    expect_cpl(14, ST_OK, 4);
+    check(cpl_log.size() == 2, "one record after the clear");
+    check(mem_read(RING_BASE_ADDR[3] + {tail_ref, 4'b0000}) == AXI_DATA_W'(cpl_log[1]),
+          "record at the unchanged tail");
+    // The record is logged when its data is taken, ahead of its response
+    wait_count = 0;
+    while (stat.cpl_tail == tail_ref && wait_count < 40) begin
+      @(negedge clk_i);
+      wait_count++;
+    end
+    cycles(10);
+    check(stat.cpl_tail == tail_ref + 1'b1, "tail advanced once");
+    wait_idle();
+    wr_err_resp = 2'b10;
+    end_test();
+  endtask
+
+  // ===========================================================================
+  // Conflicts in one cycle
+  // ===========================================================================
+
+  function automatic logic [AXI_DATA_W-1:0] desc_word(input int slot, input int seq, input int tag,
+                                                      input int e = 128);
+    desc_t d;
+    d      = '0;
+    d.tag  = 32'(tag);
+    d.slot = SLOT_W'(slot);
+    d.seq  = SEQ_W'(seq);
+    d.nc   = 2'd1;
+    d.cap  = ITER_W'(5);
+    d.e    = E_W'(e);
+    return AXI_DATA_W'(d);
+  endfunction
+
+  // Records held back by a full ring are released in one cycle, with one
+  // record of every source waiting
+  task automatic test_cpl_same_cycle();
+    int         expected   [$];
+    int         wait_count;
+    logic [5:0] held;
+    begin_test("completions of one cycle in order");
+    do_reset();
+    set_timeout(0);
+    @(negedge clk_i);
+    auto_consume   = 1'b0;
+    cfg.cpl_head   = 16'd1;
+    code_enc_ok[0] = 1'b1;
+    out_time       = 400;
+    enable();
+
+    // Three records fill the queue behind the full ring
+    put_desc(1, 12, 0, 201);
+    put_desc(1, 13, 0, 202);
+    put_desc(1, 14, 0, 203);
+    cycles(40);
+    set_timeout(4);
+    cycles(10);
+    set_timeout(0);
+    check(u_dut.u_cpl.fifo_count_q == 3, "three records queued");
+
+    // Context 0 starts its output, then a fourth record fills the queue
+    put_desc(1, 0, 0, 210);
+    send_frame(0, 0);
+    wait_count = 0;
+    while (!out_busy && wait_count < 300) begin
+      @(negedge clk_i);
+      wait_count++;
+    end
+    check(out_busy, "context 0 output running");
+    put_desc(1, 15, 0, 204);
+    cycles(20);
+    set_timeout(4);
+    cycles(10);
+    set_timeout(0);
+    check(!u_dut.push_ready, "queue full");
+
+    // Context 1 and the encoder end with a length error, the head frame
+    // belongs to an invalid job, two jobs wait for frames
+    put_desc(1, 1, 0, 211);
+    if (HAS_ENC) put_desc(1, 8, 0, 212, .encode(1'b1));
+    put_desc(1, 2, 0, 213, .code(2));
+    put_desc(1, 6, 0, 215);
+    put_desc(1, 5, 0, 214);
+    cycles(20);
+    send_frame(1, 0, 4, 1'b1);
+    if (HAS_ENC) send_frame(8, 0, 4, 1'b1);
+    send_frame(2, 0);
+    wait_count = 0;
+    while (!u_dut.u_table.ctx_finish[0] && wait_count < 1000) begin
+      @(negedge clk_i);
+      wait_count++;
+    end
+    set_timeout(4);
+    cycles(10);
+    held = {
+      frm_head_valid && u_dut.u_table.head_push,
+      u_dut.u_table.ctx_finish[0],
+      u_dut.u_table.ctx_finish[1],
+      u_dut.u_table.enc_finish || !HAS_ENC,
+      u_dut.u_table.job_expired[5],
+      u_dut.u_table.job_expired[6]
+    };
+    check(held == '1 && !u_dut.push_ready, $sformatf("sources held %b", held));
+
+    // Free the ring and watch the edge the queue gets room
+    @(negedge clk_i);
+    cfg.cpl_head = '0;
+    auto_consume = 1'b1;
+    wait_count   = 0;
+    forever begin
+      @(posedge clk_i);
+      if (u_dut.push_ready || wait_count == 200) break;
+      wait_count++;
+    end
+    held = {
+      u_dut.u_table.decide && u_dut.u_table.head_push,
+      u_dut.u_table.ctx_finish[0],
+      u_dut.u_table.ctx_finish[1],
+      u_dut.u_table.enc_finish || !HAS_ENC,
+      u_dut.u_table.job_expired[5],
+      u_dut.u_table.job_expired[6]
+    };
+    check(held == '1, $sformatf("sources at the release edge %b", held));
+
+    expected = {201, 202, 203, 204, 213, 210, 211};
+    if (HAS_ENC) expected.push_back(212);
+    expected.push_back(214);
+    expected.push_back(215);
+    wait_cpl(expected.size(), 4000);
+    for (int i = 0; i < expected.size() && i < cpl_log.size(); i++) begin
+      check(cpl_log[i].tag == 32'(expected[i]), $sformatf(
+            "record %0d tag %0d, expected %0d", i, cpl_log[i].tag, expected[i]));
+    end
+    expect_cpl(213, ST_DESC_INVALID, 2);
+    expect_cpl(210, ST_OK, 0);
+    expect_cpl(211, ST_FRAME_LENGTH, 1);
+    if (HAS_ENC) expect_cpl(212, ST_FRAME_LENGTH, 8);
+    expect_cpl(214, ST_FRAME_MISSING, 5);
+    expect_cpl(215, ST_FRAME_MISSING, 6);
+    out_time = 6;
+    wait_idle();
+    end_test();
+  endtask
+
+  // A code table write meets the validation of a descriptor naming the same
+  // entry. The doorbell is moved one cycle per trial until both fall on one
+  // edge.
+  int ct_hit_edge = -1;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && use_codetab && u_dut.u_fetch.new_valid_q && u_dut.u_fetch.new_q.code == '0 &&
+        u_codetab.state_q == 3'd1 && u_codetab.req_hdr && u_codetab.req_q.write &&
+        u_codetab.req_code == '0) begin
+      ct_hit_edge = cycle + 1;
+    end
+  end
+
+  task automatic load_tiny_code();
+    lite_write(16'h4000, 32'h0104_0800);
+    lite_write(16'h4100, 32'h0000_8100);
+    lite_write(16'h4104, 32'h0000_8200);
+    lite_write(16'h4108, 32'h0000_8300);
+    lite_write(16'h410C, 32'h0000_8100);
+    lite_write(16'h4004, 32'h0000_0001);
+  endtask
+
+  task automatic test_code_write_validation();
+    logic [1:0] resp;
+    int         hits;
+    int         early;
+    int         late;
+    begin_test("code write and validation in one cycle");
+    hits  = 0;
+    early = 0;
+    late  = 0;
+    for (int shift = -8; shift <= 8; shift++) begin
+      do_reset();
+      use_codetab = 1'b1;
+      ready_pct   = 100;
+      set_timeout(40);
+      load_tiny_code();
+      check(ct_valid[0], "tiny code committed");
+      enable();
+      ct_hit_edge = -1;
+      fork
+        begin
+          if (shift > 0) cycles(shift);
+          lite_write_resp(16'h4000, 32'h0104_0800, resp);
+        end
+        begin
+          if (shift < 0) cycles(-shift);
+          put_desc(1, 0, 0, 300 + shift + 8, .e(32));
+        end
+      join
+      wait_cpl(1, 400);
+      if (cpl_log.size() == 1) begin
+        if (ct_hit_edge >= 0) begin
+          // The validation saw the committed entry and locked it
+          hits++;
+          check(resp == 2'b10, "write in the validation cycle gets SLVERR");
+          check(cpl_log[0].status == ST_FRAME_MISSING, $sformatf(
+                "validation saw status %0d", cpl_log[0].status));
+          check(ct_valid[0], "entry still valid");
+        end else if (resp == 2'b00) begin
+          early++;
+          check(cpl_log[0].status == ST_DESC_INVALID && !ct_valid[0], "write ahead of validation");
+        end else begin
+          late++;
+          check(cpl_log[0].status == ST_FRAME_MISSING && ct_valid[0], "write after validation");
+        end
+      end
+      wait_idle();
+    end
+    $display("code write trials: %0d on the validation edge, %0d before it, %0d after it", hits,
+             early, late);
+    check(hits > 0, "no trial put both on one edge");
+    check(early > 0 && late > 0, $sformatf("trials before %0d, after %0d", early, late));
+    use_codetab = 1'b0;
+    ready_pct   = 70;
+    end_test();
+  endtask
+
+  // A doorbell lands on the edge at which the fetch of its ring starts, and
+  // on an edge at which the empty ring could have been fetched
+  task automatic test_doorbell_fetch();
+    logic [AXI_ADDR_W-1:0] entry_addr;
+    int                    wait_count;
+    bit                    same_edge;
+    begin_test("doorbell and fetch in one cycle");
+    do_reset();
+    ready_pct = 100;
+    enable();
+    cycles(4);
+    for (int i = 0; i < 3; i++) begin
+      mem[RING_BASE_ADDR[1][31:4]+28'(i)] = desc_word(1 + i, 0, 400 + i);
+    end
+
+    // Tail 0 to 1, then 1 to 2 on the edge at which the read of entry 0 starts
+    @(posedge clk_i);
+    cfg.desc_tail[1] <= 16'd1;
+    wait_count = 0;
+    same_edge  = 1'b0;
+    forever begin
+      @(posedge clk_i);
+      if (u_dut.u_fetch.rd_start && u_dut.u_fetch.rd_ring == 2'd1) begin
+        cfg.desc_tail[1] <= 16'd2;
+        same_edge = 1'b1;
+        break;
+      end
+      if (wait_count == 20) break;
+      wait_count++;
+    end
+    check(same_edge, "fetch and doorbell not on one edge");
+    @(negedge clk_i);
+    check(m_axi_arvalid && m_axi_araddr == RING_BASE_ADDR[1], "read of entry 0 first");
+    cycles(30);
+    check(stat.desc_head[1] == 2, "both descriptors fetched");
+    check(ar_log.size() == 2 && ar_log[1] == RING_BASE_ADDR[1] + 16, "entry 1 read once, after");
+
+    // The ring is empty, so a doorbell on this edge is seen one edge later
+    @(posedge clk_i);
+    same_edge = !u_dut.u_fetch.rd_busy_q && u_dut.u_fetch.run && !u_dut.u_fetch.buf_valid_q[1];
+    cfg.desc_tail[1] <= 16'd3;
+    check(same_edge, "fetch unit idle at the doorbell edge");
+    check(!u_dut.u_fetch.rd_start, "fetch started on the old tail");
+    @(posedge clk_i);
+    check(u_dut.u_fetch.rd_start && u_dut.u_fetch.rd_ring == 2'd1, "fetch one edge after");
+    cycles(30);
+    check(stat.desc_head[1] == 3 && ar_log.size() == 3, "third descriptor fetched");
+
+    for (int i = 0; i < 3; i++) send_frame(1 + i, 0);
+    wait_cpl(3);
+    for (int i = 0; i < 3; i++) expect_cpl(400 + i, ST_OK, 1 + i);
+    ready_pct = 70;
+    wait_idle();
+    end_test();
+  endtask
+
   task automatic test_ring_reset();
     begin_test("ring reset");
     do_reset();
@@ -1647,6 +2210,10 @@ module tb;
     end
     test_cpl_full();
     test_axi_error();
+    test_record_error();
+    test_cpl_same_cycle();
+    test_code_write_validation();
+    test_doorbell_fetch();
     test_ring_reset();
     test_reset_mid_job();
     test_random_traffic();
@@ -1656,6 +2223,16 @@ module tb;
     check(lock_errors == 0, "entry lock");
     check(acct_errors == 0, "descriptor taken into a slot with an open job");
     end_test();
+
+    if (HAS_HARQ) begin
+      begin_test("HARQ claims reached");
+      $display("reserve %0d, preempt %0d, urgent load %0d, urgent claim beside a frame %0d",
+               harq_seen[0], harq_seen[1], harq_seen[2], harq_seen[3]);
+      // No test here starts a frame in the cycle of an urgent claim, so that
+      // count is only printed
+      check(harq_seen[0] > 0 && harq_seen[1] > 0 && harq_seen[2] > 0, "claims");
+      end_test();
+    end
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("job queue unit test failed");
