@@ -201,10 +201,10 @@ module erw_sched
   logic                                  flag_last_q;
   logic                                  flag_check_q;
   logic                                  flag_q32_q;
-  logic                                  flag_sat4_q;
-  logic                                  flag_chg4_q;
-  logic                                  flag_sat32_q;
-  logic                                  flag_chg32_q;
+  lane_mask_t                            flag_sat4_q;
+  lane_mask_t                            flag_chg4_q;
+  lane_mask_t                            flag_sat32_q;
+  lane_mask_t                            flag_chg32_q;
   logic                                  grp_sat;
   logic                                  grp_chg;
   logic                                  iter_sat;
@@ -637,7 +637,8 @@ module erw_sched
   // Termination
   // ===========================================================================
 
-  // Group flags, reduced over the eight CNUs and registered
+  // Group flags. They arrive late from the check nodes, so they are
+  // registered as they come and reduced over the eight lanes after the flops.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       flag_valid_q <= 1'b0;
@@ -651,14 +652,14 @@ module erw_sched
     flag_last_q  <= wb_last_iter;
     flag_check_q <= wb_check;
     flag_q32_q   <= wb32_sel_q;
-    flag_sat4_q  <= &cnu_sat_i;
-    flag_chg4_q  <= |cnu_changed_i;
-    flag_sat32_q <= &cnu32_sat_i;
-    flag_chg32_q <= |cnu32_changed_i;
+    flag_sat4_q  <= cnu_sat_i;
+    flag_chg4_q  <= cnu_changed_i;
+    flag_sat32_q <= cnu32_sat_i;
+    flag_chg32_q <= cnu32_changed_i;
   end
 
-  assign grp_sat = flag_q32_q ? flag_sat32_q : flag_sat4_q;
-  assign grp_chg = flag_q32_q ? flag_chg32_q : flag_chg4_q;
+  assign grp_sat = flag_q32_q ? &flag_sat32_q : &flag_sat4_q;
+  assign grp_chg = flag_q32_q ? |flag_chg32_q : |flag_chg4_q;
   assign iter_sat = acct_sat_q[flag_tag_q] && grp_sat;
   assign iter_chg = acct_chg_q[flag_tag_q] || grp_chg;
 
