@@ -209,6 +209,11 @@ module erw_sched
   logic                                  grp_chg;
   logic                                  iter_sat;
   logic                                  iter_chg;
+  logic                                  iter_end;
+  logic                                  iter_at_cap;
+  logic                                  end_check;
+  logic                                  end_clean;
+  logic                                  end_cap;
   logic       [ NumTags-1:0]             done_ready;
   logic                                  done_pick;
 
@@ -658,16 +663,18 @@ module erw_sched
     flag_chg32_q <= cnu32_changed_i;
   end
 
-  assign grp_sat = flag_q32_q ? &flag_sat32_q : &flag_sat4_q;
-  assign grp_chg = flag_q32_q ? |flag_chg32_q : |flag_chg4_q;
-  assign iter_sat = acct_sat_q[flag_tag_q] && grp_sat;
-  assign iter_chg = acct_chg_q[flag_tag_q] || grp_chg;
+  assign grp_sat     = flag_q32_q ? &flag_sat32_q : &flag_sat4_q;
+  assign grp_chg     = flag_q32_q ? |flag_chg32_q : |flag_chg4_q;
+  assign iter_sat    = acct_sat_q[flag_tag_q] && grp_sat;
+  assign iter_chg    = acct_chg_q[flag_tag_q] || grp_chg;
 
-  // Stop after a clean iteration, at the cap without a change, or after the
-  // check-only pass
-  assign stop_now = flag_valid_q && flag_last_q
-                 && (flag_check_q || (!acct_et_dis_q[flag_tag_q] && iter_sat && !iter_chg)
-                     || (acct_iter_q[flag_tag_q] == acct_cap_q[flag_tag_q] && !iter_chg));
+  // Stop conditions
+  assign iter_end    = flag_valid_q && flag_last_q;
+  assign iter_at_cap = (acct_iter_q[flag_tag_q] == acct_cap_q[flag_tag_q]);
+  assign end_check   = flag_check_q;
+  assign end_clean   = !acct_et_dis_q[flag_tag_q] && iter_sat && !iter_chg;
+  assign end_cap     = iter_at_cap && !iter_chg;
+  assign stop_now    = iter_end && (end_check || end_clean || end_cap);
 
   always_comb begin
     for (int t = 0; t < NumTags; t++) begin
@@ -703,23 +710,20 @@ module erw_sched
       dec_done_valid_o <= 1'b0;
       acct_stop_q      <= acct_stop_d;
 
-      // Iteration flags, a cycle after the write stage
+      // Iteration flags, a cycle after the write stage. A clean iteration
+      // has every check satisfied, so each stop reports its own flag.
       if (flag_valid_q) begin
         acct_sat_q[flag_tag_q] <= iter_sat;
         acct_chg_q[flag_tag_q] <= iter_chg;
-        if (flag_last_q) begin
-          acct_sat_q[flag_tag_q] <= 1'b1;
-          acct_chg_q[flag_tag_q] <= 1'b0;
-          if (flag_check_q) begin
-            acct_ok_q[flag_tag_q] <= iter_sat;
-          end else if (!acct_et_dis_q[flag_tag_q] && iter_sat && !iter_chg) begin
-            acct_ok_q[flag_tag_q] <= 1'b1;
-          end else if (acct_iter_q[flag_tag_q] == acct_cap_q[flag_tag_q]) begin
-            acct_ok_q[flag_tag_q] <= iter_sat;
-          end else begin
-            acct_iter_q[flag_tag_q] <= acct_iter_q[flag_tag_q] + ITER_W'(1);
-          end
-        end
+      end
+      if (iter_end) begin
+        acct_sat_q[flag_tag_q] <= 1'b1;
+        acct_chg_q[flag_tag_q] <= 1'b0;
+      end
+      if (stop_now) begin
+        acct_ok_q[flag_tag_q] <= iter_sat;
+      end else if (iter_end && !iter_at_cap) begin
+        acct_iter_q[flag_tag_q] <= acct_iter_q[flag_tag_q] + ITER_W'(1);
       end
 
       // Completion after the last write of the job, squashed ones included
