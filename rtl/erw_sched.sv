@@ -50,6 +50,7 @@ module erw_sched
   localparam int Wb32 = HAS_GF32 ? DEC32_WB : DEC4_WB;
   localparam int Rd32 = HAS_GF32 ? APP_RD_LAT32 : APP_RD_LAT;
   localparam int PipeLast = Wb32;
+  localparam int AddrLast = DEC4_WB;
 
   typedef logic [NumWords-1:0] word_oh_t;
   typedef logic [LANES-1:0] lane_mask_t;
@@ -62,13 +63,20 @@ module erw_sched
     FRONT_RUN
   } front_e;
 
-  // One issued group on its way to the write stage
+  // One issued group or GF(32) beat on its way to the write stage. Its
+  // addresses travel beside it up to stage AddrLast.
   typedef struct packed {
-    dec_issue_t iss;
-    logic       tag;
-    logic       last_iter;
-    logic       check;
-    logic       nc2;
+    logic                ctx;
+    logic                q32;
+    logic [BEAT_W-1:0]   beat;
+    logic [GROUP_W-1:0]  group;
+    logic                first_iter;
+    logic [OFFSET_W-1:0] offset;
+    logic                tag;
+    logic                last_iter;
+    logic                check;
+    logic                nc2;
+    logic                slot;
   } stage_t;
 
   // Symbols of one column read by a group: lanes rot..7 of the first word and
@@ -162,20 +170,27 @@ module erw_sched
 
   logic       [  PipeLast:0]             pipe_valid_q;
   stage_t     [  PipeLast:0]             pipe_q;
+  app_addr_t  [  AddrLast:0]             pipe_addr_q;
   logic       [  PipeLast:0]             pipe_q32;
   logic       [  PipeLast:0]             pipe_live;
+  logic                                  slot_q;
   stage_t                                issue;
+  app_addr_t                             issue_addr;
   logic                                  issue_valid;
   logic                                  follow;
   stage_t                                follow_stage;
+  app_addr_t                             clear32_addr;
+  app_addr_t                             wb32_addr;
   logic                                  wb4_next;
   logic                                  wb32_next;
   stage_t                                wb_next;
+  app_addr_t                             wb_next_addr;
   logic                                  wb4_sel_q;
   logic                                  wb32_sel_q;
   logic                                  wb_stop_q;
   logic                                  wb_valid_q;
   stage_t                                wb_stage_q;
+  app_addr_t                             wb_addr_q;
   logic                                  wb_group_end;
   logic                                  wb_tag;
   logic                                  wb_last_iter;
@@ -456,10 +471,10 @@ module erw_sched
   logic      [MAX_COLS-1:0] clear_en_q;
 
   always_comb begin
-    clear_next = pipe_q[DEC4_WB-2].iss.addr;
+    clear_next = pipe_addr_q[DEC4_WB-2];
     if (!pipe_valid_q[DEC4_WB-2] || pipe_q32[DEC4_WB-2]) clear_next.col_en = '0;
-    if (pipe_valid_q[Wb32-2] && pipe_q32[Wb32-2] && pipe_q[Wb32-2].iss.beat == '0) begin
-      clear_next = pipe_q[Wb32-2].iss.addr;
+    if (pipe_valid_q[Wb32-2] && pipe_q32[Wb32-2] && pipe_q[Wb32-2].beat == '0) begin
+      clear_next = clear32_addr;
     end
   end
 
@@ -504,25 +519,25 @@ module erw_sched
   // Stages ahead of their own write, by the depth of the entry's datapath
   always_comb begin
     for (int s = 0; s <= PipeLast; s++) begin
-      pipe_q32[s]  = HAS_GF32 && pipe_q[s].iss.q32;
+      pipe_q32[s]  = HAS_GF32 && pipe_q[s].q32;
       pipe_live[s] = pipe_valid_q[s] && (pipe_q32[s] ? (s < Wb32) : (s < DEC4_WB));
     end
   end
 
   // Beats 1 to 3 of a GF(32) group follow beat 0 in the next cycles whatever
   // the scoreboard, the stop or a new job say, so no group is ever split.
-  assign follow = pipe_valid_q[0] && pipe_q32[0] && (pipe_q[0].iss.beat != BEAT_W'(BEATS32 - 1));
+  assign follow = pipe_valid_q[0] && pipe_q32[0] && (pipe_q[0].beat != BEAT_W'(BEATS32 - 1));
 
   always_comb begin
-    follow_stage          = pipe_q[0];
-    follow_stage.iss.beat = pipe_q[0].iss.beat + BEAT_W'(1);
+    follow_stage      = pipe_q[0];
+    follow_stage.beat = pipe_q[0].beat + BEAT_W'(1);
   end
 
   // The iteration flags are counted a cycle after the write stage, so the
   // first group of an iteration issues at least two cycles after the last
   // group of the previous one. Its writes then always see the stop.
   assign bubble = pipe_valid_q[0] && pipe_q[0].last_iter
-               && (!pipe_q32[0] || pipe_q[0].iss.beat == BEAT_W'(BEATS32 - 1));
+               && (!pipe_q32[0] || pipe_q[0].beat == BEAT_W'(BEATS32 - 1));
 
   // A job whose q differs from the previous job's waits until every write of
   // that job has retired, because the datapaths differ in depth.
@@ -533,38 +548,77 @@ module erw_sched
   assign issue_valid = fire || follow;
 
   always_comb begin
-    issue                = '0;
-    issue.iss.valid      = 1'b1;
-    issue.iss.beat       = '0;
-    issue.iss.ctx        = job_ctx_q;
-    issue.iss.q32        = job_q32_q;
-    issue.iss.addr       = cand_addr_q;
-    issue.iss.group      = cand_group_q;
-    issue.iss.first_iter = (cand_iter_q == ITER_W'(1)) && !cand_check_q;
-    issue.iss.offset     = job_offset_q;
-    issue.tag            = job_tag_q;
-    issue.last_iter      = cand_last_iter;
-    issue.check          = cand_check_q;
-    issue.nc2            = job_nc2_q;
-    if (follow) issue = follow_stage;
+    issue            = '0;
+    issue.ctx        = job_ctx_q;
+    issue.q32        = job_q32_q;
+    issue.group      = cand_group_q;
+    issue.first_iter = (cand_iter_q == ITER_W'(1)) && !cand_check_q;
+    issue.offset     = job_offset_q;
+    issue.tag        = job_tag_q;
+    issue.last_iter  = cand_last_iter;
+    issue.check      = cand_check_q;
+    issue.nc2        = job_nc2_q;
+    issue.slot       = slot_q;
+    issue_addr       = cand_addr_q;
+    if (follow) begin
+      issue      = follow_stage;
+      issue_addr = pipe_addr_q[0];
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pipe_valid_q <= '0;
+      slot_q       <= 1'b0;
     end else begin
       pipe_valid_q <= {pipe_valid_q[PipeLast-1:0], issue_valid};
+      if (fire && job_q32_q) slot_q <= !slot_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    pipe_q[0] <= issue;
+    pipe_q[0]      <= issue;
+    pipe_addr_q[0] <= issue_addr;
     for (int s = 1; s <= PipeLast; s++) pipe_q[s] <= pipe_q[s-1];
+    for (int s = 1; s <= AddrLast; s++) pipe_addr_q[s] <= pipe_addr_q[s-1];
   end
 
   always_comb begin
-    iss_o       = pipe_q[0].iss;
-    iss_o.valid = pipe_valid_q[0];
+    iss_o.valid      = pipe_valid_q[0];
+    iss_o.ctx        = pipe_q[0].ctx;
+    iss_o.q32        = pipe_q[0].q32;
+    iss_o.beat       = pipe_q[0].beat;
+    iss_o.addr       = pipe_addr_q[0];
+    iss_o.group      = pipe_q[0].group;
+    iss_o.first_iter = pipe_q[0].first_iter;
+    iss_o.offset     = pipe_q[0].offset;
+  end
+
+  // ===========================================================================
+  // GF(32) group addresses
+  // ===========================================================================
+
+  // Past stage AddrLast a GF(32) group keeps one copy of its addresses, taken
+  // as its beat 0 leaves that stage, in the slot that alternates by group.
+  // Groups issue at least four cycles apart, so beat 0 of the group after
+  // next arrives no earlier than the cycle in which beat 0 of this group
+  // enters the write stage. The write stage holds the addresses of beat 0
+  // for the later beats.
+  if (HAS_GF32) begin : g_group_addr
+    app_addr_t [1:0] group_addr_q;
+    logic            fill;
+
+    assign fill = pipe_valid_q[AddrLast] && pipe_q32[AddrLast] && pipe_q[AddrLast].beat == '0;
+
+    always_ff @(posedge clk_i) begin
+      if (fill) group_addr_q[pipe_q[AddrLast].slot] <= pipe_addr_q[AddrLast];
+    end
+
+    assign clear32_addr = group_addr_q[pipe_q[Wb32-2].slot];
+    assign wb32_addr = (pipe_q[Wb32-1].beat == '0) ? group_addr_q[pipe_q[Wb32-1].slot] : wb_addr_q;
+  end else begin : g_no_group_addr
+    assign clear32_addr = '0;
+    assign wb32_addr    = '0;
   end
 
   // ===========================================================================
@@ -572,19 +626,19 @@ module erw_sched
   // ===========================================================================
 
   assign cnu_ctl_o.valid  = pipe_valid_q[APP_RD_LAT] && !pipe_q32[APP_RD_LAT];
-  assign cnu_ctl_o.col_en = pipe_q[APP_RD_LAT].iss.addr.col_en;
+  assign cnu_ctl_o.col_en = pipe_addr_q[APP_RD_LAT].col_en;
   assign cnu_ctl_o.nc2    = pipe_q[APP_RD_LAT].nc2;
-  assign cnu_ctl_o.offset = pipe_q[APP_RD_LAT].iss.offset;
+  assign cnu_ctl_o.offset = pipe_q[APP_RD_LAT].offset;
 
   if (HAS_GF32) begin : g_cnu32_ctl
     logic [BEAT_W-1:0] beat;
 
-    assign beat               = pipe_q[Rd32].iss.beat;
+    assign beat               = pipe_q[Rd32].beat;
     assign cnu32_ctl_o.valid  = pipe_valid_q[Rd32] && pipe_q32[Rd32];
     assign cnu32_ctl_o.beat   = beat;
-    assign cnu32_ctl_o.col_en = pipe_q[Rd32].iss.addr.col_en[COLS_PER_BEAT*beat+:COLS_PER_BEAT];
+    assign cnu32_ctl_o.col_en = pipe_addr_q[Rd32].col_en[COLS_PER_BEAT*beat+:COLS_PER_BEAT];
     assign cnu32_ctl_o.nc2    = pipe_q[Rd32].nc2;
-    assign cnu32_ctl_o.offset = pipe_q[Rd32].iss.offset;
+    assign cnu32_ctl_o.offset = pipe_q[Rd32].offset;
   end else begin : g_no_cnu32_ctl
     assign cnu32_ctl_o = '0;
   end
@@ -596,9 +650,10 @@ module erw_sched
   // The write stage is selected a cycle early and registered, so the write
   // port and the APP enables behind it start at flops. Its stop bit is the
   // next value of the tag's stop.
-  assign wb4_next  = pipe_valid_q[DEC4_WB-1] && !pipe_q32[DEC4_WB-1];
-  assign wb32_next = pipe_valid_q[Wb32-1] && pipe_q32[Wb32-1];
-  assign wb_next   = wb32_next ? pipe_q[Wb32-1] : pipe_q[DEC4_WB-1];
+  assign wb4_next     = pipe_valid_q[DEC4_WB-1] && !pipe_q32[DEC4_WB-1];
+  assign wb32_next    = pipe_valid_q[Wb32-1] && pipe_q32[Wb32-1];
+  assign wb_next      = wb32_next ? pipe_q[Wb32-1] : pipe_q[DEC4_WB-1];
+  assign wb_next_addr = wb32_next ? wb32_addr : pipe_addr_q[DEC4_WB-1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -614,6 +669,7 @@ module erw_sched
 
   always_ff @(posedge clk_i) begin
     wb_stage_q <= wb_next;
+    wb_addr_q  <= wb_next_addr;
     wb_stop_q  <= acct_stop_d[wb_next.tag];
   end
 
@@ -623,20 +679,27 @@ module erw_sched
   assign wb_live      = (wb4_sel_q || wb32_sel_q) && !wb_stop_q;
 
   // The flags of a GF(32) check come with its last beat
-  assign wb_group_end = wb_live && (!wb32_sel_q || wb_stage_q.iss.beat == BEAT_W'(BEATS32 - 1));
+  assign wb_group_end = wb_live && (!wb32_sel_q || wb_stage_q.beat == BEAT_W'(BEATS32 - 1));
 
   // Writes of the check-only pass and of groups issued after the stop are
   // dropped here, their scoreboard bits having cleared a cycle earlier.
   assign wb_o.valid   = wb_valid_q;
-  assign wb_o.ctx     = wb_stage_q.iss.ctx;
-  assign wb_o.q32     = wb_stage_q.iss.q32;
-  assign wb_o.beat    = wb_stage_q.iss.beat;
-  assign wb_o.addr    = wb_stage_q.iss.addr;
-  assign wb_o.group   = wb_stage_q.iss.group;
+  assign wb_o.ctx     = wb_stage_q.ctx;
+  assign wb_o.q32     = wb_stage_q.q32;
+  assign wb_o.beat    = wb_stage_q.beat;
+  assign wb_o.addr    = wb_addr_q;
+  assign wb_o.group   = wb_stage_q.group;
 
   // Fields that the write and the scoreboard clear do not need
   logic unused_stage;
-  assign unused_stage = ^{wb_stage_q.nc2, clear_addr_q.col_en, clear_addr_q.coef};
+  assign unused_stage = ^{
+    wb_stage_q.nc2,
+    wb_stage_q.first_iter,
+    wb_stage_q.offset,
+    wb_stage_q.slot,
+    clear_addr_q.col_en,
+    clear_addr_q.coef
+  };
 
   // ===========================================================================
   // Termination
@@ -799,6 +862,8 @@ module erw_sched
 `endif
 
 `ifdef ERW_SCHED_INVARIANTS
+  app_addr_t [ PipeLast:0]              flight_addr;
+  logic      [ PipeLast:0]              addr_kept;
   col_mask_t [ PipeLast:0][NumCols-1:0] flight_mask;
   logic      [ PipeLast:0]              carrier;
   logic      [ PipeLast:0]              carrier_pending;
@@ -806,20 +871,53 @@ module erw_sched
   col_mask_t [NumCols-1:0]              pend_expect;
   logic                                 flight_overlap;
   logic                                 flight_legal;
+  logic                                 slot_legal;
   logic                                 cand_consistent;
   logic                                 rows_legal;
+
+  // Addresses of every stage. Past stage AddrLast a GF(32) beat finds them
+  // in its group's slot while beat 0 has not entered the write stage, and in
+  // the write stage after that.
+  for (genvar s = 0; s <= PipeLast; s++) begin : g_flight_addr
+    if (s <= AddrLast) begin : g_own
+      assign flight_addr[s] = pipe_addr_q[s];
+      assign addr_kept[s]   = pipe_valid_q[s];
+    end else begin : g_group
+      assign flight_addr[s] = (s + int'(pipe_q[s].beat) < Wb32)
+                            ? g_group_addr.group_addr_q[pipe_q[s].slot] : wb_addr_q;
+      assign addr_kept[s] = pipe_valid_q[s] && pipe_q32[s];
+    end
+  end
+
+  // Beat 0 of two GF(32) groups less than two groups apart belong to
+  // consecutive groups, so their slots differ
+  always_comb begin
+    logic seen;
+    slot_legal = 1'b1;
+    seen       = 1'b0;
+    for (int s = 0; s <= PipeLast; s++) begin
+      if (pipe_valid_q[s] && pipe_q32[s] && pipe_q[s].beat == '0) begin
+        if (!seen && s < 2 * BEATS32 - 1) slot_legal = slot_legal && (pipe_q[s].slot != slot_q);
+        seen = 1'b1;
+        for (int t = s + 1; t < s + 2 * BEATS32 && t <= PipeLast; t++) begin
+          if (pipe_valid_q[t] && pipe_q32[t] && pipe_q[t].beat == '0) begin
+            slot_legal = slot_legal && (pipe_q[t].slot != pipe_q[s].slot);
+          end
+        end
+      end
+    end
+  end
 
   always_comb begin
     pend_expect    = '0;
     flight_overlap = 1'b0;
     flight_legal   = 1'b1;
     for (int s = 0; s <= PipeLast; s++) begin
-      if (pipe_valid_q[s]) begin
-        flight_legal = flight_legal && (pipe_q[s].iss.addr.last_word < WORD_W'(NumWords));
+      if (addr_kept[s]) begin
+        flight_legal = flight_legal && (flight_addr[s].last_word < WORD_W'(NumWords));
         for (int j = 0; j < int'(NumCols); j++) begin
-          if (pipe_q[s].iss.addr.col_en[j]) begin
-            flight_legal = flight_legal
-                        && (pipe_q[s].iss.addr.word[j] <= pipe_q[s].iss.addr.last_word);
+          if (flight_addr[s].col_en[j]) begin
+            flight_legal = flight_legal && (flight_addr[s].word[j] <= flight_addr[s].last_word);
           end
         end
       end
@@ -832,14 +930,14 @@ module erw_sched
       // proof takes far longer to close when the bounds depend on the entry
       carrier[s] = pipe_valid_q[s];
       if (HAS_GF32) begin
-        carrier[s] = carrier[s] && (pipe_q32[s] ? (pipe_q[s].iss.beat == '0) : (s <= DEC4_WB));
+        carrier[s] = carrier[s] && (pipe_q32[s] ? (pipe_q[s].beat == '0) : (s <= DEC4_WB));
       end
       carrier_pending[s] = (s < DEC4_WB) || (HAS_GF32 && s < Wb32 && pipe_q32[s]);
       for (int j = 0; j < int'(NumCols); j++) begin
         flight_mask[s][j] = '0;
-        if (carrier[s] && pipe_q[s].iss.addr.col_en[j]) begin
-          flight_mask[s][j] = read_mask(pipe_q[s].iss.addr.word[j], pipe_q[s].iss.addr.rot[j],
-                                        pipe_q[s].iss.addr.last_word);
+        if (carrier[s] && flight_addr[s].col_en[j]) begin
+          flight_mask[s][j] =
+            read_mask(flight_addr[s].word[j], flight_addr[s].rot[j], flight_addr[s].last_word);
         end
         flight_overlap  = flight_overlap || (|(flight_union[j] & flight_mask[s][j]));
         flight_union[j] = flight_union[j] | flight_mask[s][j];
@@ -887,6 +985,8 @@ module erw_sched
   assert property (@(posedge clk_i) !rst_ni || front_q != FRONT_RUN || rows_legal);
   a_cand_run :
   assert property (@(posedge clk_i) !rst_ni || !cand_valid_q || front_q == FRONT_RUN);
+  a_slot_legal :
+  assert property (@(posedge clk_i) !rst_ni || slot_legal);
 `else
   `ERW_ASSERT(a_pend_exact, pend_q == pend_expect)
   `ERW_ASSERT(a_flight_disjoint, !flight_overlap)
@@ -894,6 +994,7 @@ module erw_sched
   `ERW_ASSERT(a_cand_consistent, cand_valid_q |-> cand_consistent)
   `ERW_ASSERT(a_rows_legal, (front_q == FRONT_RUN) |-> rows_legal)
   `ERW_ASSERT(a_cand_run, cand_valid_q |-> (front_q == FRONT_RUN))
+  `ERW_ASSERT(a_slot_legal, slot_legal)
 `endif
   `undef ERW_SCHED_INVARIANTS
 `endif

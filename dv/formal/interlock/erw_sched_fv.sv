@@ -274,23 +274,23 @@ module erw_sched_fv
   logic                    beats_ok;
 
   // Every stage holds the job's field, and the beats of a GF(32) group sit in
-  // consecutive stages with the same addresses
+  // consecutive stages with the same addresses and address slot
   always_comb begin
     beats_ok = 1'b1;
     for (int s = 0; s < PipeStages; s++) begin
       if (u_dut.pipe_valid_q[s]) begin
-        beats_ok = beats_ok && (u_dut.pipe_q[s].iss.q32 == Q32)
-                && (Q32 || u_dut.pipe_q[s].iss.beat == '0);
-        if (s + 1 < PipeStages && u_dut.pipe_q[s].iss.beat != '0) begin
+        beats_ok = beats_ok && (u_dut.pipe_q[s].q32 == Q32) && (Q32 || u_dut.pipe_q[s].beat == '0);
+        if (s + 1 < PipeStages && u_dut.pipe_q[s].beat != '0) begin
           beats_ok = beats_ok && u_dut.pipe_valid_q[s+1]
-                  && (u_dut.pipe_q[s+1].iss.beat + BEAT_W'(1) == u_dut.pipe_q[s].iss.beat)
-                  && (u_dut.pipe_q[s+1].iss.group == u_dut.pipe_q[s].iss.group)
-                  && (u_dut.pipe_q[s+1].iss.addr == u_dut.pipe_q[s].iss.addr)
+                  && (u_dut.pipe_q[s+1].beat + BEAT_W'(1) == u_dut.pipe_q[s].beat)
+                  && (u_dut.pipe_q[s+1].group == u_dut.pipe_q[s].group)
+                  && (u_dut.flight_addr[s+1] == u_dut.flight_addr[s])
+                  && (u_dut.pipe_q[s+1].slot == u_dut.pipe_q[s].slot)
                   && (u_dut.pipe_q[s+1].tag == u_dut.pipe_q[s].tag);
         end
-        if (s > 0 && u_dut.pipe_q[s].iss.beat != BEAT_W'(BEATS32 - 1) && Q32) begin
+        if (s > 0 && u_dut.pipe_q[s].beat != BEAT_W'(BEATS32 - 1) && Q32) begin
           beats_ok = beats_ok && u_dut.pipe_valid_q[s-1]
-                  && (u_dut.pipe_q[s-1].iss.beat == u_dut.pipe_q[s].iss.beat + BEAT_W'(1));
+                  && (u_dut.pipe_q[s-1].beat == u_dut.pipe_q[s].beat + BEAT_W'(1));
         end
       end
     end
@@ -299,15 +299,15 @@ module erw_sched_fv
   // The read history is the read sets of the device's own pipeline stages
   always_comb begin
     hist_ok = 1'b1;
-    hist_ok = !hist_valid_q[1] || prev_addr_q == u_dut.pipe_q[1].iss.addr;
+    hist_ok = !hist_valid_q[1] || prev_addr_q == u_dut.flight_addr[1];
     for (int m = 1; m <= Depth; m++) begin
-      hist_ok = hist_ok && (read_hist_q[m] == group_syms(u_dut.pipe_valid_q[m], u_dut.pipe_q[
-                                                         m].iss.addr, u_dut.pipe_q[m].iss.beat));
+      hist_ok = hist_ok && (read_hist_q[m] == group_syms(
+                            u_dut.pipe_valid_q[m], u_dut.flight_addr[m], u_dut.pipe_q[m].beat));
       hist_ok = hist_ok && (hist_valid_q[m] == u_dut.pipe_valid_q[m])
-        && (!hist_valid_q[m] || (hist_group_q[m] == u_dut.pipe_q[m].iss.group
-                                 && hist_en_q[m] == u_dut.pipe_q[m].iss.addr.col_en[NumCols-1:0]
-                                 && hist_beat_q[m] == u_dut.pipe_q[m].iss.beat
-                                 && u_dut.pipe_q[m].iss.q32 == Q32));
+        && (!hist_valid_q[m] || (hist_group_q[m] == u_dut.pipe_q[m].group
+                                 && hist_en_q[m] == u_dut.flight_addr[m].col_en[NumCols-1:0]
+                                 && hist_beat_q[m] == u_dut.pipe_q[m].beat
+                                 && u_dut.pipe_q[m].q32 == Q32));
     end
   end
 
