@@ -619,6 +619,38 @@ module tb;
   end
 
   // ===========================================================================
+  // Interlock assertion
+  // ===========================================================================
+
+  // Symbols read at the issue port in this cycle, against those of every
+  // group or beat still ahead of its write stage
+  logic [MAX_COLS-1:0][MAX_Z-1:0] issue_syms;
+  logic                           stale_read;
+
+  always_comb begin
+    int z;
+    z          = (int'(iss.addr.last_word) + 1) * LANES;
+    issue_syms = '0;
+    for (int j = 0; j < MAX_COLS; j++) begin
+      if (iss.valid && iss.addr.col_en[j] && (!iss.q32 || j / COLS_PER_BEAT == int'(iss.beat))) begin
+        issue_syms[j] = group_syms(iss, j, z);
+      end
+    end
+    stale_read = 1'b0;
+    for (int s = 0; s < History; s++) begin
+      for (int j = 0; j < MAX_COLS; j++) begin
+        if (hist[s].valid && s < depth_of(hist[s].q32) && |(hist[s].syms[j] & issue_syms[j])) begin
+          stale_read = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_no_stale_read :
+  assert property (@(posedge clk) disable iff (!rst_n) !stale_read)
+  else $error("stale APP read at the issue port");
+
+  // ===========================================================================
   // Test steps
   // ===========================================================================
 
