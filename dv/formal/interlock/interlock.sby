@@ -7,8 +7,10 @@ cover32 gf32
 [options]
 kind: mode prove
 kind: depth 4
+kind: timeout 900
 kind32: mode prove
 kind32: depth 4
+kind32: timeout 900
 cover: mode cover
 cover: depth 32
 cover32: mode cover
