@@ -822,7 +822,44 @@ module tb;
   logic  [31:0] diff_last      [$];
   int           diff_divisor   [$];
   string        diff_label     [$];
+  logic  [31:0] bound_tag      [$];
+  int           bound_cycles   [$];
   int           drops_expected;
+
+  // The port count runs from the edge that takes the last input beat to the
+  // edge that takes the last output beat. The record marks the end one cycle
+  // after that edge, so its field is one more.
+  function automatic void check_latency_bound(input logic [31:0] tag, input int bound);
+    int index;
+    index = find_tag(tag);
+    if (index < 0 || !exps[index].pkt_seen || exps[index].latency < 0 || !exps[index].rec_seen) begin
+      fail($sformatf("latency_bound: no frame, packet and record for tag %0h", tag));
+      return;
+    end
+    info($sformatf(
+         "tag %0h latency %0d cycles from the last input beat to the last output beat, record field %0d, bound %0d",
+         tag,
+         exps[index].latency,
+         exps[index].rec_latency,
+         bound
+         ));
+    if (exps[index].latency > bound) begin
+      fail($sformatf(
+           "tag %0h latency %0d cycles from the last input beat to the last output beat, bound %0d",
+           tag,
+           exps[index].latency,
+           bound
+           ));
+    end
+    if (exps[index].rec_latency != exps[index].latency + 1) begin
+      fail($sformatf(
+           "tag %0h record latency field %0d, the ports give %0d cycles and the end mark one more",
+           tag,
+           exps[index].rec_latency,
+           exps[index].latency
+           ));
+    end
+  endfunction
 
   task automatic end_of_test();
     logic [31:0] data;
@@ -888,6 +925,7 @@ module tb;
                  real'(exps[last].latency - exps[first].latency) / real'(diff_divisor[i]));
       end
     end
+    foreach (bound_tag[i]) check_latency_bound(bound_tag[i], bound_cycles[i]);
     info($sformatf(
          "%0d records, %0d packets, %0d frames sent, %0d descriptor reads",
          records_seen,
@@ -1032,19 +1070,20 @@ module tb;
         if (n != 8 && n != 9) bad_line(text);
         else begin
           if (find_tag(a) >= 0) fail($sformatf("line %0d: tag %0h expected twice", line_no, a));
-          entry.tag        = a;
-          entry.status     = b[7:0];
-          entry.iters      = c[4:0];
-          entry.unsat      = d[0];
-          entry.harq_reset = harq[0];
-          entry.slot       = slot[3:0];
-          entry.seq        = seq[3:0];
-          entry.nbeats     = count;
-          entry.first_beat = exp_beats.size();
-          entry.rec_seen   = 1'b0;
-          entry.pkt_seen   = 1'b0;
-          entry.pkt_cycle  = 0;
-          entry.latency    = -1;
+          entry.tag         = a;
+          entry.status      = b[7:0];
+          entry.iters       = c[4:0];
+          entry.unsat       = d[0];
+          entry.harq_reset  = harq[0];
+          entry.slot        = slot[3:0];
+          entry.seq         = seq[3:0];
+          entry.nbeats      = count;
+          entry.first_beat  = exp_beats.size();
+          entry.rec_seen    = 1'b0;
+          entry.pkt_seen    = 1'b0;
+          entry.pkt_cycle   = 0;
+          entry.latency     = -1;
+          entry.rec_latency = -1;
           for (int i = 0; i < count; i++) begin
             logic  [255:0] value;
             string         beat_text;
@@ -1136,6 +1175,14 @@ module tb;
           diff_first.push_back(a);
           diff_last.push_back(b);
           diff_divisor.push_back(n);
+        end
+      end
+
+      "latency_bound": begin
+        if ($sscanf(text, "%s %h %d", word, a, n) != 3 || n <= 0) bad_line(text);
+        else begin
+          bound_tag.push_back(a);
+          bound_cycles.push_back(n);
         end
       end
 

@@ -76,6 +76,7 @@ package tb_pkg;
     logic            pkt_seen;
     longint unsigned pkt_cycle;
     longint          latency;
+    longint          rec_latency;
   } expect_t;
 
   expect_t exps[$];
@@ -362,7 +363,8 @@ package tb_pkg;
       return;
     end
 
-    exps[index].rec_seen = 1'b1;
+    exps[index].rec_seen    = 1'b1;
+    exps[index].rec_latency = longint'(latency);
     if (status != exps[index].status) begin
       fail($sformatf("%s status %0d, expected %0d", where, status, exps[index].status));
     end

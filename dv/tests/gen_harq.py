@@ -78,6 +78,7 @@ def expect(stim, result):
              f"{cpl.slot:X}", f"{cpl.seq:X}", f"{len(result.beats):X}", int(cpl.harq_reset))
     for beat in result.beats:
         stim.cmd(f"{beat:064X}")
+    stim.note_expect(result)
     stim.jobs += 1
     stim.results.append(result)
 

@@ -4,6 +4,7 @@
 # =============================================================================
 
 import argparse
+import functools
 import multiprocessing
 import os
 import random
@@ -55,9 +56,22 @@ CPL_BASE = 0x0008_0000
 DESC_RING_SIZE = 64
 CPL_RING_SIZE = 64
 
+# Requirements' latency target, from the last input beat to the last output beat
+LATENCY_BOUND = 1200
+LATENCY_CAP = 10
+
 
 def load_code(name):
     return Code.load(os.path.join(CODE_DIR, name + ".txt"))
+
+
+@functools.lru_cache(maxsize=None)
+def team_gf4():
+    return load_code("gf4_n3888")
+
+
+def is_team_gf4(code):
+    return code == team_gf4()
 
 
 # =============================================================================
@@ -79,12 +93,66 @@ class Stim:
         self.counted_from = 0
         self.galois_words = 0
         self.strobes = None
+        self.posted = {}
+        self.waited = 0
+        self.traffic = 0
+        self.open_bound = None
+        self.bounded = []
+        self.backpressure = False
 
     def comment(self, text):
         self.lines.append("# " + text)
 
     def cmd(self, *fields):
         self.lines.append(" ".join(str(f) for f in fields))
+        self.follow(fields)
+
+    # -------------------------------------------------------------------------
+    # Jobs under the latency bound
+    # -------------------------------------------------------------------------
+
+    # The bound holds for a frame that finds the decoder idle, so only a job
+    # sent alone is bounded. Every earlier record is in before its descriptor
+    # and frame are queued, and nothing more is queued until its own record
+    # is in.
+    def follow(self, fields):
+        word = fields[0]
+        if word == "wait_cpl":
+            self.waited = int(fields[1])
+            if self.waited >= self.jobs:
+                self.traffic = 0
+            if self.open_bound is not None and self.waited > self.open_bound[0]:
+                self.bounded.append(self.open_bound[1])
+                self.open_bound = None
+        elif word in ("mem", "frame"):
+            self.traffic += 1
+            self.open_bound = None
+        elif word == "reset":
+            self.open_bound = None
+        elif word == "sink" and int(fields[1]) < 100:
+            self.backpressure = True
+
+    def note_expect(self, result):
+        """Called before the expectation is counted in self.jobs."""
+        cpl = result.completion
+        desc = self.posted.get(cpl.tag)
+        if desc is None or desc.encode or desc.cap != LATENCY_CAP or not result.beats:
+            return
+        code, _ = self.codes.get(desc.code, (None, False))
+        alone = self.traffic == 2 and self.waited >= self.jobs
+        if code is not None and is_team_gf4(code) and alone:
+            self.open_bound = (self.jobs, cpl.tag)
+
+    def latency_bounds(self):
+        if self.open_bound is not None:
+            self.bounded.append(self.open_bound[1])
+            self.open_bound = None
+        if self.backpressure or not self.bounded:
+            return
+        self.comment(f"GF(4) team code jobs at cap {LATENCY_CAP} sent alone, no output "
+                     f"backpressure: at most {LATENCY_BOUND} cycles")
+        for tag in self.bounded:
+            self.cmd("latency_bound", f"{tag:08X}", LATENCY_BOUND)
 
     def wr(self, addr, data, resp=0):
         if self.strobes is None:
@@ -139,6 +207,7 @@ class Stim:
     # -------------------------------------------------------------------------
 
     def post(self, desc, ring=1, doorbell=True):
+        self.posted[desc.tag] = desc
         addr = DESC_BASE[ring] + 16 * self.tail[ring]
         self.cmd("mem", f"{addr:08X}", f"{desc.pack():032X}")
         self.tail[ring] = (self.tail[ring] + 1) % DESC_RING_SIZE
@@ -157,6 +226,7 @@ class Stim:
                  int(cpl.unsat), f"{cpl.slot:X}", f"{cpl.seq:X}", f"{len(result.beats):X}")
         for beat in result.beats:
             self.cmd(f"{beat:064X}")
+        self.note_expect(result)
         self.jobs += 1
 
     def predict(self, desc, frame, offset=None, note=""):
@@ -257,6 +327,7 @@ class Stim:
                      f"decision off the lowest zero {total.z_not_lowest}, states filled by "
                      f"two configurations {total.shared_state}")
         self.comment(f"galois: {self.galois_words} words decoded as OK checked against H")
+        self.latency_bounds()
         self.cmd("wait_cpl", self.jobs)
         self.lines.extend(self.final)
         self.cmd("end")
