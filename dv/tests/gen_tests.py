@@ -1046,6 +1046,77 @@ def test_frames_one_slot(stim):
     stim.check_counters()
 
 
+# =============================================================================
+# Latency of frames sent alone, against the requirements' bound
+# =============================================================================
+
+# Fields of the GF(4) and the GF(32) team code job of each frame shape, with
+# the Es/N0 of each
+LATENCY_SHAPES = {
+    "e400": (dict(e=400), 5.0, dict(e=400), 11.5),
+    "punctured": (dict(p=2400, et_disable=True), 7.0, dict(p=600, et_disable=True), 12.0),
+    "shortened": (dict(s=3000, et_disable=True), 5.0, dict(s=700, et_disable=True), 11.0),
+    "repeats": (dict(e=4888, k0=500, et_disable=True), 7.0,
+                dict(e=1237, k0=100, et_disable=True), 11.5),
+}
+
+
+def latency_case(stim, shape, tag, seed):
+    team = load_code("gf4_n3888")
+    codes = {0: team}
+    if stim.build.has_gf32:
+        codes[1] = gf32_team()
+    stim.setup(codes)
+    fields4, snr4, fields32, snr32 = LATENCY_SHAPES[shape]
+
+    rng = random.Random(seed)
+    nrng = np.random.default_rng(seed)
+    desc, frame, _ = awgn_job(team, 0, tag, 0, snr4, nrng, rng, nc=1, cap=LATENCY_CAP,
+                              **fields4)
+    length = buffer_length(team, desc.s, desc.p)
+    stim.job(desc, frame, note=f"{es_n0(snr4)}, {shape}, E {desc.e} of L {length}")
+    stim.cmd("wait_cpl", stim.jobs)
+    stim.cmd("measure", f"{desc.tag:08X}", f"latency_gf4_cap10_{shape}")
+
+    if stim.build.has_gf32:
+        desc, frame = team_job(codes[1], 1, tag + 1, 1, snr32, seed + 1, nc=1,
+                               cap=LATENCY_CAP, **fields32)
+        length = buffer_length(codes[1], desc.s, desc.p)
+        stim.job(desc, frame, note=f"{es_n0(snr32)}, {shape}, E {desc.e} of L {length}")
+        stim.cmd("wait_cpl", stim.jobs)
+        stim.cmd("measure", f"{desc.tag:08X}", f"latency_gf32_cap10_{shape}")
+
+
+def test_latency_e400(stim):
+    latency_case(stim, "e400", 0x1B000001, 1401)
+
+
+def test_latency_punctured(stim):
+    latency_case(stim, "punctured", 0x1B000011, 1411)
+
+
+def test_latency_shortened(stim):
+    latency_case(stim, "shortened", 0x1B000021, 1421)
+
+
+def test_latency_repeats(stim):
+    latency_case(stim, "repeats", 0x1B000031, 1431)
+
+
+def test_throughput_e400(stim):
+    code = load_code("gf4_n3888")
+    stim.setup({0: code})
+    tags = []
+    for i in range(8):
+        rng = random.Random(1440 + i)
+        nrng = np.random.default_rng(1440 + i)
+        desc, frame, _ = awgn_job(code, 0, 0x1B000041 + i, i, 5.0, nrng, rng, e=400, nc=1,
+                                  cap=LATENCY_CAP)
+        stim.job(desc, frame, note="back to back")
+        tags.append(desc.tag)
+    stim.cmd("measure_tput", "tput_gf4_cap10_e400", f"{tags[0]:08X}", f"{tags[-1]:08X}")
+
+
 TESTS = {
     "smoke": test_smoke,
     "gf4_snr": test_gf4_snr,
@@ -1075,6 +1146,11 @@ TESTS = {
     "ring_priority": test_ring_priority,
     "preempt_no_harq": test_preempt_no_harq,
     "frames_one_slot": test_frames_one_slot,
+    "latency_e400": test_latency_e400,
+    "latency_punctured": test_latency_punctured,
+    "latency_shortened": test_latency_shortened,
+    "latency_repeats": test_latency_repeats,
+    "throughput_e400": test_throughput_e400,
     **HARQ_TESTS,
 }
 
