@@ -478,7 +478,7 @@ module tb;
   // Completion probe
   // ===========================================================================
 
-  localparam int PROBE_OTHERS = 9;
+  localparam int PROBE_OTHERS = 10;
   localparam logic [15:0] PROBE_REGS[PROBE_OTHERS+1] = '{
     16'h007C,
     REG_IRQ_STATUS,
@@ -488,11 +488,16 @@ module tb;
     REG_ERR_INFO,
     REG_CNT_LAT_MAX,
     REG_STATUS,
+    REG_FATAL_INFO,
     REG_CNT_FAILS,
     REG_HARQ_STATUS
   };
 
+  // A record whose write will be refused is probed on the halt registers
+  localparam logic [15:0] HALT_REGS[3] = '{REG_STATUS, REG_FATAL_INFO, REG_IRQ_STATUS};
+
   int probe_turn = 0;
+  int halt_turn = 0;
 
   // Reads with RREADY held high, so that reads follow at a fixed period
   task automatic probe_read(input logic [15:0] addr, output longint unsigned raised, output bit ok);
@@ -533,10 +538,16 @@ module tb;
 
     read_busy = 1'b1;
     answered  = records_answered;
-    turn      = probe_turn / 2;
-    focus     = probe_turn[0] ? PROBE_REGS[1+turn%PROBE_OTHERS] : PROBE_REGS[0];
-    show_new  = probe_turn[0] ? (turn + turn / PROBE_OTHERS) % 2 == 1 : probe_turn[1];
-    probe_turn++;
+    if (error_armed(records_pending[0].addr)) begin
+      focus    = HALT_REGS[halt_turn%3];
+      show_new = (halt_turn + halt_turn / 3) % 2 == 1;
+      halt_turn++;
+    end else begin
+      turn     = probe_turn / 2;
+      focus    = probe_turn[0] ? PROBE_REGS[1+turn%PROBE_OTHERS] : PROBE_REGS[0];
+      show_new = probe_turn[0] ? (turn + turn / PROBE_OTHERS) % 2 == 1 : probe_turn[1];
+      probe_turn++;
+    end
 
     probe_read(focus, first, ok);
     if (ok) probe_read(probe_other(1), second, ok);
@@ -1092,6 +1103,16 @@ module tb;
             exp_beats.push_back(value);
           end
           exps.push_back(entry);
+        end
+      end
+
+      "expect_discard": begin
+        if ($sscanf(text, "%s %h", word, a) != 2) bad_line(text);
+        else begin
+          n = find_tag(a);
+          if (n < 0)
+            fail($sformatf("line %0d: expect_discard of tag %0h without expect", line_no, a));
+          else exps[n].rec_seen = 1'b1;
         end
       end
 

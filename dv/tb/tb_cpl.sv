@@ -42,7 +42,7 @@ module tb_cpl
   // Registers followed
   // ===========================================================================
 
-  localparam int NREGS = 9;
+  localparam int NREGS = 10;
   localparam int TAIL = 0;
   localparam int IRQ = 1;
   localparam int FRAMES = 2;
@@ -52,20 +52,26 @@ module tb_cpl
   localparam int ERRORS = 6;
   localparam int INFO = 7;
   localparam int STAT = 8;
+  localparam int FATAL = 9;
 
-  // Bits 3 to 5 of IRQ_STATUS are set by events other than completions, and
-  // STATUS holds only IDLE here.
+  // Bits 3 and 5 of IRQ_STATUS are set by events other than completions and
+  // AXI errors, and the context busy bits of STATUS are not followed.
   localparam logic [31:0] REG_MASK[NREGS] = '{
     32'h0000_FFFF,
-    32'h0000_0007,
+    32'h0000_0017,
     32'hFFFF_FFFF,
     32'hFFFF_FFFF,
     32'hFFFF_FFFF,
     32'hFFFF_FFFF,
     32'hFFFF_FFFF,
     32'h0000_FFFF,
-    32'h0000_0002
+    32'h0000_0003,
+    32'h0000_0037
   };
+
+  localparam logic [31:0] IRQ_FATAL = 32'h10;
+  localparam logic [31:0] HALTED = 32'h1;
+  localparam logic [31:0] IDLE = 32'h2;
 
   localparam int IDLE_SETTLE = 8;
 
@@ -82,6 +88,7 @@ module tb_cpl
       REG_CNT_ERRORS:  return ERRORS;
       REG_ERR_INFO:    return INFO;
       REG_STATUS:      return STAT;
+      REG_FATAL_INFO:  return FATAL;
       default:         return -1;
     endcase
   endfunction
@@ -96,6 +103,7 @@ module tb_cpl
       LAT_MAX: return "CNT_LAT_MAX";
       ERRORS:  return "CNT_ERRORS";
       INFO:    return "ERR_INFO";
+      FATAL:   return "FATAL_INFO";
       default: return "STATUS";
     endcase
   endfunction
@@ -104,9 +112,11 @@ module tb_cpl
   // Model state
   // ===========================================================================
 
+  // A record effect, or the halt of a failed record write
   typedef struct {
     longint unsigned edge_no;
     record_t         record;
+    logic [1:0]      resp;
   } effect_t;
 
   typedef struct {
@@ -114,23 +124,26 @@ module tb_cpl
     logic [31:0] data;
   } write_t;
 
-  logic            [31:0] value        [NREGS];
-  logic            [31:0] known        [NREGS];
-  logic            [31:0] window_bits  [NREGS];
-  bit                     window_dirty [NREGS];
+  logic            [31:0] value           [NREGS];
+  logic            [31:0] known           [NREGS];
+  logic            [31:0] window_bits     [NREGS];
+  bit                     window_dirty    [NREGS];
   logic            [ 5:0] irq_enable;
   bit                     enable_known;
   int                     live_jobs;
   int                     fetches_open;
   longint unsigned        idle_settled;
-  bit                     stopped;
+  bit                     halted;
+  bit                     idle_lost;
+  bit                     records_lost;
+  bit                     fatal_info_held;
 
-  effect_t                effects      [    $];
-  longint unsigned        shown        [    $];
-  logic            [15:0] aw_queue     [    $];
-  logic            [31:0] w_queue      [    $];
-  write_t                 writes_open  [    $];
-  logic            [15:0] ar_queue     [    $];
+  effect_t                effects         [    $];
+  longint unsigned        shown           [    $];
+  logic            [15:0] aw_queue        [    $];
+  logic            [31:0] w_queue         [    $];
+  write_t                 writes_open     [    $];
+  logic            [15:0] ar_queue        [    $];
   bit                     r_open;
   bit                     aw_seen;
   bit                     w_seen;
@@ -172,14 +185,54 @@ module tb_cpl
       value[LAT_MAX]   = latency;
     end
     live_jobs--;
-    changed[STAT] = 32'h2;
-    value[STAT]   = (live_jobs == 0) ? 32'h2 : 32'h0;
+    changed[STAT] = IDLE;
+    value[STAT]   = (value[STAT] & HALTED) | ((live_jobs == 0) ? IDLE : 32'h0);
 
     // A record that meets an open register write leaves that register
     // unknown until its next write.
     for (int i = 0; i < NREGS; i++) begin
       if ((changed[i] & window_bits[i]) != 0) window_dirty[i] = 1'b1;
     end
+  endfunction
+
+  // The failed record itself changes nothing but the halt. FATAL_INFO keeps
+  // the first error of a halt.
+  function automatic void apply_halt(input logic [1:0] resp);
+    logic [31:0] changed[NREGS];
+    foreach (changed[i]) changed[i] = '0;
+    changed[STAT] = HALTED;
+    value[STAT] |= HALTED;
+    changed[IRQ] = IRQ_FATAL;
+    value[IRQ] |= IRQ_FATAL;
+    if (window_bits[IRQ] == 0) known[IRQ] |= IRQ_FATAL;
+    if (!halted) begin
+      changed[FATAL] = '1;
+      value[FATAL]   = {26'h0, resp, 1'b0, 2'd3, 1'b1};
+    end
+    halted = 1'b1;
+    for (int i = 0; i < NREGS; i++) begin
+      if ((changed[i] & window_bits[i]) != 0) window_dirty[i] = 1'b1;
+    end
+  endfunction
+
+  // The specification gives no edge for the halt of a failed descriptor
+  // read, so the halt bits stay unknown until software clears it.
+  function automatic void read_halt(input logic [31:0] addr, input logic [1:0] resp);
+    logic [1:0] ring;
+    ring = 2'd0;
+    for (int r = 0; r < 3; r++) begin
+      if (addr >= ring_base[r] && addr < ring_base[r] + 32'(ring_size[r]) * 16) ring = 2'(r);
+    end
+    value[STAT] |= HALTED;
+    known[STAT] &= ~HALTED;
+    value[IRQ] |= IRQ_FATAL;
+    known[IRQ] &= ~IRQ_FATAL;
+    if (!halted) begin
+      value[FATAL]    = {26'h0, resp, 1'b0, ring, 1'b0};
+      known[FATAL]    = '0;
+      fatal_info_held = 1'b1;
+    end
+    halted = 1'b1;
   endfunction
 
   function automatic void model_reset();
@@ -189,13 +242,17 @@ module tb_cpl
       window_bits[i]  = '0;
       window_dirty[i] = 1'b0;
     end
-    value[STAT]  = 32'h2;
-    irq_enable   = '0;
-    enable_known = 1'b1;
-    live_jobs    = 0;
-    fetches_open = 0;
-    idle_settled = 0;
-    stopped      = 1'b0;
+    value[STAT]     = IDLE;
+    irq_enable      = '0;
+    enable_known    = 1'b1;
+    live_jobs       = 0;
+    fetches_open    = 0;
+    idle_settled    = 0;
+    halted          = 1'b0;
+    idle_lost       = 1'b0;
+    records_lost    = 1'b0;
+    fatal_info_held = 1'b0;
+    cpl_halted      = 1'b0;
     effects.delete();
     shown.delete();
     aw_queue.delete();
@@ -213,16 +270,23 @@ module tb_cpl
   // ===========================================================================
 
   // Bits a write may change, unknown from its address and data handshakes
-  // until one edge after its response.
+  // until one edge after its response. A write of 1 to IRQ_STATUS.FATAL also
+  // clears STATUS.HALTED, and records may be written again from its address
+  // handshake.
   function automatic void write_opens(input write_t write);
     int index;
     index = reg_index(write.addr);
     if (write.addr == REG_IRQ_ENABLE) enable_known = 1'b0;
     if ({write.addr[15:2], 2'b00} == 16'h0074) index = TAIL;
-    if (index < 0 || index == INFO || index == STAT) return;
+    if (index < 0 || index == INFO || index == STAT || index == FATAL) return;
     if (index == TAIL && {write.addr[15:2], 2'b00} != 16'h0074) return;
-    window_bits[index] = (index == IRQ) ? (write.data & 32'h7) : '1;
+    window_bits[index] = (index == IRQ) ? (write.data & REG_MASK[IRQ]) : '1;
     known[index] &= ~window_bits[index];
+    if (index == IRQ && (write.data & IRQ_FATAL) != 0) begin
+      window_bits[STAT] = HALTED;
+      known[STAT] &= ~HALTED;
+      cpl_halted = 1'b0;
+    end
   endfunction
 
   function automatic void write_closes(input write_t write, input logic [1:0] resp);
@@ -233,8 +297,19 @@ module tb_cpl
       enable_known = 1'b1;
     end
     if ({write.addr[15:2], 2'b00} == 16'h0074) index = TAIL;
-    if (index < 0 || index == INFO || index == STAT) return;
+    if (index < 0 || index == INFO || index == STAT || index == FATAL) return;
     if (index == TAIL && {write.addr[15:2], 2'b00} != 16'h0074) return;
+    if (index == IRQ && window_bits[STAT] != 0) begin
+      if (resp == 2'b00 && !window_dirty[STAT]) begin
+        value[STAT] &= ~HALTED;
+        halted = 1'b0;
+        if (fatal_info_held) known[FATAL] = '1;
+        fatal_info_held = 1'b0;
+      end
+      if (resp != 2'b00 || !window_dirty[STAT]) known[STAT] |= HALTED;
+      window_bits[STAT]  = '0;
+      window_dirty[STAT] = 1'b0;
+    end
     if (resp == 2'b00 && !window_dirty[index]) begin
       if (index == IRQ) value[IRQ] &= ~window_bits[IRQ];
       else value[index] = '0;
@@ -270,9 +345,11 @@ module tb_cpl
       cover_events[COVER_HARQ_RELOAD]++;
     end
 
-    if (index < 0 || resp != 2'b00 || stopped) return;
+    if (index < 0 || resp != 2'b00) return;
     mask = REG_MASK[index] & known[index];
-    if (index == STAT && !idle_known(raised)) mask = '0;
+    if (index == STAT && (idle_lost || !idle_known(raised))) mask &= ~IDLE;
+    if (records_lost && index == IRQ) mask &= IRQ_FATAL;
+    else if (records_lost && index != STAT && index != FATAL) mask = '0;
     if (mask == 0) return;
     cpl_reads_checked++;
     foreach (effects[i]) begin
@@ -300,9 +377,11 @@ module tb_cpl
   function automatic void check_irq(input logic level, input longint unsigned edge_no);
     logic [5:0] set_bits;
     logic [5:0] clear_bits;
-    if (stopped || !enable_known) return;
-    set_bits   = irq_enable & value[IRQ][5:0] & known[IRQ][5:0] & 6'h07;
-    clear_bits = irq_enable & ~value[IRQ][5:0] & known[IRQ][5:0] & 6'h07;
+    logic [5:0] followed;
+    if (!enable_known) return;
+    followed   = known[IRQ][5:0] & REG_MASK[IRQ][5:0] & (records_lost ? IRQ_FATAL[5:0] : 6'h3F);
+    set_bits   = irq_enable & value[IRQ][5:0] & followed;
+    clear_bits = irq_enable & ~value[IRQ][5:0] & followed;
     if (set_bits != 0 && level !== 1'b1) begin
       fail($sformatf(
            "irq_o low at edge %0d with IRQ_STATUS %02h enabled %02h",
@@ -354,7 +433,8 @@ module tb_cpl
       while (effects.size() > 0 && effects[0].edge_no + 1 == now) begin
         effect_t effect;
         effect = effects.pop_front();
-        apply_record(effect.record.data);
+        if (effect.resp == 2'b00) apply_record(effect.record.data);
+        else apply_halt(effect.resp);
         shown.push_back(effect.edge_no);
         if (shown.size() > 4) void'(shown.pop_front());
         if (live_jobs == 0) idle_settled = now;
@@ -364,21 +444,34 @@ module tb_cpl
         write_closes(closes_write.pop_front(), closes_resp.pop_front());
       end
 
-      // Completion record answered at this edge
+      // Completion record answered at this edge. A failed record leaves the
+      // tail where it was, and the job's end is not seen, so IDLE is no
+      // longer followed.
       if (m_axi_bvalid && m_axi_bready) begin
-        if (m_axi_bresp != 2'b00 && !stopped) begin
-          stopped = 1'b1;
-          info("completion timing no longer followed after an error response, until reset");
-        end
         if (records_pending.size() == 0) begin
-          if (!stopped) fail("write response without a completion record written");
+          fail("write response without a completion record written");
         end else begin
           effect_t effect;
           effect.record  = records_pending.pop_front();
           effect.edge_no = now + 2;
+          effect.resp    = m_axi_bresp;
           records_answered++;
           last_answer_edge = now;
-          if (m_axi_bresp == 2'b00) effects.push_back(effect);
+          effects.push_back(effect);
+          if (m_axi_bresp != 2'b00) begin
+            info(
+              $sformatf(
+              "record write at %08h answered %0d, the rings halt", effect.record.addr, m_axi_bresp
+              ));
+            record_failed(effect.record.addr);
+            cpl_halted = 1'b1;
+            idle_lost  = 1'b1;
+            if (records_pending.size() > 0 && !records_lost) begin
+              records_lost = 1'b1;
+              info(
+                "another record was written before the error response, so the completion registers other than the halt are no longer followed");
+            end
+          end
         end
       end
 
@@ -387,12 +480,12 @@ module tb_cpl
       if (m_axi_rvalid && m_axi_rready) begin
         fetches_open--;
         if (m_axi_rresp != 2'b00) begin
-          if (!stopped)
-            info("completion timing no longer followed after an error response, until reset");
-          stopped = 1'b1;
+          read_halt(read_failed_addr, m_axi_rresp);
+          cpl_halted = 1'b1;
+          idle_lost  = 1'b1;
         end else begin
           live_jobs++;
-          value[STAT] = '0;
+          value[STAT] &= ~IDLE;
         end
         idle_settled = now + IDLE_SETTLE;
       end

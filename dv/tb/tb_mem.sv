@@ -190,7 +190,6 @@ module tb_mem
         bvalid_o <= 1'b1;
         bid_o    <= request.id;
         bresp_o  <= resp;
-        if (resp != 2'b00) record_failed_addr = request.addr;
       end
     end
   end

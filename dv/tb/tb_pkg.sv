@@ -135,8 +135,9 @@ package tb_pkg;
   logic [15:0] ring_size[4];
   logic [15:0] ring_head[4];
   logic [15:0] ring_tail[4];
-  logic [31:0] record_failed_addr = '1;
   logic [31:0] read_failed_addr = '1;
+  bit cpl_halted = 1'b0;
+  bit record_addr_lost = 1'b0;
   bit code_q32[16];
 
   function automatic void rings_reset();
@@ -146,8 +147,9 @@ package tb_pkg;
       ring_head[r] = '0;
       ring_tail[r] = '0;
     end
-    record_failed_addr = '1;
-    read_failed_addr   = '1;
+    read_failed_addr = '1;
+    cpl_halted       = 1'b0;
+    record_addr_lost = 1'b0;
   endfunction
 
   function automatic void note_register_write(input logic [15:0] addr, input logic [31:0] data);
@@ -186,14 +188,11 @@ package tb_pkg;
     fail($sformatf("read at %08h is not the head descriptor of a non-empty ring", addr));
   endfunction
 
-  // A record after a failed write may take the failed address again.
   function automatic void check_record_addr(input logic [31:0] addr);
     logic [31:0] expected;
     expected = ring_base[3] + 32'(ring_tail[3]) * 16;
-    if (addr == record_failed_addr) begin
-      record_failed_addr = '1;
-      return;
-    end
+    if (cpl_halted) fail($sformatf("record written at %08h while the rings are halted", addr));
+    if (record_addr_lost) return;
     if (addr != expected) begin
       fail($sformatf("record written at %08h, completion ring tail is at %08h", addr, expected));
       return;
@@ -481,6 +480,13 @@ package tb_pkg;
   int cpl_reads_checked = 0;
   int cpl_edge_reads = 0;
 
+  // The record after a failed write takes the failed entry, because the
+  // failed record leaves the tail where it was.
+  function automatic void record_failed(input logic [31:0] addr);
+    if (records_pending.size() > 0) record_addr_lost = 1'b1;
+    else ring_tail[3] = 16'((addr - ring_base[3]) >> 4);
+  endfunction
+
   // ===========================================================================
   // Memory model requests
   // ===========================================================================
@@ -493,6 +499,13 @@ package tb_pkg;
   int mem_reads = 0;
   int desc_fetched = 0;
   int mem_writes = 0;
+
+  function automatic bit error_armed(input logic [31:0] addr);
+    foreach (err_line[i]) begin
+      if (err_line[i] == addr[31:4]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
 
   function automatic logic [1:0] take_error(input logic [31:0] addr);
     logic [1:0] resp;

@@ -36,7 +36,10 @@ REG_CTRL = 0x0004
 REG_STATUS = 0x0008
 REG_OFFSET = 0x000C
 REG_FRAME_TIMEOUT = 0x0010
+REG_IRQ_STATUS = 0x0014
 REG_IRQ_ENABLE = 0x0018
+REG_ERR_INFO = 0x001C
+REG_FATAL_INFO = 0x0020
 REG_CNT_FRAMES = 0x0080
 REG_CNT_ITERS = 0x0084
 REG_CNT_FAILS = 0x0088
@@ -1117,6 +1120,128 @@ def test_throughput_e400(stim):
     stim.cmd("measure_tput", "tput_gf4_cap10_e400", f"{tags[0]:08X}", f"{tags[-1]:08X}")
 
 
+# =============================================================================
+# Record writes that fail, and jobs after the halt
+# =============================================================================
+
+IRQ_FATAL = 0x10
+IRQ_COMPLETION_BITS = 0x07
+SLVERR = 2
+DECERR = 3
+
+# A record's response may come 32 cycles after its write, and its effect two
+# edges later
+RESPONSE_WAIT = 40
+
+
+def fatal_info(resp):
+    """FATAL_INFO of a failed record write: completion ring 3, record bit set."""
+    return resp << 4 | 3 << 1 | 1
+
+
+def test_axi_err_record_jobs(stim):
+    code = load_code("gf4_z16_mb2")
+    stim.setup({0: code})
+    stim.wr(REG_IRQ_ENABLE, IRQ_COMPLETION_BITS | IRQ_FATAL)
+    rng = random.Random(1501)
+    nrng = np.random.default_rng(1501)
+    tag = 0xAE000001
+
+    def decode_job(number, slot, snr=5.0, **fields):
+        fields.setdefault("cap", 6)
+        return awgn_job(code, 0, tag + number, slot, snr, nrng, rng, nc=2, **fields)[:2]
+
+    def halted(resp, tail, frames, errors, err_info):
+        stim.rd(REG_STATUS, 1, 1)
+        stim.rd(REG_FATAL_INFO, fatal_info(resp))
+        stim.rd(REG_IRQ_STATUS, IRQ_FATAL, IRQ_COMPLETION_BITS | IRQ_FATAL)
+        stim.cmd("irq", 1)
+        stim.rd(ring_reg(CPL_RING, RING_TAIL), tail)
+        stim.rd(REG_CNT_FRAMES, frames)
+        stim.rd(REG_CNT_ERRORS, errors)
+        stim.rd(REG_ERR_INFO, err_info)
+
+    def clear_halt():
+        stim.wr(REG_IRQ_STATUS, IRQ_FATAL)
+        stim.rd(REG_STATUS, 0, 1)
+        stim.cmd("irq", 0)
+
+    stim.comment("a record written, then IRQ_STATUS cleared so that irq_o is low")
+    first, frame = decode_job(0, 0)
+    done = [stim.job(first, frame, note="record at entry 0")]
+    stim.cmd("wait_cpl", stim.jobs)
+    stim.cmd("wait", RESPONSE_WAIT)
+    stim.wr(REG_IRQ_STATUS, IRQ_COMPLETION_BITS)
+    stim.cmd("irq", 0)
+
+    stim.comment("the record of a decoded job fails, and a job that completes in the halt "
+                 "sends its packet without a record")
+    stim.cmd("mem_err", f"{CPL_BASE + 16:08X}", DECERR)
+    failing, failing_frame = decode_job(1, 1)
+    late, late_frame = decode_job(2, 2)
+    stim.post(failing, 1)
+    stim.post(late, 1)
+    stim.send(failing, failing_frame)
+    stim.expect_job(failing, failing_frame, note="its record write gets DECERR")
+    stim.cmd("wait_cpl", stim.jobs)
+    stim.cmd("wait", RESPONSE_WAIT)
+    halted(DECERR, 1, 1, 0, 0)
+    stim.send(late, late_frame)
+    stim.expect_job(late, late_frame, note="completes in the halt, no record")
+    stim.cmd("expect_discard", f"{late.tag:08X}")
+    stim.jobs -= 1
+    stim.cmd("wait", 600)
+    stim.cmd("check_cpl", stim.jobs)
+
+    stim.comment("a doorbell in the halt fetches nothing")
+    resumed, resumed_frame = decode_job(3, 3)
+    stim.post(resumed, 1)
+    stim.cmd("wait", 300)
+    stim.cmd("check_cpl", stim.jobs)
+    stim.rd(ring_reg(1, RING_HEAD), 3)
+    halted(DECERR, 1, 1, 0, 0)
+
+    stim.comment("after the clear the next record takes the failed entry")
+    clear_halt()
+    stim.send(resumed, resumed_frame)
+    done.append(stim.expect_job(resumed, resumed_frame, note="record at entry 1"))
+    stim.cmd("wait_cpl", stim.jobs)
+    stim.cmd("wait", RESPONSE_WAIT)
+    stim.wr(REG_IRQ_STATUS, IRQ_COMPLETION_BITS)
+    stim.cmd("irq", 0)
+
+    # Five more failed records, alternating SLVERR on an invalid job with
+    # DECERR on a decoded one, each followed by a record at the failed entry.
+    # The testbench reads the halt registers of each at T + 2 or T + 3.
+    number = 4
+    for round_number in range(5):
+        tail = len(done)
+        resp = SLVERR if round_number % 2 == 0 else DECERR
+        stim.comment(f"record at entry {tail} answered {resp}, FATAL_INFO set again")
+        stim.cmd("mem_err", f"{CPL_BASE + 16 * tail:08X}", resp)
+        desc, frame = decode_job(number, number % 8, cap=0 if resp == SLVERR else 6)
+        result = stim.job(desc, frame, note=f"record write answered {resp}")
+        assert (result.completion.status == DESC_INVALID) == (resp == SLVERR)
+        stim.cmd("wait_cpl", stim.jobs)
+        stim.cmd("wait", RESPONSE_WAIT)
+        frames = sum(r.completion.status in (OK, DECODE_FAIL) for r in done)
+        halted(resp, tail, frames, 0, 0)
+        clear_halt()
+
+        desc, frame = decode_job(number + 1, (number + 1) % 8, snr=4.5)
+        done.append(stim.job(desc, frame, note=f"record at entry {tail}"))
+        stim.cmd("wait_cpl", stim.jobs)
+        stim.cmd("wait", RESPONSE_WAIT)
+        stim.wr(REG_IRQ_STATUS, IRQ_COMPLETION_BITS)
+        stim.cmd("irq", 0)
+        number += 2
+    stim.rd(ring_reg(CPL_RING, RING_TAIL), len(done))
+
+    # Counters from the records that were written and answered OKAY
+    stim.results = done
+    stim.check_counters()
+
+
 TESTS = {
     "smoke": test_smoke,
     "gf4_snr": test_gf4_snr,
@@ -1151,6 +1276,7 @@ TESTS = {
     "latency_shortened": test_latency_shortened,
     "latency_repeats": test_latency_repeats,
     "throughput_e400": test_throughput_e400,
+    "axi_err_record_jobs": test_axi_err_record_jobs,
     **HARQ_TESTS,
 }
 
