@@ -903,6 +903,73 @@ def test_enc_reset_mid(stim):
     stim.check_counters()
 
 
+def test_urgent_encode(stim):
+    if only(stim, "default"):
+        return
+    team = load_code("gf4_n3888")
+    small = load_code("gf4_z16_mb2")
+    stim.setup({0: team, 1: small})
+    rng = random.Random(191)
+    store = HarqStore()
+    limit = decode_time(team, 31) + URGENT_MARGIN
+    own = decode_time(small, 1)
+    stim.comment(f"decode time at cap 31 {decode_time(team, 31)}, urgent bound {limit}, "
+                 f"urgent job's own decode {own}")
+
+    # Context 0 decodes to cap 31, context 1 holds a loaded cap-31 job
+    busy, frame = long_job(team, 0, 0x0E000001, 0, 192, cap=31)
+    harq_job(stim, store, busy, frame, note="cap 31, in progress when the urgent job arrives")
+    stim.cmd("measure", f"{busy.tag:08X}", "cap31_decode_encode")
+    loaded, frame = long_job(team, 0, 0x0E000002, 1, 193, cap=31)
+    harq_job(stim, store, loaded, frame, note="loaded, preempted by the urgent job")
+
+    # Eight encode jobs, on the normal and background rings, all in the job
+    # table before the urgent descriptor
+    encodes = []
+    for number in range(8):
+        entry, code, s = [(0, team, 0), (1, small, 3), (0, team, 500), (1, small, 0)][number % 4]
+        desc = Descriptor(tag=0x0E000010 + number, slot=8 + number, seq=number, code=entry, e=0,
+                          s=s, encode=True)
+        info = info_symbols(code, rng, s)
+        result = run_encode_job(desc, code, True, info, build=stim.build)
+        describe(stim, desc, result, "encode")
+        stim.post(desc, NORMAL if number % 2 == 0 else BACKGROUND)
+        encodes.append((desc, code, info, result))
+
+    def encode_frames(numbers):
+        for number in numbers:
+            desc, code, info, result = encodes[number]
+            encode_frame(stim, desc, info, code.q)
+            expect(stim, result)
+
+    # One encode frame while the loaded job loads, one just ahead of the
+    # urgent frame, two just behind it and four near the end of the decode
+    encode_frames([0])
+    stim.cmd("wait", 600)
+    encode_frames([1])
+    urgent = Descriptor(tag=0x0E000003, slot=3, seq=3, code=1, e=small.n, nc=1, cap=1)
+    urgent_frame = make_frame(small, codeword(small, rng), small.n, 0, 0, 0)
+    harq_job(stim, store, urgent, urgent_frame, URGENT, "urgent while both contexts are busy "
+             "and encode frames pass")
+    encode_frames([2, 3])
+    stim.cmd("wait", decode_time(team, 31) - 900)
+    encode_frames([4, 5])
+    stim.cmd("wait", 300)
+    encode_frames([6, 7])
+
+    # The window starts at the urgent frame's last beat, so the encode frame
+    # ahead of it, which may hold it at the stream head for one encode, is
+    # not counted
+    window = limit + own + ALLOWANCE
+    stim.comment(f"urgent output within {window} cycles of its last input beat: bound "
+                 f"{limit}, own decode {own}, allowance {ALLOWANCE}")
+    stim.cmd("latency_bound", f"{urgent.tag:08X}", window)
+    stim.cmd("measure", f"{urgent.tag:08X}", "urgent_busy_encode")
+    stim.cmd("wait_cpl", stim.jobs)
+    harq_status(stim, store)
+    stim.check_counters()
+
+
 HARQ_TESTS = {
     "harq_two": test_harq_two,
     "harq_three": test_harq_three,
@@ -926,4 +993,5 @@ HARQ_TESTS = {
     "enc_backpressure": test_enc_backpressure,
     "enc_not_encodable": test_enc_not_encodable,
     "enc_reset_mid": test_enc_reset_mid,
+    "urgent_encode": test_urgent_encode,
 }
