@@ -4,6 +4,7 @@
 # =============================================================================
 
 import argparse
+import functools
 import multiprocessing
 import os
 import random
@@ -35,7 +36,10 @@ REG_CTRL = 0x0004
 REG_STATUS = 0x0008
 REG_OFFSET = 0x000C
 REG_FRAME_TIMEOUT = 0x0010
+REG_IRQ_STATUS = 0x0014
 REG_IRQ_ENABLE = 0x0018
+REG_ERR_INFO = 0x001C
+REG_FATAL_INFO = 0x0020
 REG_CNT_FRAMES = 0x0080
 REG_CNT_ITERS = 0x0084
 REG_CNT_FAILS = 0x0088
@@ -55,9 +59,22 @@ CPL_BASE = 0x0008_0000
 DESC_RING_SIZE = 64
 CPL_RING_SIZE = 64
 
+# Requirements' latency target, from the last input beat to the last output beat
+LATENCY_BOUND = 1200
+LATENCY_CAP = 10
+
 
 def load_code(name):
     return Code.load(os.path.join(CODE_DIR, name + ".txt"))
+
+
+@functools.lru_cache(maxsize=None)
+def team_gf4():
+    return load_code("gf4_n3888")
+
+
+def is_team_gf4(code):
+    return code == team_gf4()
 
 
 # =============================================================================
@@ -79,12 +96,66 @@ class Stim:
         self.counted_from = 0
         self.galois_words = 0
         self.strobes = None
+        self.posted = {}
+        self.waited = 0
+        self.traffic = 0
+        self.open_bound = None
+        self.bounded = []
+        self.backpressure = False
 
     def comment(self, text):
         self.lines.append("# " + text)
 
     def cmd(self, *fields):
         self.lines.append(" ".join(str(f) for f in fields))
+        self.follow(fields)
+
+    # -------------------------------------------------------------------------
+    # Jobs under the latency bound
+    # -------------------------------------------------------------------------
+
+    # The bound holds for a frame that finds the decoder idle, so only a job
+    # sent alone is bounded. Every earlier record is in before its descriptor
+    # and frame are queued, and nothing more is queued until its own record
+    # is in.
+    def follow(self, fields):
+        word = fields[0]
+        if word == "wait_cpl":
+            self.waited = int(fields[1])
+            if self.waited >= self.jobs:
+                self.traffic = 0
+            if self.open_bound is not None and self.waited > self.open_bound[0]:
+                self.bounded.append(self.open_bound[1])
+                self.open_bound = None
+        elif word in ("mem", "frame"):
+            self.traffic += 1
+            self.open_bound = None
+        elif word == "reset":
+            self.open_bound = None
+        elif word == "sink" and int(fields[1]) < 100:
+            self.backpressure = True
+
+    def note_expect(self, result):
+        """Called before the expectation is counted in self.jobs."""
+        cpl = result.completion
+        desc = self.posted.get(cpl.tag)
+        if desc is None or desc.encode or desc.cap != LATENCY_CAP or not result.beats:
+            return
+        code, _ = self.codes.get(desc.code, (None, False))
+        alone = self.traffic == 2 and self.waited >= self.jobs
+        if code is not None and is_team_gf4(code) and alone:
+            self.open_bound = (self.jobs, cpl.tag)
+
+    def latency_bounds(self):
+        if self.open_bound is not None:
+            self.bounded.append(self.open_bound[1])
+            self.open_bound = None
+        if self.backpressure or not self.bounded:
+            return
+        self.comment(f"GF(4) team code jobs at cap {LATENCY_CAP} sent alone, no output "
+                     f"backpressure: at most {LATENCY_BOUND} cycles")
+        for tag in self.bounded:
+            self.cmd("latency_bound", f"{tag:08X}", LATENCY_BOUND)
 
     def wr(self, addr, data, resp=0):
         if self.strobes is None:
@@ -139,6 +210,7 @@ class Stim:
     # -------------------------------------------------------------------------
 
     def post(self, desc, ring=1, doorbell=True):
+        self.posted[desc.tag] = desc
         addr = DESC_BASE[ring] + 16 * self.tail[ring]
         self.cmd("mem", f"{addr:08X}", f"{desc.pack():032X}")
         self.tail[ring] = (self.tail[ring] + 1) % DESC_RING_SIZE
@@ -157,6 +229,7 @@ class Stim:
                  int(cpl.unsat), f"{cpl.slot:X}", f"{cpl.seq:X}", f"{len(result.beats):X}")
         for beat in result.beats:
             self.cmd(f"{beat:064X}")
+        self.note_expect(result)
         self.jobs += 1
 
     def predict(self, desc, frame, offset=None, note=""):
@@ -257,6 +330,7 @@ class Stim:
                      f"decision off the lowest zero {total.z_not_lowest}, states filled by "
                      f"two configurations {total.shared_state}")
         self.comment(f"galois: {self.galois_words} words decoded as OK checked against H")
+        self.latency_bounds()
         self.cmd("wait_cpl", self.jobs)
         self.lines.extend(self.final)
         self.cmd("end")
@@ -975,6 +1049,199 @@ def test_frames_one_slot(stim):
     stim.check_counters()
 
 
+# =============================================================================
+# Latency of frames sent alone, against the requirements' bound
+# =============================================================================
+
+# Fields of the GF(4) and the GF(32) team code job of each frame shape, with
+# the Es/N0 of each
+LATENCY_SHAPES = {
+    "e400": (dict(e=400), 5.0, dict(e=400), 11.5),
+    "punctured": (dict(p=2400, et_disable=True), 7.0, dict(p=600, et_disable=True), 12.0),
+    "shortened": (dict(s=3000, et_disable=True), 5.0, dict(s=700, et_disable=True), 11.0),
+    "repeats": (dict(e=4888, k0=500, et_disable=True), 7.0,
+                dict(e=1237, k0=100, et_disable=True), 11.5),
+}
+
+
+def latency_case(stim, shape, tag, seed):
+    team = load_code("gf4_n3888")
+    codes = {0: team}
+    if stim.build.has_gf32:
+        codes[1] = gf32_team()
+    stim.setup(codes)
+    fields4, snr4, fields32, snr32 = LATENCY_SHAPES[shape]
+
+    rng = random.Random(seed)
+    nrng = np.random.default_rng(seed)
+    desc, frame, _ = awgn_job(team, 0, tag, 0, snr4, nrng, rng, nc=1, cap=LATENCY_CAP,
+                              **fields4)
+    length = buffer_length(team, desc.s, desc.p)
+    stim.job(desc, frame, note=f"{es_n0(snr4)}, {shape}, E {desc.e} of L {length}")
+    stim.cmd("wait_cpl", stim.jobs)
+    stim.cmd("measure", f"{desc.tag:08X}", f"latency_gf4_cap10_{shape}")
+
+    if stim.build.has_gf32:
+        desc, frame = team_job(codes[1], 1, tag + 1, 1, snr32, seed + 1, nc=1,
+                               cap=LATENCY_CAP, **fields32)
+        length = buffer_length(codes[1], desc.s, desc.p)
+        stim.job(desc, frame, note=f"{es_n0(snr32)}, {shape}, E {desc.e} of L {length}")
+        stim.cmd("wait_cpl", stim.jobs)
+        stim.cmd("measure", f"{desc.tag:08X}", f"latency_gf32_cap10_{shape}")
+
+
+def test_latency_e400(stim):
+    latency_case(stim, "e400", 0x1B000001, 1401)
+
+
+def test_latency_punctured(stim):
+    latency_case(stim, "punctured", 0x1B000011, 1411)
+
+
+def test_latency_shortened(stim):
+    latency_case(stim, "shortened", 0x1B000021, 1421)
+
+
+def test_latency_repeats(stim):
+    latency_case(stim, "repeats", 0x1B000031, 1431)
+
+
+def test_throughput_e400(stim):
+    code = load_code("gf4_n3888")
+    stim.setup({0: code})
+    tags = []
+    for i in range(8):
+        rng = random.Random(1440 + i)
+        nrng = np.random.default_rng(1440 + i)
+        desc, frame, _ = awgn_job(code, 0, 0x1B000041 + i, i, 5.0, nrng, rng, e=400, nc=1,
+                                  cap=LATENCY_CAP)
+        stim.job(desc, frame, note="back to back")
+        tags.append(desc.tag)
+    stim.cmd("measure_tput", "tput_gf4_cap10_e400", f"{tags[0]:08X}", f"{tags[-1]:08X}")
+
+
+# =============================================================================
+# Record writes that fail, and jobs after the halt
+# =============================================================================
+
+IRQ_FATAL = 0x10
+IRQ_COMPLETION_BITS = 0x07
+SLVERR = 2
+DECERR = 3
+
+# A record's response may come 32 cycles after its write, and its effect two
+# edges later
+RESPONSE_WAIT = 40
+
+
+def fatal_info(resp):
+    """FATAL_INFO of a failed record write: completion ring 3, record bit set."""
+    return resp << 4 | 3 << 1 | 1
+
+
+def test_axi_err_record_jobs(stim):
+    code = load_code("gf4_z16_mb2")
+    stim.setup({0: code})
+    stim.wr(REG_IRQ_ENABLE, IRQ_COMPLETION_BITS | IRQ_FATAL)
+    rng = random.Random(1501)
+    nrng = np.random.default_rng(1501)
+    tag = 0xAE000001
+
+    def decode_job(number, slot, snr=5.0, **fields):
+        fields.setdefault("cap", 6)
+        return awgn_job(code, 0, tag + number, slot, snr, nrng, rng, nc=2, **fields)[:2]
+
+    def halted(resp, tail, frames, errors, err_info):
+        stim.rd(REG_STATUS, 1, 1)
+        stim.rd(REG_FATAL_INFO, fatal_info(resp))
+        stim.rd(REG_IRQ_STATUS, IRQ_FATAL, IRQ_COMPLETION_BITS | IRQ_FATAL)
+        stim.cmd("irq", 1)
+        stim.rd(ring_reg(CPL_RING, RING_TAIL), tail)
+        stim.rd(REG_CNT_FRAMES, frames)
+        stim.rd(REG_CNT_ERRORS, errors)
+        stim.rd(REG_ERR_INFO, err_info)
+
+    def clear_halt():
+        stim.wr(REG_IRQ_STATUS, IRQ_FATAL)
+        stim.rd(REG_STATUS, 0, 1)
+        stim.cmd("irq", 0)
+
+    stim.comment("a record written, then IRQ_STATUS cleared so that irq_o is low")
+    first, frame = decode_job(0, 0)
+    done = [stim.job(first, frame, note="record at entry 0")]
+    stim.cmd("wait_cpl", stim.jobs)
+    stim.cmd("wait", RESPONSE_WAIT)
+    stim.wr(REG_IRQ_STATUS, IRQ_COMPLETION_BITS)
+    stim.cmd("irq", 0)
+
+    stim.comment("the record of a decoded job fails, and a job that completes in the halt "
+                 "sends its packet without a record")
+    stim.cmd("mem_err", f"{CPL_BASE + 16:08X}", DECERR)
+    failing, failing_frame = decode_job(1, 1)
+    late, late_frame = decode_job(2, 2)
+    stim.post(failing, 1)
+    stim.post(late, 1)
+    stim.send(failing, failing_frame)
+    stim.expect_job(failing, failing_frame, note="its record write gets DECERR")
+    stim.cmd("wait_cpl", stim.jobs)
+    stim.cmd("wait", RESPONSE_WAIT)
+    halted(DECERR, 1, 1, 0, 0)
+    stim.send(late, late_frame)
+    stim.expect_job(late, late_frame, note="completes in the halt, no record")
+    stim.cmd("expect_discard", f"{late.tag:08X}")
+    stim.jobs -= 1
+    stim.cmd("wait", 600)
+    stim.cmd("check_cpl", stim.jobs)
+
+    stim.comment("a doorbell in the halt fetches nothing")
+    resumed, resumed_frame = decode_job(3, 3)
+    stim.post(resumed, 1)
+    stim.cmd("wait", 300)
+    stim.cmd("check_cpl", stim.jobs)
+    stim.rd(ring_reg(1, RING_HEAD), 3)
+    halted(DECERR, 1, 1, 0, 0)
+
+    stim.comment("after the clear the next record takes the failed entry")
+    clear_halt()
+    stim.send(resumed, resumed_frame)
+    done.append(stim.expect_job(resumed, resumed_frame, note="record at entry 1"))
+    stim.cmd("wait_cpl", stim.jobs)
+    stim.cmd("wait", RESPONSE_WAIT)
+    stim.wr(REG_IRQ_STATUS, IRQ_COMPLETION_BITS)
+    stim.cmd("irq", 0)
+
+    # Five more failed records, alternating SLVERR on an invalid job with
+    # DECERR on a decoded one, each followed by a record at the failed entry.
+    # The testbench reads the halt registers of each at T + 2 or T + 3.
+    number = 4
+    for round_number in range(5):
+        tail = len(done)
+        resp = SLVERR if round_number % 2 == 0 else DECERR
+        stim.comment(f"record at entry {tail} answered {resp}, FATAL_INFO set again")
+        stim.cmd("mem_err", f"{CPL_BASE + 16 * tail:08X}", resp)
+        desc, frame = decode_job(number, number % 8, cap=0 if resp == SLVERR else 6)
+        result = stim.job(desc, frame, note=f"record write answered {resp}")
+        assert (result.completion.status == DESC_INVALID) == (resp == SLVERR)
+        stim.cmd("wait_cpl", stim.jobs)
+        stim.cmd("wait", RESPONSE_WAIT)
+        frames = sum(r.completion.status in (OK, DECODE_FAIL) for r in done)
+        halted(resp, tail, frames, 0, 0)
+        clear_halt()
+
+        desc, frame = decode_job(number + 1, (number + 1) % 8, snr=4.5)
+        done.append(stim.job(desc, frame, note=f"record at entry {tail}"))
+        stim.cmd("wait_cpl", stim.jobs)
+        stim.cmd("wait", RESPONSE_WAIT)
+        stim.wr(REG_IRQ_STATUS, IRQ_COMPLETION_BITS)
+        stim.cmd("irq", 0)
+        number += 2
+    stim.rd(ring_reg(CPL_RING, RING_TAIL), len(done))
+
+    # Counters from the records that were written and answered OKAY
+    stim.results = done
+    stim.check_counters()
+
+
 TESTS = {
     "smoke": test_smoke,
     "gf4_snr": test_gf4_snr,
@@ -1004,6 +1271,12 @@ TESTS = {
     "ring_priority": test_ring_priority,
     "preempt_no_harq": test_preempt_no_harq,
     "frames_one_slot": test_frames_one_slot,
+    "latency_e400": test_latency_e400,
+    "latency_punctured": test_latency_punctured,
+    "latency_shortened": test_latency_shortened,
+    "latency_repeats": test_latency_repeats,
+    "throughput_e400": test_throughput_e400,
+    "axi_err_record_jobs": test_axi_err_record_jobs,
     **HARQ_TESTS,
 }
 
