@@ -62,64 +62,39 @@ module erw_app_array
   localparam int GROUPS = ROWS / WORDS32;
 
   // Writes use constant indexes only, so synthesis builds flops and no memory
-  logic [APP_SLOT_W-1:0]                                        mem_q   [MAX_COLS][ROWS][LANES];
+  logic [LANES-1:0][APP_SLOT_W-1:0]                            mem_q   [MAX_COLS][ROWS];
 
   // ===========================================================================
-  // Row hits and cell data of every write source
+  // Row hits and cell data of the word writes
   // ===========================================================================
 
-  logic [           1:0][ ROWS-1:0]                             ld_row;
-  logic [           1:0][LANES-1:0][GROUPS-1:0][APP_SLOT_W-1:0] ld_cell;
-  logic [  MAX_COLS-1:0][LANES-1:0][  ROWS-1:0]                 wr_row;
-  logic [  MAX_COLS-1:0][LANES-1:0][GROUPS-1:0][APP_SLOT_W-1:0] wr_cell;
+  logic [      1:0][      ROWS-1:0]                            ld_row;
+  logic [      1:0][    GROUPS-1:0][LANES-1:0][APP_SLOT_W-1:0] ld_cell;
 
-  if (HAS_GF32) begin : g_write32
+  if (HAS_GF32) begin : g_load32
     always_comb begin
-      for (int row = 0; row < ROWS; row++) begin
-        for (int port = 0; port < 2; port++) begin
+      for (int port = 0; port < 2; port++) begin
+        for (int row = 0; row < ROWS; row++) begin
           ld_row[port][row] = ld_q32_i ? (ld_word_i[port] == WORD_W'(row % WORDS32))
                                        : (ld_word_i[port] == WORD_W'(row));
         end
-        for (int bank = 0; bank < MAX_COLS; bank++) begin
+        for (int group = 0; group < GROUPS; group++) begin
           for (int slot = 0; slot < LANES; slot++) begin
-            wr_row[bank][slot][row] =
-                wr_q32_i[bank] ? (wr_word_i[bank][slot] == WORD_W'(row % WORDS32))
-                               : (wr_word_i[bank][slot] == WORD_W'(row));
-          end
-        end
-      end
-      for (int group = 0; group < GROUPS; group++) begin
-        for (int slot = 0; slot < LANES; slot++) begin
-          for (int port = 0; port < 2; port++) begin
-            ld_cell[port][slot][group] =
+            ld_cell[port][group][slot] =
                 ld_data_i[port][slot][APP_SLOT_W*(ld_q32_i ? group : 0)+:APP_SLOT_W];
-          end
-          for (int bank = 0; bank < MAX_COLS; bank++) begin
-            wr_cell[bank][slot][group] =
-                wr_data_i[bank][slot][APP_SLOT_W*(wr_q32_i[bank] ? group : 0)+:APP_SLOT_W];
           end
         end
       end
     end
-  end else begin : g_write4
+  end else begin : g_load4
     always_comb begin
-      for (int row = 0; row < ROWS; row++) begin
-        for (int port = 0; port < 2; port++) begin
+      for (int port = 0; port < 2; port++) begin
+        for (int row = 0; row < ROWS; row++) begin
           ld_row[port][row] = ld_word_i[port] == WORD_W'(row);
         end
-        for (int bank = 0; bank < MAX_COLS; bank++) begin
+        for (int group = 0; group < GROUPS; group++) begin
           for (int slot = 0; slot < LANES; slot++) begin
-            wr_row[bank][slot][row] = wr_word_i[bank][slot] == WORD_W'(row);
-          end
-        end
-      end
-      for (int group = 0; group < GROUPS; group++) begin
-        for (int slot = 0; slot < LANES; slot++) begin
-          for (int port = 0; port < 2; port++) begin
-            ld_cell[port][slot][group] = ld_data_i[port][slot][APP_SLOT_W-1:0];
-          end
-          for (int bank = 0; bank < MAX_COLS; bank++) begin
-            wr_cell[bank][slot][group] = wr_data_i[bank][slot][APP_SLOT_W-1:0];
+            ld_cell[port][group][slot] = ld_data_i[port][slot][APP_SLOT_W-1:0];
           end
         end
       end
@@ -129,72 +104,84 @@ module erw_app_array
     assign unused_q32 = ^{ld_q32_i, wr_q32_i};
   end
 
-  // ===========================================================================
-  // Process load hits
-  // ===========================================================================
-
-  // Every cell has one fixed row of the process, so a load group selects its
-  // cells by one compare and no data is steered
-  logic [MAX_COLS-1:0][ROWS-1:0][LANES-1:0]                 hl_hit;
-  logic [MAX_COLS-1:0][ROWS-1:0][LANES-1:0][APP_SLOT_W-1:0] hl_cell;
-
-  if (HAS_HARQ) begin : g_load
-    always_comb begin
-      for (int bank = 0; bank < MAX_COLS; bank++) begin
-        for (int row = 0; row < ROWS; row++) begin
-          for (int slot = 0; slot < LANES; slot++) begin
-            int word_row;
-            hl_hit[bank][row][slot]  = 1'b0;
-            hl_cell[bank][row][slot] = '0;
-            word_row                 = bank * BANK_WORDS + row;
-            if (HAS_GF32 && hl_q32_i) begin
-              hl_hit[bank][row][slot]  = hl_valid_i && hl_row_en_i[slot] &&
-                  hl_group_i == HARQ_GROUP_W'(bank * WORDS32 + row % WORDS32);
-              hl_cell[bank][row][slot] = hl_data_i[slot][APP_SLOT_W*(row/WORDS32)+:APP_SLOT_W];
-            end else if (row < BANK_WORDS) begin
-              hl_hit[bank][row][slot]  = hl_valid_i && hl_row_en_i[word_row%HARQ_MACROS] &&
-                  hl_group_i == HARQ_GROUP_W'(word_row / HARQ_MACROS);
-              hl_cell[bank][row][slot] =
-                  hl_data_i[word_row%HARQ_MACROS][APP_SLOT_W*slot+:APP_SLOT_W];
-            end
-          end
-        end
-      end
-    end
-  end else begin : g_no_load
-    always_comb begin
-      for (int bank = 0; bank < MAX_COLS; bank++) begin
-        for (int row = 0; row < ROWS; row++) begin
-          hl_hit[bank][row]  = '0;
-          hl_cell[bank][row] = '0;
-        end
-      end
-    end
-
+  if (!HAS_HARQ) begin : g_no_load
     logic unused_load;
     assign unused_load = ^{hl_valid_i, hl_q32_i, hl_group_i, hl_row_en_i, hl_data_i};
   end
 
   // ===========================================================================
-  // Writes
+  // Writes, one bank at a time
   // ===========================================================================
 
   // Word writes and the decode write never meet on one context, and the two
-  // word writes never share a symbol
-  always_ff @(posedge clk_i) begin
-    for (int bank = 0; bank < MAX_COLS; bank++) begin
-      for (int row = 0; row < ROWS; row++) begin
-        for (int slot = 0; slot < LANES; slot++) begin
-          if (ld_valid_i[1] && ld_lane_en_i[1][slot] && ld_bank_i[1] == COL_W'(bank)
-              && ld_row[1][row]) begin
-            mem_q[bank][row][slot] <= ld_cell[1][slot][row/WORDS32];
-          end else if (ld_valid_i[0] && ld_lane_en_i[0][slot] && ld_bank_i[0] == COL_W'(bank)
-                       && ld_row[0][row]) begin
-            mem_q[bank][row][slot] <= ld_cell[0][slot][row/WORDS32];
-          end else if (hl_hit[bank][row][slot]) begin
-            mem_q[bank][row][slot] <= hl_cell[bank][row][slot];
-          end else if (wr_en_i[bank] && wr_row[bank][slot][row]) begin
-            mem_q[bank][row][slot] <= wr_cell[bank][slot][row/WORDS32];
+  // word writes never share a symbol. A bank is updated a whole row at a time
+  // and only in a cycle that aims a write source at it, because the
+  // simulation model of a per-cell update is too large to compile.
+  for (genvar bank = 0; bank < MAX_COLS; bank++) begin : g_bank
+    logic [1:0] ld_hit;
+    logic       bank_write;
+
+    always_comb begin
+      for (int port = 0; port < 2; port++) begin
+        ld_hit[port] = ld_valid_i[port] && ld_bank_i[port] == COL_W'(bank);
+      end
+    end
+
+    assign bank_write = (|ld_hit) || (HAS_HARQ && hl_valid_i) || wr_en_i[bank];
+
+    always_ff @(posedge clk_i) begin
+      if (bank_write) begin
+        for (int row = 0; row < ROWS; row++) begin
+          logic [ LANES-1:0][APP_SLOT_W-1:0] row_value;
+          logic [ LANES-1:0]                 row_write;
+          logic [ LANES-1:0]                 hl_hit;
+          logic [ LANES-1:0][APP_SLOT_W-1:0] hl_cell;
+          logic                              wr_q32;
+          logic [WORD_W-1:0]                 wr_word;
+          int                                wr_chunk;
+          int                                word_row;
+
+          // Process load of this row
+          hl_hit   = '0;
+          hl_cell  = '0;
+          word_row = bank * BANK_WORDS + row;
+          if (HAS_HARQ && HAS_GF32 && hl_q32_i) begin
+            for (int slot = 0; slot < LANES; slot++) begin
+              hl_hit[slot]  = hl_valid_i && hl_row_en_i[slot] &&
+                  hl_group_i == HARQ_GROUP_W'(bank * WORDS32 + row % WORDS32);
+              hl_cell[slot] = hl_data_i[slot][APP_SLOT_W*(row/WORDS32)+:APP_SLOT_W];
+            end
+          end else if (HAS_HARQ && row < BANK_WORDS) begin
+            for (int slot = 0; slot < LANES; slot++) begin
+              hl_hit[slot]  = hl_valid_i && hl_row_en_i[word_row%HARQ_MACROS] &&
+                  hl_group_i == HARQ_GROUP_W'(word_row / HARQ_MACROS);
+              hl_cell[slot] = hl_data_i[word_row%HARQ_MACROS][APP_SLOT_W*slot+:APP_SLOT_W];
+            end
+          end
+
+          // Cells by write priority
+          wr_q32    = HAS_GF32 && wr_q32_i[bank];
+          wr_word   = wr_q32 ? WORD_W'(row % WORDS32) : WORD_W'(row);
+          wr_chunk  = wr_q32 ? row / WORDS32 : 0;
+          row_value = mem_q[bank][row];
+          row_write = '0;
+          for (int slot = 0; slot < LANES; slot++) begin
+            row_write[slot] = 1'b1;
+            if (ld_hit[1] && ld_lane_en_i[1][slot] && ld_row[1][row]) begin
+              row_value[slot] = ld_cell[1][row/WORDS32][slot];
+            end else if (ld_hit[0] && ld_lane_en_i[0][slot] && ld_row[0][row]) begin
+              row_value[slot] = ld_cell[0][row/WORDS32][slot];
+            end else if (hl_hit[slot]) begin
+              row_value[slot] = hl_cell[slot];
+            end else if (wr_en_i[bank] && wr_word_i[bank][slot] == wr_word) begin
+              row_value[slot] = wr_data_i[bank][slot][APP_SLOT_W*wr_chunk+:APP_SLOT_W];
+            end else begin
+              row_write[slot] = 1'b0;
+            end
+          end
+
+          if (|row_write) begin
+            mem_q[bank][row] <= row_value;
           end
         end
       end
