@@ -22,12 +22,6 @@ VERILATOR_LINT = --lint-only -Wall --top-module erw_top
 
 all: lint elab test
 
-# CI gates on these while features of the release are still being built;
-# formal and coverage run before each landing (signoff)
-ci: lint elab test mutants
-
-signoff: formal coverage
-
 # =============================================================================
 # Lint
 # =============================================================================
@@ -101,7 +95,18 @@ UNIT_TESTS = cnu-smoke test-cnu test-cnu32 test-qmem test-csr test-jobq test-har
 
 STIM_DIR   = $(BUILD)/stim
 TOP_STIMS  = $$(echo dv/tests/cases/stim/*.stim $(STIM_DIR)/$(1)/*.stim)
-TOP_TESTS  = $(foreach b,$(BUILDS),test-top-$(b) test-top-sim-$(b))
+TOP_TESTS  = $(foreach b,$(BUILDS),test-top-$(b) test-top-sim-ci-$(b))
+
+# Verilator runs every case on the coverage build, so one run gives both the
+# test result and the coverage data
+TOP_COV_default = cov
+TOP_COV_min     = cov_min
+
+# The simulator runs every third case of each list in CI, starting with the
+# first, and the whole list at signoff
+TOP_SIM_CI_STEP ?= 3
+TOP_SIM_CI      = $$(echo dv/tests/cases/stim/*.stim $(STIM_DIR)/$(1)/*.stim | \
+                    tr " " "\n" | awk 'NR % $(TOP_SIM_CI_STEP) == 1')
 
 .PRECIOUS: $(STIM_DIR)/%/.done
 
@@ -111,8 +116,18 @@ $(STIM_DIR)/%/.done: dv/tests/gen_tests.py dv/tests/gen_harq.py $(wildcard dv/mo
 	$(VPY) dv/tests/gen_conflict.py --out $(STIM_DIR)/$* --build $*
 	touch $@
 
+.PHONY: stim
+
+stim: $(foreach b,$(BUILDS),stim-$(b))
+
+stim-%: $(STIM_DIR)/%/.done
+	@true
+
 test-top-%: $(STIM_DIR)/%/.done
-	$(MAKE) --no-print-directory tb-list TB=$* TB_STIMS="$(call TOP_STIMS,$*)"
+	$(MAKE) --no-print-directory tb-list TB=$(TOP_COV_$*) TB_STIMS="$(call TOP_STIMS,$*)"
+
+test-top-sim-ci-%: $(STIM_DIR)/%/.done
+	$(MAKE) --no-print-directory tb-list-sim TB=$* TB_STIMS="$(call TOP_SIM_CI,$*)"
 
 test-top-sim-%: $(STIM_DIR)/%/.done
 	$(MAKE) --no-print-directory tb-list-sim TB=$* TB_STIMS="$(call TOP_STIMS,$*)"
@@ -142,14 +157,43 @@ measure-top: $(STIM_DIR)/default/.done
 # own cases side by side, so the lists take half as many each to bound memory
 SUITE_TB_JOBS = $(shell echo $$(( ($(JOBS) + 1) / 2 )))
 
-test: venv
-	@TB_JOBS=$(SUITE_TB_JOBS) dv/suite.sh $(BUILD)/suite/test $(JOBS) $(UNIT_TESTS) $(TOP_TESTS)
-
 FORMAL_TARGETS = formal-jobq formal-harq formal-interlock formal-streams formal-cnu-fill \
                  mutant-proofs
 
+# Longest first, so the short targets fill the gaps at the end. The coverage
+# report reads the data of the top-level lists and runs after them.
+CI_TARGETS      = mutants $(TOP_TESTS) $(FORMAL_TARGETS) $(UNIT_TESTS) \
+                  lint-default lint-min elab-default elab-min
+SIGNOFF_TARGETS = mutants $(foreach b,$(BUILDS),test-top-sim-$(b)) \
+                  $(filter-out mutants test-top-sim-ci-%,$(CI_TARGETS)) \
+                  $(if $(filter mutant-proofs,$(FORMAL_TARGETS)),,mutant-proofs)
+
+test: venv stim
+	@TB_JOBS=$(SUITE_TB_JOBS) dv/suite.sh $(BUILD)/suite/test $(JOBS) $(UNIT_TESTS) $(TOP_TESTS)
+
 formal:
 	@dv/suite.sh $(BUILD)/suite/formal $(JOBS) $(FORMAL_TARGETS)
+
+# Tools of the machine image, which no package provides
+CI_TOOLS = $(PYTHON) $(VERILATOR) $(VERILATOR_COVERAGE) $(SLANG) $(SBY) $(YOSYS) yosys-abc \
+           bitwuzla yices-smt2 $(VERIBLE_FORMAT) $(firstword $(SIM)) $(firstword $(ELAB))
+
+.PHONY: tools-check
+
+tools-check:
+	@missing=""; for tool in $(CI_TOOLS); do \
+	  command -v $$tool > /dev/null || missing="$$missing $$tool"; \
+	done; \
+	[ -z "$$missing" ] || { echo "FAIL tools missing from the machine:$$missing"; exit 1; }
+
+# The test cases are written first, because several targets read them
+ci: tools-check venv
+	@TB_JOBS=$(SUITE_TB_JOBS) MUTANT_JOBS=$(SUITE_TB_JOBS) dv/suite.sh $(BUILD)/suite/ci $(JOBS) \
+	  $(foreach b,$(BUILDS),stim-$(b)) -- $(CI_TARGETS) -- coverage-report
+
+signoff: tools-check venv
+	@TB_JOBS=$(SUITE_TB_JOBS) MUTANT_JOBS=$(SUITE_TB_JOBS) dv/suite.sh $(BUILD)/suite/signoff $(JOBS) \
+	  $(foreach b,$(BUILDS),stim-$(b)) -- $(SIGNOFF_TARGETS) -- coverage-report
 
 # =============================================================================
 # Mutants: deliberate test bugs, each applied to a copy of the tree
@@ -157,8 +201,10 @@ formal:
 
 .PHONY: lint-build mutants mutants-draw
 
+# A mutant only has to build. Slang reads the whole top in seconds, where a
+# Verilator lint of it takes minutes for every row.
 lint-build:
-	$(VERILATOR) --lint-only -Wno-fatal -Wno-lint -Wno-style -f $(FLIST_default) --top-module erw_top
+	$(SLANG) -q -f $(FLIST_default) --top erw_top
 
 mutant-cnu: test-cnu-sim
 mutant-cnu32: test-cnu32-sim
@@ -172,27 +218,39 @@ mutant-llrin:
 	$(MAKE) -C dv/unit/llrin sim BUILD=$(abspath $(BUILD))/unit/llrin SEED=$(SEED)
 mutant-top: test-top-sim-default
 
+MUTANT_JOBS ?= $(JOBS)
+
 mutants: venv $(STIM_DIR)/default/.done
-	$(PYTHON) dv/mutants/mutants.py run --jobs $(JOBS)
+	$(PYTHON) dv/mutants/mutants.py run --jobs $(MUTANT_JOBS)
 
 mutants-draw:
 	$(PYTHON) dv/mutants/mutants.py draw --count 30
 
 # =============================================================================
-# Line and branch coverage of the RTL from the top-level tests
+# Line and branch coverage of the RTL and the cover points of the test plan
 # =============================================================================
 
 COVERAGE_GOAL ?= 90
+COVERAGE_INFO  = $(BUILD)/tb/coverage.info
+COVERAGE_DATA  = $(foreach b,$(BUILDS),$(BUILD)/tb/$(TOP_COV_$(b))/cov)
 
-.PHONY: coverage-run
+.PHONY: coverage-report
 
+# Runs both coverage lists and reports. CI runs the lists as its top-level
+# tests and then only the report.
 coverage:
-	@dv/suite.sh $(BUILD)/suite/coverage 1 coverage-run
+	@TB_JOBS=$(SUITE_TB_JOBS) dv/suite.sh $(BUILD)/suite/coverage 2 \
+	  $(foreach b,$(BUILDS),test-top-$(b)) -- coverage-report
 
-coverage-run: $(STIM_DIR)/default/.done
-	-$(MAKE) --no-print-directory tb-list TB=cov TB_STIMS="$(call TOP_STIMS,default)"
-	$(MAKE) --no-print-directory tb-coverage TB=cov
-	$(PYTHON) dv/cov_report.py $(BUILD)/tb/cov/coverage.info $(COVERAGE_GOAL)
+coverage-report:
+	@rm -f $(COVERAGE_INFO)
+	@for dir in $(COVERAGE_DATA); do \
+	  ls $$dir/*.dat > /dev/null 2>&1 || { echo "FAIL no coverage data in $$dir"; exit 1; }; \
+	done
+	$(VERILATOR_COVERAGE) --write-info $(COVERAGE_INFO) $(foreach d,$(COVERAGE_DATA),$(d)/*.dat)
+	$(PYTHON) dv/cov_report.py --info $(COVERAGE_INFO) --goal $(COVERAGE_GOAL) \
+	  --exclusions dv/coverage_exclusions.txt --known dv/known_failures.txt \
+	  $(foreach b,$(BUILDS),--logs $(BUILD)/tb/$(TOP_COV_$(b))/logs)
 
 # =============================================================================
 # Formatting of the SystemVerilog sources

@@ -30,13 +30,16 @@ TB_COV_min     =
 TB_COV_cov     = --coverage-line --coverage-user
 TB_COV_cov_min = --coverage-line --coverage-user
 
-# The generated C++ of the APP array takes half an hour at -Os and two
-# minutes at -O0, and the runs are short, so the models compile at -O0.
-TB_CXX_OPT ?= -O0
+# The code run once at start compiles at -O1 to save build time. The files
+# are compiled one by one, because Verilator otherwise joins them into one
+# unit per build job (about 30 MB of C++ each for the default build with
+# three jobs), which leaves every job one long compile.
+TB_CXX_OPT      ?= -O2
+TB_CXX_OPT_SLOW ?= -O1
 TB_VERILATOR_FLAGS = --binary --timing --assert --x-initial unique \
                      -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
-                     --top-module tb -j $(JOBS) -o Vtb \
-                     -MAKEFLAGS "OPT_FAST=$(TB_CXX_OPT) OPT_SLOW=$(TB_CXX_OPT) OPT_GLOBAL=$(TB_CXX_OPT)"
+                     --top-module tb -j $(JOBS) --output-groups 0 -o Vtb \
+                     -MAKEFLAGS "OPT_FAST=$(TB_CXX_OPT) OPT_SLOW=$(TB_CXX_OPT_SLOW) OPT_GLOBAL=$(TB_CXX_OPT)"
 TB_PLUSARGS ?=
 
 # One test case per call: $(1) .stim file, $(2) test name, $(3) log file
@@ -99,7 +102,7 @@ TB_LOG_NAMES = for stim in $(TB_STIMS); do echo $$stim; done | \
 	  seen[name]++; print $$0, name, (seen[name] > 1 ? name "-" seen[name] : name) }'
 
 define TB_LIST
-	@mkdir -p $(1)/logs $(1)/cov; rm -f $(1)/logs/*.exit; \
+	@mkdir -p $(1)/logs $(1)/cov; rm -f $(1)/logs/* $(1)/cov/*.dat; \
 	$(TB_LOG_NAMES) | xargs -r -P $(TB_JOBS) -L 1 sh -c ' \
 	  stim=$$1; name=$$3; log=$(1)/logs/$$name.log; \
 	  timeout -k 10 $(TB_TIMEOUT) $(2); \
