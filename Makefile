@@ -23,10 +23,10 @@ VERILATOR_LINT = --lint-only -Wall --top-module erw_top
 all: lint elab test
 
 # CI gates on these while features of the release are still being built;
-# formal and coverage run before each landing (signoff)
+# formal, the mutant proofs and coverage run before each landing (signoff)
 ci: lint elab test mutants
 
-signoff: formal coverage
+signoff: formal mutant-proofs coverage
 
 # =============================================================================
 # Lint
@@ -80,17 +80,15 @@ include dv/unit/enc/enc.mk
 include dv/unit/c2v32/c2v32.mk
 include dv/formal/interlock/interlock.mk
 include dv/formal/cnu_fill/fill.mk
+include dv/formal/formal.mk
 include dv/formal/mutants/mutants.mk
 include dv/tb/tb.mk
 include dv/fer/fer.mk
 
-.PHONY: test-llrin formal-streams
+.PHONY: test-llrin
 
 test-llrin:
 	$(MAKE) -C dv/unit/llrin verilator sim BUILD=$(abspath $(BUILD))/unit/llrin SEED=$(SEED)
-
-formal-streams:
-	$(MAKE) -C dv/unit/llrin formal BUILD=$(abspath $(BUILD))/unit/llrin
 
 UNIT_TESTS = cnu-smoke test-cnu test-cnu32 test-qmem test-csr test-jobq test-harq unit-sched \
              test-c2v32 test-llrin sim-cnu-fill test-enc
@@ -144,12 +142,6 @@ SUITE_TB_JOBS = $(shell echo $$(( ($(JOBS) + 1) / 2 )))
 
 test: venv
 	@TB_JOBS=$(SUITE_TB_JOBS) dv/suite.sh $(BUILD)/suite/test $(JOBS) $(UNIT_TESTS) $(TOP_TESTS)
-
-FORMAL_TARGETS = formal-jobq formal-harq formal-interlock formal-streams formal-cnu-fill \
-                 mutant-proofs
-
-formal:
-	@dv/suite.sh $(BUILD)/suite/formal $(JOBS) $(FORMAL_TARGETS)
 
 # =============================================================================
 # Mutants: deliberate test bugs, each applied to a copy of the tree

@@ -1,5 +1,5 @@
 # =============================================================================
-# harq.mk : HARQ process unit test and saturation proof
+# harq.mk : HARQ process unit test
 # =============================================================================
 
 HARQ_DIR    = dv/unit/harq
@@ -8,7 +8,7 @@ HARQ_SEEDS ?= 1 2
 HARQ_VFLAGS = --binary --timing --assert --timescale 1ns/1ps --x-initial unique \
               --x-assign unique -Wno-fatal -Wno-lint -Wno-style
 
-.PHONY: test-harq test-harq-verilator test-harq-sim lint-harq formal-harq
+.PHONY: test-harq test-harq-verilator test-harq-sim lint-harq
 
 test-harq: lint-harq test-harq-verilator test-harq-sim
 
@@ -42,9 +42,3 @@ test-harq-sim:
 	  grep -E "^[0-9]+ passed|cycles" $(HARQ_OUT)/sim.$$s.log || tail -n 5 $(HARQ_OUT)/sim.$$s.log; \
 	  [ $$rc = 0 ] || exit 1; \
 	done
-
-# The proof file names its sources relative to its own folder
-formal-harq:
-	@mkdir -p $(HARQ_OUT)
-	rm -rf $(HARQ_OUT)/saturate
-	cd dv/formal/harq && $(SBY) -f harq.sby -d $(abspath $(HARQ_OUT))/saturate saturate
