@@ -5,3 +5,4 @@ rtl/erw_ram_sp.sv
 rtl/erw_harq_comb.sv
 rtl/erw_harq.sv
 dv/unit/harq/tb_harq.sv
+dv/formal/harq/harq_sva.sv

@@ -11,3 +11,4 @@ rtl/erw_harq_comb.sv
 rtl/erw_harq.sv
 rtl/erw_out.sv
 dv/unit/llrin/tb_llrin.sv
+dv/formal/streams/llrin_sva.sv
