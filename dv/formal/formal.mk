@@ -26,8 +26,10 @@ formal:
 
 HARQ_PROOF_OUT = $(abspath $(BUILD))/formal_harq
 
-formal-harq:
-	cd dv/formal/harq && $(SBY) -f harq.sby -d $(HARQ_PROOF_OUT)/saturate saturate
+formal-harq: $(addprefix formal-harq-,lane0 lane7)
+
+formal-harq-%:
+	cd dv/formal/harq && $(SBY) -f harq.sby -d $(HARQ_PROOF_OUT)/$* $*
 
 # =============================================================================
 # Stream backpressure, intake in both builds and output unit

@@ -4,7 +4,9 @@
 
 module harq_formal
   import erw_pkg::*;
-(
+#(
+  parameter int Lane = 0
+) (
   input logic                  clk_i,
   input logic                  valid_i,
   input logic [     LANES-1:0] add_i,
@@ -96,17 +98,18 @@ module harq_formal
   end
 
   // Stored and received GF(4) symbols are normalized: byte 0 holds only z.
-  // Lanes share one loop body, so two live lanes keep the proof small.
-  localparam int LIVE = 2;
-
+  // Lanes share one loop body, so one live lane per task keeps the proof
+  // small, and the idle lanes must pass their zero rows through.
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
       assume (stored_i[l*SYM4_W+2+:6] == '0);
       assume (recv_i[l*SYM4_W+2+:6] == '0);
+      if (l != Lane) begin
+        assume (stored_i[l*SYM4_W+:SYM4_W] == '0);
+        assume (recv_i[l*SYM4_W+:SYM4_W] == '0);
+        assume (!add_i[l]);
+      end
     end
-    assume (stored_i[HARQ_ROW_W-1:LIVE*SYM4_W] == '0);
-    assume (recv_i[HARQ_ROW_W-1:LIVE*SYM4_W] == '0);
-    assume (add_i[LANES-1:LIVE] == '0);
   end
 
   always_ff @(posedge clk_i) begin
