@@ -164,7 +164,9 @@ mutant-llrin:
 	$(MAKE) -C dv/unit/llrin sim BUILD=$(abspath $(BUILD))/unit/llrin SEED=$(SEED)
 mutant-top: test-top-sim-default
 
-mutants: venv $(STIM_DIR)/default/.done
+# Every row names a unit test, so the top-level cases are made only for a
+# row that names mutant-top, by that target itself
+mutants: venv
 	$(PYTHON) dv/mutants/mutants.py run --jobs $(JOBS)
 
 mutants-draw:

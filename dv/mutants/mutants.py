@@ -167,14 +167,33 @@ def mutate(text, row):
     return "".join(lines)
 
 
+def duplicates(rows):
+    # A row that applies the same fault to the same line as an earlier row
+    # stays in the table but is run and counted once, under the earlier id
+    first = {}
+    same = {}
+    for row in rows:
+        key = (row["file"], row["old"], row["new"])
+        if key in first:
+            same[row["id"]] = first[key]
+        else:
+            first[key] = row["id"]
+    return same
+
+
 def run(args):
-    rows = [r for r in read_table() if not args.units or r["unit"] in args.units.split(",")]
+    table = read_table()
+    same = duplicates(table)
+    rows = [r for r in table if not args.units or r["unit"] in args.units.split(",")]
     if args.ids:
         rows = [r for r in rows if r["id"] in args.ids.split(",")]
     work = ROOT / "build" / "mutants"
     killed = survived = broken = 0
     if not args.child:
-        return run_parallel(args, rows)
+        for row in rows:
+            if row["id"] in same:
+                print(f"mutant {row['id']}: duplicate of row {same[row['id']]}, counted once")
+        return run_parallel(args, [r for r in rows if r["id"] not in same])
     files = subprocess.run(["git", "ls-files"], cwd=ROOT, capture_output=True, text=True,
                            check=True).stdout.split()
     for row in rows:
@@ -214,9 +233,7 @@ def run(args):
         else:
             print(f"mutant {row['id']} ({row['unit']}): SURVIVED {row['test']}")
             survived += 1
-    print(f"mutants: {killed} killed, {survived} survived, {broken} not built")
-    print(f"mutants: {killed} passed, {survived} failed")
-    return 1 if survived else 0
+    return 1 if survived or broken else 0
 
 
 def run_parallel(args, rows):
@@ -225,6 +242,7 @@ def run_parallel(args, rows):
     pending = list(rows)
     running = []
     outputs = []
+    start = time.time()
     while pending or running:
         while pending and len(running) < args.jobs:
             row = pending.pop(0)
@@ -233,14 +251,16 @@ def run_parallel(args, rows):
         for proc in list(running):
             if proc.poll() is not None:
                 running.remove(proc)
-                outputs.append(proc.stdout.read())
+                text = proc.stdout.read()
+                outputs.append(text)
+                print(text, end="", flush=True)
         time.sleep(1)
     killed = survived = broken = known = proved = waived = 0
     listed = known_survivors()
+    print(f"mutants: {len(rows)} rows run in {time.time() - start:.0f} s, {args.jobs} at a time")
     for text in outputs:
         for line in text.splitlines():
             if line.startswith("mutant ") and ":" in line:
-                print(line)
                 killed += "killed" in line
                 lost = ("SURVIVED" in line) or ("time-out" in line)
                 ident = line.split()[1]
@@ -260,8 +280,12 @@ def run_parallel(args, rows):
                 broken += ("does not build" in line) or ("line gone" in line)
     print(f"mutants: {killed} killed, {proved} proved equivalent, {waived} waived, "
           f"{survived + known} survived ({known} listed as known), {broken} not built")
-    print(f"mutants: {killed} passed, {survived} failed")
-    return 1 if survived else 0
+    # A known survivor is listed in the README and does not fail the run, as
+    # in the test suite, but a row that does not build does
+    passed = killed + proved + waived
+    failed = survived + broken
+    print(f"mutants: {passed} passed, {failed} failed, {known} known failures")
+    return 1 if failed else 0
 
 
 def proof_passed(ident):
