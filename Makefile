@@ -149,8 +149,11 @@ test: venv
 
 .PHONY: lint-build mutants mutants-draw
 
+# Whether a mutated tree still builds. The compiler front end elaborates the
+# whole top in seconds of processor time, where a lint of it takes minutes,
+# and only errors count here.
 lint-build:
-	$(VERILATOR) --lint-only -Wno-fatal -Wno-lint -Wno-style -f $(FLIST_default) --top-module erw_top
+	$(SLANG) -q -f $(FLIST_default) --top erw_top
 
 mutant-cnu: test-cnu-sim
 mutant-cnu32: test-cnu32-sim
