@@ -3,16 +3,19 @@
 # =============================================================================
 
 # Included after tools/tools.mk, which names the tools
-BUILD             ?= build
-MUTANT_PROOF_ROWS ?= 10 27 32 40 43 46
-MUTANT_PROOF_OUT  := $(abspath $(BUILD))/mutant_proofs
+BUILD              ?= build
+MUTANT_PROOF_ROWS  ?= 10 27 32 40 43 46
+MUTANT_PROOF_LIMIT ?= 300
+MUTANT_PROOF_OUT   := $(abspath $(BUILD))/mutant_proofs
 
 .PHONY: mutant-proofs
 
-# Every row is run, and the target fails if any proof is not a pass
+# Rows run side by side, and the target fails if any proof or cover task is
+# not a pass within the limit
 mutant-proofs:
+	@dv/suite.sh $(BUILD)/suite/mutant_proofs $(JOBS) $(addprefix mutant-proof-,$(MUTANT_PROOF_ROWS))
+
+mutant-proof-%:
 	@mkdir -p $(MUTANT_PROOF_OUT)
-	@status=0; for row in $(MUTANT_PROOF_ROWS); do \
-	  $(PYTHON) dv/formal/mutants/prove.py --row $$row --out $(MUTANT_PROOF_OUT) \
-	    --sby $(SBY) --yosys $(YOSYS) || status=1; \
-	done; exit $$status
+	$(PYTHON) dv/formal/mutants/prove.py --row $* --out $(MUTANT_PROOF_OUT) \
+	  --sby $(SBY) --yosys $(YOSYS) --limit $(MUTANT_PROOF_LIMIT)

@@ -5,8 +5,10 @@
 
 import argparse
 import json
+import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -36,8 +38,62 @@ ROWS = {
     "46": ("miter_sched", ["erw_pkg.sv", "erw_sched.sv"], [], 1, 24),
 }
 
-# Rows whose miter is written from the module's ports
+# Rows whose miter is written from the module's ports. An entry holds the
+# defines and parameters of the read, input assumptions, extra miter logic,
+# outputs compared only under a condition, lemmas and cover goals.
 PORT_MITERS = {
+    # The record bank of erw_cnu32 takes slot s of group g only where
+    # COLS_PER_BEAT * g + s < ROWS32, so slot 7 of group 3 (delta row 32)
+    # never lands, and the row outputs are compared as the bank takes them.
+    # The mutated condition is a constant of the loop indices and differs
+    # only there, so slot 7 of the first configuration stage may differ in
+    # group 3 alone.
+    "32": {
+        "defines": [],
+        "params": {},
+        "assume": [],
+        "logic": [
+            "localparam int SLOT_ROW_W = $bits(c2v_row_t);",
+            "localparam int SLOT_CLAMP_W = 3 * C2V_W;",
+            "",
+            "logic [1:0][COLS_PER_BEAT-1:0] lands;",
+            "",
+            "always_comb begin",
+            "  for (int c = 0; c < 2; c++) begin",
+            "    for (int s = 0; s < COLS_PER_BEAT; s++) begin",
+            "      lands[c][s] = group_valid_o[c] && row_we_o[c][s] &&",
+            "                    COLS_PER_BEAT * int'(group_o[c]) + s < ROWS32;",
+            "    end",
+            "  end",
+            "end",
+        ],
+        "compare": {
+            "copy_bank_o": ["assert (!copy_o[0] || copy_bank_o[0] == copy_bank_o[1]);"],
+            "group_bank_o": ["assert (!group_valid_o[0] || group_bank_o[0] == group_bank_o[1]);"],
+            "group_o": ["assert (!group_valid_o[0] || group_o[0] == group_o[1]);"],
+            "row_we_o": ["assert (lands[0] == lands[1]);"],
+            "row_o": [
+                "for (int s = 0; s < COLS_PER_BEAT; s++) begin",
+                "  assert (!lands[0][s] ||",
+                "          row_o[0][s*SLOT_ROW_W+:SLOT_ROW_W] == row_o[1][s*SLOT_ROW_W+:SLOT_ROW_W]);",
+                "end",
+            ],
+            "clamp_o": [
+                "for (int s = 0; s < COLS_PER_BEAT; s++) begin",
+                "  assert (!lands[0][s] || clamp_o[0][s*SLOT_CLAMP_W+:SLOT_CLAMP_W] ==",
+                "          clamp_o[1][s*SLOT_CLAMP_W+:SLOT_CLAMP_W]);",
+                "end",
+            ],
+        },
+        "lemmas": [
+            "gold.we_c1_q[COLS_PER_BEAT-2:0] == mutant.we_c1_q[COLS_PER_BEAT-2:0]",
+            "gold.group_c1_q == BEAT_W'(BEATS32 - 1) || (gold.we_c1_q == mutant.we_c1_q "
+            "&& gold.row_c1_q[COLS_PER_BEAT-1] == mutant.row_c1_q[COLS_PER_BEAT-1] "
+            "&& gold.clamp_c1_q[COLS_PER_BEAT-1] == mutant.clamp_c1_q[COLS_PER_BEAT-1] "
+            "&& gold.level_c1_q[COLS_PER_BEAT-1] == mutant.level_c1_q[COLS_PER_BEAT-1])",
+        ],
+        "cover": ["lands[0][COLS_PER_BEAT-2] && group_o[0] == BEAT_W'(BEATS32 - 1)"],
+    },
     # The FORMAL define keeps the invariant block of the scheduler in both
     # copies, and their own assertions are removed, because the copies differ
     # only in what those assertions check. The block does not elaborate in
@@ -56,8 +112,6 @@ PORT_MITERS = {
         "cover": ["gold.iss_o.valid", "gold.wb_o.valid", "gold.rows_legal != mutant.rows_legal"],
     },
 }
-
-TIMEOUT = 1800
 
 # Traces are written from the witness by the simulator, because the solver
 # takes minutes to dump a trace through the encoder's memory on a busy machine
@@ -101,14 +155,68 @@ def stage(row, files, miter, src):
 
 
 # =============================================================================
-# Start state of the registers without reset
+# Start state and register classes
 # =============================================================================
 
 # Flip-flops without reset power up to any value, but to the same value in
-# both copies, so the miter assumes them equal in its first cycle. Every
-# other register is asserted equal in both copies, which makes the outputs
-# inductive; those that the mutant can change are left to the miter.
-# Memories have no reset and are treated word by word in the same way.
+# both copies, so the miter assumes them equal in its first cycle.
+#
+# The registers that the mutated line feeds are listed per row and may differ
+# (the miter holds their lemmas). In the induction step every other register
+# is equal in both copies. A register whose next value does not depend within
+# one cycle on a listed register is then computed by identical logic from
+# equal values, so it is equal in the next cycle as well, and the miter
+# assumes it equal in every cycle. Proving it instead would ask the solver to
+# show two copies of a datapath equal, which took most of the run time. The
+# registers that do depend on a listed register within one cycle are asserted
+# equal, which makes the outputs inductive. Memories are treated word by word
+# in the same way.
+def cone(netlist, differ):
+    def listed(name):
+        return any(name == d or name.startswith((d + "[", d + ".")) for d in differ)
+
+    readers = {}
+    for name, cell in netlist["cells"].items():
+        for port, bits in cell["connections"].items():
+            if cell["port_directions"].get(port) == "input":
+                for bit in bits:
+                    readers.setdefault(bit, []).append(name)
+    reached = set()
+    front = []
+    for name, cell in netlist["cells"].items():
+        if name.startswith("$driver$") and listed(name[len("$driver$"):]):
+            front += cell["connections"]["Q"]
+    for memory in netlist.get("memories", {}):
+        if listed(memory):
+            reached.add(memory)
+    for name, cell in netlist["cells"].items():
+        if cell["type"].startswith("$memrd") and cell["parameters"]["MEMID"].lstrip("\\") in reached:
+            front += cell["connections"]["DATA"]
+    # Forward through logic within one cycle, stopping at registers and memories
+    seen = set()
+    while front:
+        bit = front.pop()
+        if not isinstance(bit, int) or bit in seen:
+            continue
+        seen.add(bit)
+        for name in readers.get(bit, []):
+            if name in reached:
+                continue
+            reached.add(name)
+            cell = netlist["cells"][name]
+            if cell["type"].startswith("$memwr"):
+                reached.add(cell["parameters"]["MEMID"].lstrip("\\"))
+                continue
+            if cell["type"] in FF_TYPES | ASYNC_TYPES:
+                continue
+            if cell["type"].startswith("$memrd") and int(cell["parameters"]["CLK_ENABLE"], 2):
+                fail(f"memory read port {name} with a register, which the cone does not follow")
+            for port, bits in cell["connections"].items():
+                if cell["port_directions"].get(port) == "output":
+                    front += bits
+    return listed, reached
+
+
 def couple(module, files, src, yosys, differ, defines, params):
     reads = " ".join(f"rtl/{name}" for name in files)
     overrides = "".join(f" -G {name}={value}" for name, value in params.items())
@@ -118,16 +226,22 @@ def couple(module, files, src, yosys, differ, defines, params):
     if proc.returncode != 0:
         fail(f"register list of {module}: {proc.stderr.strip()[-400:]}")
     netlist = json.loads((src / "couple.json").read_text())["modules"][module]
+    listed, reached = cone(netlist, differ)
     unreset = []
     matched = []
+    steady = []
     for name, memory in sorted(netlist.get("memories", {}).items()):
         if "$" in name:
             fail(f"memory of {module} without a signal name: {name}")
         first = memory["start_offset"]
         words = [f"{name}[{first + index}]" for index in range(memory["size"])]
         unreset += words
-        if not any(name == d or name.startswith(d + ".") for d in differ):
+        if listed(name):
+            continue
+        if name in reached:
             matched += words
+        else:
+            steady += words
     for name, cell in sorted(netlist["cells"].items()):
         kind = cell["type"]
         if kind.startswith("$mem"):
@@ -143,13 +257,18 @@ def couple(module, files, src, yosys, differ, defines, params):
             continue
         if kind in FF_TYPES:
             unreset.append(signal)
-        if not any(signal == d or signal.startswith((d + "[", d + ".")) for d in differ):
+        if listed(signal):
+            continue
+        if name in reached:
             matched.append(signal)
+        else:
+            steady.append(signal)
     lines = [f"      assume (gold.{name} == mutant.{name});" for name in unreset]
     (src / "couple.svh").write_text("\n".join(lines) + "\n")
-    lines = [f"    assert (gold.{name} == mutant.{name});" for name in matched]
+    lines = [f"    assume (gold.{name} == mutant.{name});" for name in steady]
+    lines += [f"    assert (gold.{name} == mutant.{name});" for name in matched]
     (src / "match.svh").write_text("\n".join(lines) + "\n")
-    return len(unreset), len(matched), netlist["ports"]
+    return len(unreset), len(matched), steady, netlist["ports"]
 
 
 # =============================================================================
@@ -187,10 +306,19 @@ def port_miter(miter, module, ports, facts, src):
         "", "  logic init_q = 1'b1;", "",
         "  always_ff @(posedge clk_i) begin", "    init_q <= 1'b0;", "  end", "",
         "  always_comb begin", "    if (init_q) begin", "      assume (!rst_ni);",
-        "      `include \"couple.svh\"", "    end", "  end", "",
-        "  always_comb begin"]
+        "      `include \"couple.svh\"", "    end", "  end", ""]
+    lines += [f"  {line}" if line else "" for line in facts.get("logic", [])]
+    lines += ["", "  always_comb begin"]
     lines += [f"    assume ({rule});" for rule in facts["assume"]]
-    lines += [f"    assert ({name}[0] == {name}[1]);" for name, _ in outputs]
+    compare = facts.get("compare", {})
+    for name in compare:
+        if name not in dict(outputs):
+            fail(f"{module} has no output {name}, which the row compares under a condition")
+    for name, _ in outputs:
+        if name in compare:
+            lines += [f"    {line}" for line in compare[name]]
+        else:
+            lines += [f"    assert ({name}[0] == {name}[1]);"]
     lines += [f"    assert ({rule});" for rule in facts["lemmas"]]
     lines += ["    `include \"match.svh\"", "  end", "",
               "  always_comb begin", "    if (!init_q) begin"]
@@ -203,28 +331,77 @@ def port_miter(miter, module, ports, facts, src):
 # Proof and cover
 # =============================================================================
 
-def sby_file(miter, module, files, induction, depth, defines, strip):
+def read_script(miter, module, files, defines, strip):
     reads = " ".join([f"rtl/{name}" for name in files] +
                      [f"mutant/{module}_mutant.sv", f"{miter}.sv"])
     prepare = ["chformal -remove c:gold.* c:mutant.*"] if strip else []
-    copies = [f"rtl/{name} rtl/{name}" for name in files + ["erw_assert.svh"]]
-    copies += [f"mutant/{module}_mutant.sv mutant/{module}_mutant.sv",
-               f"{miter}.sv {miter}.sv", "couple.svh couple.svh", "match.svh match.svh"]
+    return [f"read_slang {defines} -I rtl {reads} --top {miter} {STRICT}", *prepare,
+            f"prep -top {miter}", "flatten"]
+
+
+# The registers held equal share one flip-flop in the proof model: the
+# mutant's copy is removed and its readers take the original's output. Logic
+# of both copies that then reads the same signals is merged by the later
+# optimization, so the solver sees two copies only of the cone of the mutated
+# line. A register whose two flip-flops do not match in kind is left to the
+# assumption of match.svh.
+def share(miter, module, files, src, yosys, defines, strip, steady):
+    script = "; ".join(read_script(miter, module, files, defines, strip) +
+                       ["write_json miter.json"])
+    proc = subprocess.run([yosys, "-q", "-p", script], cwd=src, capture_output=True, text=True)
+    if proc.returncode != 0:
+        fail(f"miter read: {proc.stderr.strip()[-400:]}")
+    design = json.loads((src / "miter.json").read_text())
+    cells = design["modules"][miter]["cells"]
+    remap = {}
+    for name in steady:
+        gold = cells.get(f"$driver$gold.{name}")
+        copy = cells.get(f"$driver$mutant.{name}")
+        if not gold or not copy or gold["type"] != copy["type"] or \
+                gold["parameters"] != copy["parameters"]:
+            continue
+        if len(gold["connections"]["Q"]) != len(copy["connections"]["Q"]):
+            continue
+        remap.update(zip(copy["connections"]["Q"], gold["connections"]["Q"]))
+        del cells[f"$driver$mutant.{name}"]
+    for cell in cells.values():
+        for port, bits in cell["connections"].items():
+            cell["connections"][port] = [remap.get(bit, bit) for bit in bits]
+    for net in design["modules"][miter]["netnames"].values():
+        net["bits"] = [remap.get(bit, bit) for bit in net["bits"]]
+    (src / "shared.json").write_text(json.dumps(design))
+    return len(remap)
+
+
+def sby_file(miter, induction, depth, limit):
     return "\n".join([
         "[tasks]", "prove", "cover", "",
         "[options]", "prove: mode prove", f"prove: depth {induction}", "cover: mode cover",
-        f"cover: depth {depth}", f"timeout {TIMEOUT}", "vcd_sim on", "",
+        f"cover: depth {depth}", f"timeout {limit}", "vcd_sim on", "",
         "[engines]", "smtbmc bitwuzla", "",
-        "[script]", f"read_slang {defines} -I rtl {reads} --top {miter} {STRICT}", *prepare,
-        f"prep -top {miter}", "",
-        "[files]", *copies, ""])
+        "[script]", "read_json shared.json", f"hierarchy -top {miter}", "opt_clean", "",
+        "[files]", "shared.json", ""])
 
 
-def run_sby(sby, src, work, task):
+# The limit holds for the whole task, the design read included. On a time-out
+# the task's process group is stopped, and the verdict is TIMEOUT.
+def run_sby(sby, src, work, task, limit):
     start = time.time()
-    proc = subprocess.run([sby, "-f", "miter.sby", "-d", str(work / task), task], cwd=src,
-                          capture_output=True, text=True)
-    (work / f"{task}.log").write_text(proc.stdout + proc.stderr)
+    proc = subprocess.Popen([sby, "-f", "miter.sby", "-d", str(work / task), task], cwd=src,
+                            stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                            start_new_session=True)
+    try:
+        output, _ = proc.communicate(timeout=limit + 30)
+    except subprocess.TimeoutExpired:
+        os.killpg(proc.pid, signal.SIGTERM)
+        try:
+            output, _ = proc.communicate(timeout=30)
+        except subprocess.TimeoutExpired:
+            os.killpg(proc.pid, signal.SIGKILL)
+            output, _ = proc.communicate()
+        (work / f"{task}.log").write_text(output)
+        return "TIMEOUT", time.time() - start
+    (work / f"{task}.log").write_text(output)
     status = work / task / "status"
     verdict = status.read_text().split()[0] if status.exists() else "ERROR"
     return verdict, time.time() - start
@@ -236,6 +413,7 @@ def main():
     parser.add_argument("--out", required=True)
     parser.add_argument("--sby", default="sby")
     parser.add_argument("--yosys", default="yosys")
+    parser.add_argument("--limit", type=int, default=300)
     args = parser.parse_args()
 
     if args.row not in ROWS:
@@ -252,18 +430,21 @@ def main():
     facts = PORT_MITERS.get(args.row, {"defines": [], "params": {}})
     defines = " ".join(f"-D {name}" for name in ["SYNTHESIS"] + facts["defines"])
     module = stage(row, files, miter, src)
-    unreset, matched, ports = couple(module, files, src, args.yosys, differ, defines,
-                                     facts["params"])
+    unreset, matched, steady, ports = couple(module, files, src, args.yosys, differ, defines,
+                                             facts["params"])
     if args.row in PORT_MITERS:
         port_miter(miter, module, ports, facts, src)
-    (src / "miter.sby").write_text(sby_file(miter, module, files, induction, depth, defines,
-                                            args.row in PORT_MITERS))
+    shared = share(miter, module, files, src, args.yosys, defines, args.row in PORT_MITERS,
+                   steady)
+    (src / "miter.sby").write_text(sby_file(miter, induction, depth, args.limit))
 
-    cover, cover_time = run_sby(args.sby, src, work, "cover")
-    proof, proof_time = run_sby(args.sby, src, work, "prove")
+    proof, proof_time = run_sby(args.sby, src, work, "prove", args.limit)
+    cover, cover_time = run_sby(args.sby, src, work, "cover", args.limit)
     print(f"row {args.row} ({row['file']}): {proof} by {induction}-induction in "
           f"{proof_time:.0f} s, cover {cover} at depth {depth} in {cover_time:.0f} s, "
-          f"{matched} registers matched, {unreset} without reset coupled at the start")
+          f"{matched} registers in the cone of the mutated line matched, {len(steady)} "
+          f"outside it held equal ({shared} bits shared), {unreset} without reset coupled "
+          f"at the start")
     passed = proof == "PASS" and cover == "PASS"
     (work / "result").write_text(("PASS" if passed else "FAIL") + "\n")
     return 0 if passed else 1
