@@ -268,7 +268,7 @@ def couple(module, files, src, yosys, differ, defines, params):
     lines = [f"    assume (gold.{name} == mutant.{name});" for name in steady]
     lines += [f"    assert (gold.{name} == mutant.{name});" for name in matched]
     (src / "match.svh").write_text("\n".join(lines) + "\n")
-    return len(unreset), len(matched), steady, netlist["ports"]
+    return len(unreset), matched, steady, netlist["ports"]
 
 
 # =============================================================================
@@ -339,34 +339,58 @@ def read_script(miter, module, files, defines, strip):
             f"prep -top {miter}", "flatten"]
 
 
-# The registers held equal share one flip-flop in the proof model: the
-# mutant's copy is removed and its readers take the original's output. Logic
-# of both copies that then reads the same signals is merged by the later
-# optimization, so the solver sees two copies only of the cone of the mutated
-# line. A register whose two flip-flops do not match in kind is left to the
-# assumption of match.svh.
-def share(miter, module, files, src, yosys, defines, strip, steady):
+# Every register but the listed ones shares one flip-flop in the proof model:
+# the mutant's copy is removed and its readers take the original's output. A
+# held register needs nothing more. For a matched register the next values of
+# both copies are asserted equal, which is what keeps the two flip-flops
+# equal. Logic of both copies that then reads the same signals collapses in
+# the solver, which sees two copies only of the cone of the mutated line. A
+# register whose two flip-flops do not match in kind is left to match.svh.
+# An unknown value, such as the output of a memory model after a cycle
+# without enable, is taken as zero in both copies, because the two copies of
+# a macro hold the same word where the model says unknown.
+def share(miter, module, files, src, yosys, defines, strip, steady, matched):
     script = "; ".join(read_script(miter, module, files, defines, strip) +
-                       ["write_json miter.json"])
+                       ["async2sync", "dffunmap", "setundef -zero", "write_json miter.json"])
     proc = subprocess.run([yosys, "-q", "-p", script], cwd=src, capture_output=True, text=True)
     if proc.returncode != 0:
         fail(f"miter read: {proc.stderr.strip()[-400:]}")
     design = json.loads((src / "miter.json").read_text())
     cells = design["modules"][miter]["cells"]
+    fresh = max([bit for cell in cells.values() for bits in cell["connections"].values()
+                 for bit in bits if isinstance(bit, int)] + [0]) + 1
     remap = {}
-    for name in steady:
+    checks = {}
+    for name in steady + matched:
         gold = cells.get(f"$driver$gold.{name}")
         copy = cells.get(f"$driver$mutant.{name}")
-        if not gold or not copy or gold["type"] != copy["type"] or \
+        if not gold or not copy or gold["type"] != "$dff" or copy["type"] != "$dff" or \
                 gold["parameters"] != copy["parameters"]:
             continue
         if len(gold["connections"]["Q"]) != len(copy["connections"]["Q"]):
             continue
         remap.update(zip(copy["connections"]["Q"], gold["connections"]["Q"]))
+        if name in matched:
+            width = len(gold["connections"]["D"])
+            signed = format(0, "032b")
+            checks[f"$share$eq${name}"] = {
+                "hide_name": 1, "type": "$eq", "attributes": {},
+                "parameters": {"A_SIGNED": signed, "A_WIDTH": format(width, "032b"),
+                               "B_SIGNED": signed, "B_WIDTH": format(width, "032b"),
+                               "Y_WIDTH": format(1, "032b")},
+                "port_directions": {"A": "input", "B": "input", "Y": "output"},
+                "connections": {"A": gold["connections"]["D"], "B": copy["connections"]["D"],
+                                "Y": [fresh]}}
+            checks[f"$share$assert${name}"] = {
+                "hide_name": 1, "type": "$assert", "attributes": {}, "parameters": {},
+                "port_directions": {"A": "input", "EN": "input"},
+                "connections": {"A": [fresh], "EN": ["1"]}}
+            fresh += 1
         del cells[f"$driver$mutant.{name}"]
     for cell in cells.values():
         for port, bits in cell["connections"].items():
             cell["connections"][port] = [remap.get(bit, bit) for bit in bits]
+    cells.update(checks)
     for net in design["modules"][miter]["netnames"].values():
         net["bits"] = [remap.get(bit, bit) for bit in net["bits"]]
     (src / "shared.json").write_text(json.dumps(design))
@@ -435,14 +459,14 @@ def main():
     if args.row in PORT_MITERS:
         port_miter(miter, module, ports, facts, src)
     shared = share(miter, module, files, src, args.yosys, defines, args.row in PORT_MITERS,
-                   steady)
+                   steady, matched)
     (src / "miter.sby").write_text(sby_file(miter, induction, depth, args.limit))
 
     proof, proof_time = run_sby(args.sby, src, work, "prove", args.limit)
     cover, cover_time = run_sby(args.sby, src, work, "cover", args.limit)
     print(f"row {args.row} ({row['file']}): {proof} by {induction}-induction in "
           f"{proof_time:.0f} s, cover {cover} at depth {depth} in {cover_time:.0f} s, "
-          f"{matched} registers in the cone of the mutated line matched, {len(steady)} "
+          f"{len(matched)} registers in the cone of the mutated line matched, {len(steady)} "
           f"outside it held equal ({shared} bits shared), {unreset} without reset coupled "
           f"at the start")
     passed = proof == "PASS" and cover == "PASS"
