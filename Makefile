@@ -74,17 +74,15 @@ include dv/unit/enc/enc.mk
 include dv/unit/c2v32/c2v32.mk
 include dv/formal/interlock/interlock.mk
 include dv/formal/cnu_fill/fill.mk
+include dv/formal/formal.mk
 include dv/formal/mutants/mutants.mk
 include dv/tb/tb.mk
 include dv/fer/fer.mk
 
-.PHONY: test-llrin formal-streams
+.PHONY: test-llrin
 
 test-llrin:
 	$(MAKE) -C dv/unit/llrin verilator sim BUILD=$(abspath $(BUILD))/unit/llrin SEED=$(SEED)
-
-formal-streams:
-	$(MAKE) -C dv/unit/llrin formal BUILD=$(abspath $(BUILD))/unit/llrin
 
 UNIT_TESTS = cnu-smoke test-cnu test-cnu32 test-qmem test-csr test-jobq test-harq unit-sched \
              test-c2v32 test-llrin sim-cnu-fill test-enc
@@ -157,22 +155,16 @@ measure-top: $(STIM_DIR)/default/.done
 # own cases side by side, so the lists take half as many each to bound memory
 SUITE_TB_JOBS = $(shell echo $$(( ($(JOBS) + 1) / 2 )))
 
-FORMAL_TARGETS = formal-jobq formal-harq formal-interlock formal-streams formal-cnu-fill \
-                 mutant-proofs
-
 # Longest first, so the short targets fill the gaps at the end. The coverage
 # report reads the data of the top-level lists and runs after them.
-CI_TARGETS      = mutants $(TOP_TESTS) $(FORMAL_TARGETS) $(UNIT_TESTS) \
+CI_TARGETS      = mutants $(TOP_TESTS) formal $(UNIT_TESTS) \
                   lint-default lint-min elab-default elab-min
 SIGNOFF_TARGETS = mutants $(foreach b,$(BUILDS),test-top-sim-$(b)) \
                   $(filter-out mutants test-top-sim-ci-%,$(CI_TARGETS)) \
-                  $(if $(filter mutant-proofs,$(FORMAL_TARGETS)),,mutant-proofs)
+                  mutant-proofs
 
 test: venv stim
 	@TB_JOBS=$(SUITE_TB_JOBS) dv/suite.sh $(BUILD)/suite/test $(JOBS) $(UNIT_TESTS) $(TOP_TESTS)
-
-formal:
-	@dv/suite.sh $(BUILD)/suite/formal $(JOBS) $(FORMAL_TARGETS)
 
 # Tools of the machine image, which no package provides
 CI_TOOLS = $(PYTHON) $(VERILATOR) $(VERILATOR_COVERAGE) $(SLANG) $(SBY) $(YOSYS) yosys-abc \
@@ -201,8 +193,9 @@ signoff: tools-check venv
 
 .PHONY: lint-build mutants mutants-draw
 
-# A mutant only has to build. Slang reads the whole top in seconds, where a
-# Verilator lint of it takes minutes for every row.
+# Whether a mutated tree still builds. The compiler front end elaborates the
+# whole top in seconds of processor time, where a lint of it takes minutes,
+# and only errors count here.
 lint-build:
 	$(SLANG) -q -f $(FLIST_default) --top erw_top
 
@@ -220,7 +213,9 @@ mutant-top: test-top-sim-default
 
 MUTANT_JOBS ?= $(JOBS)
 
-mutants: venv $(STIM_DIR)/default/.done
+# Every row names a unit test, so the top-level cases are made only for a
+# row that names mutant-top, by that target itself
+mutants: venv
 	$(PYTHON) dv/mutants/mutants.py run --jobs $(MUTANT_JOBS)
 
 mutants-draw:

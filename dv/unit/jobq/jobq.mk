@@ -56,5 +56,6 @@ formal-jobq:
 	    > $(abspath $(JOBQ_OUT))/$$t.log 2>&1 ); \
 	  status=$$(cat $(JOBQ_OUT)/$$t/status 2>/dev/null || echo ERROR); \
 	  echo "formal-jobq $$t: $$status, $$(( $$(date +%s) - start )) s"; \
+	  grep "^proof " $(JOBQ_OUT)/$$t.log; \
 	  case "$$status" in PASS*) ;; *) tail -n 5 $(JOBQ_OUT)/$$t.log; exit 1 ;; esac; \
 	done
