@@ -4,6 +4,7 @@
 
 include tools/tools.mk
 include tools/synth.mk
+include tools/pnr.mk
 
 BUILD   ?= build
 PYTHON  ?= python3
@@ -237,3 +238,10 @@ synth-report:
 synth-unit:
 	$(call synth_run,$(UNIT),$(SYNTH_DIR)/$(UNIT),rtl/erw_pkg.sv $(SYNTH_EXTRA_$(UNIT)) $(wildcard rtl/$(UNIT)*.sv))
 	$(call synth_check_met,$(UNIT),$(SYNTH_DIR)/$(UNIT))
+
+# =============================================================================
+# Layout of each unit and the netlist checks
+# =============================================================================
+
+include syn/pnr/pnr.mk
+include dv/netlist/netlist.mk

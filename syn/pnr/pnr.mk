@@ -1,0 +1,67 @@
+# =============================================================================
+# pnr.mk : layout of each unit and its signoff checks
+# =============================================================================
+
+PNR_DIR    = syn/pnr
+PNR_BUILD  = $(BUILD)/pnr
+PNR_SDC    = $(PNR_DIR)/constraints.sdc
+PNR_CONFIG = $(PNR_DIR)/config.mk
+
+# Smallest first, so that a flow fault shows early
+PNR_UNITS = erw_csr erw_out erw_codetab erw_jobq erw_llrin erw_sched erw_harq \
+            erw_enc erw_cnu erw_cnu32 erw_c2v erw_qmem
+
+# =============================================================================
+# Floorplan settings per unit
+# =============================================================================
+
+PNR_UTILIZATION ?= 45
+PNR_DENSITY     ?= 0.60
+
+# Units with macros get room for the halos and the channels between them
+PNR_UTILIZATION_erw_c2v     = 30
+PNR_UTILIZATION_erw_harq    = 30
+PNR_UTILIZATION_erw_enc     = 35
+PNR_UTILIZATION_erw_codetab = 35
+PNR_UTILIZATION_erw_cnu32   = 35
+
+# The APP memory is about four million cells at full size, far past one run,
+# so it is laid out at the reduced geometry of the package
+PNR_DEFINES_erw_qmem = ERW_REDUCED_SIZE
+
+pnr_settings = PNR_DIR=$(abspath $(PNR_DIR)) \
+               PNR_UTILIZATION=$(or $(PNR_UTILIZATION_$(1)),$(PNR_UTILIZATION)) \
+               PNR_DENSITY=$(or $(PNR_DENSITY_$(1)),$(PNR_DENSITY))
+
+pnr_sources = rtl/erw_pkg.sv $(SYNTH_EXTRA_$(1)) $(wildcard rtl/$(1)*.sv)
+
+# =============================================================================
+# Targets
+# =============================================================================
+
+.PHONY: pnr pnr-table
+
+pnr:
+	@for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-$$unit || echo "$$unit" >> $(PNR_BUILD)/failed; \
+	done
+	$(MAKE) --no-print-directory pnr-table
+
+pnr-table:
+	$(PYTHON) $(PNR_DIR)/pnr_report.py $(addprefix $(PNR_BUILD)/,$(PNR_UNITS))
+
+pnr-%:
+	@mkdir -p $(PNR_BUILD)
+	$(MAKE) --no-print-directory pnr-synth-$*
+	$(MAKE) --no-print-directory pnr-layout-$*
+	$(MAKE) --no-print-directory pnr-equiv-$*
+	$(PYTHON) $(PNR_DIR)/pnr_report.py $(PNR_BUILD)/$*
+
+pnr-synth-%:
+	$(call pnr_synth,$*,$(PNR_BUILD)/$*/synth,$(call pnr_sources,$*),$(PNR_SDC),$(PNR_DEFINES_$*))
+
+pnr-layout-%:
+	$(call pnr_flow,$*,$(PNR_BUILD)/$*/flow,$(PNR_BUILD)/$*/synth/$*.v,$(PNR_CONFIG),$(call pnr_settings,$*))
+
+pnr-equiv-%:
+	$(call pnr_equiv,$*,$(PNR_BUILD)/$*/equiv,$(PNR_BUILD)/$*/flow/results/asap7/$*/base/6_final.v,$(call pnr_sources,$*),$(PNR_BUILD)/$*/synth/stages,$(PNR_DEFINES_$*))

@@ -1,0 +1,61 @@
+# =============================================================================
+# signoff_report.tcl : routed figures in plain key and value lines
+# =============================================================================
+
+set block [ord::get_db_block]
+set report [open $::env(REPORTS_DIR)/6_signoff.rpt w]
+
+# =============================================================================
+# Cells and area
+# =============================================================================
+
+set physical_only {}
+foreach name [find_physical_only_masters] {
+  dict set physical_only $name 1
+}
+set cells 0
+set macros 0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[dict exists $physical_only [$master getName]]} {
+    continue
+  }
+  incr cells
+  if {[$master isBlock]} {
+    incr macros
+  }
+}
+puts $report "cells $cells"
+puts $report "macros $macros"
+puts $report "area_um2 [format %.1f [expr {[rsz::design_area] * 1e12}]]"
+puts $report "utilization_percent [format %.1f [expr {[rsz::utilization] * 100}]]"
+
+# =============================================================================
+# Routing
+# =============================================================================
+
+# Nets of fewer than two pins carry no wire and count as routed
+set unrouted 0
+foreach net [$block getNets] {
+  if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$pins >= 2 && [$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+puts $report "unrouted_nets $unrouted"
+
+# =============================================================================
+# Slack per corner (ps)
+# =============================================================================
+
+foreach corner $::env(CORNERS) {
+  set setup [sta::worst_slack -max -corner $corner]
+  set hold  [sta::worst_slack -min -corner $corner]
+  puts $report "setup_slack_ps_$corner [format %.1f $setup]"
+  puts $report "hold_slack_ps_$corner [format %.1f $hold]"
+}
+
+close $report
