@@ -41,15 +41,25 @@ package erw_pkg;
   // Code and memory geometry
   // ===========================================================================
 
+  // A reduced geometry takes a unit through layout in one run where its full
+  // size cannot (the APP memory). It is for layout alone and is never built
+  // into the block.
+`ifdef ERW_REDUCED_SIZE
+  localparam int MAX_COLS = 8;
+  localparam int MAX_Z = 64;
+  localparam int MAX_Z32 = 16;
+`else
+  localparam int MAX_COLS = 32;
+  localparam int MAX_Z = 160;
+  localparam int MAX_Z32 = 32;
+`endif
+
   localparam int NUM_CODES = 16;
   localparam int CODE_W = 4;
-  localparam int MAX_COLS = 32;
   localparam int COL_W = 5;
   localparam int MAX_ROWS = 6;
   localparam int ROW_W = 3;
-  localparam int MAX_Z = 160;
   localparam int Z_W = 8;
-  localparam int MAX_Z32 = 32;
   localparam int MAX_N4 = 3888;
   localparam int MAX_N32 = 1024;
   localparam int POS_W = 12;
