@@ -41,9 +41,10 @@ pnr_sources = rtl/erw_pkg.sv $(SYNTH_EXTRA_$(1)) $(wildcard rtl/$(1)*.sv)
 
 .PHONY: pnr pnr-table
 
+# A unit that fails goes on to the next, and the table fails it
 pnr:
 	@for unit in $(PNR_UNITS); do \
-	  $(MAKE) --no-print-directory pnr-$$unit || echo "$$unit" >> $(PNR_BUILD)/failed; \
+	  $(MAKE) --no-print-directory pnr-$$unit || true; \
 	done
 	$(MAKE) --no-print-directory pnr-table
 
