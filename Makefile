@@ -4,6 +4,7 @@
 
 include tools/tools.mk
 include tools/synth.mk
+include tools/pnr.mk
 
 BUILD   ?= build
 PYTHON  ?= python3
@@ -308,3 +309,10 @@ synth-border:
 	  $(MAKE) --no-print-directory synth-unit UNIT=$$unit SYNTH_SDC=$(BORDER_SDC) \
 	    SYNTH_DIR=$(SYNTH_DIR)/border || exit 1; \
 	done
+
+# =============================================================================
+# Layout of each unit and the netlist checks
+# =============================================================================
+
+include syn/pnr/pnr.mk
+include dv/netlist/netlist.mk
