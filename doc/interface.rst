@@ -815,7 +815,8 @@ While the rings are halted, jobs that complete write no record and raise no
 event, and only the first AXI error sets ``FATAL_INFO``. Writing 1 to
 ``IRQ_STATUS.FATAL`` clears the halt. The rings then resume from
 their current heads, so a descriptor whose read failed is read again, and
-the record that failed is not written again.
+the record that failed is not written again. ``FATAL_INFO`` keeps its value
+after the clear until the next AXI error sets it again.
 
 10. Registers
 =============
