@@ -104,7 +104,7 @@ TOP_COV_min     = cov_min
 # The simulator runs every third case of each list in CI, starting with the
 # first, and the whole list at signoff
 TOP_SIM_CI_STEP ?= 3
-TOP_SIM_CI      = $$(echo dv/tests/cases/stim/*.stim $(STIM_DIR)/$(1)/*.stim | \
+TOP_SIM_CI      = $(shell echo dv/tests/cases/stim/*.stim $(STIM_DIR)/$(1)/*.stim | \
                     tr " " "\n" | awk 'NR % $(TOP_SIM_CI_STEP) == 1')
 
 .PRECIOUS: $(STIM_DIR)/%/.done
