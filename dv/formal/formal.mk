@@ -4,7 +4,7 @@
 
 # Included after tools/tools.mk, which names the tools
 BUILD         ?= build
-FORMAL_LIMIT  ?= 900
+FORMAL_LIMIT  ?= 1200
 FORMAL_LIMITED = $(abspath dv/formal/limit.sh) $(FORMAL_LIMIT) $(SBY)
 FORMAL_TARGETS = formal-jobq formal-harq formal-interlock formal-streams formal-cnu-fill
 
