@@ -150,7 +150,7 @@ ESTIMATE_PATH_RE = re.compile(
     r"Path from (\S+?)(?:/Q|/QN)? to (\S+): starts at (-?[\d.]+), arrives at (-?[\d.]+), "
     r"is needed at (-?[\d.]+), slack (-?[\d.]+)")
 ESTIMATE_ROW_RE = re.compile(r"-?[\d.]+\s+[\d.]+\s+[\d.]+\s+\d+\s+\S+( \(.*\))?")
-ESTIMATE_HEAD = ("Figures ", "Times count ")
+ESTIMATE_HEAD = ("Figures ", "Times count ", "Cells have no names ")
 ESTIMATE_TRAILER = "Operators that were built whole"
 
 
