@@ -37,10 +37,10 @@ module harq_sva
   always_comb begin
     expect_row = recv_i;
     for (int l = 0; l < LANES; l++) begin
-      logic [Q4-1:0][WIDE_W-1:0] sum;
-      logic [Q4-1:0][COST_W-1:0] cost;
-      logic [  WIDE_W-1:0]       low;
-      logic [   GF4_W-1:0]       z;
+      logic [    Q4-1:0][WIDE_W-1:0] sum;
+      logic [    Q4-1:0][COST_W-1:0] cost;
+      logic [WIDE_W-1:0]             low;
+      logic [ GF4_W-1:0]             z;
       low = '1;
       for (int a = 0; a < Q4; a++) begin
         sum[a] = cost_of(stored_i[l*SYM4_W+:SYM4_W], a) + cost_of(recv_i[l*SYM4_W+:SYM4_W], a);
@@ -67,8 +67,8 @@ module harq_sva
   // Properties
   // ===========================================================================
 
-  `ERW_ASSERT(a_harq_saturate,
-              valid_i && !q32_i |-> ##DEPTH valid_o && row_o == $past(expect_row, DEPTH))
+  `ERW_ASSERT(a_harq_saturate, valid_i && !q32_i |-> ##DEPTH valid_o && row_o == $past(expect_row,
+                                                                                       DEPTH))
   `ERW_ASSERT(a_harq_latency, valid_o |-> $past(valid_i, DEPTH))
 
 endmodule
