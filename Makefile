@@ -296,7 +296,7 @@ synth-build:
 
 synth-report:
 	$(call synth_figures,erw_top,$(SYNTH_DIR)/$(SYNTH_BUILD))
-	$(PYTHON) syn/synth_report.py $(SYNTH_DIR)/$(SYNTH_BUILD) erw_top \
+	$(PYTHON) tools/synth_report.py $(SYNTH_DIR)/$(SYNTH_BUILD) erw_top \
 	  > $(SYNTH_DIR)/$(SYNTH_BUILD)/erw_top.report
 	@cat $(SYNTH_DIR)/$(SYNTH_BUILD)/erw_top.report
 
