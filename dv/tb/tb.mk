@@ -31,9 +31,9 @@ TB_COV_cov     = --coverage-line --coverage-user
 TB_COV_cov_min = --coverage-line --coverage-user
 
 # The code run once at start compiles at -O0, because one of its files takes
-# over thirteen CPU minutes at -O1 in the default build and 18 s at -O0. The files
-# are compiled one by one, because Verilator otherwise joins them into one
-# unit per build job (about 30 MB of C++ each for the default build with
+# over thirteen CPU minutes at -O1 in the default build and 18 s at -O0. The
+# files are compiled one by one, because Verilator otherwise joins them into
+# one unit per build job (about 30 MB of C++ each for the default build with
 # three jobs), which leaves every job one long compile.
 TB_CXX_OPT      ?= -O2
 TB_CXX_OPT_SLOW ?= -O0
