@@ -224,18 +224,15 @@ def couple(module, files, src, yosys, differ, defines, params):
     unreset = []
     matched = []
     steady = []
+    memories = {}
     for name, memory in sorted(netlist.get("memories", {}).items()):
         if "$" in name:
             fail(f"memory of {module} without a signal name: {name}")
-        first = memory["start_offset"]
-        words = [f"{name}[{first + index}]" for index in range(memory["size"])]
-        unreset += words
-        if listed(name):
+        if not listed(name):
+            memories[name] = "matched" if name in reached else "steady"
             continue
-        if name in reached:
-            matched += words
-        else:
-            steady += words
+        first = memory["start_offset"]
+        unreset += [f"{name}[{first + index}]" for index in range(memory["size"])]
     for name, cell in sorted(netlist["cells"].items()):
         kind = cell["type"]
         if kind.startswith("$mem"):
@@ -262,7 +259,7 @@ def couple(module, files, src, yosys, differ, defines, params):
     lines = [f"    assume (gold.{name} == mutant.{name});" for name in steady]
     lines += [f"    assert (gold.{name} == mutant.{name});" for name in matched]
     (src / "match.svh").write_text("\n".join(lines) + "\n")
-    return len(unreset), matched, steady, netlist["ports"]
+    return len(unreset), matched, steady, memories, netlist["ports"]
 
 
 # =============================================================================
@@ -343,9 +340,102 @@ def read_script(miter, module, files, defines, strip):
 # An unknown value, such as the output of a memory model after a cycle
 # without enable, is taken as zero in both copies, because the two copies of
 # a macro hold the same word where the model says unknown.
-def share(miter, module, files, src, yosys, defines, strip, steady, matched):
+#
+# Memories outside the listed registers are shared in the same way. The
+# mutant's read ports read the original's memory and its write ports are
+# removed. For a memory in the cone of the mutated line, the write ports of
+# both copies are asserted to write the same word to the same address in
+# every cycle, which keeps the two memories equal without a comparison of
+# every word.
+def cell(kind, params, inputs, output):
+    def width(bits):
+        return format(len(bits), "032b")
+
+    ports = {name: "input" for name in inputs}
+    connections = dict(inputs)
+    parameters = {}
+    for name in params:
+        parameters[f"{name}_WIDTH"] = width(inputs[name])
+        parameters[f"{name}_SIGNED"] = format(0, "032b")
+    if output:
+        ports["Y"] = "output"
+        connections["Y"] = output
+        parameters["Y_WIDTH"] = width(output)
+    return {"hide_name": 1, "type": kind, "attributes": {}, "parameters": parameters,
+            "port_directions": ports, "connections": connections}
+
+
+def share_memories(module, memories, fresh):
+    cells = module["cells"]
+    checks = {}
+    for name, kind in sorted(memories.items()):
+        gold_id = f"\\gold.{name}"
+        copy_id = f"\\mutant.{name}"
+        decls = module.get("memories", {})
+        gold = decls.get(f"gold.{name}")
+        copy = decls.get(f"mutant.{name}")
+        if not gold or not copy or (gold["width"], gold["size"], gold["start_offset"]) != \
+                (copy["width"], copy["size"], copy["start_offset"]):
+            fail(f"memory {name} differs between the copies")
+        ports = {gold_id: {}, copy_id: {}}
+        for key, item in list(cells.items()):
+            memid = item["parameters"].get("MEMID")
+            if memid not in ports:
+                continue
+            if item["type"].startswith("$meminit"):
+                fail(f"memory {name} has an initial value, which is not shared")
+            if item["type"].startswith("$memwr"):
+                ports[memid][int(item["parameters"]["PORTID"], 2)] = key
+            elif item["type"].startswith("$memrd"):
+                item["parameters"]["MEMID"] = gold_id
+            else:
+                fail(f"memory {name} is not unpacked ({item['type']})")
+        if sorted(ports[gold_id]) != sorted(ports[copy_id]):
+            fail(f"memory {name} has different write ports in the copies")
+        for index, key in sorted(ports[copy_id].items()):
+            gold_port = cells[ports[gold_id][index]]
+            copy_port = cells.pop(key)
+            same = dict(copy_port["parameters"], MEMID=gold_id)
+            if same != gold_port["parameters"] or \
+                    gold_port["connections"]["CLK"] != copy_port["connections"]["CLK"]:
+                fail(f"write port {index} of memory {name} differs between the copies")
+            if kind != "matched":
+                continue
+            g = gold_port["connections"]
+            m = copy_port["connections"]
+            tag = f"{name}${index}"
+            width = len(g["DATA"])
+            any_en, addr_eq, en_eq, data_eq = ([fresh + step] for step in range(4))
+            g_data = list(range(fresh + 4, fresh + 4 + width))
+            m_data = list(range(fresh + 4 + width, fresh + 4 + 2 * width))
+            fresh += 4 + 2 * width
+            checks.update({
+                f"$share$any${tag}": cell("$reduce_or", ["A"], {"A": g["EN"]}, any_en),
+                f"$share$addr${tag}": cell("$eq", ["A", "B"], {"A": g["ADDR"], "B": m["ADDR"]},
+                                           addr_eq),
+                f"$share$en${tag}": cell("$eq", ["A", "B"], {"A": g["EN"], "B": m["EN"]}, en_eq),
+                f"$share$gdata${tag}": cell("$and", ["A", "B"], {"A": g["DATA"], "B": g["EN"]},
+                                            g_data),
+                f"$share$mdata${tag}": cell("$and", ["A", "B"], {"A": m["DATA"], "B": m["EN"]},
+                                            m_data),
+                f"$share$data${tag}": cell("$eq", ["A", "B"], {"A": g_data, "B": m_data},
+                                           data_eq),
+            })
+            for label, check, enable in (("addr", addr_eq, any_en), ("en", en_eq, ["1"]),
+                                         ("data", data_eq, ["1"])):
+                checks[f"$share$assert${label}${tag}"] = {
+                    "hide_name": 1, "type": "$assert", "attributes": {}, "parameters": {},
+                    "port_directions": {"A": "input", "EN": "input"},
+                    "connections": {"A": check, "EN": enable}}
+        del decls[f"mutant.{name}"]
+    cells.update(checks)
+    return fresh
+
+
+def share(miter, module, files, src, yosys, defines, strip, steady, matched, memories):
     script = "; ".join(read_script(miter, module, files, defines, strip) +
-                       ["async2sync", "dffunmap", "setundef -zero", "write_json miter.json"])
+                       ["async2sync", "dffunmap", "setundef -zero", "memory_unpack",
+                        "write_json miter.json"])
     proc = subprocess.run([yosys, "-q", "-p", script], cwd=src, capture_output=True, text=True)
     if proc.returncode != 0:
         fail(f"miter read: {proc.stderr.strip()[-400:]}")
@@ -387,6 +477,7 @@ def share(miter, module, files, src, yosys, defines, strip, steady, matched):
     cells.update(checks)
     for net in design["modules"][miter]["netnames"].values():
         net["bits"] = [remap.get(bit, bit) for bit in net["bits"]]
+    share_memories(design["modules"][miter], memories, fresh)
     (src / "shared.json").write_text(json.dumps(design))
     return len(remap)
 
@@ -397,7 +488,8 @@ def sby_file(miter, induction, depth, limit):
         "[options]", "prove: mode prove", f"prove: depth {induction}", "cover: mode cover",
         f"cover: depth {depth}", f"timeout {limit}", "vcd_sim on", "",
         "[engines]", "smtbmc bitwuzla", "",
-        "[script]", "read_json shared.json", f"hierarchy -top {miter}", "opt_clean", "",
+        "[script]", "read_json shared.json", f"hierarchy -top {miter}", "memory_collect",
+        "opt_clean", "",
         "[files]", "shared.json", ""])
 
 
@@ -448,12 +540,12 @@ def main():
     facts = PORT_MITERS.get(args.row, {"defines": [], "params": {}})
     defines = " ".join(f"-D {name}" for name in ["SYNTHESIS"] + facts["defines"])
     module = stage(row, files, miter, src)
-    unreset, matched, steady, ports = couple(module, files, src, args.yosys, differ, defines,
-                                             facts["params"])
+    unreset, matched, steady, memories, ports = couple(module, files, src, args.yosys, differ,
+                                                       defines, facts["params"])
     if args.row in PORT_MITERS:
         port_miter(miter, module, ports, facts, src)
     shared = share(miter, module, files, src, args.yosys, defines, args.row in PORT_MITERS,
-                   steady, matched)
+                   steady, matched, memories)
     (src / "miter.sby").write_text(sby_file(miter, induction, depth, args.limit))
 
     proof, proof_time = run_sby(args.sby, src, work, "prove", args.limit)
@@ -461,8 +553,8 @@ def main():
     print(f"row {args.row} ({row['file']}): {proof} by {induction}-induction in "
           f"{proof_time:.0f} s, cover {cover} at depth {depth} in {cover_time:.0f} s, "
           f"{len(matched)} registers in the cone of the mutated line matched, {len(steady)} "
-          f"outside it held equal ({shared} bits shared), {unreset} without reset coupled "
-          f"at the start")
+          f"outside it held equal ({shared} bits shared), {len(memories)} memories shared, "
+          f"{unreset} without reset coupled at the start")
     passed = proof == "PASS" and cover == "PASS"
     (work / "result").write_text(("PASS" if passed else "FAIL") + "\n")
     return 0 if passed else 1
