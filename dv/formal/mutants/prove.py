@@ -163,8 +163,8 @@ def stage(row, files, miter, src):
 # assumes it equal in every cycle. Proving it instead would ask the solver to
 # show two copies of a datapath equal, which took most of the run time. The
 # registers that do depend on a listed register within one cycle are asserted
-# equal, which makes the outputs inductive. Memories are treated word by word
-# in the same way.
+# equal, which makes the outputs inductive. A memory is classed by its write
+# ports in the same way, and share() keeps one array of it for both copies.
 def cone(netlist, differ):
     def listed(name):
         return any(name == d or name.startswith((d + "[", d + ".")) for d in differ)
