@@ -56,7 +56,9 @@ covers it. A second review of the plan found the cases of section 2.
      - high
      - A job with no frame within the frame timeout completes with
        ``FRAME_MISSING`` and frees its slot.
-     - top-level ``job_no_frame`` and ``cpl_ring_full``; the case of a full completion ring that delays a descriptor past its frame is not yet run
+     - top-level ``job_no_frame``, ``cpl_ring_full`` and
+       ``cpl_full_late_desc``, in which a full completion ring holds a slot
+       until the frame of that slot's next job has been dropped
    * - 6
      - The APP update used the 6-bit V2C, so the APP never exceeded 126 and a
        shortened symbol could tie with another element.
