@@ -937,17 +937,55 @@ module tb;
   assert property (@(posedge clk_i) disable iff (!rst_ni) hl_start |-> !urgent_ready[hl_ctx])
   else $error("ready urgent job overwritten by a load");
 
-  // HARQ scenarios that the proof covers do not reach within their depth
-  int harq_seen[4];
+  // Context claims by kind, counted at the edge they are made
+  typedef enum int {
+    CLAIM_RESERVE,
+    CLAIM_READY,
+    CLAIM_READY_YIELDS,
+    CLAIM_READY_PREEMPT,
+    CLAIM_FRAME_FREE,
+    CLAIM_FRAME_PREEMPT,
+    CLAIM_FRAME_PROC,
+    CLAIM_URGENT_WITH_FRAME,
+    CLAIM_URGENT_LOAD,
+    CLAIM_KINDS
+  } claim_kind_e;
+
+  localparam string CLAIM_NAME[CLAIM_KINDS] = '{
+    "reserve",
+    "ready job",
+    "ready job behind a higher frame",
+    "ready urgent preempt",
+    "frame into a free context",
+    "frame preempt",
+    "frame into its process only",
+    "urgent claim beside a frame start",
+    "urgent load"
+  };
+
+  int claim_seen[CLAIM_KINDS];
 
   always @(posedge clk_i) begin
-    if (rst_ni && HAS_HARQ) begin
-      if (u_dut.u_table.u_ctx.claim_resv) harq_seen[0]++;
-      if (u_dut.u_table.u_ctx.claim_preempt) harq_seen[1]++;
-      if (hl_done && ctx_urgent[hl_ctx]) harq_seen[2]++;
-      if (u_dut.u_table.sel_valid && u_dut.u_table.sel_class == CLASS_URGENT &&
-          u_dut.u_table.accept && !u_dut.u_table.head_proc_only && !u_dut.u_table.head_enc) begin
-        harq_seen[3]++;
+    if (rst_ni) begin
+      if (u_dut.u_table.accept && !u_dut.u_table.head_enc) begin
+        if (u_dut.u_table.head_proc_only) claim_seen[CLAIM_FRAME_PROC]++;
+        else if (u_dut.u_table.head_preempt) claim_seen[CLAIM_FRAME_PREEMPT]++;
+        else claim_seen[CLAIM_FRAME_FREE]++;
+      end
+      if (HAS_HARQ) begin
+        if (u_dut.u_table.u_ctx.claim_resv) claim_seen[CLAIM_RESERVE]++;
+        if (u_dut.u_table.u_ctx.claim_ready) claim_seen[CLAIM_READY]++;
+        if (u_dut.u_table.u_ctx.claim_preempt) claim_seen[CLAIM_READY_PREEMPT]++;
+        if (u_dut.u_table.u_ctx.sel_valid_i && |u_dut.u_table.u_ctx.ctx_free &&
+            !u_dut.u_table.u_ctx.claim_resv && !u_dut.u_table.u_ctx.claim_ready) begin
+          claim_seen[CLAIM_READY_YIELDS]++;
+        end
+        if (hl_done && ctx_urgent[hl_ctx]) claim_seen[CLAIM_URGENT_LOAD]++;
+        // Antecedent of a_urgent_with_frame in the context unit
+        if (u_dut.u_table.sel_valid && u_dut.u_table.sel_class == CLASS_URGENT &&
+            u_dut.u_table.accept && !u_dut.u_table.head_proc_only && !u_dut.u_table.head_enc) begin
+          claim_seen[CLAIM_URGENT_WITH_FRAME]++;
+        end
       end
     end
   end
@@ -1641,6 +1679,141 @@ module tb;
     end_test();
   endtask
 
+  // Both contexts hold decoded jobs whose output is held while an urgent frame
+  // goes to its process only. Releasing the output frees the contexts two
+  // edges apart, and the release is moved one cycle per trial until the urgent
+  // job becomes ready with both free on the edge the next frame starts.
+  task automatic test_urgent_with_frame();
+    int hits;
+    int hits_start;
+    int wait_count;
+    begin_test("urgent claim and frame start in one cycle");
+    hits = 0;
+    for (int shift = 0; shift <= 14; shift++) begin
+      do_reset();
+      ready_pct = 100;
+      dec_time  = 10;
+      out_time  = 1;
+      enable();
+      @(negedge clk_i);
+      out_enable = 1'b0;
+
+      put_desc(1, 1, 0, 1);
+      put_desc(1, 2, 0, 2);
+      send_frame(1, 0);
+      send_frame(2, 0);
+      wait_count = 0;
+      while (u_dut.u_table.ctx_decoded != 2'b11 && wait_count < 400) begin
+        @(negedge clk_i);
+        wait_count++;
+      end
+      check(u_dut.u_table.ctx_decoded == 2'b11, "both contexts decoded");
+
+      // Urgent job 3 into its process only, normal job 4 behind it
+      put_desc(0, 3, 0, 3);
+      put_desc(1, 4, 0, 4);
+      cycles(40);
+      hits_start = claim_seen[CLAIM_URGENT_WITH_FRAME];
+      send_frame(3, 0, 8);
+      send_frame(4, 0, 30);
+      wait_count = 0;
+      while (act_log.size() < 3 && wait_count < 400) begin
+        @(negedge clk_i);
+        wait_count++;
+      end
+      check(act_log.size() == 3 && act_log[2].ctx_off, "urgent frame into its process only");
+      repeat (shift) @(negedge clk_i);
+      out_enable = 1'b1;
+
+      wait_cpl(4, 2000);
+      for (int t = 1; t <= 4; t++) expect_cpl(t, ST_OK);
+
+      // The ready urgent job is served ahead of the frame, so it takes
+      // context 0 and the frame the other one
+      if (claim_seen[CLAIM_URGENT_WITH_FRAME] > hits_start) begin
+        hits++;
+        if (verbose) $display("urgent claim beside a frame start at shift %0d", shift);
+        check(
+          act_log.size() == 4 && act_log[3].act == FRM_ACCEPT && !act_log[3].ctx_off &&
+              act_log[3].ctx == 1'b1,
+          "frame 4 written into context 1");
+        check(load_log.size() == 1 && load_log[0] == 3 && load_ctx_log[0] == 0,
+              "urgent job 3 loaded into context 0");
+      end
+      wait_idle();
+    end
+    $display("urgent claim beside a frame start: %0d of 15 trials", hits);
+    check(hits > 0, "no trial put the urgent claim on the frame start edge");
+    ready_pct = 70;
+    out_time  = 6;
+    end_test();
+  endtask
+
+  // A normal job waits ready in its process while both contexts wait on the
+  // output. The output is released a few cycles ahead of an urgent frame, one
+  // cycle later per trial, until the first context comes free on the edge
+  // the frame starts.
+  task automatic test_ready_behind_frame();
+    int hits;
+    int hits_start;
+    int wait_count;
+    begin_test("ready job and a higher frame in one cycle");
+    hits = 0;
+    for (int shift = 0; shift <= 8; shift++) begin
+      do_reset();
+      ready_pct = 100;
+      dec_time  = 10;
+      out_time  = 1;
+      enable();
+      @(negedge clk_i);
+      out_enable = 1'b0;
+
+      put_desc(1, 1, 0, 1);
+      put_desc(1, 2, 0, 2);
+      send_frame(1, 0);
+      send_frame(2, 0);
+      wait_count = 0;
+      while (u_dut.u_table.ctx_decoded != 2'b11 && wait_count < 400) begin
+        @(negedge clk_i);
+        wait_count++;
+      end
+      check(u_dut.u_table.ctx_decoded == 2'b11, "both contexts decoded");
+
+      // Normal job 3 ready in its process, urgent job 4 fetched
+      put_desc(1, 3, 0, 3);
+      put_desc(0, 4, 0, 4);
+      cycles(40);
+      send_frame(3, 0);
+      cycles(40);
+      check(stat.harq_ready == 8'b0000_1000, "job 3 ready");
+
+      hits_start = claim_seen[CLAIM_READY_YIELDS];
+      @(negedge clk_i);
+      out_enable = 1'b1;
+      repeat (shift) @(negedge clk_i);
+      send_frame(4, 0, 30);
+
+      wait_cpl(4, 2000);
+      for (int t = 1; t <= 4; t++) expect_cpl(t, ST_OK);
+
+      // The urgent frame takes the first free context, the ready job the next
+      if (claim_seen[CLAIM_READY_YIELDS] > hits_start) begin
+        hits++;
+        if (verbose) $display("ready job behind a higher frame at shift %0d", shift);
+        check(act_log.size() == 4 && act_log[3].act == FRM_ACCEPT && !act_log[3].ctx_off,
+              "urgent frame written into a context");
+        check(load_log.size() == 1 && load_log[0] == 3 && load_ctx_log[0] != int'(act_log[3].ctx),
+              "ready job loaded into the other context");
+      end
+      wait_idle();
+    end
+    $display("ready job behind a higher frame: %0d of 9 trials", hits);
+    check(hits > 0, "no trial put the frame start on the edge a context came free");
+    ready_pct = 70;
+    out_time  = 6;
+    end_test();
+  endtask
+
   task automatic test_cpl_full();
     int n;
     begin_test("full completion ring holds records back");
@@ -2207,6 +2380,8 @@ module tb;
       test_harq_ready();
       test_harq_reserve();
       test_harq_preempt();
+      test_urgent_with_frame();
+      test_ready_behind_frame();
     end
     test_cpl_full();
     test_axi_error();
@@ -2224,15 +2399,15 @@ module tb;
     check(acct_errors == 0, "descriptor taken into a slot with an open job");
     end_test();
 
-    if (HAS_HARQ) begin
-      begin_test("HARQ claims reached");
-      $display("reserve %0d, preempt %0d, urgent load %0d, urgent claim beside a frame %0d",
-               harq_seen[0], harq_seen[1], harq_seen[2], harq_seen[3]);
-      // No test here starts a frame in the cycle of an urgent claim, so that
-      // count is only printed
-      check(harq_seen[0] > 0 && harq_seen[1] > 0 && harq_seen[2] > 0, "claims");
-      end_test();
+    // Without HARQ a frame never goes to a process and no job waits ready
+    begin_test("context claims reached");
+    for (int k = 0; k < CLAIM_KINDS; k++) begin
+      if (HAS_HARQ || k inside {CLAIM_FRAME_FREE, CLAIM_FRAME_PREEMPT}) begin
+        $display("claim %s: %0d", CLAIM_NAME[k], claim_seen[k]);
+        check(claim_seen[k] > 0, $sformatf("claim %s never made", CLAIM_NAME[k]));
+      end
     end
+    end_test();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("job queue unit test failed");
