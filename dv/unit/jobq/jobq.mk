@@ -8,7 +8,7 @@ JOBQ_SEEDS ?= 1 2 3
 JOBQ_VFLAGS = --binary --timing --assert --timescale 1ns/1ps --x-initial unique \
               --x-assign unique -Wno-fatal -Wno-lint -Wno-style
 
-.PHONY: test-jobq test-jobq-verilator test-jobq-sim formal-jobq
+.PHONY: test-jobq test-jobq-verilator test-jobq-sim formal-jobq jobq-planted
 
 test-jobq: test-jobq-verilator test-jobq-sim
 
@@ -40,6 +40,43 @@ test-jobq-sim:
 	    grep -E "^[0-9]+ passed" $(JOBQ_OUT)/sim_$$b.$$s.log || tail -n 5 $(JOBQ_OUT)/sim_$$b.$$s.log; \
 	    [ $$rc = 0 ] || exit 1; \
 	  done; \
+	done
+
+# Every row of the table of deliberate test bugs is planted in its own copy of
+# the tree, and the copy runs the default build. The run goes on past the
+# first failure so that every assertion it trips is listed, and a row passes
+# only when the assertion it names fails on the first failing edge. A build
+# error, a wall-clock time-out or a run without that failure fails the row.
+JOBQ_PLANTED     = $(JOBQ_DIR)/planted.tsv
+JOBQ_PLANT_OUT   = $(abspath $(JOBQ_OUT))/planted
+JOBQ_PLANT_LIMIT = 900
+
+jobq-planted:
+	@rows=$$($(PYTHON) $(JOBQ_DIR)/plant.py $(JOBQ_PLANTED) --count) || exit 1; \
+	[ "$$rows" -gt 0 ] || { echo "jobq-planted: empty table"; exit 1; }; \
+	for r in $$(seq 0 $$((rows - 1))); do \
+	  dir=$(JOBQ_PLANT_OUT)/$$r; \
+	  rm -rf $$dir; mkdir -p $$dir/tree; \
+	  tar --exclude=./$(BUILD) --exclude=./.git -cf - . | tar -xf - -C $$dir/tree || exit 1; \
+	  $(PYTHON) $(JOBQ_DIR)/plant.py $(JOBQ_PLANTED) --row $$r --tree $$dir/tree > $$dir/plant.log \
+	    || { cat $$dir/plant.log; exit 1; }; \
+	  head -n 1 $$dir/plant.log; \
+	  want=$$(sed -n 's/^expected //p' $$dir/plant.log); \
+	  ( cd $$dir/tree && $(VERILATOR) $(JOBQ_VFLAGS) -f $(JOBQ_DIR)/jobq.f --top-module tb \
+	    -Mdir $$dir/obj -o tb ) > $$dir/build.log 2>&1 \
+	    || { echo "jobq-planted row $$r: FAIL, build error"; tail -n 5 $$dir/build.log; exit 1; }; \
+	  timeout $(JOBQ_PLANT_LIMIT) $$dir/obj/tb +verilator+rand+reset+2 +verilator+seed+1 \
+	    +verilator+error+limit+1000 > $$dir/run.log 2>&1; rc=$$?; \
+	  [ $$rc != 124 ] || { echo "jobq-planted row $$r: FAIL, wall-clock time-out"; exit 1; }; \
+	  first=$$(grep -m 1 -o "^\[[0-9]*\] %Error: .*Assertion failed" $$dir/run.log | cut -d ' ' -f 1); \
+	  [ -n "$$first" ] || { echo "jobq-planted row $$r: FAIL, no assertion failed"; \
+	    tail -n 5 $$dir/run.log; exit 1; }; \
+	  grep -F "$$first" $$dir/run.log | grep -o "Assertion failed in [^ :]*" | sed 's/.*[.]/  fails at the first edge: /'; \
+	  echo "  assertions failed in the run:"; \
+	  grep -o "Assertion failed in [^ :]*[.][^ :]*" $$dir/run.log | sed 's/.*[.]//' | sort | uniq -c; \
+	  grep -F "$$first" $$dir/run.log | grep -q "Assertion failed in [^ ]*[.]$$want:" \
+	    || { echo "jobq-planted row $$r: FAIL, $$want not failed at the first edge"; exit 1; }; \
+	  echo "jobq-planted row $$r: killed by $$want"; \
 	done
 
 # The proof file names its sources relative to its own folder. Each task has
