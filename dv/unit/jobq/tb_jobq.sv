@@ -208,6 +208,7 @@ module tb;
 
   int                    ready_pct = 70;
   bit                    rd_err_next = 1'b0;
+  logic [           1:0] rd_err_resp = 2'b10;
   bit                    wr_err_next = 1'b0;
   logic [           1:0] wr_err_resp = 2'b10;
   logic [AXI_ADDR_W-1:0] ar_log              [$];
@@ -256,7 +257,7 @@ module tb;
       end else if (!m_axi_rvalid && rd_pending.size() > 0 && $urandom_range(99) < ready_pct) begin
         m_axi_rvalid <= 1'b1;
         m_axi_rdata  <= mem_read(rd_pending.pop_front());
-        m_axi_rresp  <= rd_err_next ? 2'b10 : 2'b00;
+        m_axi_rresp  <= rd_err_next ? rd_err_resp : 2'b00;
         rd_err_next = 1'b0;
       end
 
@@ -562,6 +563,8 @@ module tb;
   // ===========================================================================
 
   bit                    auto_consume = 1'b1;
+  bit                    clear_by_csr = 1'b0;
+  logic                  csr_fatal_clear;
   int                    fatal_seen = 0;
   logic [RING_PTR_W-1:0] tail_seen;
 
@@ -573,6 +576,7 @@ module tb;
   always_comb begin
     cfg_dut = cfg;
     if (auto_consume) cfg_dut.cpl_head = tail_seen;
+    if (clear_by_csr) cfg_dut.fatal_clear = csr_fatal_clear;
   end
 
   task automatic set_timeout(input int value);
@@ -713,6 +717,8 @@ module tb;
     .irq_o           (irq)
   );
 
+  assign csr_fatal_clear = csr_cfg.fatal_clear;
+
   // The job queue takes its entries from the code table only in the tests
   // that set use_codetab, the others drive them directly
   bit                        use_codetab = 1'b0;
@@ -792,10 +798,12 @@ module tb;
   };
 
   int err_edge = -1;
+  int rd_err_edge = -1;
   int aw_count = 0;
 
   always @(posedge clk_i) begin
     if (rst_ni && m_axi_bvalid && m_axi_bready && m_axi_bresp != 2'b00) err_edge = cycle + 1;
+    if (rst_ni && m_axi_rvalid && m_axi_rready && m_axi_rresp != 2'b00) rd_err_edge = cycle + 1;
     if (rst_ni && m_axi_awvalid && m_axi_awready) aw_count++;
   end
 
@@ -1066,6 +1074,8 @@ module tb;
     code_enc_ok = '0;
     mem.delete();
     rd_err_next  = 1'b0;
+    rd_err_resp  = 2'b10;
+    clear_by_csr = 1'b0;
     wr_err_next  = 1'b0;
     dec_enable   = 1'b1;
     out_enable   = 1'b1;
@@ -2001,6 +2011,111 @@ module tb;
     end_test();
   endtask
 
+  // The read of the second descriptor of the normal ring answers DECERR. The
+  // clear here is the IRQ_STATUS.FATAL write itself, through the register
+  // block.
+  task automatic test_read_error();
+    logic [$bits(quiet_view)-1:0] quiet_ref;
+    logic [                  7:0] info_ref;
+    int                           edge_t;
+    int                           ar_ref;
+    int                           clear_edge;
+    int                           wait_count;
+    begin_test("descriptor read error edges");
+    do_reset();
+    clear_by_csr = 1'b1;
+    enable();
+    lite_write(16'h0018, 32'(1 << IRQ_FATAL));
+
+    // One good record moves the tail off zero
+    put_desc(1, 1, 0, 31);
+    send_frame(1, 0);
+    wait_cpl(1);
+    cycles(10);
+    lite_write(16'h0014, 32'h7);
+    cycles(4);
+    check(stat.cpl_tail == 1 && stat.desc_head[1] == 1, "first job done");
+    check(u_csr.irq_status_q[IRQ_FAIL:IRQ_CPL] == '0 && !irq, "causes cleared");
+
+    rd_err_resp = 2'b11;
+    rd_err_next = 1'b1;
+    rd_err_edge = -1;
+    put_desc(1, 2, 0, 32);
+    wait_count = 0;
+    forever begin
+      @(negedge clk_i);
+      if (rd_err_edge >= 0 || wait_count == 400) break;
+      quiet_ref = quiet_view;
+      info_ref  = stat.fatal_info;
+      check(!stat.halted && !u_csr.irq_status_q[IRQ_FATAL], "halted before the error");
+      wait_count++;
+    end
+    check(rd_err_edge >= 0, "no read error response");
+    edge_t = rd_err_edge;
+    check(cycle == edge_t, "edge count");
+    ar_ref = ar_log.size();
+    check(info_ref == '0, "FATAL_INFO before the first error");
+
+    // Edges T to T + 12, FATAL_INFO: descriptor read, ring 1, DECERR
+    for (int k = 0; k <= 12; k++) begin
+      check(quiet_view == quiet_ref, $sformatf("T + %0d tail, counters, ERR_INFO or causes moved", k
+            ));
+      check(stat.halted == (k >= 2), $sformatf("T + %0d STATUS.HALTED %b", k, stat.halted));
+      check(stat.fatal_info == (k >= 2 ? 8'b0011_0010 : info_ref), $sformatf(
+            "T + %0d FATAL_INFO %b", k, stat.fatal_info));
+      check(u_csr.irq_status_q[IRQ_FATAL] == (k >= 2), $sformatf("T + %0d IRQ_STATUS.FATAL", k));
+      check(irq == (k >= 3), $sformatf("T + %0d irq_o %b", k, irq));
+      check(stat.desc_head[1] == 1, $sformatf("T + %0d head moved", k));
+      @(negedge clk_i);
+    end
+
+    // Held with no fetch until the clear, also for a doorbell on another ring
+    put_desc(2, 3, 0, 33);
+    for (int k = 0; k < 100; k++) begin
+      check(stat.halted && stat.fatal_info == 8'b0011_0010 && u_csr.irq_status_q[IRQ_FATAL] && irq,
+            "halt held");
+      check(quiet_view == quiet_ref && ar_log.size() == ar_ref, "activity while halted");
+      @(negedge clk_i);
+    end
+    check(fatal_seen == 1, $sformatf("fatal events %0d", fatal_seen));
+
+    // The W1C of FATAL releases the rings, and HALTED falls on that edge
+    clear_edge = -1;
+    fork
+      lite_write(16'h0014, 32'(1 << IRQ_FATAL));
+      begin
+        wait_count = 0;
+        while (clear_edge < 0 && wait_count < 40) begin
+          @(posedge clk_i);
+          #0.1;
+          check(stat.halted == u_dut.halted_q, "STATUS.HALTED apart from the ring halt");
+          if (!u_dut.halted_q) clear_edge = cycle;
+          wait_count++;
+        end
+      end
+    join
+    check(clear_edge >= 0, "rings not released");
+    @(negedge clk_i);
+    check(!stat.halted && !u_csr.irq_status_q[IRQ_FATAL] && !irq, "halt and cause cleared");
+    check(stat.fatal_info == 8'b0011_0010, "FATAL_INFO kept after the clear");
+
+    // The failed descriptor is read again, the record lands at the unchanged tail
+    send_frame(2, 0);
+    send_frame(3, 0);
+    wait_cpl(3);
+    expect_cpl(32, ST_OK, 2);
+    expect_cpl(33, ST_OK, 3);
+    check(ar_log.size() >= ar_ref + 2 && ar_log[ar_ref] == RING_BASE_ADDR[1] + 16,
+          "failed descriptor read again");
+    check(mem_read(RING_BASE_ADDR[3] + 16) == AXI_DATA_W'(cpl_log[1]),
+          "record at the unchanged tail");
+    check(stat.fatal_info == 8'b0011_0010, "FATAL_INFO kept after later records");
+    wait_idle();
+    clear_by_csr = 1'b0;
+    rd_err_resp  = 2'b10;
+    end_test();
+  endtask
+
   // ===========================================================================
   // Conflicts in one cycle
   // ===========================================================================
@@ -2386,6 +2501,7 @@ module tb;
     test_cpl_full();
     test_axi_error();
     test_record_error();
+    test_read_error();
     test_cpl_same_cycle();
     test_code_write_validation();
     test_doorbell_fetch();
