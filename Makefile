@@ -85,7 +85,8 @@ include dv/fer/fer.mk
 test-llrin:
 	$(MAKE) -C dv/unit/llrin verilator sim BUILD=$(abspath $(BUILD))/unit/llrin SEED=$(SEED)
 
-UNIT_TESTS = cnu-smoke test-cnu test-cnu32 test-qmem test-csr test-jobq test-harq unit-sched \
+UNIT_TESTS = cnu-smoke test-cnu test-cnu32 test-qmem test-csr test-jobq test-jobq-ready-edge \
+             test-harq unit-sched \
              test-c2v32 test-llrin sim-cnu-fill test-enc
 
 # =============================================================================

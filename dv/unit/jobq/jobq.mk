@@ -8,7 +8,8 @@ JOBQ_SEEDS ?= 1 2 3
 JOBQ_VFLAGS = --binary --timing --assert --timescale 1ns/1ps --x-initial unique \
               --x-assign unique -Wno-fatal -Wno-lint -Wno-style
 
-.PHONY: test-jobq test-jobq-verilator test-jobq-sim formal-jobq jobq-planted
+.PHONY: test-jobq test-jobq-verilator test-jobq-sim test-jobq-ready-edge formal-jobq \
+        jobq-planted
 
 test-jobq: test-jobq-verilator test-jobq-sim
 
@@ -41,6 +42,23 @@ test-jobq-sim:
 	    [ $$rc = 0 ] || exit 1; \
 	  done; \
 	done
+
+# The case of a known RTL fault runs on its own, in the default build, which
+# is the only one with HARQ
+test-jobq-ready-edge:
+	@mkdir -p $(JOBQ_OUT)
+	@$(VERILATOR) $(JOBQ_VFLAGS) -f $(JOBQ_DIR)/jobq.f --top-module tb \
+	  -Mdir $(JOBQ_OUT)/verilator_edge -o tb > $(JOBQ_OUT)/verilator_edge.log 2>&1 \
+	  || { cat $(JOBQ_OUT)/verilator_edge.log; exit 1; }
+	@echo "jobq ready edge verilator"; \
+	$(JOBQ_OUT)/verilator_edge/tb +verilator+rand+reset+2 +verilator+seed+1 +ready_edge \
+	  > $(JOBQ_OUT)/verilator_edge.1.log 2>&1; rc1=$$?; \
+	grep -E "^[0-9]+ passed" $(JOBQ_OUT)/verilator_edge.1.log || tail -n 5 $(JOBQ_OUT)/verilator_edge.1.log; \
+	echo "jobq ready edge simulator"; \
+	$(SIM) $(SIM_FLAGS) -f $(JOBQ_DIR)/jobq.f $(call SIM_TOP,tb) $(call SIM_SEED,1) \
+	  $(call SIM_RANDOM,1,erw_jobq) +ready_edge > $(JOBQ_OUT)/sim_edge.1.log 2>&1; rc2=$$?; \
+	grep -E "^[0-9]+ passed" $(JOBQ_OUT)/sim_edge.1.log || tail -n 5 $(JOBQ_OUT)/sim_edge.1.log; \
+	[ $$rc1 = 0 ] && [ $$rc2 = 0 ]
 
 # Every row of the table of deliberate test bugs is planted in its own copy of
 # the tree, and the copy runs the default build. The run goes on past the

@@ -311,23 +311,24 @@ module tb;
     bit len_err;
   } frame_t;
 
-  frame_t   frame_q         [        $];
+  frame_t   frame_q             [        $];
+  bit       head_at_done = 1'b0;
   int       frm_state = 0;
   int       frm_count = 0;
   bit       frm_accepted;
   bit       frm_ctx;
   bit       frm_len_err;
   bit       frm_enc;
-  int       done_delay      [        $];
-  bit       done_ctx        [        $];
-  bit       done_enc        [        $];
-  bit       done_err        [        $];
+  int       done_delay          [        $];
+  bit       done_ctx            [        $];
+  bit       done_enc            [        $];
+  bit       done_err            [        $];
   int       acts_accept = 0;
   int       acts_drop = 0;
   int       drops_seen = 0;
-  int       last_cycle      [NUM_SLOTS];
+  int       last_cycle          [NUM_SLOTS];
   int       frm_slot_cur;
-  frm_act_t act_log         [        $];
+  frm_act_t act_log             [        $];
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -349,9 +350,12 @@ module tb;
 
       case (frm_state)
         // Like the intake, the next frame is offered only after the previous
-        // one has reported its end
+        // one has reported its end. The intake can offer it on the edge after
+        // the report, which head_at_done copies; otherwise the stand-in waits
+        // one edge more.
         0: begin
-          if (frame_q.size() > 0 && done_delay.size() == 0 && !frm_done_valid) begin
+          if (frame_q.size() > 0 && done_delay.size() == 0 && (!frm_done_valid || head_at_done))
+          begin
             frm_head_valid <= 1'b1;
             frm_slot       <= SLOT_W'(frame_q[0].slot);
             frm_seq        <= SEQ_W'(frame_q[0].seq);
@@ -998,6 +1002,27 @@ module tb;
     end
   end
 
+  // Normal or background frames that take a context while an urgent job waits
+  // ready in its process, and those of them beside which the job is not served
+  int urgent_at_start = 0;
+  int urgent_passed = 0;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && HAS_HARQ && u_dut.u_table.accept && !u_dut.u_table.head_proc_only &&
+        !u_dut.u_table.head_enc && slot_class[frm_slot] != CLASS_URGENT) begin
+      for (int p = 0; p < NUM_PROC; p++) begin
+        if (stat.harq_ready[p] && slot_class[p] == CLASS_URGENT) begin
+          urgent_at_start++;
+          if (!u_dut.u_table.u_ctx.claim_ready && !u_dut.u_table.u_ctx.claim_preempt) begin
+            urgent_passed++;
+            $display("[%0d] frame of slot %0d takes context %0d while urgent job %0d is ready",
+                     cycle, frm_slot, u_dut.u_table.head_ctx, p);
+          end
+        end
+      end
+    end
+  end
+
   a_dec_valid_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    dec_cmd_valid && !dec_cmd_ready |=> dec_cmd_valid)
@@ -1076,6 +1101,7 @@ module tb;
     rd_err_next  = 1'b0;
     rd_err_resp  = 2'b10;
     clear_by_csr = 1'b0;
+    head_at_done = 1'b0;
     wr_err_next  = 1'b0;
     dec_enable   = 1'b1;
     out_enable   = 1'b1;
@@ -1691,52 +1717,58 @@ module tb;
 
   // Both contexts hold decoded jobs whose output is held while an urgent frame
   // goes to its process only. Releasing the output frees the contexts two
-  // edges apart, and the release is moved one cycle per trial until the urgent
-  // job becomes ready with both free on the edge the next frame starts.
+  // edges apart, and the release is moved one cycle per trial.
+  task automatic urgent_frame_trial(input int shift, input bit early_head);
+    int wait_count;
+    do_reset();
+    ready_pct    = 100;
+    dec_time     = 10;
+    out_time     = 1;
+    head_at_done = early_head;
+    enable();
+    @(negedge clk_i);
+    out_enable = 1'b0;
+
+    put_desc(1, 1, 0, 1);
+    put_desc(1, 2, 0, 2);
+    send_frame(1, 0);
+    send_frame(2, 0);
+    wait_count = 0;
+    while (u_dut.u_table.ctx_decoded != 2'b11 && wait_count < 400) begin
+      @(negedge clk_i);
+      wait_count++;
+    end
+    check(u_dut.u_table.ctx_decoded == 2'b11, "both contexts decoded");
+
+    // Urgent job 3 into its process only, normal job 4 behind it
+    put_desc(0, 3, 0, 3);
+    put_desc(1, 4, 0, 4);
+    cycles(40);
+    send_frame(3, 0, 8);
+    send_frame(4, 0, 30);
+    wait_count = 0;
+    while (act_log.size() < 3 && wait_count < 400) begin
+      @(negedge clk_i);
+      wait_count++;
+    end
+    check(act_log.size() == 3 && act_log[2].ctx_off, "urgent frame into its process only");
+    repeat (shift) @(negedge clk_i);
+    out_enable = 1'b1;
+
+    wait_cpl(4, 2000);
+    for (int t = 1; t <= 4; t++) expect_cpl(t, ST_OK);
+  endtask
+
+  // The trial whose release leaves both contexts free on the edge the urgent
+  // job is served and the next frame starts puts them in one cycle
   task automatic test_urgent_with_frame();
     int hits;
     int hits_start;
-    int wait_count;
     begin_test("urgent claim and frame start in one cycle");
     hits = 0;
     for (int shift = 0; shift <= 14; shift++) begin
-      do_reset();
-      ready_pct = 100;
-      dec_time  = 10;
-      out_time  = 1;
-      enable();
-      @(negedge clk_i);
-      out_enable = 1'b0;
-
-      put_desc(1, 1, 0, 1);
-      put_desc(1, 2, 0, 2);
-      send_frame(1, 0);
-      send_frame(2, 0);
-      wait_count = 0;
-      while (u_dut.u_table.ctx_decoded != 2'b11 && wait_count < 400) begin
-        @(negedge clk_i);
-        wait_count++;
-      end
-      check(u_dut.u_table.ctx_decoded == 2'b11, "both contexts decoded");
-
-      // Urgent job 3 into its process only, normal job 4 behind it
-      put_desc(0, 3, 0, 3);
-      put_desc(1, 4, 0, 4);
-      cycles(40);
       hits_start = claim_seen[CLAIM_URGENT_WITH_FRAME];
-      send_frame(3, 0, 8);
-      send_frame(4, 0, 30);
-      wait_count = 0;
-      while (act_log.size() < 3 && wait_count < 400) begin
-        @(negedge clk_i);
-        wait_count++;
-      end
-      check(act_log.size() == 3 && act_log[2].ctx_off, "urgent frame into its process only");
-      repeat (shift) @(negedge clk_i);
-      out_enable = 1'b1;
-
-      wait_cpl(4, 2000);
-      for (int t = 1; t <= 4; t++) expect_cpl(t, ST_OK);
+      urgent_frame_trial(shift, 1'b0);
 
       // The ready urgent job is served ahead of the frame, so it takes
       // context 0 and the frame the other one
@@ -1754,6 +1786,34 @@ module tb;
     end
     $display("urgent claim beside a frame start: %0d of 15 trials", hits);
     check(hits > 0, "no trial put the urgent claim on the frame start edge");
+    ready_pct = 70;
+    out_time  = 6;
+    end_test();
+  endtask
+
+  // The intake offers the next frame on the edge after the end report, when
+  // the urgent job of the report is already ready in its process. A context
+  // that came free on the report edge belongs to that job, and the normal
+  // frame finds none.
+  task automatic test_urgent_ready_at_frame_end();
+    int aligned;
+    int aligned_start;
+    begin_test("urgent job ready at a frame end keeps the next free context");
+    aligned       = 0;
+    urgent_passed = 0;
+    for (int shift = 0; shift <= 14; shift++) begin
+      aligned_start = urgent_at_start;
+      urgent_frame_trial(shift, 1'b1);
+      if (urgent_at_start > aligned_start) begin
+        aligned++;
+        if (verbose) $display("normal frame starts beside a ready urgent job at shift %0d", shift);
+      end
+      wait_idle();
+    end
+    $display("normal frame start beside a ready urgent job: %0d of 15 trials, %0d passed it",
+             aligned, urgent_passed);
+    check(aligned > 0, "no trial started the frame beside the ready urgent job");
+    check(urgent_passed == 0, "a normal frame took a context ahead of a ready urgent job");
     ready_pct = 70;
     out_time  = 6;
     end_test();
@@ -2480,6 +2540,15 @@ module tb;
     enc_ready     = 1'b1;
 
     verbose       = $test$plusargs("verbose");
+
+    // A known RTL fault, run on its own so that the rest stays in the suite
+    if ($test$plusargs("ready_edge")) begin
+      if (HAS_HARQ) test_urgent_ready_at_frame_end();
+      $display("%0d passed, %0d failed", passed, failed);
+      if (failed != 0) $error("job queue unit test failed");
+      $finish;
+    end
+
     test_basic();
     test_priority();
     test_slot_busy();
