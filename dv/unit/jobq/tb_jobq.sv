@@ -208,6 +208,7 @@ module tb;
 
   int                    ready_pct = 70;
   bit                    rd_err_next = 1'b0;
+  logic [           1:0] rd_err_resp = 2'b10;
   bit                    wr_err_next = 1'b0;
   logic [           1:0] wr_err_resp = 2'b10;
   logic [AXI_ADDR_W-1:0] ar_log              [$];
@@ -256,7 +257,7 @@ module tb;
       end else if (!m_axi_rvalid && rd_pending.size() > 0 && $urandom_range(99) < ready_pct) begin
         m_axi_rvalid <= 1'b1;
         m_axi_rdata  <= mem_read(rd_pending.pop_front());
-        m_axi_rresp  <= rd_err_next ? 2'b10 : 2'b00;
+        m_axi_rresp  <= rd_err_next ? rd_err_resp : 2'b00;
         rd_err_next = 1'b0;
       end
 
@@ -310,23 +311,24 @@ module tb;
     bit len_err;
   } frame_t;
 
-  frame_t   frame_q         [        $];
+  frame_t   frame_q             [        $];
+  bit       head_at_done = 1'b0;
   int       frm_state = 0;
   int       frm_count = 0;
   bit       frm_accepted;
   bit       frm_ctx;
   bit       frm_len_err;
   bit       frm_enc;
-  int       done_delay      [        $];
-  bit       done_ctx        [        $];
-  bit       done_enc        [        $];
-  bit       done_err        [        $];
+  int       done_delay          [        $];
+  bit       done_ctx            [        $];
+  bit       done_enc            [        $];
+  bit       done_err            [        $];
   int       acts_accept = 0;
   int       acts_drop = 0;
   int       drops_seen = 0;
-  int       last_cycle      [NUM_SLOTS];
+  int       last_cycle          [NUM_SLOTS];
   int       frm_slot_cur;
-  frm_act_t act_log         [        $];
+  frm_act_t act_log             [        $];
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -348,9 +350,12 @@ module tb;
 
       case (frm_state)
         // Like the intake, the next frame is offered only after the previous
-        // one has reported its end
+        // one has reported its end. The intake can offer it on the edge after
+        // the report, which head_at_done copies; otherwise the stand-in waits
+        // one edge more.
         0: begin
-          if (frame_q.size() > 0 && done_delay.size() == 0 && !frm_done_valid) begin
+          if (frame_q.size() > 0 && done_delay.size() == 0 && (!frm_done_valid || head_at_done))
+          begin
             frm_head_valid <= 1'b1;
             frm_slot       <= SLOT_W'(frame_q[0].slot);
             frm_seq        <= SEQ_W'(frame_q[0].seq);
@@ -562,6 +567,8 @@ module tb;
   // ===========================================================================
 
   bit                    auto_consume = 1'b1;
+  bit                    clear_by_csr = 1'b0;
+  logic                  csr_fatal_clear;
   int                    fatal_seen = 0;
   logic [RING_PTR_W-1:0] tail_seen;
 
@@ -573,6 +580,7 @@ module tb;
   always_comb begin
     cfg_dut = cfg;
     if (auto_consume) cfg_dut.cpl_head = tail_seen;
+    if (clear_by_csr) cfg_dut.fatal_clear = csr_fatal_clear;
   end
 
   task automatic set_timeout(input int value);
@@ -713,6 +721,8 @@ module tb;
     .irq_o           (irq)
   );
 
+  assign csr_fatal_clear = csr_cfg.fatal_clear;
+
   // The job queue takes its entries from the code table only in the tests
   // that set use_codetab, the others drive them directly
   bit                        use_codetab = 1'b0;
@@ -792,10 +802,12 @@ module tb;
   };
 
   int err_edge = -1;
+  int rd_err_edge = -1;
   int aw_count = 0;
 
   always @(posedge clk_i) begin
     if (rst_ni && m_axi_bvalid && m_axi_bready && m_axi_bresp != 2'b00) err_edge = cycle + 1;
+    if (rst_ni && m_axi_rvalid && m_axi_rready && m_axi_rresp != 2'b00) rd_err_edge = cycle + 1;
     if (rst_ni && m_axi_awvalid && m_axi_awready) aw_count++;
   end
 
@@ -937,17 +949,76 @@ module tb;
   assert property (@(posedge clk_i) disable iff (!rst_ni) hl_start |-> !urgent_ready[hl_ctx])
   else $error("ready urgent job overwritten by a load");
 
-  // HARQ scenarios that the proof covers do not reach within their depth
-  int harq_seen[4];
+  // Context claims by kind, counted at the edge they are made
+  typedef enum int {
+    CLAIM_RESERVE,
+    CLAIM_READY,
+    CLAIM_READY_YIELDS,
+    CLAIM_READY_PREEMPT,
+    CLAIM_FRAME_FREE,
+    CLAIM_FRAME_PREEMPT,
+    CLAIM_FRAME_PROC,
+    CLAIM_URGENT_WITH_FRAME,
+    CLAIM_URGENT_LOAD,
+    CLAIM_KINDS
+  } claim_kind_e;
+
+  localparam string CLAIM_NAME[CLAIM_KINDS] = '{
+    "reserve",
+    "ready job",
+    "ready job behind a higher frame",
+    "ready urgent preempt",
+    "frame into a free context",
+    "frame preempt",
+    "frame into its process only",
+    "urgent claim beside a frame start",
+    "urgent load"
+  };
+
+  int claim_seen[CLAIM_KINDS];
 
   always @(posedge clk_i) begin
-    if (rst_ni && HAS_HARQ) begin
-      if (u_dut.u_table.u_ctx.claim_resv) harq_seen[0]++;
-      if (u_dut.u_table.u_ctx.claim_preempt) harq_seen[1]++;
-      if (hl_done && ctx_urgent[hl_ctx]) harq_seen[2]++;
-      if (u_dut.u_table.sel_valid && u_dut.u_table.sel_class == CLASS_URGENT &&
-          u_dut.u_table.accept && !u_dut.u_table.head_proc_only && !u_dut.u_table.head_enc) begin
-        harq_seen[3]++;
+    if (rst_ni) begin
+      if (u_dut.u_table.accept && !u_dut.u_table.head_enc) begin
+        if (u_dut.u_table.head_proc_only) claim_seen[CLAIM_FRAME_PROC]++;
+        else if (u_dut.u_table.head_preempt) claim_seen[CLAIM_FRAME_PREEMPT]++;
+        else claim_seen[CLAIM_FRAME_FREE]++;
+      end
+      if (HAS_HARQ) begin
+        if (u_dut.u_table.u_ctx.claim_resv) claim_seen[CLAIM_RESERVE]++;
+        if (u_dut.u_table.u_ctx.claim_ready) claim_seen[CLAIM_READY]++;
+        if (u_dut.u_table.u_ctx.claim_preempt) claim_seen[CLAIM_READY_PREEMPT]++;
+        if (u_dut.u_table.u_ctx.sel_valid_i && |u_dut.u_table.u_ctx.ctx_free &&
+            !u_dut.u_table.u_ctx.claim_resv && !u_dut.u_table.u_ctx.claim_ready) begin
+          claim_seen[CLAIM_READY_YIELDS]++;
+        end
+        if (hl_done && ctx_urgent[hl_ctx]) claim_seen[CLAIM_URGENT_LOAD]++;
+        // Antecedent of a_urgent_with_frame in the context unit
+        if (u_dut.u_table.sel_valid && u_dut.u_table.sel_class == CLASS_URGENT &&
+            u_dut.u_table.accept && !u_dut.u_table.head_proc_only && !u_dut.u_table.head_enc) begin
+          claim_seen[CLAIM_URGENT_WITH_FRAME]++;
+        end
+      end
+    end
+  end
+
+  // Normal or background frames that take a context while an urgent job waits
+  // ready in its process, and those of them beside which the job is not served
+  int urgent_at_start = 0;
+  int urgent_passed = 0;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && HAS_HARQ && u_dut.u_table.accept && !u_dut.u_table.head_proc_only &&
+        !u_dut.u_table.head_enc && slot_class[frm_slot] != CLASS_URGENT) begin
+      for (int p = 0; p < NUM_PROC; p++) begin
+        if (stat.harq_ready[p] && slot_class[p] == CLASS_URGENT) begin
+          urgent_at_start++;
+          if (!u_dut.u_table.u_ctx.claim_ready && !u_dut.u_table.u_ctx.claim_preempt) begin
+            urgent_passed++;
+            $display("[%0d] frame of slot %0d takes context %0d while urgent job %0d is ready",
+                     cycle, frm_slot, u_dut.u_table.head_ctx, p);
+          end
+        end
       end
     end
   end
@@ -1028,6 +1099,9 @@ module tb;
     code_enc_ok = '0;
     mem.delete();
     rd_err_next  = 1'b0;
+    rd_err_resp  = 2'b10;
+    clear_by_csr = 1'b0;
+    head_at_done = 1'b0;
     wr_err_next  = 1'b0;
     dec_enable   = 1'b1;
     out_enable   = 1'b1;
@@ -1641,6 +1715,175 @@ module tb;
     end_test();
   endtask
 
+  // Both contexts hold decoded jobs whose output is held while an urgent frame
+  // goes to its process only. Releasing the output frees the contexts two
+  // edges apart, and the release is moved one cycle per trial.
+  task automatic urgent_frame_trial(input int shift, input bit early_head);
+    int wait_count;
+    do_reset();
+    ready_pct    = 100;
+    dec_time     = 10;
+    out_time     = 1;
+    head_at_done = early_head;
+    enable();
+    @(negedge clk_i);
+    out_enable = 1'b0;
+
+    put_desc(1, 1, 0, 1);
+    put_desc(1, 2, 0, 2);
+    send_frame(1, 0);
+    send_frame(2, 0);
+    wait_count = 0;
+    while (u_dut.u_table.ctx_decoded != 2'b11 && wait_count < 400) begin
+      @(negedge clk_i);
+      wait_count++;
+    end
+    check(u_dut.u_table.ctx_decoded == 2'b11, "both contexts decoded");
+
+    // Urgent job 3 into its process only, normal job 4 behind it
+    put_desc(0, 3, 0, 3);
+    put_desc(1, 4, 0, 4);
+    cycles(40);
+    send_frame(3, 0, 8);
+    send_frame(4, 0, 30);
+    wait_count = 0;
+    while (act_log.size() < 3 && wait_count < 400) begin
+      @(negedge clk_i);
+      wait_count++;
+    end
+    check(act_log.size() == 3 && act_log[2].ctx_off, "urgent frame into its process only");
+    repeat (shift) @(negedge clk_i);
+    out_enable = 1'b1;
+
+    wait_cpl(4, 2000);
+    for (int t = 1; t <= 4; t++) expect_cpl(t, ST_OK);
+  endtask
+
+  // The trial whose release leaves both contexts free on the edge the urgent
+  // job is served and the next frame starts puts them in one cycle
+  task automatic test_urgent_with_frame();
+    int hits;
+    int hits_start;
+    begin_test("urgent claim and frame start in one cycle");
+    hits = 0;
+    for (int shift = 0; shift <= 14; shift++) begin
+      hits_start = claim_seen[CLAIM_URGENT_WITH_FRAME];
+      urgent_frame_trial(shift, 1'b0);
+
+      // The ready urgent job is served ahead of the frame, so it takes
+      // context 0 and the frame the other one
+      if (claim_seen[CLAIM_URGENT_WITH_FRAME] > hits_start) begin
+        hits++;
+        if (verbose) $display("urgent claim beside a frame start at shift %0d", shift);
+        check(
+          act_log.size() == 4 && act_log[3].act == FRM_ACCEPT && !act_log[3].ctx_off &&
+              act_log[3].ctx == 1'b1,
+          "frame 4 written into context 1");
+        check(load_log.size() == 1 && load_log[0] == 3 && load_ctx_log[0] == 0,
+              "urgent job 3 loaded into context 0");
+      end
+      wait_idle();
+    end
+    $display("urgent claim beside a frame start: %0d of 15 trials", hits);
+    check(hits > 0, "no trial put the urgent claim on the frame start edge");
+    ready_pct = 70;
+    out_time  = 6;
+    end_test();
+  endtask
+
+  // The intake offers the next frame on the edge after the end report, when
+  // the urgent job of the report is already ready in its process. A context
+  // that came free on the report edge belongs to that job, and the normal
+  // frame finds none.
+  task automatic test_urgent_ready_at_frame_end();
+    int aligned;
+    int aligned_start;
+    begin_test("urgent job ready at a frame end keeps the next free context");
+    aligned       = 0;
+    urgent_passed = 0;
+    for (int shift = 0; shift <= 14; shift++) begin
+      aligned_start = urgent_at_start;
+      urgent_frame_trial(shift, 1'b1);
+      if (urgent_at_start > aligned_start) begin
+        aligned++;
+        if (verbose) $display("normal frame starts beside a ready urgent job at shift %0d", shift);
+      end
+      wait_idle();
+    end
+    $display("normal frame start beside a ready urgent job: %0d of 15 trials, %0d passed it",
+             aligned, urgent_passed);
+    check(aligned > 0, "no trial started the frame beside the ready urgent job");
+    check(urgent_passed == 0, "a normal frame took a context ahead of a ready urgent job");
+    ready_pct = 70;
+    out_time  = 6;
+    end_test();
+  endtask
+
+  // A normal job waits ready in its process while both contexts wait on the
+  // output. The output is released a few cycles ahead of an urgent frame, one
+  // cycle later per trial, until the first context comes free on the edge
+  // the frame starts.
+  task automatic test_ready_behind_frame();
+    int hits;
+    int hits_start;
+    int wait_count;
+    begin_test("ready job and a higher frame in one cycle");
+    hits = 0;
+    for (int shift = 0; shift <= 8; shift++) begin
+      do_reset();
+      ready_pct = 100;
+      dec_time  = 10;
+      out_time  = 1;
+      enable();
+      @(negedge clk_i);
+      out_enable = 1'b0;
+
+      put_desc(1, 1, 0, 1);
+      put_desc(1, 2, 0, 2);
+      send_frame(1, 0);
+      send_frame(2, 0);
+      wait_count = 0;
+      while (u_dut.u_table.ctx_decoded != 2'b11 && wait_count < 400) begin
+        @(negedge clk_i);
+        wait_count++;
+      end
+      check(u_dut.u_table.ctx_decoded == 2'b11, "both contexts decoded");
+
+      // Normal job 3 ready in its process, urgent job 4 fetched
+      put_desc(1, 3, 0, 3);
+      put_desc(0, 4, 0, 4);
+      cycles(40);
+      send_frame(3, 0);
+      cycles(40);
+      check(stat.harq_ready == 8'b0000_1000, "job 3 ready");
+
+      hits_start = claim_seen[CLAIM_READY_YIELDS];
+      @(negedge clk_i);
+      out_enable = 1'b1;
+      repeat (shift) @(negedge clk_i);
+      send_frame(4, 0, 30);
+
+      wait_cpl(4, 2000);
+      for (int t = 1; t <= 4; t++) expect_cpl(t, ST_OK);
+
+      // The urgent frame takes the first free context, the ready job the next
+      if (claim_seen[CLAIM_READY_YIELDS] > hits_start) begin
+        hits++;
+        if (verbose) $display("ready job behind a higher frame at shift %0d", shift);
+        check(act_log.size() == 4 && act_log[3].act == FRM_ACCEPT && !act_log[3].ctx_off,
+              "urgent frame written into a context");
+        check(load_log.size() == 1 && load_log[0] == 3 && load_ctx_log[0] != int'(act_log[3].ctx),
+              "ready job loaded into the other context");
+      end
+      wait_idle();
+    end
+    $display("ready job behind a higher frame: %0d of 9 trials", hits);
+    check(hits > 0, "no trial put the frame start on the edge a context came free");
+    ready_pct = 70;
+    out_time  = 6;
+    end_test();
+  endtask
+
   task automatic test_cpl_full();
     int n;
     begin_test("full completion ring holds records back");
@@ -1825,6 +2068,111 @@ module tb;
     check(stat.cpl_tail == tail_ref + 1'b1, "tail advanced once");
     wait_idle();
     wr_err_resp = 2'b10;
+    end_test();
+  endtask
+
+  // The read of the second descriptor of the normal ring answers DECERR. The
+  // clear here is the IRQ_STATUS.FATAL write itself, through the register
+  // block.
+  task automatic test_read_error();
+    logic [$bits(quiet_view)-1:0] quiet_ref;
+    logic [                  7:0] info_ref;
+    int                           edge_t;
+    int                           ar_ref;
+    int                           clear_edge;
+    int                           wait_count;
+    begin_test("descriptor read error edges");
+    do_reset();
+    clear_by_csr = 1'b1;
+    enable();
+    lite_write(16'h0018, 32'(1 << IRQ_FATAL));
+
+    // One good record moves the tail off zero
+    put_desc(1, 1, 0, 31);
+    send_frame(1, 0);
+    wait_cpl(1);
+    cycles(10);
+    lite_write(16'h0014, 32'h7);
+    cycles(4);
+    check(stat.cpl_tail == 1 && stat.desc_head[1] == 1, "first job done");
+    check(u_csr.irq_status_q[IRQ_FAIL:IRQ_CPL] == '0 && !irq, "causes cleared");
+
+    rd_err_resp = 2'b11;
+    rd_err_next = 1'b1;
+    rd_err_edge = -1;
+    put_desc(1, 2, 0, 32);
+    wait_count = 0;
+    forever begin
+      @(negedge clk_i);
+      if (rd_err_edge >= 0 || wait_count == 400) break;
+      quiet_ref = quiet_view;
+      info_ref  = stat.fatal_info;
+      check(!stat.halted && !u_csr.irq_status_q[IRQ_FATAL], "halted before the error");
+      wait_count++;
+    end
+    check(rd_err_edge >= 0, "no read error response");
+    edge_t = rd_err_edge;
+    check(cycle == edge_t, "edge count");
+    ar_ref = ar_log.size();
+    check(info_ref == '0, "FATAL_INFO before the first error");
+
+    // Edges T to T + 12, FATAL_INFO: descriptor read, ring 1, DECERR
+    for (int k = 0; k <= 12; k++) begin
+      check(quiet_view == quiet_ref, $sformatf("T + %0d tail, counters, ERR_INFO or causes moved", k
+            ));
+      check(stat.halted == (k >= 2), $sformatf("T + %0d STATUS.HALTED %b", k, stat.halted));
+      check(stat.fatal_info == (k >= 2 ? 8'b0011_0010 : info_ref), $sformatf(
+            "T + %0d FATAL_INFO %b", k, stat.fatal_info));
+      check(u_csr.irq_status_q[IRQ_FATAL] == (k >= 2), $sformatf("T + %0d IRQ_STATUS.FATAL", k));
+      check(irq == (k >= 3), $sformatf("T + %0d irq_o %b", k, irq));
+      check(stat.desc_head[1] == 1, $sformatf("T + %0d head moved", k));
+      @(negedge clk_i);
+    end
+
+    // Held with no fetch until the clear, also for a doorbell on another ring
+    put_desc(2, 3, 0, 33);
+    for (int k = 0; k < 100; k++) begin
+      check(stat.halted && stat.fatal_info == 8'b0011_0010 && u_csr.irq_status_q[IRQ_FATAL] && irq,
+            "halt held");
+      check(quiet_view == quiet_ref && ar_log.size() == ar_ref, "activity while halted");
+      @(negedge clk_i);
+    end
+    check(fatal_seen == 1, $sformatf("fatal events %0d", fatal_seen));
+
+    // The W1C of FATAL releases the rings, and HALTED falls on that edge
+    clear_edge = -1;
+    fork
+      lite_write(16'h0014, 32'(1 << IRQ_FATAL));
+      begin
+        wait_count = 0;
+        while (clear_edge < 0 && wait_count < 40) begin
+          @(posedge clk_i);
+          #0.1;
+          check(stat.halted == u_dut.halted_q, "STATUS.HALTED apart from the ring halt");
+          if (!u_dut.halted_q) clear_edge = cycle;
+          wait_count++;
+        end
+      end
+    join
+    check(clear_edge >= 0, "rings not released");
+    @(negedge clk_i);
+    check(!stat.halted && !u_csr.irq_status_q[IRQ_FATAL] && !irq, "halt and cause cleared");
+    check(stat.fatal_info == 8'b0011_0010, "FATAL_INFO kept after the clear");
+
+    // The failed descriptor is read again, the record lands at the unchanged tail
+    send_frame(2, 0);
+    send_frame(3, 0);
+    wait_cpl(3);
+    expect_cpl(32, ST_OK, 2);
+    expect_cpl(33, ST_OK, 3);
+    check(ar_log.size() >= ar_ref + 2 && ar_log[ar_ref] == RING_BASE_ADDR[1] + 16,
+          "failed descriptor read again");
+    check(mem_read(RING_BASE_ADDR[3] + 16) == AXI_DATA_W'(cpl_log[1]),
+          "record at the unchanged tail");
+    check(stat.fatal_info == 8'b0011_0010, "FATAL_INFO kept after later records");
+    wait_idle();
+    clear_by_csr = 1'b0;
+    rd_err_resp  = 2'b10;
     end_test();
   endtask
 
@@ -2192,6 +2540,15 @@ module tb;
     enc_ready     = 1'b1;
 
     verbose       = $test$plusargs("verbose");
+
+    // A known RTL fault, run on its own so that the rest stays in the suite
+    if ($test$plusargs("ready_edge")) begin
+      if (HAS_HARQ) test_urgent_ready_at_frame_end();
+      $display("%0d passed, %0d failed", passed, failed);
+      if (failed != 0) $error("job queue unit test failed");
+      $finish;
+    end
+
     test_basic();
     test_priority();
     test_slot_busy();
@@ -2207,10 +2564,13 @@ module tb;
       test_harq_ready();
       test_harq_reserve();
       test_harq_preempt();
+      test_urgent_with_frame();
+      test_ready_behind_frame();
     end
     test_cpl_full();
     test_axi_error();
     test_record_error();
+    test_read_error();
     test_cpl_same_cycle();
     test_code_write_validation();
     test_doorbell_fetch();
@@ -2224,15 +2584,15 @@ module tb;
     check(acct_errors == 0, "descriptor taken into a slot with an open job");
     end_test();
 
-    if (HAS_HARQ) begin
-      begin_test("HARQ claims reached");
-      $display("reserve %0d, preempt %0d, urgent load %0d, urgent claim beside a frame %0d",
-               harq_seen[0], harq_seen[1], harq_seen[2], harq_seen[3]);
-      // No test here starts a frame in the cycle of an urgent claim, so that
-      // count is only printed
-      check(harq_seen[0] > 0 && harq_seen[1] > 0 && harq_seen[2] > 0, "claims");
-      end_test();
+    // Without HARQ a frame never goes to a process and no job waits ready
+    begin_test("context claims reached");
+    for (int k = 0; k < CLAIM_KINDS; k++) begin
+      if (HAS_HARQ || k inside {CLAIM_FRAME_FREE, CLAIM_FRAME_PREEMPT}) begin
+        $display("claim %s: %0d", CLAIM_NAME[k], claim_seen[k]);
+        check(claim_seen[k] > 0, $sformatf("claim %s never made", CLAIM_NAME[k]));
+      end
     end
+    end_test();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("job queue unit test failed");
