@@ -4,6 +4,8 @@
 
 from dataclasses import dataclass, field as dc_field
 
+import numpy as np
+
 from .gf import field
 
 LIMITS = {
@@ -14,6 +16,9 @@ NB_RANGE = (2, 32)
 MB_RANGE = (1, 6)
 ROWS_STORED = 6
 COLS_STORED = 32
+
+# Expanded H of each code met so far, keyed by its contents
+_GALOIS_H = {}
 
 
 @dataclass
@@ -150,12 +155,15 @@ class Code:
 
     def galois_h(self):
         if getattr(self, "_h", None) is None:
-            gfq = self.galois_field()
-            h = gfq.Zeros((self.mb * self.z, self.n))
-            for (row, col), (shift, coef) in self.active_blocks().items():
-                for r in range(self.z):
-                    h[row * self.z + r, col * self.z + (r + shift) % self.z] = coef
-            self._h = h
+            key = (self.q, self.z, self.nb, self.mb, tuple(sorted(self.active_blocks().items())))
+            if key not in _GALOIS_H:
+                gfq = self.galois_field()
+                h = gfq.Zeros((self.mb * self.z, self.n))
+                checks = np.arange(self.z)
+                for (row, col), (shift, coef) in self.active_blocks().items():
+                    h[row * self.z + checks, col * self.z + (checks + shift) % self.z] = coef
+                _GALOIS_H[key] = h
+            self._h = _GALOIS_H[key]
         return self._h
 
     def galois_check(self, word):
@@ -191,10 +199,11 @@ class Code:
             target = first + row
             shift_t, coef_t = self.blocks[(row, target)]
             inv_t = gf.inv(coef_t)
+            blocks = self.row_blocks(row)
             for r in range(z):
                 acc = 0
-                for col, n, coef in self.check_symbols(row, r):
+                for col, shift, coef in blocks:
                     if col != target:
-                        acc ^= gf.mul(coef, word[n])
+                        acc ^= gf.mul(coef, word[col * z + (r + shift) % z])
                 word[target * z + (r + shift_t) % z] = gf.mul(inv_t, acc)
         return word

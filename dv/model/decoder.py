@@ -4,7 +4,9 @@
 
 from dataclasses import dataclass, field as dc_field
 
-from .checknode import Stats, check_node, regen
+import numpy as np
+
+from .checknode import C2V_MAX, COST_MAX, OFFSET_MAX, UNSET, ModelError, Stats, check_node, regen
 from .gf import field
 
 
@@ -45,6 +47,16 @@ def checks_satisfied(code, app):
 
 def decode(code, app, nc, cap, et_disable, offset, trace=None):
     """Run the layered decode on a list of (z, costs) symbols, updated in place."""
+    if trace is not None:
+        return decode_checks(code, app, nc, cap, et_disable, offset, trace)
+    return decode_layers(code, app, nc, cap, et_disable, offset)
+
+
+# =============================================================================
+# One check at a time, with a trace of every check
+# =============================================================================
+
+def decode_checks(code, app, nc, cap, et_disable, offset, trace=None):
     gf = field(code.q)
     layers = [[code.check_symbols(row, r) for r in range(code.z)] for row in range(code.mb)]
     records = {}
@@ -91,3 +103,278 @@ def decode(code, app, nc, cap, et_disable, offset, trace=None):
         ok = checks_satisfied(code, app)
         check_pass = True
     return DecodeResult([z for z, _ in app], cap, ok, False, check_pass, history, stats)
+
+
+# =============================================================================
+# All checks of a layer at once
+# =============================================================================
+
+# The Z checks of one block row share no symbol, so updating them together
+# gives the same messages as updating them one by one. Every step below is the
+# step of check_node on arrays indexed (check, column, entry), with the same
+# equation (11) fill, select agreement, regeneration and statistics.
+
+@dataclass
+class LayerTable:
+    columns: list           # block columns in ascending order
+    symbols: np.ndarray     # (Z, dc) symbol index
+    gather: np.ndarray      # (dc, q) U[a] = Q[h^-1 a]
+    scatter: np.ndarray     # (dc, q) Q[c] = U_new[h c]
+    mul_coef: np.ndarray    # (dc, q) h z
+    mul_inv: np.ndarray     # (dc, q) h^-1 z
+
+
+@dataclass
+class LayerRecord:
+    w: np.ndarray           # (Z, q-1) clamped extra column value per delta row
+    dev_first: np.ndarray   # (Z, q-1) column of the first deviation
+    dev_second: np.ndarray  # (Z, q-1) column of the second deviation, -1 for none
+    m1: np.ndarray          # (Z, q-1)
+    m2: np.ndarray          # (Z, q-1)
+    idx1: np.ndarray        # (Z, q-1) column of m1
+    zp: np.ndarray          # (Z, dc)
+    beta: np.ndarray        # (Z,)
+
+
+class CodeTables:
+    def __init__(self, code):
+        gf = field(code.q)
+        q = code.q
+        mul = np.array(gf.mul_table, dtype=np.int64)
+        checks = np.arange(code.z)
+        self.layers = []
+        for row in range(code.mb):
+            blocks = code.row_blocks(row)
+            symbols = np.stack([col * code.z + (checks + shift) % code.z
+                                for col, shift, _ in blocks], axis=1)
+            coefs = [coef for _, _, coef in blocks]
+            inverses = [gf.inv(coef) for coef in coefs]
+            self.layers.append(LayerTable(columns=[col for col, _, _ in blocks],
+                                          symbols=symbols, gather=mul[inverses],
+                                          scatter=mul[coefs], mul_coef=mul[coefs],
+                                          mul_inv=mul[inverses]))
+
+        # Pairs a < b of nonzero delta rows with a xor b = e, in increasing a
+        pair_a = []
+        pair_b = []
+        for e in range(1, q):
+            pairs = [(a, a ^ e) for a in range(1, q) if a ^ e > a]
+            pair_a.append([a for a, _ in pairs])
+            pair_b.append([b for _, b in pairs])
+        self.pair_a = np.array(pair_a, dtype=np.int64).reshape(q - 1, -1)
+        self.pair_b = np.array(pair_b, dtype=np.int64).reshape(q - 1, -1)
+
+
+_TABLES = {}
+
+
+def code_tables(code):
+    key = (code.q, code.z, code.nb, code.mb, tuple(sorted(code.blocks.items())))
+    if key not in _TABLES:
+        _TABLES[key] = CodeTables(code)
+    return _TABLES[key]
+
+
+def count(mask):
+    return int(np.count_nonzero(mask))
+
+
+def regen_layer(record, q, offset):
+    """C2V (Z, dc, q) of every column in the normal domain, from the record."""
+    checks, dc = record.zp.shape
+    column = np.arange(dc)[None, :, None]
+    deviates = ((record.dev_first[:, None, :] == column)
+                | (record.dev_second[:, None, :] == column))
+    chosen = np.where(deviates,
+                      np.where(record.idx1[:, None, :] == column,
+                               record.m2[:, None, :], record.m1[:, None, :]),
+                      record.w[:, None, :])
+    delta = np.zeros((checks, dc, q), dtype=np.int64)
+    delta[:, :, 1:] = np.maximum(chosen - offset, 0)
+    base = record.beta[:, None] ^ record.zp
+    return np.take_along_axis(delta, base[:, :, None] ^ np.arange(q), axis=2)
+
+
+def layer_update(tables, layer, costs, decisions, old, q, nc, offset, stats):
+    """Update the costs (N, q) and decisions (N,) through one layer. Returns the
+    C2V sent, the C2V regenerated from the record, whether every check held as
+    read and whether any decision changed."""
+    symbols = layer.symbols
+    checks, dc = symbols.shape
+    stats.checks += checks
+    column = np.arange(dc)
+    rows = np.arange(1, q)
+
+    # Permuted APP
+    app = np.take_along_axis(costs[symbols], np.broadcast_to(layer.gather, (checks, dc, q)),
+                             axis=2)
+    z_read = layer.mul_coef[column[None, :], decisions[symbols]]
+
+    # V2C and delta domain
+    diff = app - old
+    low = diff.min(axis=2)
+    stats.sat_v2c += count(diff.max(axis=2) - low > COST_MAX)
+    v2c8 = np.minimum(diff - low[:, :, None], COST_MAX)
+    zps = v2c8.argmin(axis=2)
+    du = np.minimum(np.take_along_axis(v2c8, zps[:, :, None] ^ rows, axis=2), C2V_MAX)
+    beta = np.bitwise_xor.reduce(zps, axis=1)
+
+    # Two minima per delta row
+    i1 = du.argmin(axis=1)
+    m1 = np.take_along_axis(du, i1[:, None, :], axis=1)[:, 0, :]
+    masked = du.copy()
+    np.put_along_axis(masked, i1[:, None, :], UNSET * 4, axis=1)
+    i2 = masked.argmin(axis=1)
+    m2 = np.take_along_axis(du, i2[:, None, :], axis=1)[:, 0, :]
+    stats.ties_idx1 += count(m1 == m2)
+
+    # Extra column. The first candidate of the lowest sum wins, the row
+    # minimum ahead of every pair, as with strict comparisons in order.
+    best_sum = m1
+    dev_first = i1
+    row_first = np.broadcast_to(rows, i1.shape)
+    dev_second = np.full_like(i1, -1)
+    row_second = np.zeros_like(i1)
+    if nc == 2 and tables.pair_a.shape[1]:
+        pa = tables.pair_a - 1
+        pb = tables.pair_b - 1
+        m1a, m1b, m2a, m2b = m1[:, pa], m1[:, pb], m2[:, pa], m2[:, pb]
+        i1a, i1b, i2a, i2b = i1[:, pa], i1[:, pb], i2[:, pa], i2[:, pb]
+        same = i1a == i1b
+        never = np.full_like(m1a, UNSET * 4)
+
+        def interleave(first, second, head):
+            both = np.stack([first, second], axis=-1).reshape(*first.shape[:-1], -1)
+            return np.concatenate([head[..., None], both], axis=-1)
+
+        sums = interleave(np.where(same, m1a + m2b, m1a + m1b),
+                          np.where(same, m2a + m1b, never), m1)
+        col_a = interleave(i1a, i2a, i1)
+        col_b = interleave(np.where(same, i2b, i1b), i1b, np.full_like(i1, -1))
+        shape = (checks, q - 1, tables.pair_a.shape[1])
+        row_a = interleave(np.broadcast_to(tables.pair_a, shape),
+                           np.broadcast_to(tables.pair_a, shape), row_first)
+        row_b = interleave(np.broadcast_to(tables.pair_b, shape),
+                           np.broadcast_to(tables.pair_b, shape), np.zeros_like(i1))
+        win = sums.argmin(axis=2)[:, :, None]
+        best_sum = np.take_along_axis(sums, win, axis=2)[:, :, 0]
+        dev_first = np.take_along_axis(col_a, win, axis=2)[:, :, 0]
+        dev_second = np.take_along_axis(col_b, win, axis=2)[:, :, 0]
+        row_first = np.take_along_axis(row_a, win, axis=2)[:, :, 0]
+        row_second = np.take_along_axis(row_b, win, axis=2)[:, :, 0]
+    pair = dev_second >= 0
+    stats.pair_wins += count(pair)
+    dw = np.minimum(best_sum, C2V_MAX)
+
+    # Equation (11) with the initial value, then the fill
+    cols = column[None, :, None]
+    deviates = (dev_first[:, None, :] == cols) | (dev_second[:, None, :] == cols)
+    dv = np.full((checks, dc, q), UNSET, dtype=np.int64)
+    dv[:, :, 0] = 0
+    dv[:, :, 1:] = np.where(deviates, UNSET, dw[:, None, :])
+    writes = np.zeros((checks, dc, q), dtype=np.int64)
+    check_index = np.arange(checks)[:, None]
+    for dev, row_dev in ((dev_first, row_first), (dev_second, row_second)):
+        present = dev >= 0
+        target = row_dev ^ rows
+        stats.single_on_zero += count(present & (target == 0))
+        live = present & (target != 0)
+        check_at = np.broadcast_to(check_index, dev.shape)[live]
+        dev_at = dev[live]
+        target_at = target[live]
+        value = best_sum[live] - du[check_at, dev_at, row_dev[live] - 1]
+        flat = (check_at * dc + dev_at) * q + target_at
+        np.minimum.at(dv.reshape(-1), flat, value)
+        np.add.at(writes.reshape(-1), flat, 1)
+    stats.shared_state += count(writes[:, :, 1:] > 1)
+    unset = dv[:, :, 1:] == UNSET
+    own = i1[:, None, :] == cols
+    stats.fill_m1 += count(unset & ~own)
+    stats.fill_m2 += count(unset & own)
+    fill = np.where(own, m2[:, None, :], m1[:, None, :])
+    dv[:, :, 1:] = np.where(unset, fill, dv[:, :, 1:])
+
+    # Select form must agree entry by entry
+    record = LayerRecord(w=dw, dev_first=dev_first, dev_second=dev_second, m1=m1, m2=m2,
+                         idx1=i1, zp=zps, beta=beta)
+    chosen = np.where(deviates, np.where(own, m2[:, None, :], m1[:, None, :]), dw[:, None, :])
+    stats.entries_compared += checks * dc * (q - 1)
+    wrong = np.argwhere(chosen != dv[:, :, 1:])
+    if wrong.size:
+        r, p, e = (int(x) for x in wrong[0])
+        raise ModelError(f"equation (11) gives {dv[r, p, e + 1]}, select gives "
+                         f"{chosen[r, p, e]} at column {layer.columns[p]} row {e + 1}")
+    stats.select_agree += checks
+
+    # Offset, normal domain, APP update
+    dvo = np.maximum(dv - offset, 0)
+    dvo[:, :, 0] = 0
+    base = beta[:, None] ^ zps
+    c2v = np.take_along_axis(dvo, base[:, :, None] ^ np.arange(q), axis=2)
+    total = v2c8 + c2v
+    u_new = np.minimum(total - total.min(axis=2, keepdims=True), COST_MAX)
+    z_new = u_new.argmin(axis=2)
+    satisfied = not np.bitwise_xor.reduce(z_read, axis=1).any()
+    changed = bool((z_new != z_read).any())
+    regenerated = regen_layer(record, q, offset)
+    if not np.array_equal(regenerated, c2v):
+        raise ModelError(f"regenerated C2V differs in block row of columns {layer.columns}")
+
+    stored = np.take_along_axis(u_new, np.broadcast_to(layer.scatter, (checks, dc, q)), axis=2)
+    z_stored = layer.mul_inv[column[None, :], z_new]
+    costs[symbols] = stored
+    decisions[symbols] = z_stored
+    stats.z_not_lowest += count(stored.argmin(axis=2) != z_stored)
+    return c2v, regenerated, satisfied, changed
+
+
+def decode_layers(code, app, nc, cap, et_disable, offset):
+    if nc not in (1, 2):
+        raise ModelError(f"nc {nc}")
+    if not 0 <= offset <= OFFSET_MAX:
+        raise ModelError(f"offset {offset}")
+    tables = code_tables(code)
+    q = code.q
+    for layer in tables.layers:
+        if layer.symbols.shape[1] < 2:
+            raise ModelError("check with fewer than two columns")
+    costs = np.array([c for _, c in app], dtype=np.int64).reshape(code.n, q)
+    decisions = np.array([z for z, _ in app], dtype=np.int64)
+    regenerated = [None] * len(tables.layers)
+    sent = [None] * len(tables.layers)
+    stats = Stats()
+    history = []
+    any_changed = False
+    all_sat = True
+
+    def write_back():
+        for n, (z, vec) in enumerate(zip(decisions.tolist(), costs.tolist())):
+            app[n] = (z, vec)
+        return [z for z, _ in app]
+
+    for k in range(1, cap + 1):
+        all_sat = True
+        any_changed = False
+        for number, layer in enumerate(tables.layers):
+            if k == 1:
+                old = np.zeros((code.z, layer.symbols.shape[1], q), dtype=np.int64)
+            else:
+                old = regenerated[number]
+                if not np.array_equal(old, sent[number]):
+                    raise AssertionError(f"old C2V of block row {number} is not the one sent")
+            sent[number], regenerated[number], satisfied, changed = layer_update(
+                tables, layer, costs, decisions, old, q, nc, offset, stats)
+            all_sat &= satisfied
+            any_changed |= changed
+        history.append((all_sat, any_changed))
+        if not et_disable and all_sat and not any_changed:
+            return DecodeResult(write_back(), k, True, True, False, history, stats)
+
+    decided = write_back()
+    if not any_changed:
+        ok = all_sat
+        check_pass = False
+    else:
+        ok = checks_satisfied(code, app)
+        check_pass = True
+    return DecodeResult(decided, cap, ok, False, check_pass, history, stats)
