@@ -1311,6 +1311,10 @@ def main():
     names = args.only or list(TESTS)
     work = [(name, args.build, args.out) for name in names]
     if args.jobs > 1:
+        # Compile the galois kernels once here, because every worker would
+        # otherwise spend about ten seconds of its own on them
+        for name in ("gf4_z8_mb1", "gf32_n928"):
+            galois_sanity(load_code(name))
         with multiprocessing.get_context("fork").Pool(args.jobs) as pool:
             for line in pool.starmap(write_case, work, chunksize=1):
                 print(line)
