@@ -9,7 +9,11 @@ CNU_SMOKE_DIR   = dv/unit/cnu_smoke
 CNU_SMOKE_BUILD = $(BUILD)/cnu_smoke
 CNU_SMOKE_TESTS = cnu_smoke c2v_smoke
 
-CNU_SMOKE_VERILATOR_FLAGS = --binary --timing --assert --x-initial unique -Wno-fatal
+# Both smoke tests run in about a second, so their C++ compiles at -O0. On a
+# shared machine this took the target from 5.3 to 2.6 CPU minutes, while each
+# Verilator run grew from under one CPU second to about six.
+CNU_SMOKE_VERILATOR_FLAGS = --binary --timing --assert --x-initial unique -Wno-fatal \
+                            -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 .PHONY: cnu-smoke cnu-smoke-sim cnu-smoke-verilator
 
