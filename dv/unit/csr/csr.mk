@@ -16,9 +16,10 @@ CSR_DEFINES_default :=
 CSR_DEFINES_min     := +define+ERW_MIN_BUILD
 
 # The saturation check presets a counter with force, which Verilator reports
-# as a second driver of that register.
+# as a second driver of that register. Each run takes well under a CPU
+# second, so the C++ compiles at -O0, where the build dominates.
 CSR_VL_FLAGS = --binary --timing --assert --timescale 1ns/1ps --x-initial unique \
-               -Wno-MULTIDRIVEN
+               -Wno-MULTIDRIVEN -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 CSR_VL_RUN   = +verilator+rand+reset+2 +verilator+seed+$(SEED) +verilator+error+limit+100
 
 # A run passes when it exits 0, reports no error and closes on no failure

@@ -13,10 +13,12 @@ SCHED_UNIT_SRC  := rtl/erw_pkg.sv rtl/erw_sched.sv $(SCHED_UNIT_DIR)/tb_sched.sv
 
 unit-sched: unit-sched-verilator unit-sched-sim
 
-# Random initial state in both simulators
+# Random initial state in both simulators. The run takes about two CPU
+# seconds, so the C++ compiles at -O0, where the build dominates.
 unit-sched-verilator: $(SCHED_UNIT_SRC)
 	mkdir -p $(SCHED_UNIT_OUT)/verilator
 	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-WIDTH --x-initial unique \
+	  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
 	  -f $(SCHED_UNIT_DIR)/sched.f --top-module tb -Mdir $(SCHED_UNIT_OUT)/verilator -o vtb
 	$(SCHED_UNIT_OUT)/verilator/vtb +verilator+rand+reset+2 +seed=$(SEED)
 
