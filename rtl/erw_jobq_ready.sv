@@ -17,7 +17,8 @@ module erw_jobq_ready
 
   output logic                sel_valid_o,
   output logic   [PROC_W-1:0] sel_proc_o,
-  output class_e              sel_class_o
+  output class_e              sel_class_o,
+  output logic                pend_o
 );
 
   // ===========================================================================
@@ -51,8 +52,9 @@ module erw_jobq_ready
   // ===========================================================================
 
   // Urgent first, then the oldest of the class. The choice is registered and
-  // held back for a cycle after a grant, because a granted job leaves the
-  // ready set one edge later.
+  // is withheld for a cycle after a grant or a new ready job, because it may
+  // name the wrong job then. The frame head waits out such a cycle (pend_o),
+  // so that no frame takes a context ahead of a ready job.
   logic   [NUM_PROC-1:0] in_class;
   logic   [NUM_PROC-1:0] first;
   class_e                best;
@@ -82,7 +84,7 @@ module erw_jobq_ready
       sel_proc_q  <= '0;
       sel_class_q <= CLASS_URGENT;
     end else begin
-      sel_valid_q <= |first && !hold_i;
+      sel_valid_q <= |first && !hold_i && !(|set_i);
       sel_class_q <= best;
       for (int s = NUM_PROC - 1; s >= 0; s--) begin
         if (first[s]) sel_proc_q <= PROC_W'(s);
@@ -93,8 +95,10 @@ module erw_jobq_ready
   assign sel_valid_o = sel_valid_q && ready_i[sel_proc_q];
   assign sel_proc_o  = sel_proc_q;
   assign sel_class_o = sel_class_q;
+  assign pend_o      = |ready_i && !sel_valid_o;
 
   `ERW_ASSERT(a_ready_one_first, $onehot0(first))
   `ERW_ASSERT(a_ready_set_new, (set_i & ready_i) == '0)
+  `ERW_ASSERT(a_ready_sel_live, sel_valid_q |-> ready_i[sel_proc_q])
 
 endmodule

@@ -163,6 +163,8 @@ module erw_jobq_table
   logic                              sel_valid;
   logic    [ PROC_W-1:0]             sel_proc;
   class_e                            sel_class;
+  logic                              ready_pend;
+  logic                              choice_wait;
   logic                              head_start;
   logic                              accept;
   logic                              claim_ready;
@@ -193,8 +195,9 @@ module erw_jobq_table
   assign head_start = frm_head_valid_i && !frm_act_valid_o && head_matched && !head_bad;
 
   // Encode frames wait for the encoder only, never for a context. With HARQ
-  // built a decode frame never waits either. The match is formed per slot,
-  // not through the head mux, because it gates every frame-missing timer.
+  // built a decode frame waits only while the ready choice is withheld. The
+  // match is formed per slot, not through the head mux, because it gates
+  // every frame-missing timer.
   logic [NUM_SLOTS-1:0] slot_head;
 
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot_head
@@ -207,6 +210,9 @@ module erw_jobq_table
   assign ctx_wait = !HAS_HARQ && frm_head_valid_i && |slot_head[NUM_SLOTS/2-1:0] &&
                     !any_free && !any_preempt &&
                     !(head_class != CLASS_URGENT && |urgent_waiting);
+
+  // A decode frame waits while the ready choice catches up with the ready set
+  assign choice_wait = HAS_HARQ && ready_pend && frm_head_valid_i && |slot_head[NUM_SLOTS/2-1:0];
 
   // A combining frame starts from its process only when the process holds
   // the same code size, otherwise from zero vectors with harq_reset set
@@ -246,6 +252,8 @@ module erw_jobq_table
         if (HAS_ENC && enc_free) begin
           head_act = HEAD_ACCEPT;
         end
+      end else if (HAS_HARQ && ready_pend) begin
+        head_act = HEAD_WAIT;
       end else if (any_free) begin
         head_act = HEAD_ACCEPT;
       end else if (any_preempt) begin
@@ -447,12 +455,14 @@ module erw_jobq_table
       .hold_i     (claim_ready || claim_preempt),
       .sel_valid_o(sel_valid),
       .sel_proc_o (sel_proc),
-      .sel_class_o(sel_class)
+      .sel_class_o(sel_class),
+      .pend_o     (ready_pend)
     );
   end else begin : g_no_ready
-    assign sel_valid = 1'b0;
-    assign sel_proc  = '0;
-    assign sel_class = CLASS_URGENT;
+    assign sel_valid  = 1'b0;
+    assign sel_proc   = '0;
+    assign sel_class  = CLASS_URGENT;
+    assign ready_pend = 1'b0;
 
     logic unused_ready;
     assign unused_ready = ^{ready_set, ready_class};
@@ -464,7 +474,7 @@ module erw_jobq_table
   // a context, because only then could the block accept the missing frame.
   logic wait_run;
 
-  assign wait_run = !ctx_wait && !enc_wait;
+  assign wait_run = !ctx_wait && !enc_wait && !choice_wait;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
