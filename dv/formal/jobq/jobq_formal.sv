@@ -705,11 +705,28 @@ module jobq_formal
         end
       end
 
-      // Ready jobs are served urgent class first
+      // Ready jobs are served urgent class first, a job that became ready at
+      // the last edge included
       if (u_dut.u_table.u_ctx.claim_ready || u_dut.u_table.u_ctx.claim_preempt) begin
         for (int p = 0; p < NUM_PROC; p++) begin
-          if (ready_prev_q[p] && ready_now[p]) begin
+          if (ready_now[p]) begin
             assert (u_dut.u_table.job_class_q[p] >= u_dut.u_table.sel_class);
+          end
+        end
+      end
+
+      // A decode frame given a free context passes no ready job of its own
+      // or a higher class, and a frame below the urgent class never passes
+      // a ready urgent job
+      if (u_dut.u_table.accept && !u_dut.u_table.head_proc_only && !u_dut.u_table.head_enc) begin
+        for (int p = 0; p < NUM_PROC; p++) begin
+          if (ready_now[p] && !u_dut.u_table.head_preempt &&
+              u_dut.u_table.job_class_q[p] <= u_dut.u_table.head_class) begin
+            assert (u_dut.u_table.u_ctx.claim_ready);
+          end
+          if (ready_now[p] && u_dut.u_table.job_class_q[p] == CLASS_URGENT &&
+              u_dut.u_table.head_class != CLASS_URGENT) begin
+            assert (u_dut.u_table.u_ctx.claim_ready || u_dut.u_table.u_ctx.claim_preempt);
           end
         end
       end
