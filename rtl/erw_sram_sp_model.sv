@@ -2,6 +2,8 @@
 // erw_sram_sp_model.sv : simulation model of a single-port SRAM macro
 // =============================================================================
 
+`include "erw_assert.svh"
+
 // Pin names follow the PDK's fakeram macros so that one instance line serves
 // both the model and the macro.
 module erw_sram_sp_model #(
@@ -19,17 +21,47 @@ module erw_sram_sp_model #(
 
   logic [BITS-1:0] mem_q[WORDS];
 
-  // A write cycle also reads the old word. The output is unknown after a
-  // cycle without ce_in, as the macro does not hold it.
+  // The Liberty defines no output for a write cycle or an idle cycle. Both
+  // give a random word, because an X reads as a plain value in a two-state
+  // simulation and would hide a design that uses it.
+  function automatic logic [BITS-1:0] noise();
+    logic [BITS-1:0] word = '0;
+`ifdef SYNTHESIS
+    word = 'x;
+`else
+    for (int part = 0; part < BITS; part += 32) begin
+      word = (word << 32) ^ BITS'($urandom);
+    end
+`endif
+    return word;
+  endfunction
+
   always_ff @(posedge clk) begin
-    if (ce_in) begin
-      if (we_in) begin
-        mem_q[addr_in] <= wd_in;
-      end
+    if (ce_in && !we_in) begin
       rd_out <= mem_q[addr_in];
     end else begin
-      rd_out <= 'x;
+      rd_out <= noise();
+    end
+    if (ce_in && we_in) begin
+      mem_q[addr_in] <= wd_in;
     end
   end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // The macro has one clock and no reset, so the checks run from the first
+  // edge
+  logic clk_i;
+  logic rst_ni;
+
+  assign clk_i  = clk;
+  assign rst_ni = 1'b1;
+
+  `ERW_ASSERT(a_addr_range, ce_in |-> int'(addr_in) < WORDS)
+  `ERW_ASSERT_KNOWN(a_access_known, ce_in, {we_in, addr_in})
+`endif
 
 endmodule
