@@ -2,6 +2,8 @@
 // erw_ram_sp.sv : single-port RAM wrapper
 // =============================================================================
 
+`include "erw_assert.svh"
+
 module erw_ram_sp #(
   parameter  int DEPTH  = 64,
   parameter  int WIDTH  = 32,
@@ -201,5 +203,20 @@ module erw_ram_sp #(
     assign rdata_o = read_q ? read_word : hold_q;
 
   end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // The wrapper has no reset, and its users hold en_i low in reset, so the
+  // checks run from the first edge
+  logic rst_ni;
+
+  assign rst_ni = 1'b1;
+
+  `ERW_ASSERT(a_addr_range, en_i |-> int'(addr_i) < DEPTH)
+  `ERW_ASSERT_KNOWN(a_access_known, en_i, {we_i, addr_i})
+`endif
 
 endmodule

@@ -2,6 +2,8 @@
 // erw_rf_1r1w.sv : one-read one-write register file wrapper
 // =============================================================================
 
+`include "erw_assert.svh"
+
 module erw_rf_1r1w #(
   parameter  int DEPTH  = 64,
   parameter  int WIDTH  = 32,
@@ -54,7 +56,6 @@ module erw_rf_1r1w #(
 
     logic [WIDTH-1:0] mem_q[DEPTH];
 
-    // A read and a write of one address in one cycle return the old word
     always_ff @(posedge clk_i) begin
       if (re_i) begin
         rdata_o <= mem_q[raddr_i];
@@ -195,5 +196,25 @@ module erw_rf_1r1w #(
     assign rdata_o = read_q ? read_word : hold_q;
 
   end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // The wrapper has no reset, and its users hold re_i and we_i low in reset or
+  // keep the addresses apart, so the checks run from the first edge
+  logic rst_ni;
+
+  assign rst_ni = 1'b1;
+
+  // The flops return the old word on a read of the word being written, while
+  // the macros leave it undefined, so no user may read a word as it is written
+  `ERW_ASSERT(a_raddr_range, re_i |-> int'(raddr_i) < DEPTH)
+  `ERW_ASSERT(a_waddr_range, we_i |-> int'(waddr_i) < DEPTH)
+  `ERW_ASSERT(a_no_read_of_written_word, (re_i && we_i) |-> raddr_i != waddr_i)
+  `ERW_ASSERT_KNOWN(a_read_known, re_i, raddr_i)
+  `ERW_ASSERT_KNOWN(a_write_known, we_i, waddr_i)
+`endif
 
 endmodule
