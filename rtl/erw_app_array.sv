@@ -2,6 +2,8 @@
 // erw_app_array.sv : APP register array of one context
 // =============================================================================
 
+`include "erw_assert.svh"
+
 module erw_app_array
   import erw_pkg::*;
 (
@@ -229,5 +231,66 @@ module erw_app_array
       end
     end
   end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // The array has no reset, and erw_qmem holds every write valid low in
+  // reset, so the checks run from the first edge
+  logic                           rst_ni;
+  logic [MAX_COLS-1:0]            wr_in_range;
+  logic [         1:0]            lr_in_range;
+  logic [MAX_COLS-1:0][LANES-1:0] rd_in_range;
+
+  assign rst_ni = 1'b1;
+
+  // Word range of a write
+  always_comb begin
+    for (int bank = 0; bank < MAX_COLS; bank++) begin
+      wr_in_range[bank] = 1'b1;
+      for (int slot = 0; slot < LANES; slot++) begin
+        if (HAS_GF32 && wr_q32_i[bank]) begin
+          wr_in_range[bank] &= int'(wr_word_i[bank][slot]) < WORDS32;
+        end else begin
+          wr_in_range[bank] &= int'(wr_word_i[bank][slot]) < BANK_WORDS;
+        end
+        rd_in_range[bank][slot] = int'(rd_word_i[bank][slot]) < ROWS;
+      end
+    end
+    for (int port = 0; port < 2; port++) begin
+      lr_in_range[port] = int'(lr_bank_i[port]) < MAX_COLS && int'(lr_word_i[port]) < ROWS;
+    end
+  end
+
+  // Write sources
+  `ERW_ASSERT(a_load_decode_apart, (|ld_valid_i) |-> !(|wr_en_i))
+  `ERW_ASSERT(
+    a_loads_disjoint,
+    (&ld_valid_i && ld_bank_i[0] == ld_bank_i[1] && ld_word_i[0] == ld_word_i[1]) |-> (ld_lane_en_i[0] & ld_lane_en_i[1]) == '0)
+
+  // Write ranges
+  for (genvar port = 0; port < 2; port++) begin : g_ld_checks
+    `ERW_ASSERT(a_ld_range,
+                ld_valid_i[port] |-> int'(ld_bank_i[port]) < MAX_COLS &&
+                int'(ld_word_i[port]) < (HAS_GF32 && ld_q32_i ? WORDS32 : BANK_WORDS))
+  end
+
+  for (genvar bank = 0; bank < MAX_COLS; bank++) begin : g_wr_checks
+    `ERW_ASSERT(a_wr_range, wr_en_i[bank] |-> wr_in_range[bank])
+  end
+
+  if (HAS_HARQ) begin : g_hl_checks
+    `ERW_ASSERT(a_hl_range,
+                hl_valid_i |-> int'(hl_group_i) <
+                (HAS_GF32 && hl_q32_i ? MAX_COLS * WORDS32 : MAX_COLS * BANK_WORDS / HARQ_MACROS))
+  end
+
+  // Read ranges
+  `ERW_ASSERT(a_rd_range, &rd_in_range)
+  `ERW_ASSERT(a_lr_range, &lr_in_range)
+  `ERW_ASSERT(a_hd_range, int'(hd_bank_i) < MAX_COLS)
+`endif
 
 endmodule
