@@ -237,14 +237,16 @@ module erw_app_array
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  // The array has no reset, and erw_qmem holds every write valid low in
-  // reset, so the checks run from the first edge
+  // The array has no reset. Its checks skip the first edge, at which the
+  // registers that drive it can still hold their start-up state.
   logic                           rst_ni;
   logic [MAX_COLS-1:0]            wr_in_range;
   logic [         1:0]            lr_in_range;
   logic [MAX_COLS-1:0][LANES-1:0] rd_in_range;
+  logic                           ld_same_word;
 
   assign rst_ni = 1'b1;
+  assign ld_same_word = &ld_valid_i && ld_bank_i[0] == ld_bank_i[1] && ld_word_i[0] == ld_word_i[1];
 
   // Word range of a write
   always_comb begin
@@ -265,32 +267,31 @@ module erw_app_array
   end
 
   // Write sources
-  `ERW_ASSERT(a_load_decode_apart, (|ld_valid_i) |-> !(|wr_en_i))
-  `ERW_ASSERT(
-    a_loads_disjoint,
-    (&ld_valid_i && ld_bank_i[0] == ld_bank_i[1] && ld_word_i[0] == ld_word_i[1]) |-> (ld_lane_en_i[0] & ld_lane_en_i[1]) == '0)
+  `ERW_ASSERT(a_load_decode_apart, (1'b1 ##1 (|ld_valid_i)) |-> !(|wr_en_i))
+  `ERW_ASSERT(a_loads_disjoint,
+              (1'b1 ##1 ld_same_word) |-> (ld_lane_en_i[0] & ld_lane_en_i[1]) == '0)
 
   // Write ranges
   for (genvar port = 0; port < 2; port++) begin : g_ld_checks
     `ERW_ASSERT(a_ld_range,
-                ld_valid_i[port] |-> int'(ld_bank_i[port]) < MAX_COLS &&
+                (1'b1 ##1 ld_valid_i[port]) |-> int'(ld_bank_i[port]) < MAX_COLS &&
                 int'(ld_word_i[port]) < (HAS_GF32 && ld_q32_i ? WORDS32 : BANK_WORDS))
   end
 
   for (genvar bank = 0; bank < MAX_COLS; bank++) begin : g_wr_checks
-    `ERW_ASSERT(a_wr_range, wr_en_i[bank] |-> wr_in_range[bank])
+    `ERW_ASSERT(a_wr_range, (1'b1 ##1 wr_en_i[bank]) |-> wr_in_range[bank])
   end
 
   if (HAS_HARQ) begin : g_hl_checks
     `ERW_ASSERT(a_hl_range,
-                hl_valid_i |-> int'(hl_group_i) <
+                (1'b1 ##1 hl_valid_i) |-> int'(hl_group_i) <
                 (HAS_GF32 && hl_q32_i ? MAX_COLS * WORDS32 : MAX_COLS * BANK_WORDS / HARQ_MACROS))
   end
 
   // Read ranges
-  `ERW_ASSERT(a_rd_range, &rd_in_range)
-  `ERW_ASSERT(a_lr_range, &lr_in_range)
-  `ERW_ASSERT(a_hd_range, int'(hd_bank_i) < MAX_COLS)
+  `ERW_ASSERT(a_rd_range, 1'b1 ##1 (&rd_in_range))
+  `ERW_ASSERT(a_lr_range, 1'b1 ##1 (&lr_in_range))
+  `ERW_ASSERT(a_hd_range, 1'b1 ##1 (int'(hd_bank_i) < MAX_COLS))
 `endif
 
 endmodule

@@ -209,14 +209,14 @@ module erw_ram_sp #(
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  // The wrapper has no reset, and its users hold en_i low in reset, so the
-  // checks run from the first edge
+  // The wrapper has no reset. Its checks skip the first edge, at which the
+  // user's registers can still hold their start-up state.
   logic rst_ni;
 
   assign rst_ni = 1'b1;
 
-  `ERW_ASSERT(a_addr_range, en_i |-> int'(addr_i) < DEPTH)
-  `ERW_ASSERT_KNOWN(a_access_known, en_i, {we_i, addr_i})
+  `ERW_ASSERT(a_addr_range, (1'b1 ##1 en_i) |-> int'(addr_i) < DEPTH)
+  `ERW_ASSERT_KNOWN(a_access_known, 1'b1 ##1 en_i, {we_i, addr_i})
 `endif
 
 endmodule

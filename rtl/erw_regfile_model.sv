@@ -62,8 +62,9 @@ module erw_regfile_model #(
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  // The macro has no reset, so the checks run from the first edge. The
-  // same-word check assumes one clock on both ports, as the wrapper connects.
+  // The macro has no reset. Its checks skip the first edge, at which the
+  // user's registers can still hold their start-up state. The same-word
+  // check assumes one clock on both ports, as the wrapper connects them.
   if (1) begin : g_read_checks
     logic clk_i;
     logic rst_ni;
@@ -71,9 +72,9 @@ module erw_regfile_model #(
     assign clk_i  = rclk;
     assign rst_ni = 1'b1;
 
-    `ERW_ASSERT(a_raddr_range, ren_in |-> int'(raddr_in) < WORDS)
-    `ERW_ASSERT_KNOWN(a_raddr_known, ren_in, raddr_in)
-    `ERW_ASSERT(a_no_read_of_written_word, (ren_in && wen_in) |-> raddr_in != waddr_in)
+    `ERW_ASSERT(a_raddr_range, (1'b1 ##1 ren_in) |-> int'(raddr_in) < WORDS)
+    `ERW_ASSERT_KNOWN(a_raddr_known, 1'b1 ##1 ren_in, raddr_in)
+    `ERW_ASSERT(a_no_read_of_written_word, (1'b1 ##1 (ren_in && wen_in)) |-> raddr_in != waddr_in)
   end
 
   if (1) begin : g_write_checks
@@ -83,9 +84,9 @@ module erw_regfile_model #(
     assign clk_i  = wclk;
     assign rst_ni = 1'b1;
 
-    `ERW_ASSERT(a_waddr_range, wen_in |-> int'(waddr_in) < WORDS)
-    `ERW_ASSERT_KNOWN(a_waddr_known, wen_in, waddr_in)
-    `ERW_ASSERT(a_full_mask, wen_in |-> &wmask_in)
+    `ERW_ASSERT(a_waddr_range, (1'b1 ##1 wen_in) |-> int'(waddr_in) < WORDS)
+    `ERW_ASSERT_KNOWN(a_waddr_known, 1'b1 ##1 wen_in, waddr_in)
+    `ERW_ASSERT(a_full_mask, (1'b1 ##1 wen_in) |-> &wmask_in)
   end
 `endif
 

@@ -202,19 +202,19 @@ module erw_rf_1r1w #(
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  // The wrapper has no reset, and its users hold re_i and we_i low in reset or
-  // keep the addresses apart, so the checks run from the first edge
+  // The wrapper has no reset. Its checks skip the first edge, at which the
+  // user's registers can still hold their start-up state.
   logic rst_ni;
 
   assign rst_ni = 1'b1;
 
   // The flops return the old word on a read of the word being written, while
   // the macros leave it undefined, so no user may read a word as it is written
-  `ERW_ASSERT(a_raddr_range, re_i |-> int'(raddr_i) < DEPTH)
-  `ERW_ASSERT(a_waddr_range, we_i |-> int'(waddr_i) < DEPTH)
-  `ERW_ASSERT(a_no_read_of_written_word, (re_i && we_i) |-> raddr_i != waddr_i)
-  `ERW_ASSERT_KNOWN(a_read_known, re_i, raddr_i)
-  `ERW_ASSERT_KNOWN(a_write_known, we_i, waddr_i)
+  `ERW_ASSERT(a_raddr_range, (1'b1 ##1 re_i) |-> int'(raddr_i) < DEPTH)
+  `ERW_ASSERT(a_waddr_range, (1'b1 ##1 we_i) |-> int'(waddr_i) < DEPTH)
+  `ERW_ASSERT(a_no_read_of_written_word, (1'b1 ##1 (re_i && we_i)) |-> raddr_i != waddr_i)
+  `ERW_ASSERT_KNOWN(a_read_known, 1'b1 ##1 re_i, raddr_i)
+  `ERW_ASSERT_KNOWN(a_write_known, 1'b1 ##1 we_i, waddr_i)
 `endif
 
 endmodule

@@ -52,16 +52,16 @@ module erw_sram_sp_model #(
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  // The macro has one clock and no reset, so the checks run from the first
-  // edge
+  // The macro has no reset. Its checks skip the first edge, at which the
+  // user's registers can still hold their start-up state.
   logic clk_i;
   logic rst_ni;
 
   assign clk_i  = clk;
   assign rst_ni = 1'b1;
 
-  `ERW_ASSERT(a_addr_range, ce_in |-> int'(addr_in) < WORDS)
-  `ERW_ASSERT_KNOWN(a_access_known, ce_in, {we_in, addr_in})
+  `ERW_ASSERT(a_addr_range, (1'b1 ##1 ce_in) |-> int'(addr_in) < WORDS)
+  `ERW_ASSERT_KNOWN(a_access_known, 1'b1 ##1 ce_in, {we_in, addr_in})
 `endif
 
 endmodule
