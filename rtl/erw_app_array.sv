@@ -239,11 +239,9 @@ module erw_app_array
 `ifndef SYNTHESIS
   // The array has no reset. Its checks skip the first edge, at which the
   // registers that drive it can still hold their start-up state.
-  logic                           rst_ni;
-  logic [MAX_COLS-1:0]            wr_in_range;
-  logic [         1:0]            lr_in_range;
-  logic [MAX_COLS-1:0][LANES-1:0] rd_in_range;
-  logic                           ld_same_word;
+  logic                rst_ni;
+  logic [MAX_COLS-1:0] wr_in_range;
+  logic                ld_same_word;
 
   assign rst_ni = 1'b1;
   assign ld_same_word = &ld_valid_i && ld_bank_i[0] == ld_bank_i[1] && ld_word_i[0] == ld_word_i[1];
@@ -258,11 +256,7 @@ module erw_app_array
         end else begin
           wr_in_range[bank] &= int'(wr_word_i[bank][slot]) < BANK_WORDS;
         end
-        rd_in_range[bank][slot] = int'(rd_word_i[bank][slot]) < ROWS;
       end
-    end
-    for (int port = 0; port < 2; port++) begin
-      lr_in_range[port] = int'(lr_bank_i[port]) < MAX_COLS && int'(lr_word_i[port]) < ROWS;
     end
   end
 
@@ -288,10 +282,9 @@ module erw_app_array
                 (HAS_GF32 && hl_q32_i ? MAX_COLS * WORDS32 : MAX_COLS * BANK_WORDS / HARQ_MACROS))
   end
 
-  // Read ranges
-  `ERW_ASSERT(a_rd_range, 1'b1 ##1 (&rd_in_range))
-  `ERW_ASSERT(a_lr_range, 1'b1 ##1 (&lr_in_range))
-  `ERW_ASSERT(a_hd_range, 1'b1 ##1 (int'(hd_bank_i) < MAX_COLS))
+  // The read ports carry no valid, and an idle one may hold any address, such
+  // as the decode read words of erw_qmem, which have no reset, before the
+  // first issue. Their range is therefore not checked here.
 `endif
 
 endmodule
