@@ -2,6 +2,8 @@
 // erw_app_array.sv : APP register array of one context
 // =============================================================================
 
+`include "erw_assert.svh"
+
 module erw_app_array
   import erw_pkg::*;
 (
@@ -229,5 +231,60 @@ module erw_app_array
       end
     end
   end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // The array has no reset. Its checks skip the first edge, at which the
+  // registers that drive it can still hold their start-up state.
+  logic                rst_ni;
+  logic [MAX_COLS-1:0] wr_in_range;
+  logic                ld_same_word;
+
+  assign rst_ni = 1'b1;
+  assign ld_same_word = &ld_valid_i && ld_bank_i[0] == ld_bank_i[1] && ld_word_i[0] == ld_word_i[1];
+
+  // Word range of a write
+  always_comb begin
+    for (int bank = 0; bank < MAX_COLS; bank++) begin
+      wr_in_range[bank] = 1'b1;
+      for (int slot = 0; slot < LANES; slot++) begin
+        if (HAS_GF32 && wr_q32_i[bank]) begin
+          wr_in_range[bank] &= int'(wr_word_i[bank][slot]) < WORDS32;
+        end else begin
+          wr_in_range[bank] &= int'(wr_word_i[bank][slot]) < BANK_WORDS;
+        end
+      end
+    end
+  end
+
+  // Write sources
+  `ERW_ASSERT(a_load_decode_apart, (1'b1 ##1 (|ld_valid_i)) |-> !(|wr_en_i))
+  `ERW_ASSERT(a_loads_disjoint,
+              (1'b1 ##1 ld_same_word) |-> (ld_lane_en_i[0] & ld_lane_en_i[1]) == '0)
+
+  // Write ranges
+  for (genvar port = 0; port < 2; port++) begin : g_ld_checks
+    `ERW_ASSERT(a_ld_range,
+                (1'b1 ##1 ld_valid_i[port]) |-> int'(ld_bank_i[port]) < MAX_COLS &&
+                int'(ld_word_i[port]) < (HAS_GF32 && ld_q32_i ? WORDS32 : BANK_WORDS))
+  end
+
+  for (genvar bank = 0; bank < MAX_COLS; bank++) begin : g_wr_checks
+    `ERW_ASSERT(a_wr_range, (1'b1 ##1 wr_en_i[bank]) |-> wr_in_range[bank])
+  end
+
+  if (HAS_HARQ) begin : g_hl_checks
+    `ERW_ASSERT(a_hl_range,
+                (1'b1 ##1 hl_valid_i) |-> int'(hl_group_i) <
+                (HAS_GF32 && hl_q32_i ? MAX_COLS * WORDS32 : MAX_COLS * BANK_WORDS / HARQ_MACROS))
+  end
+
+  // The read ports carry no valid, and an idle one may hold any address, such
+  // as the decode read words of erw_qmem, which have no reset, before the
+  // first issue. Their range is therefore not checked here.
+`endif
 
 endmodule

@@ -2,6 +2,8 @@
 // erw_rf_1r1w.sv : one-read one-write register file wrapper
 // =============================================================================
 
+`include "erw_assert.svh"
+
 module erw_rf_1r1w #(
   parameter  int DEPTH  = 64,
   parameter  int WIDTH  = 32,
@@ -54,7 +56,6 @@ module erw_rf_1r1w #(
 
     logic [WIDTH-1:0] mem_q[DEPTH];
 
-    // A read and a write of one address in one cycle return the old word
     always_ff @(posedge clk_i) begin
       if (re_i) begin
         rdata_o <= mem_q[raddr_i];
@@ -195,5 +196,25 @@ module erw_rf_1r1w #(
     assign rdata_o = read_q ? read_word : hold_q;
 
   end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // The wrapper has no reset. Its checks skip the first edge, at which the
+  // user's registers can still hold their start-up state.
+  logic rst_ni;
+
+  assign rst_ni = 1'b1;
+
+  // The flops return the old word on a read of the word being written, while
+  // the macros leave it undefined, so no user may read a word as it is written
+  `ERW_ASSERT(a_raddr_range, (1'b1 ##1 re_i) |-> int'(raddr_i) < DEPTH)
+  `ERW_ASSERT(a_waddr_range, (1'b1 ##1 we_i) |-> int'(waddr_i) < DEPTH)
+  `ERW_ASSERT(a_no_read_of_written_word, (1'b1 ##1 (re_i && we_i)) |-> raddr_i != waddr_i)
+  `ERW_ASSERT_KNOWN(a_read_known, 1'b1 ##1 re_i, raddr_i)
+  `ERW_ASSERT_KNOWN(a_write_known, 1'b1 ##1 we_i, waddr_i)
+`endif
 
 endmodule
