@@ -287,15 +287,22 @@ module erw_llrin
   // Held beat
   // ===========================================================================
 
+  // The count takes each pop a cycle after its issue, from pop_q, so that
+  // the walker's issue decision starts from flops. The ring holds
+  // count_q - pop_q symbols. A push may still fill the entries popped in the
+  // same cycle, because a walk that leaves the ring at an odd lane would
+  // otherwise hold every second beat.
   logic [CNT_W-1:0] count_q;
+  logic [CNT_W-1:0] pop_q;
+  logic [CNT_W-1:0] ring_used;
+  logic [  CNT_W:0] ring_after;
   logic [LEN_W-1:0] pop_len;
   logic             fits32;
 
-  assign fits32    = (CNT_W + 1)'(count_q) - (CNT_W + 1)'(pop_len) + (CNT_W + 1)'(hold_cnt_q) <=
-                     (CNT_W + 1)'(RING32_DEPTH);
-  assign hold_push = hold_valid_q && (!q32_q || fits32) &&
-                     ((CNT_W + 1)'(count_q) - (CNT_W + 1)'(pop_len) + (CNT_W + 1)'(hold_cnt_q) <=
-                      (CNT_W + 1)'(RING_DEPTH));
+  assign ring_used  = count_q - pop_q;
+  assign ring_after = (CNT_W + 1)'(ring_used) - (CNT_W + 1)'(pop_len) + (CNT_W + 1)'(hold_cnt_q);
+  assign fits32     = ring_after <= (CNT_W + 1)'(RING32_DEPTH);
+  assign hold_push  = hold_valid_q && (!q32_q || fits32) && ring_after <= (CNT_W + 1)'(RING_DEPTH);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -348,14 +355,17 @@ module erw_llrin
       ring_head_q <= '0;
       ring_tail_q <= '0;
       count_q     <= '0;
+      pop_q       <= '0;
     end else if (act_take) begin
       ring_head_q <= '0;
       ring_tail_q <= '0;
       count_q     <= '0;
+      pop_q       <= '0;
     end else begin
       ring_head_q <= ring_head_q + RING_W'(pop_len);
       ring_tail_q <= hold_push ? ring_tail_q + RING_W'(hold_cnt_q) : ring_tail_q;
-      count_q     <= count_q - CNT_W'(pop_len) + (hold_push ? CNT_W'(hold_cnt_q) : '0);
+      count_q     <= ring_used + (hold_push ? CNT_W'(hold_cnt_q) : '0);
+      pop_q       <= CNT_W'(pop_len);
     end
   end
 
@@ -413,7 +423,7 @@ module erw_llrin
     .act_i    (frm_act_i),
     .abort_i  (state_q == ST_DRAIN || state_q == ST_END),
     .stall_i  (walk_stall),
-    .avail_i  (count_q),
+    .avail_i  (ring_used),
     .busy_o   (walk_busy),
     .issue_o  (walk_issue),
     .new_o    (walk_new),
@@ -640,14 +650,17 @@ module erw_llrin
               (beat && state_q == ST_RUN) |-> (hold_load || len_early || len_missing))
   `ERW_ASSERT(a_llr_reg_free, hold_load |-> (!hold_valid_q || hold_push))
   `ERW_ASSERT_FIFO(a_llr_ring, hold_push, pop_len != '0,
-                   (CNT_W + 1)'(count_q) + (CNT_W + 1)'(hold_cnt_q) > (CNT_W + 1)'(RING_DEPTH),
-                   count_q == '0)
-  `ERW_ASSERT(a_llr_ring_bound, count_q <= CNT_W'(RING_DEPTH))
-  `ERW_ASSERT(a_llr_ring_bound32, q32_q |-> count_q <= CNT_W'(RING32_DEPTH))
+                   (CNT_W + 1)'(ring_used) + (CNT_W + 1)'(hold_cnt_q) > (CNT_W + 1)'(RING_DEPTH),
+                   ring_used == '0)
+  `ERW_ASSERT(a_llr_ring_bound, ring_used <= CNT_W'(RING_DEPTH))
+  `ERW_ASSERT(a_llr_ring_bound32, q32_q |-> ring_used <= CNT_W'(RING32_DEPTH))
+  `ERW_ASSERT(a_llr_pop_counted, pop_q <= count_q)
+  `ERW_ASSERT(a_llr_pop_bound, pop_q <= CNT_W'(BEAT_SYMS))
   `ERW_ASSERT(a_llr_skid_room, port_beat |-> !skid_valid_q)
-  `ERW_ASSERT(a_llr_ring_order, ring_tail_q == ring_head_q + count_q[RING_W-1:0])
-  `ERW_ASSERT_KNOWN(a_llr_ring_known, 1'b1, {hold_valid_q, count_q, ring_head_q, ring_tail_q})
-  `ERW_ASSERT(a_llr_ring_pop, CNT_W'(pop_len) <= count_q)
+  `ERW_ASSERT(a_llr_ring_order, ring_tail_q == ring_head_q + ring_used[RING_W-1:0])
+  `ERW_ASSERT_KNOWN(a_llr_ring_known, 1'b1, {hold_valid_q, count_q, pop_q, ring_head_q, ring_tail_q
+                    })
+  `ERW_ASSERT(a_llr_ring_pop, CNT_W'(pop_len) <= ring_used)
   `ERW_ASSERT(a_llr_write_in_frame,
               (ld_valid_o != '0) |-> (state_q inside {ST_RUN, ST_DRAIN, ST_END}))
   `ERW_ASSERT(a_llr_read_in_frame, (lr_valid_o != '0) |-> $past(state_q == ST_RUN))

@@ -34,9 +34,10 @@ module erw_llrin_walk
   localparam int SUM_W = E_W + 2;
   // GF(4) writes land three cycles after the context read and GF(32) writes
   // four. The read is registered after issue, which delays reads and writes
-  // alike, so the history is counted from issue. One more cycle covers a
+  // alike, so the history is counted from issue. The APP memory registers a
+  // load write once more before its cells, and one more cycle covers a
   // memory that shows a write to reads only a cycle later.
-  localparam int HIST = 5;
+  localparam int HIST = 6;
 
   typedef enum logic [1:0] {
     RG_PUNCT,
@@ -91,27 +92,38 @@ module erw_llrin_walk
   // Walk state
   // ===========================================================================
 
-  region_e                               region_q;
-  logic                                  circle_q;
-  logic                                  fill_regions_q;
-  logic    [    PW-1:0]                  region_left_q;
-  logic    [    PW-1:0]                  circle_left_q;
-  logic    [   E_W-1:0]                  data_left_q;
-  logic    [    PW-1:0]                  fill_left_q;
-  waddr_t                                pos_q;
-  logic    [LANE_W-1:0]                  lane_q;
-  waddr_t                                pos_p_q;
-  logic    [LANE_W-1:0]                  lane_p_q;
-  waddr_t                                pos_s_q;
-  logic    [LANE_W-1:0]                  lane_s_q;
-  waddr_t                                pos_k_q;
-  logic    [LANE_W-1:0]                  lane_k_q;
-  region_e                               region_k_q;
-  logic    [    PW-1:0]                  left_k_q;
+  region_e                                      region_q;
+  logic                                         circle_q;
+  logic                                         fill_regions_q;
+  logic    [    PW-1:0]                         region_left_q;
+  logic    [    PW-1:0]                         circle_left_q;
+  logic    [   E_W-1:0]                         data_left_q;
+  logic    [    PW-1:0]                         fill_left_q;
+  waddr_t                                       pos_q;
+  logic    [LANE_W-1:0]                         lane_q;
+  waddr_t                                       pos_p_q;
+  logic    [LANE_W-1:0]                         lane_p_q;
+  waddr_t                                       pos_s_q;
+  logic    [LANE_W-1:0]                         lane_s_q;
+  waddr_t                                       pos_k_q;
+  logic    [LANE_W-1:0]                         lane_k_q;
+  region_e                                      region_k_q;
+  logic    [    PW-1:0]                         left_k_q;
 
-  logic    [  HIST-1:0][1:0]             hist_en_q;
-  logic    [  HIST-1:0][1:0][ COL_W-1:0] hist_bank_q;
-  logic    [  HIST-1:0][1:0][WORD_W-1:0] hist_word_q;
+  // Chunk waiting for issue
+  logic                                         chunk_valid_q;
+  logic                                         chunk_new_q;
+  logic                                         chunk_add_q;
+  logic                                         chunk_sure_q;
+  logic    [LANE_W-1:0]                         chunk_lane_q;
+  logic    [ LEN_W-1:0]                         chunk_len_q;
+  logic    [       1:0]                         chunk_word_en_q;
+  logic    [       1:0][ COL_W-1:0]             chunk_bank_q;
+  logic    [       1:0][WORD_W-1:0]             chunk_word_q;
+
+  logic    [  HIST-1:0][       1:0]             hist_en_q;
+  logic    [  HIST-1:0][       1:0][ COL_W-1:0] hist_bank_q;
+  logic    [  HIST-1:0][       1:0][WORD_W-1:0] hist_word_q;
 
   // ===========================================================================
   // Chunk selection
@@ -146,6 +158,7 @@ module erw_llrin_walk
   logic   [      1:0] word_en;
   logic               hazard;
   logic               issue;
+  logic               advance;
 
   assign addr0       = pos_q;
   assign addr1       = next_word(addr0, word_last_q);
@@ -171,6 +184,40 @@ module erw_llrin_walk
   assign word_en[0] = 1'b1;
   assign word_en[1] = end_lane > LEN_W'(LANES);
 
+  // ===========================================================================
+  // Chunk register and issue
+  // ===========================================================================
+
+  // Each chunk is registered before its issue, so that its length, words and
+  // history compare leave flops and stay off the ring count. The walk runs
+  // one chunk ahead and keeps the same rate.
+  assign advance    = (state_q == WK_RUN) && !abort_i && (!chunk_valid_q || issue);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chunk_valid_q <= 1'b0;
+    end else if (start_i || abort_i) begin
+      chunk_valid_q <= 1'b0;
+    end else if (advance) begin
+      chunk_valid_q <= 1'b1;
+    end else if (issue) begin
+      chunk_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      chunk_new_q     <= take_new;
+      chunk_add_q     <= !circle_q;
+      chunk_sure_q    <= circle_q && (region_q == RG_SHORT);
+      chunk_lane_q    <= lane_q;
+      chunk_len_q     <= len;
+      chunk_word_en_q <= word_en;
+      chunk_bank_q    <= {addr1.bank, addr0.bank};
+      chunk_word_q    <= {addr1.word, addr0.word};
+    end
+  end
+
   // Stored words still in the update pipeline, which is one stage longer at
   // q = 32
   always_comb begin
@@ -178,9 +225,9 @@ module erw_llrin_walk
     for (int k = 0; k < HIST; k++) begin
       for (int i = 0; i < 2; i++) begin
         for (int j = 0; j < 2; j++) begin
-          if ((k < HIST - 1 || q32_q) && hist_en_q[k][j] && word_en[i] &&
-              hist_bank_q[k][j] == bank_o[i] &&
-              hist_word_q[k][j] == word_o[i]) begin
+          if ((k < HIST - 1 || q32_q) && hist_en_q[k][j] && chunk_word_en_q[i] &&
+              hist_bank_q[k][j] == chunk_bank_q[i] &&
+              hist_word_q[k][j] == chunk_word_q[i]) begin
             hazard = 1'b1;
           end
         end
@@ -188,19 +235,19 @@ module erw_llrin_walk
     end
   end
 
-  assign issue = (state_q == WK_RUN) && !abort_i && !stall_i &&
-                 (!take_new || avail_i >= 6'(len)) && (circle_q || !hazard);
+  assign issue = chunk_valid_q && !abort_i && !stall_i &&
+                 (!chunk_new_q || avail_i >= 6'(chunk_len_q)) && (!chunk_add_q || !hazard);
 
-  assign busy_o = state_q != WK_IDLE;
+  assign busy_o = (state_q != WK_IDLE) || chunk_valid_q;
   assign issue_o = issue;
-  assign new_o = take_new;
-  assign add_o = !circle_q;
-  assign sure_o = circle_q && (region_q == RG_SHORT);
-  assign lane_o = lane_q;
-  assign len_o = len;
-  assign word_en_o = word_en;
-  assign bank_o = {addr1.bank, addr0.bank};
-  assign word_o = {addr1.word, addr0.word};
+  assign new_o = chunk_new_q;
+  assign add_o = chunk_add_q;
+  assign sure_o = chunk_sure_q;
+  assign lane_o = chunk_lane_q;
+  assign len_o = chunk_len_q;
+  assign word_en_o = chunk_word_en_q;
+  assign bank_o = chunk_bank_q;
+  assign word_o = chunk_word_q;
 
   // ===========================================================================
   // Next walk state
@@ -324,7 +371,7 @@ module erw_llrin_walk
       if (step_q == 3'd7) begin
         state_q <= WK_RUN;
       end
-    end else if (issue && !circle_d && data_left_d == '0) begin
+    end else if (advance && !circle_d && data_left_d == '0) begin
       state_q <= WK_IDLE;
     end
   end
@@ -418,7 +465,7 @@ module erw_llrin_walk
           end
         end
       endcase
-    end else if (issue) begin
+    end else if (advance) begin
       region_q       <= region_d;
       region_left_q  <= region_left_d;
       circle_left_q  <= circle_left_d;
@@ -436,7 +483,7 @@ module erw_llrin_walk
     if (!rst_ni) begin
       hist_en_q <= '0;
     end else begin
-      hist_en_q <= {hist_en_q[HIST-2:0], issue ? word_en : 2'b00};
+      hist_en_q <= {hist_en_q[HIST-2:0], issue ? chunk_word_en_q : 2'b00};
     end
   end
 
@@ -449,8 +496,12 @@ module erw_llrin_walk
   // Assertions
   // ===========================================================================
 
-  `ERW_ASSERT(a_walk_len_nonzero, issue |-> len != '0)
-  `ERW_ASSERT(a_walk_two_words, issue |-> end_lane <= LEN_W'(BEAT_SYMS))
+  `ERW_ASSERT(a_walk_len_nonzero, advance |-> len != '0)
+  `ERW_ASSERT(a_walk_two_words, advance |-> end_lane <= LEN_W'(BEAT_SYMS))
   `ERW_ASSERT(a_walk_in_code, issue |-> (6'(bank_o[0]) < nb_q))
+  `ERW_ASSERT(a_walk_issue_chunk, issue |-> chunk_valid_q)
+  `ERW_ASSERT(a_walk_chunk_kept,
+              chunk_valid_q && !issue && !abort_i |=> chunk_valid_q && $stable
+              ({chunk_new_q, chunk_add_q, chunk_lane_q, chunk_len_q, chunk_bank_q, chunk_word_q}))
 
 endmodule

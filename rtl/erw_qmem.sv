@@ -191,6 +191,43 @@ module erw_qmem
   end
 
   // ===========================================================================
+  // Word write register
+  // ===========================================================================
+
+  // Word writes are registered once more before the cells. Each context gets
+  // its own valid and address copy, so the cell enables start at flops next
+  // to that array and the context select stays off them. The intake counts
+  // this cycle in its write history.
+  logic [NUM_CTX-1:0][      1:0]             load_valid_q;
+  logic [NUM_CTX-1:0][      1:0][ COL_W-1:0] load_bank_q;
+  logic [NUM_CTX-1:0][      1:0][WORD_W-1:0] load_word_q;
+  logic [NUM_CTX-1:0][      1:0][ LANES-1:0] load_lane_en_q;
+  logic [        1:0][LANES-1:0][ SYM_W-1:0] load_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_valid_q <= '0;
+    end else begin
+      for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+        load_valid_q[ctx] <= (ld_ctx_i == 1'(ctx)) ? ld_valid_i : 2'b00;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+      if (|ld_valid_i && ld_ctx_i == 1'(ctx)) begin
+        load_bank_q[ctx]    <= ld_bank_i;
+        load_word_q[ctx]    <= ld_word_i;
+        load_lane_en_q[ctx] <= ld_lane_en_i;
+      end
+    end
+    if (|ld_valid_i) begin
+      load_data_q <= ld_data_i;
+    end
+  end
+
+  // ===========================================================================
   // Context arrays
   // ===========================================================================
 
@@ -204,10 +241,6 @@ module erw_qmem
   logic [MAX_COLS-1:0][   LANES-1:0][ SYM_W-1:0]            wr_data;
 
   for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_ctx
-    logic ld_sel;
-
-    assign ld_sel = (ld_ctx_i == 1'(ctx));
-
     erw_app_array u_array (
       .clk_i       (clk_i),
       .rd_word_i   (iss_word_q[ctx]),
@@ -216,12 +249,12 @@ module erw_qmem
       .wr_en_i     (wr_en_q[ctx]),
       .wr_word_i   (wr_word_q),
       .wr_data_i   (wr_data),
-      .ld_valid_i  (ld_sel ? ld_valid_i : 2'b00),
+      .ld_valid_i  (load_valid_q[ctx]),
       .ld_q32_i    (ld_q32_q[ctx]),
-      .ld_bank_i   (ld_bank_i),
-      .ld_word_i   (ld_word_i),
-      .ld_lane_en_i(ld_lane_en_i),
-      .ld_data_i   (ld_data_i),
+      .ld_bank_i   (load_bank_q[ctx]),
+      .ld_word_i   (load_word_q[ctx]),
+      .ld_lane_en_i(load_lane_en_q[ctx]),
+      .ld_data_i   (load_data_q),
       .hl_valid_i  (hl_valid_i && hl_ctx_i == 1'(ctx)),
       .hl_q32_i    (hl_q32_q[ctx]),
       .hl_group_i  (hl_group_i),
@@ -445,6 +478,20 @@ module erw_qmem
   `ERW_ASSERT(a_ctx_hl_iss, hl_valid_i && iss_i.valid |-> hl_ctx_i != iss_i.ctx)
   `ERW_ASSERT(a_ctx_hl_wb, hl_valid_i && wb_i.valid |-> hl_ctx_i != wb_i.ctx)
   `ERW_ASSERT(a_ctx_hl_ld, hl_valid_i && |ld_valid_i |-> hl_ctx_i != ld_ctx_i)
+
+  // The registered word write meets no decode read at the cells, decode write
+  // or process load of its context. A word read or drain in that cycle still
+  // returns the old word, which the intake's write history allows for.
+  for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_load_check
+    logic loading;
+
+    assign loading = |load_valid_q[ctx];
+
+    `ERW_ASSERT(a_load_iss, loading && (iss_rd4_q || iss_rd32_q) |-> iss_ctx_q != 1'(ctx))
+    `ERW_ASSERT(a_load_wr, loading |-> wr_en_q[ctx] == '0)
+    `ERW_ASSERT(a_load_hl, loading && hl_valid_i |-> hl_ctx_i != 1'(ctx))
+    `ERW_ASSERT(a_load_q32, loading |-> $past(ld_q32_q[ctx]) == ld_q32_q[ctx])
+  end
 
   // Load modes held from the cycle before every load write
   `ERW_ASSERT(a_ld_q32_held, |ld_valid_i |-> (HAS_GF32 && ld_q32_i) == ld_q32_q[ld_ctx_i])

@@ -130,13 +130,16 @@ module fv_llrin
   logic [E_W-1:0] e_q;
   logic [E_W-1:0] held;
   logic           in_frame;
+  logic [E_W-1:0] walk_chunk;
 
   assign port_beat = s_axis_tvalid_i && tready;
-  assign beat      = u_llrin.beat;
-  assign take      = u_llrin.hold_load;
-  assign take_cnt  = u_llrin.beat_last_exp ? 5'(u_llrin.in_rem_q) : beat_syms;
-  assign held      = E_W'(u_llrin.count_q) + (u_llrin.hold_valid_q ? E_W'(u_llrin.hold_cnt_q) : '0);
-  assign in_frame  = u_llrin.state_q == 3'd1;
+  assign beat = u_llrin.beat;
+  assign take = u_llrin.hold_load;
+  assign take_cnt = u_llrin.beat_last_exp ? 5'(u_llrin.in_rem_q) : beat_syms;
+  assign held = E_W'(u_llrin.ring_used) + (u_llrin.hold_valid_q ? E_W'(u_llrin.hold_cnt_q) : '0);
+  assign in_frame = u_llrin.state_q == 3'd1;
+  assign walk_chunk = (u_llrin.u_walk.chunk_valid_q && u_llrin.u_walk.chunk_new_q) ?
+                      E_W'(u_llrin.u_walk.chunk_len_q) : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -173,11 +176,12 @@ module fv_llrin
 
       // Every symbol taken is handed on exactly once and in order
       p_conserve : assert (!in_frame || taken_q == used_q + held);
-      p_ring_room : assert (u_llrin.count_q <= ring_depth);
-      p_ring_order : assert (u_llrin.ring_tail_q == u_llrin.ring_head_q + u_llrin.count_q[4:0]);
-      p_pop_held : assert (6'(u_llrin.pop_len) <= u_llrin.count_q);
+      p_ring_room : assert (u_llrin.ring_used <= ring_depth);
+      p_pop_counted : assert (u_llrin.pop_q <= u_llrin.count_q);
+      p_ring_order : assert (u_llrin.ring_tail_q == u_llrin.ring_head_q + u_llrin.ring_used[4:0]);
+      p_pop_held : assert (6'(u_llrin.pop_len) <= u_llrin.ring_used);
       p_push_room :
-      assert (!u_llrin.hold_push || 7'(u_llrin.count_q) - 7'(u_llrin.pop_len) +
+      assert (!u_llrin.hold_push || 7'(u_llrin.ring_used) - 7'(u_llrin.pop_len) +
                             7'(u_llrin.hold_cnt_q) <= 7'(ring_depth));
       p_hold_count : assert (!u_llrin.hold_valid_q || u_llrin.hold_cnt_q <= beat_syms);
 
@@ -186,8 +190,11 @@ module fv_llrin
       p_in_total : assert (!in_frame || !u_llrin.in_open_q || taken_q + u_llrin.in_rem_q == e_q);
       p_in_closed : assert (!in_frame || u_llrin.in_open_q || taken_q == e_q);
       p_walk_total :
-      assert (!in_frame || !u_llrin.walk_busy || used_q + u_llrin.u_walk.data_left_q == e_q);
+      assert (!in_frame || !u_llrin.walk_busy || used_q + u_llrin.u_walk.data_left_q + walk_chunk == e_q);
       p_walk_idle : assert (!in_frame || u_llrin.walk_busy || used_q == e_q);
+      p_walk_done :
+      assert (!in_frame || u_llrin.u_walk.state_q != 2'd0 || u_llrin.u_walk.data_left_q == '0);
+      p_chunk_run : assert (!u_llrin.u_walk.chunk_valid_q || u_llrin.u_walk.state_q != 2'd1);
     end
   end
 

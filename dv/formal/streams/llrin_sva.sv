@@ -26,6 +26,8 @@ module llrin_sva
   input logic [  LenW-1:0] hold_cnt_i,
   input logic              walk_busy_i,
   input logic [   E_W-1:0] walk_left_i,
+  input logic              chunk_new_i,
+  input logic [  LenW-1:0] chunk_len_i,
   input logic              run_done_i
 );
 
@@ -42,6 +44,10 @@ module llrin_sva
   logic [E_W-1:0] used_q;
   logic [E_W-1:0] e_q;
 
+  // The walker's registered chunk is not yet counted as used
+  logic [E_W-1:0] chunk;
+
+  assign chunk    = chunk_new_i ? E_W'(chunk_len_i) : '0;
   assign take_cnt = take_last_i ? in_rem_i : E_W'(q32_i ? BEAT32_SYMS : BEAT_SYMS);
   assign held     = E_W'(count_i) + (hold_valid_i ? E_W'(hold_cnt_i) : '0);
 
@@ -69,7 +75,7 @@ module llrin_sva
   `ERW_ASSERT(a_llr_conserve, in_frame_i |-> taken_q == used_q + held)
   `ERW_ASSERT(a_llr_frame_total, run_done_i |-> taken_q == e_q && used_q == e_q)
   `ERW_ASSERT(a_llr_in_total, in_frame_i && in_open_i |-> taken_q + in_rem_i == e_q)
-  `ERW_ASSERT(a_llr_walk_total, in_frame_i && walk_busy_i |-> used_q + walk_left_i == e_q)
+  `ERW_ASSERT(a_llr_walk_total, in_frame_i && walk_busy_i |-> used_q + walk_left_i + chunk == e_q)
 
 endmodule
 
@@ -88,10 +94,12 @@ bind erw_llrin llrin_sva #(
   .in_rem_i    (in_rem_q),
   .in_open_i   (in_open_q),
   .pop_len_i   (pop_len),
-  .count_i     (count_q),
+  .count_i     (ring_used),
   .hold_valid_i(hold_valid_q),
   .hold_cnt_i  (hold_cnt_q),
   .walk_busy_i (walk_busy),
   .walk_left_i (u_walk.data_left_q),
+  .chunk_new_i (u_walk.chunk_valid_q && u_walk.chunk_new_q),
+  .chunk_len_i (u_walk.chunk_len_q),
   .run_done_i  (run_done)
 );

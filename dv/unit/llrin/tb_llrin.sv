@@ -310,12 +310,21 @@ module tb;
     return q32_p ? got[MAX_Z32-1:0] === want[MAX_Z32-1:0] : got === want;
   endfunction
 
-  // Load writes land at the clock edge; reads return the word one cycle later
+  // Load writes reach the model one edge after the port, as in the memory, and
+  // reads return the word one cycle later
   localparam int NWORD32 = MAX_Z32 / LANES;
-  logic [ SYM4_W-1:0] mem             [NUM_CTX][NBANK][  NWORD][LANES];
-  logic [SYM32_W-1:0] mem32           [NUM_CTX][NBANK][NWORD32][LANES];
-  int                 writes_seen;
-  bit                 no_write_window;
+  logic [ SYM4_W-1:0]                        mem             [NUM_CTX][NBANK][  NWORD][LANES];
+  logic [SYM32_W-1:0]                        mem32           [NUM_CTX][NBANK][NWORD32][LANES];
+  int                                        writes_seen;
+  bit                                        no_write_window;
+
+  logic [        1:0]                        ldq_valid = '0;
+  bit                                        ldq_q32;
+  logic                                      ldq_ctx;
+  logic [        1:0][ COL_W-1:0]            ldq_bank;
+  logic [        1:0][WORD_W-1:0]            ldq_word;
+  logic [        1:0][ LANES-1:0]            ldq_lane_en;
+  logic [        1:0][ LANES-1:0][SYM_W-1:0] ldq_data;
 
   always @(posedge clk) begin
     for (int p = 0; p < 2; p++) begin
@@ -343,28 +352,50 @@ module tb;
           if (ld_q32 !== q32_p) begin
             $display("ERROR: load write of the wrong field size");
             errors_mon++;
-          end else if (q32_p && int'(ld_word[p]) < NWORD32) begin
-            for (int l = 0; l < LANES; l++) begin
-              if (ld_lane_en[p][l]) mem32[ld_ctx][ld_bank[p]][ld_word[p]][l] <= ld_data[p][l];
-            end
           end else if (int'(ld_word[p]) >= (q32_p ? NWORD32 : NWORD)) begin
             $display("ERROR: word %0d out of range", ld_word[p]);
             errors_mon++;
-          end else begin
+          end else if (!q32_p) begin
             for (int l = 0; l < LANES; l++) begin
-              if (ld_lane_en[p][l]) begin
-                mem[ld_ctx][ld_bank[p]][ld_word[p]][l] <= ld_data[p][l][SYM4_W-1:0];
-                if (ld_data[p][l] >> SYM4_W != '0) begin
-                  $display("ERROR: upper slot bits set");
-                  errors_mon++;
-                end
+              if (ld_lane_en[p][l] && ld_data[p][l] >> SYM4_W != '0) begin
+                $display("ERROR: upper slot bits set");
+                errors_mon++;
               end
             end
           end
         end
       end
     end
+
+    // The memory registers each load write once before its cells
+    for (int p = 0; p < 2; p++) begin
+      if (ldq_valid[p] && ldq_q32) begin
+        for (int l = 0; l < LANES; l++) begin
+          if (ldq_lane_en[p][l]) mem32[ldq_ctx][ldq_bank[p]][ldq_word[p]][l] <= ldq_data[p][l];
+        end
+      end else if (ldq_valid[p]) begin
+        for (int l = 0; l < LANES; l++) begin
+          if (ldq_lane_en[p][l]) begin
+            mem[ldq_ctx][ldq_bank[p]][ldq_word[p]][l] <= ldq_data[p][l][SYM4_W-1:0];
+          end
+        end
+      end
+    end
+    ldq_valid <= '0;
+    if (rst_n) begin
+      for (int p = 0; p < 2; p++) begin
+        ldq_valid[p] <= ld_valid[p] && ld_q32 === q32_p &&
+                        int'(ld_word[p]) < (q32_p ? NWORD32 : NWORD);
+      end
+    end
+    ldq_q32     <= q32_p;
+    ldq_ctx     <= ld_ctx;
+    ldq_bank    <= ld_bank;
+    ldq_word    <= ld_word;
+    ldq_lane_en <= ld_lane_en;
+    ldq_data    <= ld_data;
   end
+
 
   // ===========================================================================
   // Frame parameters and reference of the rate recovery

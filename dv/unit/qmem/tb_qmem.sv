@@ -268,18 +268,18 @@ module tb;
   bit                                              rd_req;
   int                                              rd_z;
   int                                              rd_r0;
-  int                                              rd_shift     [    MAX_COLS];
-  logic       [         1:0]                       rd_coef      [    MAX_COLS];
+  int                                              rd_shift       [    MAX_COLS];
+  logic       [         1:0]                       rd_coef        [    MAX_COLS];
   logic       [MAX_COLS-1:0]                       rd_col_en;
   logic                                            rd_ctx;
 
   bit                                              wb_req;
   int                                              wb_z;
   int                                              wb_r0;
-  int                                              wb_shift     [    MAX_COLS];
-  logic       [         1:0]                       wb_coef      [    MAX_COLS];
-  logic       [  GF32_W-1:0]                       rd_coef32    [    MAX_COLS];
-  logic       [  GF32_W-1:0]                       wb_coef32    [    MAX_COLS];
+  int                                              wb_shift       [    MAX_COLS];
+  logic       [         1:0]                       wb_coef        [    MAX_COLS];
+  logic       [  GF32_W-1:0]                       rd_coef32      [    MAX_COLS];
+  logic       [  GF32_W-1:0]                       wb_coef32      [    MAX_COLS];
   logic       [MAX_COLS-1:0]                       wb_col_en;
   logic                                            wb_ctx;
   cnu_app4_t  [   LANES-1:0]                       wb_vals;
@@ -294,36 +294,47 @@ module tb;
   // Load, load read and drain
   logic       [         1:0]                       ld_req;
   logic                                            ld_req_ctx;
-  int                                              ld_req_bank  [           2];
-  int                                              ld_req_word  [           2];
+  int                                              ld_req_bank    [           2];
+  int                                              ld_req_word    [           2];
   logic       [         1:0][LANES-1:0]            ld_req_en;
   logic       [         1:0][LANES-1:0][SYM_W-1:0] ld_req_data;
 
   logic       [         1:0]                       lr_req;
   logic                                            lr_req_ctx;
-  int                                              lr_req_bank  [           2];
-  int                                              lr_req_word  [           2];
+  int                                              lr_req_bank    [           2];
+  int                                              lr_req_word    [           2];
 
   bit                                              dr_req;
   logic                                            dr_req_ctx;
   int                                              dr_req_bank;
 
   // Expected values in flight
-  bit                                              rd_pend      [           3];
-  logic       [MAX_COLS-1:0]                       rd_pend_en   [           3];
-  sym4_t                                           rd_pend_exp  [           3] [LANES][MAX_COLS];
-  string                                           rd_pend_tag  [           3];
+  bit                                              rd_pend        [           3];
+  logic       [MAX_COLS-1:0]                       rd_pend_en     [           3];
+  sym4_t                                           rd_pend_exp    [           3] [LANES] [MAX_COLS];
+  string                                           rd_pend_tag    [           3];
 
-  bit                                              rd32_pend    [APP_RD_LAT32];
-  logic       [  COLS32-1:0]                       rd32_pend_en [APP_RD_LAT32];
-  logic       [ SYM32_W-1:0]                       rd32_pend_exp[APP_RD_LAT32] [LANES][  COLS32];
-  string                                           rd32_pend_tag[APP_RD_LAT32];
+  bit                                              rd32_pend      [APP_RD_LAT32];
+  logic       [  COLS32-1:0]                       rd32_pend_en   [APP_RD_LAT32];
+  logic       [ SYM32_W-1:0]                       rd32_pend_exp  [APP_RD_LAT32] [LANES] [  COLS32];
+  string                                           rd32_pend_tag  [APP_RD_LAT32];
 
   logic       [         1:0]                       lr_pend;
   logic       [         1:0][LANES-1:0][SYM_W-1:0] lr_pend_exp;
 
   bit                                              dr_pend;
   logic       [   MAX_Z-1:0][ GF_W-1:0]            dr_pend_exp;
+
+  // The memory registers a word write once before its cells. A decode read
+  // already sees the write of the cycle before, while a word read or drain
+  // still gets the old symbols it replaced.
+  logic       [         1:0]                       ldq_valid = '0;
+  logic                                            ldq_ctx;
+  int                                              ldq_bank       [           2];
+  int                                              ldq_word       [           2];
+  logic       [         1:0][LANES-1:0]            ldq_en;
+  logic       [         1:0][LANES-1:0][SYM_W-1:0] ldq_data;
+  sym_slot_t                                       ldq_old        [           2] [LANES];
 
   task automatic clear_req();
     rd_req   = 1'b0;
@@ -402,7 +413,36 @@ module tb;
     end
   endtask
 
+  // Stored symbol as a word read or drain sees it in this cycle
+  function automatic sym_slot_t ref_word_view(input logic ctx, input int bank, input int sym);
+    for (int port = 0; port < 2; port++) begin
+      if (ldq_valid[port] && ldq_ctx == ctx && ldq_bank[port] == bank &&
+          ldq_word[port] == sym / LANES && ldq_en[port][sym%LANES]) begin
+        return ldq_old[port][sym%LANES];
+      end
+    end
+    return ref_mem[ctx][bank][sym];
+  endfunction
+
   task automatic drive_and_expect();
+    // Word writes of the cycle before reach the cells at the end of this one
+    for (int port = 0; port < 2; port++) begin
+      if (ldq_valid[port]) begin
+        for (int slot = 0; slot < LANES; slot++) begin
+          ldq_old[port][slot] = ref_mem[ldq_ctx][ldq_bank[port]][ldq_word[port]*LANES+slot];
+        end
+      end
+    end
+    for (int port = 0; port < 2; port++) begin
+      if (ldq_valid[port]) begin
+        for (int slot = 0; slot < LANES; slot++) begin
+          if (ldq_en[port][slot]) begin
+            ref_mem[ldq_ctx][ldq_bank[port]][ldq_word[port]*LANES+slot] = ldq_data[port][slot];
+          end
+        end
+      end
+    end
+
     // Read pipeline
     rd_pend[2]     = rd_pend[1];
     rd_pend_en[2]  = rd_pend_en[1];
@@ -565,7 +605,7 @@ module tb;
       if (lr_req[port]) begin
         for (int slot = 0; slot < LANES; slot++) begin
           lr_pend_exp[port][slot] =
-              ref_mem[lr_req_ctx][lr_req_bank[port]][lr_req_word[port]*LANES+slot];
+            ref_word_view(lr_req_ctx, lr_req_bank[port], lr_req_word[port] * LANES + slot);
         end
       end
     end
@@ -577,7 +617,9 @@ module tb;
     dr_pend  = dr_req;
     if (dr_req) begin
       for (int sym = 0; sym < MAX_Z; sym++) begin
-        dr_pend_exp[sym] = ref_mem[dr_req_ctx][dr_req_bank][sym][GF_W-1:0];
+        sym_slot_t stored;
+        stored           = ref_word_view(dr_req_ctx, dr_req_bank, sym);
+        dr_pend_exp[sym] = stored[GF_W-1:0];
       end
     end
 
@@ -604,15 +646,13 @@ module tb;
         end
       end
     end
+    ldq_valid = ld_req;
+    ldq_ctx   = ld_req_ctx;
+    ldq_en    = ld_req_en;
+    ldq_data  = ld_req_data;
     for (int port = 0; port < 2; port++) begin
-      if (ld_req[port]) begin
-        for (int slot = 0; slot < LANES; slot++) begin
-          if (ld_req_en[port][slot]) begin
-            ref_mem[ld_req_ctx][ld_req_bank[port]][ld_req_word[port]*LANES+slot] =
-                ld_req_data[port][slot];
-          end
-        end
-      end
+      ldq_bank[port] = ld_req_bank[port];
+      ldq_word[port] = ld_req_word[port];
     end
   endtask
 
