@@ -95,6 +95,9 @@ module erw_jobq_ctx
     CTX_FILL
   } ctx_state_e;
 
+  localparam int LatHalf = LAT_W / 2;
+  localparam logic [LatHalf-1:0] HalfNearFull = {{(LatHalf - 1) {1'b1}}, 1'b0};
+
   // ===========================================================================
   // Contexts
   // ===========================================================================
@@ -106,11 +109,19 @@ module erw_jobq_ctx
   logic       [ NUM_CTX-1:0][ITER_W-1:0] ctx_iters_q;
   logic       [ NUM_CTX-1:0][ LAT_W-1:0] ctx_lat_q;
   logic       [ NUM_CTX-1:0]             ctx_lat_run_q;
+  logic       [ NUM_CTX-1:0]             ctx_lat_low_full_q;
+  logic       [ NUM_CTX-1:0]             ctx_lat_high_full_q;
+  logic       [ NUM_CTX-1:0]             ctx_lat_fetch_q;
+  logic       [ NUM_CTX-1:0]             ctx_lat_load_q;
+  logic       [ NUM_CTX-1:0][ LAT_W-1:0] ctx_lat_wait_q;
+  logic       [ NUM_CTX-1:0]             ctx_lat_wait_max;
   logic       [NUM_PROC-1:0][ LAT_W-1:0] job_last_q;
   logic                                  recv_proc_q;
   logic       [  SLOT_W-1:0]             recv_slot_q;
   logic                                  recv_resv_q;
   logic       [   LAT_W-1:0]             now_q;
+  logic       [   LAT_W-1:0]             now_prev_q;
+  logic                                  now_low_full_q;
   logic                                  load_busy_q;
   logic                                  load_ctx_q;
   logic                                  bind_older_q;
@@ -258,33 +269,76 @@ module erw_jobq_ctx
   // Context update
   // ===========================================================================
 
+  // A claim from a HARQ process takes its latency over two cycles. The claim
+  // takes the process's start time, the next cycle its difference to now,
+  // and the count is written one cycle later. The difference counts both
+  // cycles, so a value of 0 or 1 means it wrapped from a saturated count.
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_lat_wait
+    assign ctx_lat_wait_max[c] = ctx_lat_wait_q[c][LAT_W-1:1] == '0;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ctx_state_q   <= {NUM_CTX{CTX_FREE}};
-      ctx_slot_q    <= '0;
-      ctx_class_q   <= {NUM_CTX{CLASS_URGENT}};
-      ctx_status_q  <= {NUM_CTX{ST_OK}};
-      ctx_iters_q   <= '0;
-      ctx_lat_q     <= '0;
-      ctx_lat_run_q <= '0;
-      bind_older_q  <= 1'b0;
-      recv_ctx_q    <= 1'b0;
-      recv_proc_q   <= 1'b0;
-      recv_slot_q   <= '0;
-      recv_resv_q   <= 1'b0;
-      now_q         <= '0;
+      ctx_state_q         <= {NUM_CTX{CTX_FREE}};
+      ctx_slot_q          <= '0;
+      ctx_class_q         <= {NUM_CTX{CLASS_URGENT}};
+      ctx_status_q        <= {NUM_CTX{ST_OK}};
+      ctx_iters_q         <= '0;
+      ctx_lat_q           <= '0;
+      ctx_lat_run_q       <= '0;
+      ctx_lat_low_full_q  <= '0;
+      ctx_lat_high_full_q <= '0;
+      ctx_lat_fetch_q     <= '0;
+      ctx_lat_load_q      <= '0;
+      ctx_lat_wait_q      <= '0;
+      bind_older_q        <= 1'b0;
+      recv_ctx_q          <= 1'b0;
+      recv_proc_q         <= 1'b0;
+      recv_slot_q         <= '0;
+      recv_resv_q         <= 1'b0;
+      now_q               <= '0;
+      now_prev_q          <= '1;
+      now_low_full_q      <= 1'b0;
     end else begin
-      now_q <= now_q + 1'b1;
+      // Cycle count
+      now_prev_q         <= now_q;
+      now_q[LatHalf-1:0] <= now_q[LatHalf-1:0] + 1'b1;
+      now_low_full_q     <= now_q[LatHalf-1:0] == HalfNearFull;
+      if (now_low_full_q) begin
+        now_q[LAT_W-1:LatHalf] <= now_q[LAT_W-1:LatHalf] + 1'b1;
+      end
 
+      // Latency counts. The high half takes its carry from a registered
+      // all-ones flag of the low half, and the two flags together mark
+      // saturation, so no carry or compare spans the whole count.
       for (int c = 0; c < NUM_CTX; c++) begin
-        if (ctx_lat_run_q[c] && ctx_lat_q[c] != '1) begin
-          ctx_lat_q[c] <= ctx_lat_q[c] + 1'b1;
+        ctx_lat_fetch_q[c] <= 1'b0;
+        ctx_lat_load_q[c]  <= ctx_lat_fetch_q[c];
+        if (ctx_lat_fetch_q[c]) begin
+          ctx_lat_wait_q[c] <= now_q - ctx_lat_wait_q[c];
+        end
+
+        if (ctx_lat_load_q[c]) begin
+          ctx_lat_q[c]           <= ctx_lat_wait_max[c] ? '1 : ctx_lat_wait_q[c];
+          ctx_lat_low_full_q[c]  <= ctx_lat_wait_max[c] || &ctx_lat_wait_q[c][LatHalf-1:0];
+          ctx_lat_high_full_q[c] <= ctx_lat_wait_max[c] || &ctx_lat_wait_q[c][LAT_W-1:LatHalf];
+        end else if (ctx_lat_run_q[c] && !(ctx_lat_low_full_q[c] && ctx_lat_high_full_q[c])) begin
+          ctx_lat_q[c][LatHalf-1:0] <= ctx_lat_q[c][LatHalf-1:0] + 1'b1;
+          ctx_lat_low_full_q[c]     <= ctx_lat_q[c][LatHalf-1:0] == HalfNearFull;
+          if (ctx_lat_low_full_q[c]) begin
+            ctx_lat_q[c][LAT_W-1:LatHalf] <= ctx_lat_q[c][LAT_W-1:LatHalf] + 1'b1;
+            ctx_lat_high_full_q[c]        <= ctx_lat_q[c][LAT_W-1:LatHalf] == HalfNearFull;
+          end
         end
       end
 
       if (frm_last_i && !recv_proc_q && !recv_enc_i) begin
-        ctx_lat_q[recv_ctx_q]     <= '0;
-        ctx_lat_run_q[recv_ctx_q] <= 1'b1;
+        ctx_lat_q[recv_ctx_q]           <= '0;
+        ctx_lat_low_full_q[recv_ctx_q]  <= 1'b0;
+        ctx_lat_high_full_q[recv_ctx_q] <= 1'b0;
+        ctx_lat_fetch_q[recv_ctx_q]     <= 1'b0;
+        ctx_lat_load_q[recv_ctx_q]      <= 1'b0;
+        ctx_lat_run_q[recv_ctx_q]       <= 1'b1;
       end
 
       // Claims come first in the bind order of the cycle
@@ -297,13 +351,14 @@ module erw_jobq_ctx
       end
 
       if (claim_ready || claim_preempt) begin
-        ctx_state_q[claim_ctx]   <= CTX_FILL;
-        ctx_slot_q[claim_ctx]    <= {1'b0, sel_proc_i};
-        ctx_class_q[claim_ctx]   <= sel_class_i;
-        ctx_iters_q[claim_ctx]   <= '0;
-        ctx_lat_q[claim_ctx]     <= now_q - job_last_q[sel_proc_i];
-        ctx_lat_run_q[claim_ctx] <= 1'b1;
-        bind_older_q             <= !claim_ctx;
+        ctx_state_q[claim_ctx]     <= CTX_FILL;
+        ctx_slot_q[claim_ctx]      <= {1'b0, sel_proc_i};
+        ctx_class_q[claim_ctx]     <= sel_class_i;
+        ctx_iters_q[claim_ctx]     <= '0;
+        ctx_lat_wait_q[claim_ctx]  <= job_last_q[sel_proc_i];
+        ctx_lat_fetch_q[claim_ctx] <= 1'b1;
+        ctx_lat_run_q[claim_ctx]   <= 1'b1;
+        bind_older_q               <= !claim_ctx;
       end
 
       if (proc_end) begin
@@ -312,9 +367,10 @@ module erw_jobq_ctx
         if (recv_resv_q) begin
           ctx_state_q[resv_ctx] <= frm_done_i.len_err ? CTX_FREE : CTX_FILL;
           if (!frm_done_i.len_err) begin
-            ctx_iters_q[resv_ctx]   <= '0;
-            ctx_lat_q[resv_ctx]     <= now_q - job_last_q[recv_slot_q[PROC_W-1:0]];
-            ctx_lat_run_q[resv_ctx] <= 1'b1;
+            ctx_iters_q[resv_ctx]     <= '0;
+            ctx_lat_wait_q[resv_ctx]  <= job_last_q[recv_slot_q[PROC_W-1:0]];
+            ctx_lat_fetch_q[resv_ctx] <= 1'b1;
+            ctx_lat_run_q[resv_ctx]   <= 1'b1;
           end
         end
       end
@@ -326,24 +382,32 @@ module erw_jobq_ctx
       end
 
       if (accept_i && !head_proc_only_i && !head_enc_i) begin
-        ctx_state_q[head_ctx_i]   <= CTX_LOAD;
-        ctx_slot_q[head_ctx_i]    <= head_slot_i;
-        ctx_class_q[head_ctx_i]   <= head_class_i;
-        ctx_iters_q[head_ctx_i]   <= '0;
-        ctx_lat_q[head_ctx_i]     <= '0;
-        ctx_lat_run_q[head_ctx_i] <= 1'b0;
-        bind_older_q              <= !head_ctx_i;
-        recv_ctx_q                <= head_ctx_i;
+        ctx_state_q[head_ctx_i]         <= CTX_LOAD;
+        ctx_slot_q[head_ctx_i]          <= head_slot_i;
+        ctx_class_q[head_ctx_i]         <= head_class_i;
+        ctx_iters_q[head_ctx_i]         <= '0;
+        ctx_lat_q[head_ctx_i]           <= '0;
+        ctx_lat_low_full_q[head_ctx_i]  <= 1'b0;
+        ctx_lat_high_full_q[head_ctx_i] <= 1'b0;
+        ctx_lat_fetch_q[head_ctx_i]     <= 1'b0;
+        ctx_lat_load_q[head_ctx_i]      <= 1'b0;
+        ctx_lat_run_q[head_ctx_i]       <= 1'b0;
+        bind_older_q                    <= !head_ctx_i;
+        recv_ctx_q                      <= head_ctx_i;
       end
 
       // Reports on dropped frames carry no context and are ignored
       if (frm_done_valid_i && !frm_done_i.dropped && !recv_proc_q && !frm_done_i.enc &&
           ctx_state_q[frm_done_i.ctx] == CTX_LOAD) begin
         if (frm_done_i.len_err) begin
-          ctx_state_q[frm_done_i.ctx]   <= CTX_FINISH;
-          ctx_status_q[frm_done_i.ctx]  <= ST_FRAME_LENGTH;
-          ctx_lat_q[frm_done_i.ctx]     <= '0;
-          ctx_lat_run_q[frm_done_i.ctx] <= 1'b0;
+          ctx_state_q[frm_done_i.ctx]         <= CTX_FINISH;
+          ctx_status_q[frm_done_i.ctx]        <= ST_FRAME_LENGTH;
+          ctx_lat_q[frm_done_i.ctx]           <= '0;
+          ctx_lat_low_full_q[frm_done_i.ctx]  <= 1'b0;
+          ctx_lat_high_full_q[frm_done_i.ctx] <= 1'b0;
+          ctx_lat_fetch_q[frm_done_i.ctx]     <= 1'b0;
+          ctx_lat_load_q[frm_done_i.ctx]      <= 1'b0;
+          ctx_lat_run_q[frm_done_i.ctx]       <= 1'b0;
         end else begin
           ctx_state_q[frm_done_i.ctx] <= CTX_READY;
         end
@@ -379,12 +443,13 @@ module erw_jobq_ctx
     end
   end
 
-  // Last input beat of each decode slot, the start of its latency
+  // Cycle before the last input beat of each decode slot, the start of its
+  // latency less one
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      job_last_q <= '0;
+      job_last_q <= '1;
     end else if (frm_last_i && !recv_slot_q[SLOT_W-1]) begin
-      job_last_q[recv_slot_q[PROC_W-1:0]] <= now_q;
+      job_last_q[recv_slot_q[PROC_W-1:0]] <= now_prev_q;
     end
   end
 
@@ -525,6 +590,13 @@ module erw_jobq_ctx
   `ERW_ASSERT(
     a_frm_done_loading,
     frm_done_valid_i && !frm_done_i.dropped && !recv_proc_q && !frm_done_i.enc |-> ctx_state_q[frm_done_i.ctx] == CTX_LOAD)
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_lat_asserts
+    `ERW_ASSERT(a_lat_low_full, ctx_lat_low_full_q[c] == &ctx_lat_q[c][LatHalf-1:0])
+    `ERW_ASSERT(a_lat_high_full, ctx_lat_high_full_q[c] == &ctx_lat_q[c][LAT_W-1:LatHalf])
+    `ERW_ASSERT(a_lat_fetch_fill, ctx_lat_fetch_q[c] |-> ctx_state_q[c] == CTX_FILL)
+    `ERW_ASSERT(a_lat_load_fill, ctx_lat_load_q[c] |-> ctx_state_q[c] == CTX_FILL)
+  end
+  `ERW_ASSERT(a_now_low_full, now_low_full_q == &now_q[LatHalf-1:0])
   `ERW_ASSERT(a_one_reserve, !(ctx_state_q[0] == CTX_RESERVE && ctx_state_q[1] == CTX_RESERVE))
   `ERW_ASSERT(a_reserve_proc, ctx_state_q[resv_ctx] == CTX_RESERVE |-> recv_proc_q && recv_resv_q)
   `ERW_ASSERT(a_load_done_fill, hl_done_i |-> load_busy_q && ctx_state_q[load_ctx_q] == CTX_FILL)
