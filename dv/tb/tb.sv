@@ -567,6 +567,46 @@ module tb;
     read_busy = 1'b0;
   endtask
 
+  // Halt registers around a descriptor read armed to fail, lined up with its
+  // read data beat as for a record
+  task automatic probe_read_error();
+    longint unsigned        first;
+    longint unsigned        second;
+    longint unsigned        raised;
+    longint unsigned        target;
+    logic            [15:0] focus;
+    bit                     show_new;
+    bit                     ok;
+    int                     answered;
+    int                     period;
+    int                     steps;
+
+    read_busy = 1'b1;
+    answered  = read_errors_answered;
+    focus     = HALT_REGS[halt_turn%3];
+    show_new  = (halt_turn + halt_turn / 3) % 2 == 1;
+    halt_turn++;
+
+    probe_read(focus, first, ok);
+    if (ok) probe_read(HALT_REGS[halt_turn%3], second, ok);
+    if (ok && read_errors_answered == answered && read_err_waiting) begin
+      period         = int'(second - first);
+      steps          = (period >= 5) ? 1 : (5 + period - 1) / period;
+      target         = second + longint'(steps * period);
+      r_release_edge = target - (show_new ? 4 : 3);
+      r_release_set  = 1'b1;
+      for (int i = 1; ok && i <= steps; i++) begin
+        probe_read(i == steps ? focus : HALT_REGS[(halt_turn+i)%3], raised, ok);
+      end
+    end
+    for (
+      int i = 0; ok && (read_errors_answered == answered || cycle < last_read_error_edge + 5); i++
+    ) begin
+      probe_read(HALT_REGS[(halt_turn+i+1)%3], raised, ok);
+    end
+    read_busy = 1'b0;
+  endtask
+
   // HARQ_STATUS after each frame, for the reload cover point
   task automatic probe_harq();
     longint unsigned raised;
@@ -582,6 +622,7 @@ module tb;
     forever begin
       @(posedge clk);
       if (rst_n && reset_done && !read_busy && records_pending.size() > 0) probe_record();
+      else if (rst_n && reset_done && !read_busy && read_err_waiting) probe_read_error();
       else if (rst_n && reset_done && !read_busy && frame_ended) probe_harq();
     end
   end
@@ -829,6 +870,7 @@ module tb;
   logic  [31:0] tput_first     [$];
   logic  [31:0] tput_last      [$];
   string        tput_label     [$];
+  int           tput_bound     [$];
   logic  [31:0] diff_first     [$];
   logic  [31:0] diff_last      [$];
   int           diff_divisor   [$];
@@ -869,6 +911,31 @@ module tb;
            exps[index].rec_latency,
            exps[index].latency
            ));
+    end
+  endfunction
+
+  // Every frame between the two jobs, taken from the end of one packet to the
+  // end of the next in packet order, must fit the bound
+  function automatic void check_tput_bound(input string label, input int first, input int last,
+                                           input int bound);
+    longint unsigned ends    [$];
+    longint unsigned longest;
+    longest = 0;
+    for (int i = first; i <= last; i++) begin
+      if (!exps[i].pkt_seen) begin
+        fail($sformatf("measure_tput %s: no packet for tag %0h", label, exps[i].tag));
+        return;
+      end
+      ends.push_back(exps[i].pkt_cycle);
+    end
+    ends.sort();
+    for (int i = 1; i < ends.size(); i++) begin
+      if (ends[i] - ends[i-1] > longest) longest = ends[i] - ends[i-1];
+    end
+    info($sformatf("%s: longest frame %0d cycles, bound %0d", label, longest, bound));
+    if (longest > longint'(bound)) begin
+      fail($sformatf(
+           "%s: a frame took %0d cycles between packet ends, bound %0d", label, longest, bound));
     end
   endfunction
 
@@ -916,6 +983,7 @@ module tb;
       end else begin
         $display("MEASURE %s %0.1f", tput_label[i],
                  real'(exps[last].pkt_cycle - exps[first].pkt_cycle) / real'(last - first));
+        if (tput_bound[i] > 0) check_tput_bound(tput_label[i], first, last, tput_bound[i]);
       end
     end
     foreach (diff_first[i]) begin
@@ -1181,11 +1249,13 @@ module tb;
       end
 
       "measure_tput": begin
-        if ($sscanf(text, "%s %s %h %h", word, label, a, b) != 4) bad_line(text);
+        count = $sscanf(text, "%s %s %h %h %d", word, label, a, b, n);
+        if (count < 4 || (count == 5 && n <= 0)) bad_line(text);
         else begin
           tput_label.push_back(label);
           tput_first.push_back(a);
           tput_last.push_back(b);
+          tput_bound.push_back(count == 5 ? n : 0);
         end
       end
 

@@ -112,11 +112,12 @@ module tb_cpl
   // Model state
   // ===========================================================================
 
-  // A record effect, or the halt of a failed record write
+  // A record effect, or the halt of a failed record write or descriptor read
   typedef struct {
     longint unsigned edge_no;
     record_t         record;
     logic [1:0]      resp;
+    logic [31:0]     fatal_info;
   } effect_t;
 
   typedef struct {
@@ -124,10 +125,10 @@ module tb_cpl
     logic [31:0] data;
   } write_t;
 
-  logic            [31:0] value           [NREGS];
-  logic            [31:0] known           [NREGS];
-  logic            [31:0] window_bits     [NREGS];
-  bit                     window_dirty    [NREGS];
+  logic            [31:0] value        [NREGS];
+  logic            [31:0] known        [NREGS];
+  logic            [31:0] window_bits  [NREGS];
+  bit                     window_dirty [NREGS];
   logic            [ 5:0] irq_enable;
   bit                     enable_known;
   int                     live_jobs;
@@ -136,14 +137,13 @@ module tb_cpl
   bit                     halted;
   bit                     idle_lost;
   bit                     records_lost;
-  bit                     fatal_info_held;
 
-  effect_t                effects         [    $];
-  longint unsigned        shown           [    $];
-  logic            [15:0] aw_queue        [    $];
-  logic            [31:0] w_queue         [    $];
-  write_t                 writes_open     [    $];
-  logic            [15:0] ar_queue        [    $];
+  effect_t                effects      [    $];
+  longint unsigned        shown        [    $];
+  logic            [15:0] aw_queue     [    $];
+  logic            [31:0] w_queue      [    $];
+  write_t                 writes_open  [    $];
+  logic            [15:0] ar_queue     [    $];
   bit                     r_open;
   bit                     aw_seen;
   bit                     w_seen;
@@ -195,9 +195,9 @@ module tb_cpl
     end
   endfunction
 
-  // The failed record itself changes nothing but the halt. FATAL_INFO keeps
+  // The failed access itself changes nothing but the halt. FATAL_INFO keeps
   // the first error of a halt.
-  function automatic void apply_halt(input logic [1:0] resp);
+  function automatic void apply_halt(input logic [31:0] fatal_info);
     logic [31:0] changed[NREGS];
     foreach (changed[i]) changed[i] = '0;
     changed[STAT] = HALTED;
@@ -207,7 +207,7 @@ module tb_cpl
     if (window_bits[IRQ] == 0) known[IRQ] |= IRQ_FATAL;
     if (!halted) begin
       changed[FATAL] = '1;
-      value[FATAL]   = {26'h0, resp, 1'b0, 2'd3, 1'b1};
+      value[FATAL]   = fatal_info;
     end
     halted = 1'b1;
     for (int i = 0; i < NREGS; i++) begin
@@ -215,24 +215,17 @@ module tb_cpl
     end
   endfunction
 
-  // The specification gives no edge for the halt of a failed descriptor
-  // read, so the halt bits stay unknown until software clears it.
-  function automatic void read_halt(input logic [31:0] addr, input logic [1:0] resp);
+  function automatic logic [31:0] record_fatal_info(input logic [1:0] resp);
+    return {26'h0, resp, 1'b0, 2'd3, 1'b1};
+  endfunction
+
+  function automatic logic [31:0] read_fatal_info(input logic [31:0] addr, input logic [1:0] resp);
     logic [1:0] ring;
     ring = 2'd0;
     for (int r = 0; r < 3; r++) begin
       if (addr >= ring_base[r] && addr < ring_base[r] + 32'(ring_size[r]) * 16) ring = 2'(r);
     end
-    value[STAT] |= HALTED;
-    known[STAT] &= ~HALTED;
-    value[IRQ] |= IRQ_FATAL;
-    known[IRQ] &= ~IRQ_FATAL;
-    if (!halted) begin
-      value[FATAL]    = {26'h0, resp, 1'b0, ring, 1'b0};
-      known[FATAL]    = '0;
-      fatal_info_held = 1'b1;
-    end
-    halted = 1'b1;
+    return {26'h0, resp, 1'b0, ring, 1'b0};
   endfunction
 
   function automatic void model_reset();
@@ -242,17 +235,16 @@ module tb_cpl
       window_bits[i]  = '0;
       window_dirty[i] = 1'b0;
     end
-    value[STAT]     = IDLE;
-    irq_enable      = '0;
-    enable_known    = 1'b1;
-    live_jobs       = 0;
-    fetches_open    = 0;
-    idle_settled    = 0;
-    halted          = 1'b0;
-    idle_lost       = 1'b0;
-    records_lost    = 1'b0;
-    fatal_info_held = 1'b0;
-    cpl_halted      = 1'b0;
+    value[STAT]  = IDLE;
+    irq_enable   = '0;
+    enable_known = 1'b1;
+    live_jobs    = 0;
+    fetches_open = 0;
+    idle_settled = 0;
+    halted       = 1'b0;
+    idle_lost    = 1'b0;
+    records_lost = 1'b0;
+    cpl_halted   = 1'b0;
     effects.delete();
     shown.delete();
     aw_queue.delete();
@@ -303,8 +295,6 @@ module tb_cpl
       if (resp == 2'b00 && !window_dirty[STAT]) begin
         value[STAT] &= ~HALTED;
         halted = 1'b0;
-        if (fatal_info_held) known[FATAL] = '1;
-        fatal_info_held = 1'b0;
       end
       if (resp != 2'b00 || !window_dirty[STAT]) known[STAT] |= HALTED;
       window_bits[STAT]  = '0;
@@ -434,7 +424,7 @@ module tb_cpl
         effect_t effect;
         effect = effects.pop_front();
         if (effect.resp == 2'b00) apply_record(effect.record.data);
-        else apply_halt(effect.resp);
+        else apply_halt(effect.fatal_info);
         shown.push_back(effect.edge_no);
         if (shown.size() > 4) void'(shown.pop_front());
         if (live_jobs == 0) idle_settled = now;
@@ -452,9 +442,10 @@ module tb_cpl
           fail("write response without a completion record written");
         end else begin
           effect_t effect;
-          effect.record  = records_pending.pop_front();
-          effect.edge_no = now + 2;
-          effect.resp    = m_axi_bresp;
+          effect.record     = records_pending.pop_front();
+          effect.edge_no    = now + 2;
+          effect.resp       = m_axi_bresp;
+          effect.fatal_info = record_fatal_info(m_axi_bresp);
           records_answered++;
           last_answer_edge = now;
           effects.push_back(effect);
@@ -480,7 +471,16 @@ module tb_cpl
       if (m_axi_rvalid && m_axi_rready) begin
         fetches_open--;
         if (m_axi_rresp != 2'b00) begin
-          read_halt(read_failed_addr, m_axi_rresp);
+          effect_t effect;
+          effect.edge_no    = now + 2;
+          effect.resp       = m_axi_rresp;
+          effect.fatal_info = read_fatal_info(read_failed_addr, m_axi_rresp);
+          effects.push_back(effect);
+          read_errors_answered++;
+          last_read_error_edge = now;
+          info($sformatf(
+               "descriptor read at %08h answered %0d, the rings halt", read_failed_addr, m_axi_rresp
+               ));
           cpl_halted = 1'b1;
           idle_lost  = 1'b1;
         end else begin

@@ -102,6 +102,8 @@ module tb_mem
       b_q.delete();
       b_presented      = 0;
       b_release_record = 0;
+      read_err_waiting = 1'b0;
+      r_release_set    = 1'b0;
       arready_o <= 1'b0;
       awready_o <= 1'b0;
       wready_o  <= 1'b0;
@@ -133,7 +135,9 @@ module tb_mem
         rvalid_o <= 1'b0;
         desc_fetched++;
       end
-      if ((!rvalid_o || rready_i) && read_q.size() > 0 && read_q[0].due <= cycle) begin
+      if ((!rvalid_o || rready_i) && read_q.size() > 0 && read_q[0].due <= cycle && (!error_armed(
+          read_q[0].addr
+        ) || (r_release_set ? cycle >= r_release_edge : cycle >= read_q[0].due + HOLD_LIMIT))) begin
         request = read_q.pop_front();
         data    = memory.exists(request.addr[31:4]) ? memory[request.addr[31:4]] : '0;
         note_fetch(request.addr, data);
@@ -142,9 +146,13 @@ module tb_mem
         rdata_o  <= data;
         resp = take_error(request.addr);
         rresp_o <= resp;
-        if (resp != 2'b00) read_failed_addr = request.addr;
+        if (resp != 2'b00) begin
+          read_failed_addr = request.addr;
+          r_release_set    = 1'b0;
+        end
         rlast_o <= 1'b1;
       end
+      read_err_waiting = read_q.size() > 0 && error_armed(read_q[0].addr);
 
       // Write address and data
       if (awvalid_i && awready_o) begin

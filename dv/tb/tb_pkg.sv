@@ -477,6 +477,14 @@ package tb_pkg;
   int b_release_record = 0;
   longint unsigned b_release_edge = 0;
 
+  // A descriptor read armed to fail is answered the same way, at an edge
+  // the probe picks
+  bit read_err_waiting = 1'b0;
+  bit r_release_set = 1'b0;
+  longint unsigned r_release_edge = 0;
+  int read_errors_answered = 0;
+  longint unsigned last_read_error_edge = 0;
+
   int cpl_reads_checked = 0;
   int cpl_edge_reads = 0;
 

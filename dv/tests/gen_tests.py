@@ -63,6 +63,10 @@ CPL_RING_SIZE = 64
 LATENCY_BOUND = 1200
 LATENCY_CAP = 10
 
+# Requirements' throughput target of 4 Gb/s on back-to-back GF(4) frames:
+# 6,912 information bits of the team code in at most 993 cycles at 575 MHz
+THROUGHPUT_BOUND = 993
+
 
 def load_code(name):
     return Code.load(os.path.join(CODE_DIR, name + ".txt"))
@@ -545,7 +549,8 @@ def test_throughput(stim):
                                   et_disable=True)
         stim.job(desc, frame)
         tags.append(desc.tag)
-    stim.cmd("measure_tput", "tput_gf4_cap10", f"{tags[0]:08X}", f"{tags[-1]:08X}")
+    stim.cmd("measure_tput", "tput_gf4_cap10", f"{tags[0]:08X}", f"{tags[-1]:08X}",
+             THROUGHPUT_BOUND)
 
 
 def test_random(stim):
@@ -1117,7 +1122,40 @@ def test_throughput_e400(stim):
                                   cap=LATENCY_CAP)
         stim.job(desc, frame, note="back to back")
         tags.append(desc.tag)
-    stim.cmd("measure_tput", "tput_gf4_cap10_e400", f"{tags[0]:08X}", f"{tags[-1]:08X}")
+    stim.cmd("measure_tput", "tput_gf4_cap10_e400", f"{tags[0]:08X}", f"{tags[-1]:08X}",
+             THROUGHPUT_BOUND)
+
+
+# Eight frames of one latency shape back to back on the GF(4) team code
+def throughput_case(stim, shape, tag, seed):
+    code = load_code("gf4_n3888")
+    stim.setup({0: code})
+    fields, snr, _, _ = LATENCY_SHAPES[shape]
+    tags = []
+    extra = 0
+    for i in range(8):
+        rng = random.Random(seed + i)
+        nrng = np.random.default_rng(seed + i)
+        desc, frame, _ = awgn_job(code, 0, tag + i, i, snr, nrng, rng, nc=1, cap=LATENCY_CAP,
+                                  **fields)
+        result = stim.job(desc, frame, note=f"{es_n0(snr)}, {shape}, back to back")
+        extra += int(result.decode.check_pass)
+        tags.append(desc.tag)
+    stim.comment(f"{extra} of the 8 decodes end with the check-only pass")
+    stim.cmd("measure_tput", f"tput_gf4_cap10_{shape}", f"{tags[0]:08X}", f"{tags[-1]:08X}",
+             THROUGHPUT_BOUND)
+
+
+def test_throughput_punctured(stim):
+    throughput_case(stim, "punctured", 0x1B000051, 1450)
+
+
+def test_throughput_shortened(stim):
+    throughput_case(stim, "shortened", 0x1B000061, 1460)
+
+
+def test_throughput_repeats(stim):
+    throughput_case(stim, "repeats", 0x1B000071, 1470)
 
 
 # =============================================================================
@@ -1242,6 +1280,107 @@ def test_axi_err_record_jobs(stim):
     stim.check_counters()
 
 
+def read_fatal_info(ring, resp):
+    """FATAL_INFO of a failed descriptor read: its ring, record bit clear."""
+    return resp << 4 | ring << 1
+
+
+def test_axi_err_desc_jobs(stim):
+    code = load_code("gf4_z16_mb2")
+    stim.setup({0: code})
+    stim.wr(REG_IRQ_ENABLE, IRQ_COMPLETION_BITS | IRQ_FATAL)
+    rng = random.Random(1601)
+    nrng = np.random.default_rng(1601)
+    tag = 0xAD000001
+    fetches = 0
+    done = []
+
+    def decode_job(number, slot, snr=5.0):
+        return awgn_job(code, 0, tag + number, slot, snr, nrng, rng, nc=2, cap=6)[:2]
+
+    def settle():
+        stim.cmd("wait_cpl", stim.jobs)
+        stim.cmd("wait", RESPONSE_WAIT)
+        stim.wr(REG_IRQ_STATUS, IRQ_COMPLETION_BITS)
+        stim.cmd("irq", 0)
+
+    def halted(info):
+        stim.rd(REG_STATUS, 1, 1)
+        stim.rd(REG_FATAL_INFO, info)
+        stim.rd(REG_IRQ_STATUS, IRQ_FATAL, IRQ_COMPLETION_BITS | IRQ_FATAL)
+        stim.cmd("irq", 1)
+        stim.rd(ring_reg(CPL_RING, RING_TAIL), len(done))
+        frames = sum(r.completion.status in (OK, DECODE_FAIL) for r in done)
+        stim.rd(REG_CNT_FRAMES, frames)
+        stim.rd(REG_CNT_ERRORS, 0)
+
+    stim.comment("a record written, then IRQ_STATUS cleared so that irq_o is low")
+    desc, frame = decode_job(0, 0)
+    done.append(stim.job(desc, frame, note="record at entry 0"))
+    fetches += 1
+    settle()
+
+    # Each round fails the read of the next descriptor of one ring, holds the
+    # halt over a doorbell of another ring, then clears it. The failed
+    # descriptor is read again after the clear, and FATAL_INFO keeps its value.
+    rounds = [(0, SLVERR, 1, False), (2, DECERR, 0, False), (1, SLVERR, 2, True),
+              (1, DECERR, 0, False)]
+    number = 1
+    for ring, resp, other, busy in rounds:
+        info = read_fatal_info(ring, resp)
+        head = stim.tail[ring]
+        if busy:
+            stim.comment("a decode runs through the halt, so its packet goes out without a "
+                         "record")
+            running, running_frame = decode_job(number, number % 8)
+            number += 1
+            stim.post(running, other)
+            fetches += 1
+            stim.cmd("wait_fetch", fetches)
+        stim.comment(f"descriptor {head} of ring {ring} read with response {resp}")
+        stim.cmd("mem_err", f"{DESC_BASE[ring] + 16 * head:08X}", resp)
+        failing, failing_frame = decode_job(number, number % 8)
+        number += 1
+        stim.post(failing, ring)
+        fetches += 1
+        stim.cmd("wait_fetch", fetches)
+        if busy:
+            stim.send(running, running_frame)
+            stim.expect_job(running, running_frame, note="completes in the halt, no record")
+            stim.cmd("expect_discard", f"{running.tag:08X}")
+            stim.jobs -= 1
+        stim.cmd("wait", RESPONSE_WAIT)
+        halted(info)
+        stim.rd(ring_reg(ring, RING_HEAD), head)
+
+        stim.comment(f"a doorbell of ring {other} in the halt fetches nothing")
+        waiting, waiting_frame = decode_job(number, number % 8)
+        number += 1
+        stim.post(waiting, other)
+        stim.cmd("wait", 600 if busy else 300)
+        stim.cmd("check_cpl", len(done))
+        halted(info)
+
+        stim.comment("the clear releases the rings and keeps FATAL_INFO")
+        stim.wr(REG_IRQ_STATUS, IRQ_FATAL)
+        stim.rd(REG_STATUS, 0, 1)
+        stim.rd(REG_IRQ_STATUS, 0, IRQ_FATAL)
+        stim.rd(REG_FATAL_INFO, info)
+        stim.cmd("irq", 0)
+        fetches += 2
+        stim.send(failing, failing_frame)
+        done.append(stim.expect_job(failing, failing_frame, note="read again after the clear"))
+        stim.send(waiting, waiting_frame)
+        done.append(stim.expect_job(waiting, waiting_frame, note="fetched after the clear"))
+        settle()
+        stim.rd(REG_FATAL_INFO, info)
+    stim.rd(ring_reg(CPL_RING, RING_TAIL), len(done))
+
+    # Counters from the records that were written
+    stim.results = done
+    stim.check_counters()
+
+
 TESTS = {
     "smoke": test_smoke,
     "gf4_snr": test_gf4_snr,
@@ -1276,7 +1415,11 @@ TESTS = {
     "latency_shortened": test_latency_shortened,
     "latency_repeats": test_latency_repeats,
     "throughput_e400": test_throughput_e400,
+    "throughput_punctured": test_throughput_punctured,
+    "throughput_shortened": test_throughput_shortened,
+    "throughput_repeats": test_throughput_repeats,
     "axi_err_record_jobs": test_axi_err_record_jobs,
+    "axi_err_desc_jobs": test_axi_err_desc_jobs,
     **HARQ_TESTS,
 }
 
