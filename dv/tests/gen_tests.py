@@ -23,7 +23,8 @@ from model.checknode import Stats  # noqa: E402
 from model.code import Code  # noqa: E402
 from model.construct import build_staircase  # noqa: E402
 from model.ratematch import buffer_length, frame_positions  # noqa: E402
-from gen_harq import HARQ_TESTS  # noqa: E402
+from model.harq import HarqStore  # noqa: E402
+from gen_harq import HARQ_TESTS, harq_job  # noqa: E402
 
 CODE_DIR = os.path.join(HERE, "cases", "codes")
 
@@ -1159,6 +1160,98 @@ def test_throughput_repeats(stim):
 
 
 # =============================================================================
+# Rate recovery on random frame shapes
+# =============================================================================
+
+# Low caps and noisy frames keep the output close to the recovered vectors,
+# so a wrong fill, sum or position shows in the packet
+RATE_SNR = {4: 5.0, 32: 10.5}
+
+
+def rate_codes(build):
+    codes = {0: build_staircase(4, 24, 7, 2, 0x5A7E)[0], 1: team_gf4()}
+    if build.has_gf32:
+        codes[2] = build_staircase(32, 16, 5, 2, 0x5A7F)[0]
+        codes[3] = gf32_team()
+    return codes
+
+
+def rate_shape(code, rng, kind, s=None):
+    """S, P, k0 and an E below, equal to or above L, or of one symbol."""
+    if s is None:
+        s = rng.choice([0, rng.randrange(code.km)])
+    p = rng.choice([0, rng.randrange(code.km - s + 1)])
+    length = buffer_length(code, s, p)
+    e = {"below": lambda: rng.randrange(1, length),
+         "equal": lambda: length,
+         "above": lambda: rng.randrange(length + 1, 2 * length + 20),
+         "one": lambda: 1}[kind]()
+    return dict(s=s, p=p, e=e, k0=rng.randrange(length))
+
+
+def rate_job(stim, entry, code, tag, slot, kind, rng, nrng, s=None, **fields):
+    shape = rate_shape(code, rng, kind, s)
+    fields.setdefault("nc", rng.choice([1, 2]))
+    fields.setdefault("cap", rng.randrange(1, 4))
+    fields.setdefault("et_disable", rng.random() < 0.5)
+    desc, frame, _ = awgn_job(code, entry, tag, slot, RATE_SNR[code.q], nrng, rng,
+                              seq=rng.randrange(16), **shape, **fields)
+    length = buffer_length(code, desc.s, desc.p)
+    return desc, frame, f"E {kind} L ({desc.e} of {length})"
+
+
+def test_rate_random(stim):
+    codes = rate_codes(stim.build)
+    stim.setup(codes)
+    rng = random.Random(0x5A70)
+    nrng = np.random.default_rng(0x5A70)
+    number = 0
+    for entry, code in codes.items():
+        kinds = ["below", "equal", "above"] + (["one"] if entry % 2 == 0 else [])
+        for kind in kinds:
+            desc, frame, note = rate_job(stim, entry, code, 0x5A000001 + number, number % 8,
+                                         kind, rng, nrng)
+            stim.job(desc, frame, note=f"q {code.q}, {note}")
+            number += 1
+            if number % 8 == 0:
+                stim.cmd("wait_cpl", stim.jobs)
+    stim.check_counters()
+
+
+# Two transmissions of one packet on each code, of different E, the second
+# combined with the process that the first wrote
+@default_only
+def test_rate_harq(stim):
+    codes = rate_codes(stim.build)
+    stim.setup(codes)
+    store = HarqStore()
+    rng = random.Random(0x5A71)
+    nrng = np.random.default_rng(0x5A71)
+    plans = {0: ("below", "above"), 1: ("above", "below"), 2: ("equal", "one"),
+             3: ("below", "equal")}
+    packets = {}
+    for entry, code in codes.items():
+        shortened = rng.choice([0, rng.randrange(code.km)])
+        packets[entry] = (shortened, codeword(code, rng, shortened))
+    for number in range(2):
+        for entry, code in codes.items():
+            shortened, word = packets[entry]
+            kind = plans[entry][number]
+            shape = rate_shape(code, rng, kind, shortened)
+            desc = Descriptor(tag=0x5B000001 + 2 * entry + number, slot=entry, seq=number + 1,
+                              code=entry, nc=rng.choice([1, 2]), cap=rng.randrange(1, 4),
+                              et_disable=rng.random() < 0.5, harq_combine=number == 1, **shape)
+            frame = make_frame(code, word, desc.e, desc.k0, desc.s, desc.p, RATE_SNR[code.q],
+                               nrng)
+            length = buffer_length(code, desc.s, desc.p)
+            note = (f"q {code.q}, transmission {number + 1}, E {kind} L ({desc.e} of {length})")
+            result = harq_job(stim, store, desc, frame, note=note)
+            assert not result.completion.harq_reset
+        stim.cmd("wait_cpl", stim.jobs)
+    stim.check_counters()
+
+
+# =============================================================================
 # Record writes that fail, and jobs after the halt
 # =============================================================================
 
@@ -1420,6 +1513,8 @@ TESTS = {
     "throughput_repeats": test_throughput_repeats,
     "axi_err_record_jobs": test_axi_err_record_jobs,
     "axi_err_desc_jobs": test_axi_err_desc_jobs,
+    "rate_random": test_rate_random,
+    "rate_harq": test_rate_harq,
     **HARQ_TESTS,
 }
 
