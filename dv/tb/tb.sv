@@ -1249,8 +1249,16 @@ module tb;
       end
 
       "measure_tput": begin
+        // A line without the optional bound is read a second time, because
+        // under Verilator its count is not four
         count = $sscanf(text, "%s %s %h %h %d", word, label, a, b, n);
-        if (count < 4 || (count == 5 && n <= 0)) bad_line(text);
+        if (count != 5) begin
+          n     = 0;
+          count = ($sscanf(text, "%s %s %h %h", word, label, a, b) == 4) ? 4 : 0;
+        end else if (n <= 0) begin
+          count = 0;
+        end
+        if (count == 0) bad_line(text);
         else begin
           tput_label.push_back(label);
           tput_first.push_back(a);
