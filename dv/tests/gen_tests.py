@@ -23,7 +23,8 @@ from model.checknode import Stats  # noqa: E402
 from model.code import Code  # noqa: E402
 from model.construct import build_staircase  # noqa: E402
 from model.ratematch import buffer_length, frame_positions  # noqa: E402
-from gen_harq import HARQ_TESTS  # noqa: E402
+from model.harq import HarqStore  # noqa: E402
+from gen_harq import HARQ_TESTS, harq_job  # noqa: E402
 
 CODE_DIR = os.path.join(HERE, "cases", "codes")
 
@@ -62,6 +63,10 @@ CPL_RING_SIZE = 64
 # Requirements' latency target, from the last input beat to the last output beat
 LATENCY_BOUND = 1200
 LATENCY_CAP = 10
+
+# Requirements' throughput target of 4 Gb/s on back-to-back GF(4) frames:
+# 6,912 information bits of the team code in at most 993 cycles at 575 MHz
+THROUGHPUT_BOUND = 993
 
 
 def load_code(name):
@@ -545,7 +550,8 @@ def test_throughput(stim):
                                   et_disable=True)
         stim.job(desc, frame)
         tags.append(desc.tag)
-    stim.cmd("measure_tput", "tput_gf4_cap10", f"{tags[0]:08X}", f"{tags[-1]:08X}")
+    stim.cmd("measure_tput", "tput_gf4_cap10", f"{tags[0]:08X}", f"{tags[-1]:08X}",
+             THROUGHPUT_BOUND)
 
 
 def test_random(stim):
@@ -1117,7 +1123,132 @@ def test_throughput_e400(stim):
                                   cap=LATENCY_CAP)
         stim.job(desc, frame, note="back to back")
         tags.append(desc.tag)
-    stim.cmd("measure_tput", "tput_gf4_cap10_e400", f"{tags[0]:08X}", f"{tags[-1]:08X}")
+    stim.cmd("measure_tput", "tput_gf4_cap10_e400", f"{tags[0]:08X}", f"{tags[-1]:08X}",
+             THROUGHPUT_BOUND)
+
+
+# Eight frames of one latency shape back to back on the GF(4) team code
+def throughput_case(stim, shape, tag, seed):
+    code = load_code("gf4_n3888")
+    stim.setup({0: code})
+    fields, snr, _, _ = LATENCY_SHAPES[shape]
+    tags = []
+    extra = 0
+    for i in range(8):
+        rng = random.Random(seed + i)
+        nrng = np.random.default_rng(seed + i)
+        desc, frame, _ = awgn_job(code, 0, tag + i, i, snr, nrng, rng, nc=1, cap=LATENCY_CAP,
+                                  **fields)
+        result = stim.job(desc, frame, note=f"{es_n0(snr)}, {shape}, back to back")
+        extra += int(result.decode.check_pass)
+        tags.append(desc.tag)
+    stim.comment(f"{extra} of the 8 decodes end with the check-only pass")
+    stim.cmd("measure_tput", f"tput_gf4_cap10_{shape}", f"{tags[0]:08X}", f"{tags[-1]:08X}",
+             THROUGHPUT_BOUND)
+
+
+def test_throughput_punctured(stim):
+    throughput_case(stim, "punctured", 0x1B000051, 1450)
+
+
+def test_throughput_shortened(stim):
+    throughput_case(stim, "shortened", 0x1B000061, 1460)
+
+
+def test_throughput_repeats(stim):
+    throughput_case(stim, "repeats", 0x1B000071, 1470)
+
+
+# =============================================================================
+# Rate recovery on random frame shapes
+# =============================================================================
+
+# Low caps and noisy frames keep the output close to the recovered vectors,
+# so a wrong fill, sum or position shows in the packet
+RATE_SNR = {4: 5.0, 32: 10.5}
+
+
+def rate_codes(build):
+    codes = {0: build_staircase(4, 24, 7, 2, 0x5A7E)[0], 1: team_gf4()}
+    if build.has_gf32:
+        codes[2] = build_staircase(32, 16, 5, 2, 0x5A7F)[0]
+        codes[3] = gf32_team()
+    return codes
+
+
+def rate_shape(code, rng, kind, s=None):
+    """S, P, k0 and an E below, equal to or above L, or of one symbol."""
+    if s is None:
+        s = rng.choice([0, rng.randrange(code.km)])
+    p = rng.choice([0, rng.randrange(code.km - s + 1)])
+    length = buffer_length(code, s, p)
+    e = {"below": lambda: rng.randrange(1, length),
+         "equal": lambda: length,
+         "above": lambda: rng.randrange(length + 1, 2 * length + 20),
+         "one": lambda: 1}[kind]()
+    return dict(s=s, p=p, e=e, k0=rng.randrange(length))
+
+
+def rate_job(stim, entry, code, tag, slot, kind, rng, nrng, s=None, **fields):
+    shape = rate_shape(code, rng, kind, s)
+    fields.setdefault("nc", rng.choice([1, 2]))
+    fields.setdefault("cap", rng.randrange(1, 4))
+    fields.setdefault("et_disable", rng.random() < 0.5)
+    desc, frame, _ = awgn_job(code, entry, tag, slot, RATE_SNR[code.q], nrng, rng,
+                              seq=rng.randrange(16), **shape, **fields)
+    length = buffer_length(code, desc.s, desc.p)
+    return desc, frame, f"E {kind} L ({desc.e} of {length})"
+
+
+def test_rate_random(stim):
+    codes = rate_codes(stim.build)
+    stim.setup(codes)
+    rng = random.Random(0x5A70)
+    nrng = np.random.default_rng(0x5A70)
+    number = 0
+    for entry, code in codes.items():
+        kinds = ["below", "equal", "above"] + (["one"] if entry % 2 == 0 else [])
+        for kind in kinds:
+            desc, frame, note = rate_job(stim, entry, code, 0x5A000001 + number, number % 8,
+                                         kind, rng, nrng)
+            stim.job(desc, frame, note=f"q {code.q}, {note}")
+            number += 1
+            if number % 8 == 0:
+                stim.cmd("wait_cpl", stim.jobs)
+    stim.check_counters()
+
+
+# Two transmissions of one packet on each code, of different E, the second
+# combined with the process that the first wrote
+@default_only
+def test_rate_harq(stim):
+    codes = rate_codes(stim.build)
+    stim.setup(codes)
+    store = HarqStore()
+    rng = random.Random(0x5A71)
+    nrng = np.random.default_rng(0x5A71)
+    plans = {0: ("below", "above"), 1: ("above", "below"), 2: ("equal", "one"),
+             3: ("below", "equal")}
+    packets = {}
+    for entry, code in codes.items():
+        shortened = rng.choice([0, rng.randrange(code.km)])
+        packets[entry] = (shortened, codeword(code, rng, shortened))
+    for number in range(2):
+        for entry, code in codes.items():
+            shortened, word = packets[entry]
+            kind = plans[entry][number]
+            shape = rate_shape(code, rng, kind, shortened)
+            desc = Descriptor(tag=0x5B000001 + 2 * entry + number, slot=entry, seq=number + 1,
+                              code=entry, nc=rng.choice([1, 2]), cap=rng.randrange(1, 4),
+                              et_disable=rng.random() < 0.5, harq_combine=number == 1, **shape)
+            frame = make_frame(code, word, desc.e, desc.k0, desc.s, desc.p, RATE_SNR[code.q],
+                               nrng)
+            length = buffer_length(code, desc.s, desc.p)
+            note = (f"q {code.q}, transmission {number + 1}, E {kind} L ({desc.e} of {length})")
+            result = harq_job(stim, store, desc, frame, note=note)
+            assert not result.completion.harq_reset
+        stim.cmd("wait_cpl", stim.jobs)
+    stim.check_counters()
 
 
 # =============================================================================
@@ -1242,6 +1373,107 @@ def test_axi_err_record_jobs(stim):
     stim.check_counters()
 
 
+def read_fatal_info(ring, resp):
+    """FATAL_INFO of a failed descriptor read: its ring, record bit clear."""
+    return resp << 4 | ring << 1
+
+
+def test_axi_err_desc_jobs(stim):
+    code = load_code("gf4_z16_mb2")
+    stim.setup({0: code})
+    stim.wr(REG_IRQ_ENABLE, IRQ_COMPLETION_BITS | IRQ_FATAL)
+    rng = random.Random(1601)
+    nrng = np.random.default_rng(1601)
+    tag = 0xAD000001
+    fetches = 0
+    done = []
+
+    def decode_job(number, slot, snr=5.0):
+        return awgn_job(code, 0, tag + number, slot, snr, nrng, rng, nc=2, cap=6)[:2]
+
+    def settle():
+        stim.cmd("wait_cpl", stim.jobs)
+        stim.cmd("wait", RESPONSE_WAIT)
+        stim.wr(REG_IRQ_STATUS, IRQ_COMPLETION_BITS)
+        stim.cmd("irq", 0)
+
+    def halted(info):
+        stim.rd(REG_STATUS, 1, 1)
+        stim.rd(REG_FATAL_INFO, info)
+        stim.rd(REG_IRQ_STATUS, IRQ_FATAL, IRQ_COMPLETION_BITS | IRQ_FATAL)
+        stim.cmd("irq", 1)
+        stim.rd(ring_reg(CPL_RING, RING_TAIL), len(done))
+        frames = sum(r.completion.status in (OK, DECODE_FAIL) for r in done)
+        stim.rd(REG_CNT_FRAMES, frames)
+        stim.rd(REG_CNT_ERRORS, 0)
+
+    stim.comment("a record written, then IRQ_STATUS cleared so that irq_o is low")
+    desc, frame = decode_job(0, 0)
+    done.append(stim.job(desc, frame, note="record at entry 0"))
+    fetches += 1
+    settle()
+
+    # Each round fails the read of the next descriptor of one ring, holds the
+    # halt over a doorbell of another ring, then clears it. The failed
+    # descriptor is read again after the clear, and FATAL_INFO keeps its value.
+    rounds = [(0, SLVERR, 1, False), (2, DECERR, 0, False), (1, SLVERR, 2, True),
+              (1, DECERR, 0, False)]
+    number = 1
+    for ring, resp, other, busy in rounds:
+        info = read_fatal_info(ring, resp)
+        head = stim.tail[ring]
+        if busy:
+            stim.comment("a decode runs through the halt, so its packet goes out without a "
+                         "record")
+            running, running_frame = decode_job(number, number % 8)
+            number += 1
+            stim.post(running, other)
+            fetches += 1
+            stim.cmd("wait_fetch", fetches)
+        stim.comment(f"descriptor {head} of ring {ring} read with response {resp}")
+        stim.cmd("mem_err", f"{DESC_BASE[ring] + 16 * head:08X}", resp)
+        failing, failing_frame = decode_job(number, number % 8)
+        number += 1
+        stim.post(failing, ring)
+        fetches += 1
+        stim.cmd("wait_fetch", fetches)
+        if busy:
+            stim.send(running, running_frame)
+            stim.expect_job(running, running_frame, note="completes in the halt, no record")
+            stim.cmd("expect_discard", f"{running.tag:08X}")
+            stim.jobs -= 1
+        stim.cmd("wait", RESPONSE_WAIT)
+        halted(info)
+        stim.rd(ring_reg(ring, RING_HEAD), head)
+
+        stim.comment(f"a doorbell of ring {other} in the halt fetches nothing")
+        waiting, waiting_frame = decode_job(number, number % 8)
+        number += 1
+        stim.post(waiting, other)
+        stim.cmd("wait", 600 if busy else 300)
+        stim.cmd("check_cpl", len(done))
+        halted(info)
+
+        stim.comment("the clear releases the rings and keeps FATAL_INFO")
+        stim.wr(REG_IRQ_STATUS, IRQ_FATAL)
+        stim.rd(REG_STATUS, 0, 1)
+        stim.rd(REG_IRQ_STATUS, 0, IRQ_FATAL)
+        stim.rd(REG_FATAL_INFO, info)
+        stim.cmd("irq", 0)
+        fetches += 2
+        stim.send(failing, failing_frame)
+        done.append(stim.expect_job(failing, failing_frame, note="read again after the clear"))
+        stim.send(waiting, waiting_frame)
+        done.append(stim.expect_job(waiting, waiting_frame, note="fetched after the clear"))
+        settle()
+        stim.rd(REG_FATAL_INFO, info)
+    stim.rd(ring_reg(CPL_RING, RING_TAIL), len(done))
+
+    # Counters from the records that were written
+    stim.results = done
+    stim.check_counters()
+
+
 TESTS = {
     "smoke": test_smoke,
     "gf4_snr": test_gf4_snr,
@@ -1276,7 +1508,13 @@ TESTS = {
     "latency_shortened": test_latency_shortened,
     "latency_repeats": test_latency_repeats,
     "throughput_e400": test_throughput_e400,
+    "throughput_punctured": test_throughput_punctured,
+    "throughput_shortened": test_throughput_shortened,
+    "throughput_repeats": test_throughput_repeats,
     "axi_err_record_jobs": test_axi_err_record_jobs,
+    "axi_err_desc_jobs": test_axi_err_desc_jobs,
+    "rate_random": test_rate_random,
+    "rate_harq": test_rate_harq,
     **HARQ_TESTS,
 }
 
