@@ -136,8 +136,10 @@ test-top-sim-%: $(STIM_DIR)/%/.done
 # Top-level measurements, printed as MEASURE lines
 # =============================================================================
 
-MEASURE_CASES = latency latency_harq throughput gf32_timing urgent_wait urgent_wait_gf32 \
-                urgent_wait_gf32_max
+MEASURE_CASES = latency latency_harq latency_e400 latency_punctured latency_shortened \
+                latency_repeats throughput throughput_e400 throughput_punctured \
+                throughput_shortened throughput_repeats gf32_timing urgent_wait \
+                urgent_wait_gf32 urgent_wait_gf32_max
 
 .PHONY: measure-top
 
