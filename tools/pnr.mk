@@ -20,13 +20,14 @@ PNR_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 # $(1) unit, $(2) output folder, $(3) sources, $(4) constraints, $(5) defines
 define pnr_synth
 	@rm -rf $(2) && mkdir -p $(2)
-	$(SYNTH) --top $(1) -I rtl -D ERW_RAM_MACROS $(foreach name,$(5),-D $(name)) \
+	DESIGN_NAME=$(1) $(SYNTH) --top $(1) -I rtl -D ERW_RAM_MACROS $(foreach name,$(5),-D $(name)) \
 	  --same-polarity --threads 2 \
 	  $(foreach lib,$(SLOW_LIBS) $(MACRO_LIBS),--lib $(lib)) \
 	  $(foreach cell,$(PNR_DONT_USE),--dont-use '$(cell)') \
-	  --sdc $(4) --stages $(2)/stages -o $(2)/$(1).v $(3) > $(2)/$(1).log 2>&1 \
-	  || { tail -20 $(2)/$(1).log; exit 1; }
-	@grep -E "FLOW-040" $(2)/$(1).log | tail -1
+	  --sdc $(4) --sdc-dir $(SYNTH_SDC_DIR) --stages $(2)/stages -o $(2)/$(1).v $(3) \
+	  > $(2)/$(1).log 2>&1 || { tail -20 $(2)/$(1).log; exit 1; }
+	@grep -E "FLOW-040\]" $(2)/$(1).log | tail -1
+	$(call synth_check_sdc,$(2)/$(1).log)
 endef
 
 # =============================================================================

@@ -18,16 +18,26 @@ MACRO_LIBS  = $(foreach macro,$(RAM_MACROS),$(ASAP7_NLDM)/$(macro).lib)
 
 SYNTH_SCRIPT  = tools/synth.tcl
 SYNTH_SDC     = syn/erw.sdc
+SYNTH_SDC_DIR = syn
 SYNTH_THREADS ?= $(JOBS)
 
+# The constraints read the name of the top from DESIGN_NAME, as in the flow.
 # $(1) top module, $(2) output folder, $(3) sources and file lists,
 # $(4) 1 to keep every module as a unit in the counts
 define synth_run
 	@mkdir -p $(2)
-	$(SYNTH) $(SYNTH_SCRIPT) $(1) $(2) $(SYNTH_SDC) $(SYNTH_THREADS) $(if $(4),$(4),0) \
+	DESIGN_NAME=$(1) $(SYNTH) $(SYNTH_SCRIPT) $(1) $(2) $(SYNTH_SDC) $(SYNTH_THREADS) $(if $(4),$(4),0) \
 	  "$(SLOW_LIBS)" "$(MACRO_LIBS)" "$(3)" > $(2)/$(1).log 2>&1 \
 	  || { tail -20 $(2)/$(1).log; exit 1; }
 	@grep -E "FLOW-04[0-6]|ERROR" $(2)/$(1).log | tee $(2)/$(1).summary
+	$(call synth_check_sdc,$(2)/$(1).log)
+endef
+
+# An SDC line that gatesyn cannot run is only a warning (SDC-002), and a port
+# without delays only a note (SDC-006). Either leaves paths untimed, so both
+# fail the run.
+define synth_check_sdc
+	@! grep -E "SDC-00[26]" $(1) || { echo "FAIL constraints not applied: $(1)"; exit 1; }
 endef
 
 # Tool-neutral figures of a run for the report script: the totals and slack
