@@ -279,11 +279,12 @@ SYNTH_EXTRA_erw_cnu32   = rtl/erw_rf_1r1w.sv
 SYNTH_EXTRA_erw_enc     = rtl/erw_ram_sp.sv
 SYNTH_EXTRA_erw_harq    = rtl/erw_ram_sp.sv
 
-# Units run with half the period on each side of their ports
-BORDER_SDC   = syn/erw_border.sdc
-BORDER_UNITS = erw_cnu erw_cnu32 erw_c2v erw_sched
+# Every unit of the top under the port budgets of syn/erw_ports.sdc. The APP
+# memory takes about 11 GB, so it runs last.
+BORDER_UNITS = erw_csr erw_codetab erw_jobq erw_llrin erw_harq erw_cnu erw_cnu32 \
+               erw_c2v erw_sched erw_enc erw_out erw_qmem
 
-.PHONY: synth synth-build synth-report synth-unit synth-border
+.PHONY: synth synth-build synth-report synth-unit synth-border synth-border-table
 
 # One build at a time, because the default build alone takes about 11 GB
 synth:
@@ -302,12 +303,29 @@ synth-report:
 
 synth-unit:
 	$(call synth_run,$(UNIT),$(SYNTH_DIR)/$(UNIT),rtl/erw_pkg.sv $(SYNTH_EXTRA_$(UNIT)) $(wildcard rtl/$(UNIT)*.sv))
+	$(call synth_figures,$(UNIT),$(SYNTH_DIR)/$(UNIT))
 	$(call synth_check_met,$(UNIT),$(SYNTH_DIR)/$(UNIT))
 
+# A unit that misses goes on to the next, and the summary fails the run
 synth-border:
+	@failed=""; for unit in $(BORDER_UNITS); do \
+	  $(MAKE) --no-print-directory synth-unit UNIT=$$unit SYNTH_DIR=$(SYNTH_DIR)/border \
+	    || failed="$$failed $$unit"; \
+	done; \
+	$(MAKE) --no-print-directory synth-border-table; \
+	[ -z "$$failed" ] || { echo "FAIL border:$$failed"; exit 1; }
+
+# Cells and worst slack by the layout estimate of each border run
+synth-border-table:
+	@printf "%-12s %10s %10s\n" unit cells "slack ps"
 	@for unit in $(BORDER_UNITS); do \
-	  $(MAKE) --no-print-directory synth-unit UNIT=$$unit SYNTH_SDC=$(BORDER_SDC) \
-	    SYNTH_DIR=$(SYNTH_DIR)/border || exit 1; \
+	  figures=$(SYNTH_DIR)/border/$$unit/$$unit.figures; \
+	  if grep -q "^estimate_slack" $$figures 2> /dev/null; then \
+	    awk -v unit=$$unit '$$1 == "cells" { cells = $$2 } $$1 == "estimate_slack" { slack = $$2 } \
+	      END { printf "%-12s %10s %10s\n", unit, cells, slack }' $$figures; \
+	  else \
+	    printf "%-12s no result\n" $$unit; \
+	  fi; \
 	done
 
 # =============================================================================

@@ -1,5 +1,5 @@
 # =============================================================================
-# erw.sdc : clock and port constraints, ASAP7 slow corner (ps)
+# erw.sdc : synthesis constraints of the top or one unit (ps)
 # =============================================================================
 
 # =============================================================================
@@ -14,14 +14,7 @@ set_clock_uncertainty 50 [get_clocks clk]
 # Ports
 # =============================================================================
 
-# Ports see a fifth of the period outside the block on both sides
-set data_in  [lsearch -inline -all -not -exact [all_inputs] [get_ports clk_i]]
-set data_out [all_outputs]
-
-set_input_delay  -max [expr {$period * 0.2}] -clock clk $data_in
-set_input_delay  -min 20                     -clock clk $data_in
-set_output_delay -max [expr {$period * 0.2}] -clock clk $data_out
-set_output_delay -min 20                     -clock clk $data_out
+source syn/erw_ports.sdc
 
 # =============================================================================
 # Reset

@@ -14,18 +14,12 @@ set_clock_uncertainty 20 [get_clocks clk]
 # Ports
 # =============================================================================
 
-# A neighbouring unit is taken to spend a fifth of the period on each side
-# at the slow corner, and to hold its data for at least 30 ps
-set inputs  [lsearch -inline -all -not -exact [all_inputs] [get_ports clk_i]]
-set outputs [all_outputs]
+# The border budget is shared with the synthesis runs of each unit. Its path
+# counts from the top of the repository, where every run starts.
+source syn/erw_ports.sdc
 
-set_input_delay  -max [expr {$period * 0.2}] -clock clk $inputs
-set_input_delay  -min 30                     -clock clk $inputs
-set_output_delay -max [expr {$period * 0.2}] -clock clk $outputs
-set_output_delay -min -30                    -clock clk $outputs
-
-set_driving_cell -lib_cell BUFx4_ASAP7_75t_R -pin Y $inputs
-set_load 2.0 $outputs
+set_driving_cell -lib_cell BUFx4_ASAP7_75t_R -pin Y $data_in
+set_load 2.0 $data_out
 
 # =============================================================================
 # Reset

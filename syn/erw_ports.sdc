@@ -1,0 +1,77 @@
+# =============================================================================
+# erw_ports.sdc : port budgets of the top and of every unit border
+# =============================================================================
+
+# A border between two units is split in half, so that the producer's path to
+# its output and the consumer's path from its input add up to the period.
+# The ports of the top face the system, which is given a fifth of the period
+# on each side. A unit port that is also a port of the top keeps that budget.
+# For hold, an output must stay unchanged for 30 ps after the edge, which is
+# the earliest change that an input allows for.
+set border_share 0.5
+set system_share 0.2
+set border_hold  30
+
+set system_inputs  {s_axil_*_i m_axi_*_i s_axis_*_i m_axis_*_i}
+set system_outputs {s_axil_*_o m_axi_*_o s_axis_*_o m_axis_*_o irq_o}
+
+# =============================================================================
+# Unit borders
+# =============================================================================
+
+set data_in  [lsearch -inline -all -not -exact [all_inputs] [get_ports clk_i]]
+set data_out [all_outputs]
+
+set_input_delay  -max [expr {$period * $border_share}] -clock clk $data_in
+set_input_delay  -min $border_hold                     -clock clk $data_in
+set_output_delay -max [expr {$period * $border_share}] -clock clk $data_out
+set_output_delay -min [expr {-$border_hold}]           -clock clk $data_out
+
+# =============================================================================
+# Ports of the top
+# =============================================================================
+
+foreach pattern $system_inputs {
+  set ports [get_ports -quiet $pattern]
+  if {[llength $ports] > 0} {
+    set_input_delay -max [expr {$period * $system_share}] -clock clk $ports
+    set_input_delay -min $border_hold                     -clock clk $ports
+  }
+}
+foreach pattern $system_outputs {
+  set ports [get_ports -quiet $pattern]
+  if {[llength $ports] > 0} {
+    set_output_delay -max [expr {$period * $system_share}] -clock clk $ports
+    set_output_delay -min [expr {-$border_hold}]           -clock clk $ports
+  }
+}
+
+# =============================================================================
+# Exceptions
+# =============================================================================
+
+set unit $::env(DESIGN_NAME)
+
+# The HARQ store checks the row of each write against the writes in flight
+# before it answers ready in the same cycle. The intake gets 0.3 of the period
+# up to its write request and 0.3 from the ready, and the store the 0.4 between.
+if {$unit eq "erw_llrin"} {
+  set_output_delay -max [expr {$period * 0.7}] -clock clk [get_ports hw_*_o]
+  set_input_delay  -max [expr {$period * 0.7}] -clock clk [get_ports hw_ready_i]
+}
+if {$unit eq "erw_harq"} {
+  set_input_delay  -max [expr {$period * 0.3}] -clock clk [get_ports w_*_i]
+  set_output_delay -max [expr {$period * 0.3}] -clock clk [get_ports w_ready_o]
+}
+
+# The HARQ valid bits cross the job queue as wires into its status output,
+# because HARQ_STATUS must change at the edge after its event. The path is
+# timed by the output half of the store and the input half of the registers.
+if {$unit eq "erw_jobq"} {
+  set_false_path -from [get_ports harq_valid_i] -to [get_ports stat_o]
+}
+
+# The encoder's done_o is read by an assertion of the top alone
+if {$unit eq "erw_enc"} {
+  set_false_path -to [get_ports done_o]
+}
