@@ -136,30 +136,33 @@ module erw_harq
 
   logic [       1:0][HARQ_ROW_W-1:0]                  comb_row;
   logic [       1:0]                                  comb_valid;
-  logic [WR_LAT-1:0][           1:0]                  hist_valid_q;
-  logic [WR_LAT-1:0][           1:0][HARQ_ROW_AW-1:0] hist_row_q;
+  logic [WR_LAT-2:0][           1:0]                  hist_valid_q;
+  logic [WR_LAT-2:0][           1:0][HARQ_ROW_AW-1:0] hist_row_q;
   logic [WR_LAT-1:0][           1:0][ HARQ_ROW_W-1:0] hist_data_q;
+  logic [       1:0][    WR_LAT-1:0][            1:0] pick_d;
+  logic [       1:0][    WR_LAT-1:0][            1:0] pick_q;
   logic [       1:0][HARQ_ROW_W-1:0]                  wr_data;
 
-  // Lanes outside a GF(4) write come from the newest earlier write of the row
+  // The newest earlier write of a row is picked a cycle ahead, against the
+  // entries that the history will hold when the write reaches its last stage.
+  // This keeps the row compares off the path to the combine output.
   always_comb begin
     for (int k = 0; k < 2; k++) begin
-      logic [HARQ_ROW_W-1:0] newest;
-      logic                  found;
-      newest = comb_row[k];
-      found  = 1'b0;
-      for (int d = 0; d < WR_LAT; d++) begin
-        for (int j = 1; j >= 0; j--) begin
-          if (!found && hist_valid_q[d][j] && hist_row_q[d][j] == wr_op[k].row) begin
-            newest = hist_data_q[d][j];
-            found  = 1'b1;
-          end
+      logic found;
+      found     = 1'b0;
+      pick_d[k] = '0;
+      for (int j = 1; j >= 0; j--) begin
+        if (!found && comb_valid[j] && wr_op[j].row == op_q[k][WR_LAT-1].row) begin
+          pick_d[k][0][j] = 1'b1;
+          found           = 1'b1;
         end
       end
-      wr_data[k] = comb_row[k];
-      if (!wr_op[k].q32) begin
-        for (int l = 0; l < LANES; l++) begin
-          if (!wr_op[k].lane_en[l]) wr_data[k][l*SYM4_W+:SYM4_W] = newest[l*SYM4_W+:SYM4_W];
+      for (int d = 1; d < WR_LAT; d++) begin
+        for (int j = 1; j >= 0; j--) begin
+          if (!found && hist_valid_q[d-1][j] && hist_row_q[d-1][j] == op_q[k][WR_LAT-1].row) begin
+            pick_d[k][d][j] = 1'b1;
+            found           = 1'b1;
+          end
         end
       end
     end
@@ -169,9 +172,30 @@ module erw_harq
     if (!rst_ni) begin
       hist_valid_q <= '0;
       hist_row_q   <= '0;
+      pick_q       <= '0;
     end else begin
-      hist_valid_q <= {hist_valid_q[WR_LAT-2:0], comb_valid};
-      hist_row_q   <= {hist_row_q[WR_LAT-2:0], wr_op[1].row, wr_op[0].row};
+      hist_valid_q <= {hist_valid_q[WR_LAT-3:0], comb_valid};
+      hist_row_q   <= {hist_row_q[WR_LAT-3:0], wr_op[1].row, wr_op[0].row};
+      pick_q       <= pick_d;
+    end
+  end
+
+  // Lanes outside a GF(4) write come from the newest earlier write of the row
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      logic [HARQ_ROW_W-1:0] newest;
+      newest = pick_q[k] == '0 ? comb_row[k] : '0;
+      for (int d = 0; d < WR_LAT; d++) begin
+        for (int j = 0; j < 2; j++) begin
+          newest |= {HARQ_ROW_W{pick_q[k][d][j]}} & hist_data_q[d][j];
+        end
+      end
+      wr_data[k] = comb_row[k];
+      if (!wr_op[k].q32) begin
+        for (int l = 0; l < LANES; l++) begin
+          if (!wr_op[k].lane_en[l]) wr_data[k][l*SYM4_W+:SYM4_W] = newest[l*SYM4_W+:SYM4_W];
+        end
+      end
     end
   end
 
@@ -334,12 +358,41 @@ module erw_harq
     end
   end
 
-  assign ld_busy_o   = ld_busy_q || hl_valid_q;
-  assign ld_done_o   = hl_last_q;
-  assign hl_valid_o  = hl_valid_q;
-  assign hl_row_o    = hl_row_q;
-  assign hl_row_en_o = hl_row_en_q;
-  assign hl_data_o   = rdata[hl_proc_q];
+  // The load leaves through one more register stage, because the macro
+  // output and the process select take most of the period before the APP
+  // memory's own half
+  logic                                   hl_out_valid_q;
+  logic                                   hl_out_last_q;
+  logic [HARQ_ROW_AW-1:0]                 hl_out_row_q;
+  logic [HARQ_MACROS-1:0]                 hl_out_row_en_q;
+  logic [HARQ_MACROS-1:0][HARQ_ROW_W-1:0] hl_out_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hl_out_valid_q  <= 1'b0;
+      hl_out_last_q   <= 1'b0;
+      hl_out_row_q    <= '0;
+      hl_out_row_en_q <= '0;
+    end else begin
+      hl_out_valid_q  <= hl_valid_q;
+      hl_out_last_q   <= hl_last_q;
+      hl_out_row_q    <= hl_row_q;
+      hl_out_row_en_q <= hl_row_en_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (hl_valid_q) begin
+      hl_out_data_q <= rdata[hl_proc_q];
+    end
+  end
+
+  assign ld_busy_o   = ld_busy_q || hl_valid_q || hl_out_valid_q;
+  assign ld_done_o   = hl_out_last_q;
+  assign hl_valid_o  = hl_out_valid_q;
+  assign hl_row_o    = hl_out_row_q;
+  assign hl_row_en_o = hl_out_row_en_q;
+  assign hl_data_o   = hl_out_data_q;
 
   // ===========================================================================
   // Process state
@@ -381,6 +434,7 @@ module erw_harq
     `ERW_ASSERT(a_write_lanes, accept[k] && w_q32_i |-> w_lane_en_i[k][LANES-1:1] == '0)
     `ERW_ASSERT(a_load_other_proc, ld_read && accept[k] |-> w_proc_i != ld_proc_q)
     `ERW_ASSERT(a_comb_in_order, comb_valid[k] == wr_op[k].valid)
+    `ERW_ASSERT(a_pick_one, $onehot0(pick_q[k]))
     `ERW_ASSERT_HANDSHAKE(a_w_hold, w_valid_i[k], w_ready_o[k], {
                           w_proc_i, w_q32_i, w_row_i[k], w_lane_en_i[k], w_add_i[k], w_data_i[k]})
   end
