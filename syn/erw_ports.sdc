@@ -15,6 +15,12 @@ set border_hold  30
 set system_inputs  {s_axil_*_i m_axi_*_i s_axis_*_i m_axis_*_i}
 set system_outputs {s_axil_*_o m_axi_*_o s_axis_*_o m_axis_*_o irq_o}
 
+# Options of every port delay. The layout adds a reference pin from the clock
+# tree on (syn/pnr/cts_timing.tcl).
+if {![info exists port_options]} {
+  set port_options {}
+}
+
 # =============================================================================
 # Unit borders
 # =============================================================================
@@ -22,10 +28,10 @@ set system_outputs {s_axil_*_o m_axi_*_o s_axis_*_o m_axis_*_o irq_o}
 set data_in  [lsearch -inline -all -not -exact [all_inputs] [get_ports clk_i]]
 set data_out [all_outputs]
 
-set_input_delay  -max [expr {$period * $border_share}] -clock clk $data_in
-set_input_delay  -min $border_hold                     -clock clk $data_in
-set_output_delay -max [expr {$period * $border_share}] -clock clk $data_out
-set_output_delay -min [expr {-$border_hold}]           -clock clk $data_out
+set_input_delay  -max [expr {$period * $border_share}] -clock clk {*}$port_options $data_in
+set_input_delay  -min $border_hold                     -clock clk {*}$port_options $data_in
+set_output_delay -max [expr {$period * $border_share}] -clock clk {*}$port_options $data_out
+set_output_delay -min [expr {-$border_hold}]           -clock clk {*}$port_options $data_out
 
 # =============================================================================
 # Ports of the top
@@ -34,15 +40,15 @@ set_output_delay -min [expr {-$border_hold}]           -clock clk $data_out
 foreach pattern $system_inputs {
   set ports [get_ports -quiet $pattern]
   if {[llength $ports] > 0} {
-    set_input_delay -max [expr {$period * $system_share}] -clock clk $ports
-    set_input_delay -min $border_hold                     -clock clk $ports
+    set_input_delay -max [expr {$period * $system_share}] -clock clk {*}$port_options $ports
+    set_input_delay -min $border_hold                     -clock clk {*}$port_options $ports
   }
 }
 foreach pattern $system_outputs {
   set ports [get_ports -quiet $pattern]
   if {[llength $ports] > 0} {
-    set_output_delay -max [expr {$period * $system_share}] -clock clk $ports
-    set_output_delay -min [expr {-$border_hold}]           -clock clk $ports
+    set_output_delay -max [expr {$period * $system_share}] -clock clk {*}$port_options $ports
+    set_output_delay -min [expr {-$border_hold}]           -clock clk {*}$port_options $ports
   }
 }
 
@@ -56,12 +62,12 @@ set unit $::env(DESIGN_NAME)
 # before it answers ready in the same cycle. The intake gets 0.3 of the period
 # up to its write request and 0.3 from the ready, and the store the 0.4 between.
 if {$unit eq "erw_llrin"} {
-  set_output_delay -max [expr {$period * 0.7}] -clock clk [get_ports hw_*_o]
-  set_input_delay  -max [expr {$period * 0.7}] -clock clk [get_ports hw_ready_i]
+  set_output_delay -max [expr {$period * 0.7}] -clock clk {*}$port_options [get_ports hw_*_o]
+  set_input_delay  -max [expr {$period * 0.7}] -clock clk {*}$port_options [get_ports hw_ready_i]
 }
 if {$unit eq "erw_harq"} {
-  set_input_delay  -max [expr {$period * 0.3}] -clock clk [get_ports w_*_i]
-  set_output_delay -max [expr {$period * 0.3}] -clock clk [get_ports w_ready_o]
+  set_input_delay  -max [expr {$period * 0.3}] -clock clk {*}$port_options [get_ports w_*_i]
+  set_output_delay -max [expr {$period * 0.3}] -clock clk {*}$port_options [get_ports w_ready_o]
 }
 
 # The encoder's input stream comes from the system through the intake, and
@@ -69,11 +75,11 @@ if {$unit eq "erw_harq"} {
 # 0.35 of the period up to the stream, the system's fifth included, the
 # encoder 0.15 up to the frame end, and the intake half from there.
 if {$unit eq "erw_llrin"} {
-  set_output_delay -max [expr {$period * 0.65}] -clock clk \
+  set_output_delay -max [expr {$period * 0.65}] -clock clk {*}$port_options \
     [get_ports {enc_valid_o enc_data_o enc_last_o}]
 }
 if {$unit eq "erw_enc"} {
-  set_input_delay -max [expr {$period * 0.35}] -clock clk \
+  set_input_delay -max [expr {$period * 0.35}] -clock clk {*}$port_options \
     [get_ports {in_valid_i in_data_i in_last_i}]
 }
 
