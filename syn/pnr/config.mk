@@ -38,6 +38,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan and placement
 # =============================================================================
 
+export PLACE_PINS_ARGS   = $(PNR_PINS)
 export CORE_UTILIZATION  = $(PNR_UTILIZATION)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2

@@ -25,13 +25,18 @@ PNR_UTILIZATION_erw_enc     = 35
 PNR_UTILIZATION_erw_codetab = 35
 PNR_UTILIZATION_erw_cnu32   = 35
 
+# The C2V store has 30,739 port bits, more than the 20,040 pin places of its
+# die at every second track, so its pins take every track
+PNR_PINS_erw_c2v = -min_distance 1 -min_distance_in_tracks
+
 # The APP memory is about four million cells at full size, far past one run,
 # so it is laid out at the reduced geometry of the package
 PNR_DEFINES_erw_qmem = ERW_REDUCED_SIZE
 
 pnr_settings = PNR_DIR=$(abspath $(PNR_DIR)) \
                PNR_UTILIZATION=$(or $(PNR_UTILIZATION_$(1)),$(PNR_UTILIZATION)) \
-               PNR_DENSITY=$(or $(PNR_DENSITY_$(1)),$(PNR_DENSITY))
+               PNR_DENSITY=$(or $(PNR_DENSITY_$(1)),$(PNR_DENSITY)) \
+               PNR_PINS="$(PNR_PINS_$(1))"
 
 pnr_sources = rtl/erw_pkg.sv $(SYNTH_EXTRA_$(1)) $(wildcard rtl/$(1)*.sv)
 
