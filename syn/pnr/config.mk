@@ -38,6 +38,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan and placement
 # =============================================================================
 
+export PLACE_PINS_ARGS   = $(PNR_PINS)
 export CORE_UTILIZATION  = $(PNR_UTILIZATION)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
@@ -49,6 +50,6 @@ export PLACE_DENSITY     = $(PNR_DENSITY)
 
 export HOLD_SLACK_MARGIN     = 10
 export SETUP_SLACK_MARGIN    = 0
-export PRE_CTS_TCL           = $(PNR_DIR)/reset_timing.tcl
+export PRE_CTS_TCL           = $(PNR_DIR)/cts_timing.tcl
 export POST_DETAIL_ROUTE_TCL = $(PNR_DIR)/route_report.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_DIR)/signoff_report.tcl
