@@ -92,6 +92,6 @@ endef
 NETLIST_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
                 $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 
-# $(1) files and options, $(2) test case
+# $(1) files and options, $(2) test case or empty, $(3) top (tb when empty)
 netlist_sim = $(SIM) $(SIM_FLAGS) -nospecify $(NETLIST_CELLS) $(1) \
-              $(call SIM_TOP,tb) $(call SIM_SEED,$(SEED)) +stim=$(2)
+              $(call SIM_TOP,$(or $(3),tb)) $(call SIM_SEED,$(SEED)) $(if $(2),+stim=$(2))
