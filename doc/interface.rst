@@ -836,8 +836,8 @@ map.
    * - 0x0000
      - ``ID``
      - RO
-     - 0xE701000x
-     - [31:24] 0xE7, [23:16] version 0x01, [2] ``HAS_ENC``, [1] ``HAS_HARQ``, [0] ``HAS_GF32``
+     - 0xE7100007, minimum build 0xE7100000
+     - [31:24] 0xE7, [23:20] major version 1, [19:16] minor version 0, [2] ``HAS_ENC``, [1] ``HAS_HARQ``, [0] ``HAS_GF32``
    * - 0x0004
      - ``CTRL``
      - RW

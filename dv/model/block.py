@@ -15,6 +15,10 @@ FRAME_LENGTH = 3
 FRAME_MISSING = 4
 PREEMPTED = 5
 
+# Identification register, release 1.0
+ID_MAGIC = 0xE7
+ID_VERSION = 0x10
+
 E_MAX = 16384
 LLR_BEAT_BITS = 512
 OUT_BEAT_BITS = 256
@@ -30,7 +34,8 @@ class Build:
 
     @property
     def id_word(self):
-        return 0xE7010000 | int(self.has_enc) << 2 | int(self.has_harq) << 1 | int(self.has_gf32)
+        features = int(self.has_enc) << 2 | int(self.has_harq) << 1 | int(self.has_gf32)
+        return ID_MAGIC << 24 | ID_VERSION << 16 | features
 
 
 DEFAULT_BUILD = Build()

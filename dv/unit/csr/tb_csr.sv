@@ -12,6 +12,9 @@ module tb;
   localparam logic [1:0] OKAY = 2'b00;
   localparam logic [1:0] SLVERR = 2'b10;
 
+  // Identification word of release 1.0, written out apart from the package
+  localparam logic [15:0] ID_RELEASE = 16'hE710;
+
   // Code table controller states, as encoded in erw_codetab
   localparam logic [2:0] CT_DECODE = 3'd1;
   localparam logic [2:0] CT_BLK_WRITE = 3'd4;
@@ -358,7 +361,7 @@ module tb;
 
   task automatic test_reset_values();
     logic [31:0] id;
-    id = {ID_MAGIC, ID_VERSION, 13'b0, HAS_ENC, HAS_HARQ, HAS_GF32};
+    id = {ID_RELEASE, 13'b0, HAS_ENC, HAS_HARQ, HAS_GF32};
     rd(REG_ID, id, OKAY, "reset ID");
     rd(REG_CTRL, 32'h0, OKAY, "reset CTRL");
     rd(REG_STATUS, 32'h2, OKAY, "reset STATUS");
@@ -533,7 +536,7 @@ module tb;
       wr(unmapped[i], 32'hFFFF_FFFF, SLVERR, "unmapped write");
     end
     foreach (ro[i]) wr(ro[i], 32'h0, SLVERR, "read-only write");
-    rd(REG_ID, {ID_MAGIC, ID_VERSION, 13'b0, HAS_ENC, HAS_HARQ, HAS_GF32}, OKAY, "ID kept");
+    rd(REG_ID, {ID_RELEASE, 13'b0, HAS_ENC, HAS_HARQ, HAS_GF32}, OKAY, "ID kept");
 
     // Window words 2 to 63 of an entry hold nothing
     foreach (unmapped[i]) begin
