@@ -94,8 +94,8 @@ on every beat.
 
 While ``rst_ni`` is low, and for two clock cycles after it rises, every valid
 and ready output of the block is low, so no port accepts or offers a transfer.
-The first transfer can be accepted in the third rising edge after ``rst_ni``
-rises. A reset abandons every job, frame, ring pointer and counter. Registers
+The AXI4-Lite readies and ``s_axis_tready_o`` rise after the third rising edge
+after ``rst_ni`` rises, so the first transfer can be accepted at the fourth. A reset abandons every job, frame, ring pointer and counter. Registers
 and the code table return to their reset values (the code table entries
 become invalid). An input frame that was partly received before the reset is
 not resumed: after the reset, the next beat on the input stream is taken as
@@ -768,7 +768,7 @@ at most, counted from the first beat of its frame to the acceptance of the
 last output beat. The first term is one cycle per block of the information
 part, present or absent. The team's GF(4) code (S = 0) takes at most 125
 cycles per codeword and the team's GF(32) code (S = 91) at most 141, which
-is 31 Gb/s and 14 Gb/s of information at 575 MHz. A frame waiting at the
+is 31.8 Gb/s and 14.5 Gb/s of information at 575 MHz. A frame waiting at the
 stream head for the encoder delays every frame behind it by up to the rest
 of T_enc, or longer under output backpressure.
 
@@ -877,7 +877,7 @@ map.
      - ``FATAL_INFO``
      - RO
      - 0
-     - [0] 1 for a record write, 0 for a descriptor read, [2:1] ring, [5:4] AXI response
+     - [0] 1 for a record write, 0 for a descriptor read, [2:1] ring (3 for a record write), [5:4] AXI response
    * - 0x0024
      - ``HARQ_STATUS``
      - RO
@@ -953,6 +953,9 @@ map.
      - RW
      - 0
      - [7:0] shift, [12:8] coefficient, [15] present
+
+The version field of ``ID`` holds the major release in bits [23:20] and the
+minor release in bits [19:16], so release 1.0 reads 0x10.
 
 Ring index r is 0 urgent, 1 normal, 2 background and 3 completion. A write to
 ``RING_BASE`` or ``RING_SIZE`` while ``CTRL.ENABLE`` is set gets SLVERR and has
