@@ -44,8 +44,8 @@ with the define ``ERW_MIN_BUILD``.
 2. Ports
 ========
 
-Every port is synchronous to ``clk_i``. The table lists the ports of
-``erw_top``.
+Every port other than ``rst_ni`` is synchronous to ``clk_i``. The table lists
+the ports of ``erw_top``.
 
 .. list-table:: Top-level ports
    :header-rows: 1
