@@ -94,10 +94,11 @@ on every beat.
 
 While ``rst_ni`` is low, and for two clock cycles after it rises, every valid
 and ready output of the block is low, so no port accepts or offers a transfer.
-The AXI4-Lite readies and ``s_axis_tready_o`` rise after the third rising edge
-after ``rst_ni`` rises, so the first transfer can be accepted at the fourth. A reset abandons every job, frame, ring pointer and counter. Registers
-and the code table return to their reset values (the code table entries
-become invalid). An input frame that was partly received before the reset is
+The AXI4-Lite readies and ``s_axis_tready_o`` rise at the third rising edge
+after ``rst_ni`` rises, so the first transfer can be accepted at the fourth.
+A reset abandons every job, frame, ring pointer and counter. Registers and
+the code table return to their reset values (the code table entries become
+invalid). An input frame that was partly received before the reset is
 not resumed: after the reset, the next beat on the input stream is taken as
 the first beat of a new frame.
 
