@@ -90,6 +90,9 @@ module erw_jobq_table
     HEAD_DROP
   } head_act_e;
 
+  localparam int WaitHalf = TIMEOUT_W / 2;
+  localparam logic [WaitHalf-1:0] HalfNearFull = {{(WaitHalf - 1) {1'b1}}, 1'b0};
+
   // ===========================================================================
   // Job table
   // ===========================================================================
@@ -109,6 +112,8 @@ module erw_jobq_table
   logic       [NUM_SLOTS-1:0][         15:0] job_s_q;
   logic       [NUM_SLOTS-1:0][         15:0] job_p_q;
   logic       [NUM_SLOTS-1:0][TIMEOUT_W-1:0] job_wait_q;
+  logic       [NUM_SLOTS-1:0]                job_wait_low_full_q;
+  logic       [NUM_SLOTS-1:0]                job_wait_high_full_q;
   logic       [NUM_SLOTS-1:0]                job_combine_q;
   logic       [NUM_SLOTS-1:0][    POS_W-1:0] job_n_q;
   logic       [NUM_SLOTS-1:0]                job_harq_reset_q;
@@ -131,6 +136,8 @@ module erw_jobq_table
   logic                                      ctx_wait;
   logic                                      head_expired;
   logic       [TIMEOUT_W-1:0]                head_wait_q;
+  logic                                      head_wait_low_full_q;
+  logic                                      head_wait_high_full_q;
 
   head_act_e                                 head_act;
   logic                                      head_ctx;
@@ -234,7 +241,19 @@ module erw_jobq_table
     assign unused_harq = ^{harq_valid_i, harq_q32_i, harq_n_i, job_combine_q, job_n_q, head_harq};
   end
 
-  assign head_expired = cfg_i.frame_timeout != '0 && head_wait_q >= cfg_i.frame_timeout;
+  // Timeout compares, by halves
+  function automatic logic wait_reached(input logic [TIMEOUT_W-1:0] count,
+                                        input logic [TIMEOUT_W-1:0] limit);
+    logic high_above;
+    logic high_equal;
+    logic low_reached;
+    high_above  = count[TIMEOUT_W-1:WaitHalf] > limit[TIMEOUT_W-1:WaitHalf];
+    high_equal  = count[TIMEOUT_W-1:WaitHalf] == limit[TIMEOUT_W-1:WaitHalf];
+    low_reached = count[WaitHalf-1:0] >= limit[WaitHalf-1:0];
+    return limit != '0 && (high_above || (high_equal && low_reached));
+  endfunction
+
+  assign head_expired = wait_reached(head_wait_q, cfg_i.frame_timeout);
 
   always_comb begin
     head_act        = HEAD_WAIT;
@@ -281,14 +300,25 @@ module erw_jobq_table
                   (!head_push || push_ready_i);
   assign accept = decide && head_act == HEAD_ACCEPT;
 
-  // Unmatched frames age, frames that wait for a context do not
+  // Unmatched frames age, frames that wait for a context do not. The high
+  // half steps from a registered all-ones flag of the low half, and the two
+  // flags together mark saturation.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_wait_q <= '0;
+      head_wait_q           <= '0;
+      head_wait_low_full_q  <= 1'b0;
+      head_wait_high_full_q <= 1'b0;
     end else if (!frm_head_valid_i || frm_act_valid_o) begin
-      head_wait_q <= '0;
-    end else if (!head_matched && head_wait_q != '1) begin
-      head_wait_q <= head_wait_q + 1'b1;
+      head_wait_q           <= '0;
+      head_wait_low_full_q  <= 1'b0;
+      head_wait_high_full_q <= 1'b0;
+    end else if (!head_matched && !(head_wait_low_full_q && head_wait_high_full_q)) begin
+      head_wait_q[WaitHalf-1:0] <= head_wait_q[WaitHalf-1:0] + 1'b1;
+      head_wait_low_full_q      <= head_wait_q[WaitHalf-1:0] == HalfNearFull;
+      if (head_wait_low_full_q) begin
+        head_wait_q[TIMEOUT_W-1:WaitHalf] <= head_wait_q[TIMEOUT_W-1:WaitHalf] + 1'b1;
+        head_wait_high_full_q             <= head_wait_q[TIMEOUT_W-1:WaitHalf] == HalfNearFull;
+      end
     end
   end
 
@@ -352,7 +382,7 @@ module erw_jobq_table
   logic [   SLOT_W-1:0] push_slot;
 
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_expired
-    assign wait_over[s] = cfg_i.frame_timeout != '0 && job_wait_q[s] >= cfg_i.frame_timeout;
+    assign wait_over[s] = wait_reached(job_wait_q[s], cfg_i.frame_timeout);
     assign job_expired[s] = (job_state_q[s] == JOB_WAIT && wait_over[s]) ||
                             job_state_q[s] == JOB_FAILED;
   end
@@ -478,28 +508,37 @@ module erw_jobq_table
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      job_state_q      <= {NUM_SLOTS{JOB_FREE}};
-      job_bad_q        <= '0;
-      job_class_q      <= {NUM_SLOTS{CLASS_URGENT}};
-      job_tag_q        <= '0;
-      job_seq_q        <= '0;
-      job_code_q       <= '0;
-      job_hdr_q        <= '0;
-      job_nc2_q        <= '0;
-      job_cap_q        <= '0;
-      job_et_disable_q <= '0;
-      job_e_q          <= '0;
-      job_k0_q         <= '0;
-      job_s_q          <= '0;
-      job_p_q          <= '0;
-      job_wait_q       <= '0;
-      job_combine_q    <= '0;
-      job_n_q          <= '0;
-      job_harq_reset_q <= '0;
+      job_state_q          <= {NUM_SLOTS{JOB_FREE}};
+      job_bad_q            <= '0;
+      job_class_q          <= {NUM_SLOTS{CLASS_URGENT}};
+      job_tag_q            <= '0;
+      job_seq_q            <= '0;
+      job_code_q           <= '0;
+      job_hdr_q            <= '0;
+      job_nc2_q            <= '0;
+      job_cap_q            <= '0;
+      job_et_disable_q     <= '0;
+      job_e_q              <= '0;
+      job_k0_q             <= '0;
+      job_s_q              <= '0;
+      job_p_q              <= '0;
+      job_wait_q           <= '0;
+      job_wait_low_full_q  <= '0;
+      job_wait_high_full_q <= '0;
+      job_combine_q        <= '0;
+      job_n_q              <= '0;
+      job_harq_reset_q     <= '0;
     end else begin
+      // Frame-missing timers, split like the head timer
       for (int s = 0; s < NUM_SLOTS; s++) begin
-        if (job_state_q[s] == JOB_WAIT && wait_run && job_wait_q[s] != '1) begin
-          job_wait_q[s] <= job_wait_q[s] + 1'b1;
+        if (job_state_q[s] == JOB_WAIT && wait_run &&
+            !(job_wait_low_full_q[s] && job_wait_high_full_q[s])) begin
+          job_wait_q[s][WaitHalf-1:0] <= job_wait_q[s][WaitHalf-1:0] + 1'b1;
+          job_wait_low_full_q[s]      <= job_wait_q[s][WaitHalf-1:0] == HalfNearFull;
+          if (job_wait_low_full_q[s]) begin
+            job_wait_q[s][TIMEOUT_W-1:WaitHalf] <= job_wait_q[s][TIMEOUT_W-1:WaitHalf] + 1'b1;
+            job_wait_high_full_q[s] <= job_wait_q[s][TIMEOUT_W-1:WaitHalf] == HalfNearFull;
+          end
         end
       end
 
@@ -522,10 +561,12 @@ module erw_jobq_table
 
       // N comes from the check pipeline, which has already multiplied it out
       if (chk_valid_i) begin
-        job_state_q[chk_slot_i] <= JOB_WAIT;
-        job_bad_q[chk_slot_i]   <= chk_bad_i;
-        job_wait_q[chk_slot_i]  <= '0;
-        job_n_q[chk_slot_i]     <= chk_n_i;
+        job_state_q[chk_slot_i]          <= JOB_WAIT;
+        job_bad_q[chk_slot_i]            <= chk_bad_i;
+        job_wait_q[chk_slot_i]           <= '0;
+        job_wait_low_full_q[chk_slot_i]  <= 1'b0;
+        job_wait_high_full_q[chk_slot_i] <= 1'b0;
+        job_n_q[chk_slot_i]              <= chk_n_i;
       end
 
       if (accept) begin
@@ -723,6 +764,12 @@ module erw_jobq_table
   end
 
   `ERW_ASSERT(a_job_one_place, job_one_place)
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_wait_asserts
+    `ERW_ASSERT(a_wait_low_full, job_wait_low_full_q[s] == &job_wait_q[s][WaitHalf-1:0])
+    `ERW_ASSERT(a_wait_high_full, job_wait_high_full_q[s] == &job_wait_q[s][TIMEOUT_W-1:WaitHalf])
+  end
+  `ERW_ASSERT(a_head_wait_low_full, head_wait_low_full_q == &head_wait_q[WaitHalf-1:0])
+  `ERW_ASSERT(a_head_wait_high_full, head_wait_high_full_q == &head_wait_q[TIMEOUT_W-1:WaitHalf])
   `ERW_ASSERT(a_job_state_known, !$isunknown(job_state_q))
   `ERW_ASSERT(a_new_slot_free, new_valid_i |-> job_state_q[new_desc_i.slot] == JOB_FREE)
   `ERW_ASSERT(a_chk_in_check, chk_valid_i |-> job_state_q[chk_slot_i] == JOB_CHECK)
