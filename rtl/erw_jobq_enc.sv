@@ -54,6 +54,9 @@ module erw_jobq_enc
     ENC_FINISH
   } enc_state_e;
 
+  localparam int LatHalf = LAT_W / 2;
+  localparam logic [LatHalf-1:0] HalfNearFull = {{(LatHalf - 1) {1'b1}}, 1'b0};
+
   // ===========================================================================
   // Encoder
   // ===========================================================================
@@ -63,6 +66,8 @@ module erw_jobq_enc
   status_e                  enc_status_q;
   logic       [  LAT_W-1:0] enc_lat_q;
   logic                     enc_lat_run_q;
+  logic                     enc_lat_low_full_q;
+  logic                     enc_lat_high_full_q;
   logic                     recv_enc_q;
   logic                     enc_cand;
   logic                     enc_cand_q;
@@ -156,39 +161,53 @@ module erw_jobq_enc
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      enc_state_q   <= ENC_FREE;
-      enc_slot_q    <= '0;
-      enc_status_q  <= ST_OK;
-      enc_lat_q     <= '0;
-      enc_lat_run_q <= 1'b0;
-      recv_enc_q    <= 1'b0;
+      enc_state_q         <= ENC_FREE;
+      enc_slot_q          <= '0;
+      enc_status_q        <= ST_OK;
+      enc_lat_q           <= '0;
+      enc_lat_run_q       <= 1'b0;
+      enc_lat_low_full_q  <= 1'b0;
+      enc_lat_high_full_q <= 1'b0;
+      recv_enc_q          <= 1'b0;
     end else begin
-      if (enc_lat_run_q && enc_lat_q != '1) begin
-        enc_lat_q <= enc_lat_q + 1'b1;
+      // Latency count, carried into the high half from a registered flag
+      if (enc_lat_run_q && !(enc_lat_low_full_q && enc_lat_high_full_q)) begin
+        enc_lat_q[LatHalf-1:0] <= enc_lat_q[LatHalf-1:0] + 1'b1;
+        enc_lat_low_full_q     <= enc_lat_q[LatHalf-1:0] == HalfNearFull;
+        if (enc_lat_low_full_q) begin
+          enc_lat_q[LAT_W-1:LatHalf] <= enc_lat_q[LAT_W-1:LatHalf] + 1'b1;
+          enc_lat_high_full_q        <= enc_lat_q[LAT_W-1:LatHalf] == HalfNearFull;
+        end
       end
 
       if (accept_i) begin
         recv_enc_q <= head_enc_i;
         if (head_enc_i) begin
-          enc_state_q   <= ENC_LOAD;
-          enc_slot_q    <= head_slot_i;
-          enc_status_q  <= ST_OK;
-          enc_lat_q     <= '0;
-          enc_lat_run_q <= 1'b0;
+          enc_state_q         <= ENC_LOAD;
+          enc_slot_q          <= head_slot_i;
+          enc_status_q        <= ST_OK;
+          enc_lat_q           <= '0;
+          enc_lat_low_full_q  <= 1'b0;
+          enc_lat_high_full_q <= 1'b0;
+          enc_lat_run_q       <= 1'b0;
         end
       end
 
       if (frm_last_i && recv_enc_q) begin
-        enc_lat_q     <= '0;
-        enc_lat_run_q <= 1'b1;
+        enc_lat_q           <= '0;
+        enc_lat_low_full_q  <= 1'b0;
+        enc_lat_high_full_q <= 1'b0;
+        enc_lat_run_q       <= 1'b1;
       end
 
       if (frm_done_valid_i && !frm_done_i.dropped && frm_done_i.enc && enc_state_q == ENC_LOAD) begin
         if (frm_done_i.len_err) begin
-          enc_state_q   <= ENC_FINISH;
-          enc_status_q  <= ST_FRAME_LENGTH;
-          enc_lat_q     <= '0;
-          enc_lat_run_q <= 1'b0;
+          enc_state_q         <= ENC_FINISH;
+          enc_status_q        <= ST_FRAME_LENGTH;
+          enc_lat_q           <= '0;
+          enc_lat_low_full_q  <= 1'b0;
+          enc_lat_high_full_q <= 1'b0;
+          enc_lat_run_q       <= 1'b0;
         end else begin
           enc_state_q <= ENC_BUSY;
         end
@@ -232,6 +251,8 @@ module erw_jobq_enc
               out_done_valid_i && out_done_i.slot[SLOT_W-1] |-> enc_state_q == ENC_OUTPUT)
   `ERW_ASSERT(a_out_done_slot,
               out_done_valid_i && out_done_i.slot[SLOT_W-1] |-> out_done_i.slot == enc_slot_q)
+  `ERW_ASSERT(a_lat_low_full, enc_lat_low_full_q == &enc_lat_q[LatHalf-1:0])
+  `ERW_ASSERT(a_lat_high_full, enc_lat_high_full_q == &enc_lat_q[LAT_W-1:LatHalf])
   `ERW_ASSERT_HANDSHAKE(a_out_cmd_stable, out_cmd_valid_o, out_cmd_ready_i, out_cmd_o)
 
 endmodule
