@@ -66,12 +66,31 @@ module erw_csr
   localparam int FATAL_INFO_W = 6;
   localparam logic [FATAL_INFO_W-1:0] FATAL_INFO_MASK = 6'h37;
 
-  // Saturating sum of a counter and an increment
-  function automatic logic [CNT_W-1:0] sat_add(input logic [CNT_W-1:0] count,
-                                               input logic [CNT_W-1:0] step);
-    logic [CNT_W:0] sum;
-    sum = {1'b0, count} + {1'b0, step};
-    return sum[CNT_W] ? '1 : sum[CNT_W-1:0];
+  localparam int CntHalf = CNT_W / 2;
+  localparam logic [CntHalf-1:0] HalfNearFull = {{(CntHalf - 1) {1'b1}}, 1'b0};
+
+  // Saturating count after a step, returned as {count, low top flag, high
+  // full flag}. The low half carries only when its bits above the step are
+  // all ones, which the registered low top flag holds, so the carry takes a
+  // step-wide add. A carry into an all-ones high half saturates the count,
+  // exactly as a full-width saturating add would.
+  function automatic logic [CNT_W+1:0] sat_step(input logic [CNT_W-1:0] count, input logic low_top,
+                                                input logic high_full,
+                                                input logic [ITER_W-1:0] step);
+    logic [   ITER_W:0] step_sum;
+    logic               carry;
+    logic [CntHalf-1:0] low_sum;
+    logic [CntHalf-1:0] high;
+    step_sum = {1'b0, count[ITER_W-1:0]} + {1'b0, step};
+    carry    = low_top && step_sum[ITER_W];
+    low_sum  = count[CntHalf-1:0] + CntHalf'(step);
+    high     = count[CNT_W-1:CntHalf];
+    if (carry && high_full) begin
+      return '1;
+    end else if (carry) begin
+      return {high + 1'b1, low_sum, &low_sum[CntHalf-1:ITER_W], high == HalfNearFull};
+    end
+    return {high, low_sum, &low_sum[CntHalf-1:ITER_W], high_full};
   endfunction
 
   // ===========================================================================
@@ -416,12 +435,33 @@ module erw_csr
   logic      [CNT_W-1:0] cnt_lat_max_q;
   logic      [CNT_W-1:0] cnt_drops_q;
   logic      [CNT_W-1:0] cnt_errors_q;
+  logic                  cnt_frames_top_q;
+  logic                  cnt_frames_full_q;
+  logic                  cnt_iters_top_q;
+  logic                  cnt_iters_full_q;
+  logic                  cnt_fails_top_q;
+  logic                  cnt_fails_full_q;
+  logic                  cnt_drops_top_q;
+  logic                  cnt_drops_full_q;
+  logic                  cnt_errors_top_q;
+  logic                  cnt_errors_full_q;
+  logic                  lat_above;
   logic      [IRQ_W-1:0] irq_set;
   logic      [IRQ_W-1:0] irq_clear;
   logic                  irq_q;
   logic                  decoded;
 
   assign decoded = evt_q.cpl && evt_q.decoded;
+
+  // Worst latency compare, by halves
+  logic lat_high_above;
+  logic lat_high_equal;
+  logic lat_low_above;
+
+  assign lat_high_above = evt_q.latency[CNT_W-1:CntHalf] > cnt_lat_max_q[CNT_W-1:CntHalf];
+  assign lat_high_equal = evt_q.latency[CNT_W-1:CntHalf] == cnt_lat_max_q[CNT_W-1:CntHalf];
+  assign lat_low_above  = evt_q.latency[CntHalf-1:0] > cnt_lat_max_q[CntHalf-1:0];
+  assign lat_above      = lat_high_above || (lat_high_equal && lat_low_above);
 
   always_comb begin
     irq_set            = '0;
@@ -436,15 +476,20 @@ module erw_csr
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      evt_q         <= '0;
-      cnt_frames_q  <= '0;
-      cnt_iters_q   <= '0;
-      cnt_fails_q   <= '0;
-      cnt_lat_max_q <= '0;
-      cnt_drops_q   <= '0;
-      cnt_errors_q  <= '0;
-      irq_status_q  <= '0;
-      irq_q         <= 1'b0;
+      evt_q                                 <= '0;
+      cnt_frames_q                          <= '0;
+      cnt_iters_q                           <= '0;
+      cnt_fails_q                           <= '0;
+      cnt_lat_max_q                         <= '0;
+      cnt_drops_q                           <= '0;
+      cnt_errors_q                          <= '0;
+      {cnt_frames_top_q, cnt_frames_full_q} <= '0;
+      {cnt_iters_top_q, cnt_iters_full_q}   <= '0;
+      {cnt_fails_top_q, cnt_fails_full_q}   <= '0;
+      {cnt_drops_top_q, cnt_drops_full_q}   <= '0;
+      {cnt_errors_top_q, cnt_errors_full_q} <= '0;
+      irq_status_q                          <= '0;
+      irq_q                                 <= 1'b0;
     end else begin
       evt_q        <= evt_i;
       irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
@@ -452,34 +497,39 @@ module erw_csr
 
       // A clear in the cycle of an increment wins
       if (wr_reg_go && clr_frames) begin
-        cnt_frames_q <= '0;
+        {cnt_frames_q, cnt_frames_top_q, cnt_frames_full_q} <= '0;
       end else if (decoded) begin
-        cnt_frames_q <= sat_add(cnt_frames_q, CNT_W'(1));
+        {cnt_frames_q, cnt_frames_top_q, cnt_frames_full_q} <=
+          sat_step(cnt_frames_q, cnt_frames_top_q, cnt_frames_full_q, ITER_W'(1));
       end
       if (wr_reg_go && clr_iters) begin
-        cnt_iters_q <= '0;
+        {cnt_iters_q, cnt_iters_top_q, cnt_iters_full_q} <= '0;
       end else if (decoded) begin
-        cnt_iters_q <= sat_add(cnt_iters_q, CNT_W'(evt_q.iters));
+        {cnt_iters_q, cnt_iters_top_q, cnt_iters_full_q} <=
+          sat_step(cnt_iters_q, cnt_iters_top_q, cnt_iters_full_q, evt_q.iters);
       end
       if (wr_reg_go && clr_fails) begin
-        cnt_fails_q <= '0;
+        {cnt_fails_q, cnt_fails_top_q, cnt_fails_full_q} <= '0;
       end else if (evt_q.fail) begin
-        cnt_fails_q <= sat_add(cnt_fails_q, CNT_W'(1));
+        {cnt_fails_q, cnt_fails_top_q, cnt_fails_full_q} <=
+          sat_step(cnt_fails_q, cnt_fails_top_q, cnt_fails_full_q, ITER_W'(1));
       end
       if (wr_reg_go && clr_lat_max) begin
         cnt_lat_max_q <= '0;
-      end else if (evt_q.cpl && evt_q.latency > cnt_lat_max_q) begin
+      end else if (evt_q.cpl && lat_above) begin
         cnt_lat_max_q <= evt_q.latency;
       end
       if (wr_reg_go && clr_drops) begin
-        cnt_drops_q <= '0;
+        {cnt_drops_q, cnt_drops_top_q, cnt_drops_full_q} <= '0;
       end else if (evt_q.drop) begin
-        cnt_drops_q <= sat_add(cnt_drops_q, CNT_W'(1));
+        {cnt_drops_q, cnt_drops_top_q, cnt_drops_full_q} <=
+          sat_step(cnt_drops_q, cnt_drops_top_q, cnt_drops_full_q, ITER_W'(1));
       end
       if (wr_reg_go && clr_errors) begin
-        cnt_errors_q <= '0;
+        {cnt_errors_q, cnt_errors_top_q, cnt_errors_full_q} <= '0;
       end else if (evt_q.err) begin
-        cnt_errors_q <= sat_add(cnt_errors_q, CNT_W'(1));
+        {cnt_errors_q, cnt_errors_top_q, cnt_errors_full_q} <=
+          sat_step(cnt_errors_q, cnt_errors_top_q, cnt_errors_full_q, ITER_W'(1));
       end
     end
   end
@@ -623,5 +673,15 @@ module erw_csr
   `ERW_ASSERT(a_irq_set_wins, |irq_set |=> (irq_status_q & $past(irq_set)) == $past(irq_set))
   `ERW_ASSERT_KNOWN(a_evt_known, 1'b1, {evt_i.cpl, evt_i.err, evt_i.fail, evt_i.drop, evt_i.fatal})
   `ERW_ASSERT_KNOWN(a_rsp_known, ct_rsp_valid_i, ct_rsp_i)
+  `ERW_ASSERT(a_frames_top, cnt_frames_top_q == &cnt_frames_q[CntHalf-1:ITER_W])
+  `ERW_ASSERT(a_frames_full, cnt_frames_full_q == &cnt_frames_q[CNT_W-1:CntHalf])
+  `ERW_ASSERT(a_iters_top, cnt_iters_top_q == &cnt_iters_q[CntHalf-1:ITER_W])
+  `ERW_ASSERT(a_iters_full, cnt_iters_full_q == &cnt_iters_q[CNT_W-1:CntHalf])
+  `ERW_ASSERT(a_fails_top, cnt_fails_top_q == &cnt_fails_q[CntHalf-1:ITER_W])
+  `ERW_ASSERT(a_fails_full, cnt_fails_full_q == &cnt_fails_q[CNT_W-1:CntHalf])
+  `ERW_ASSERT(a_drops_top, cnt_drops_top_q == &cnt_drops_q[CntHalf-1:ITER_W])
+  `ERW_ASSERT(a_drops_full, cnt_drops_full_q == &cnt_drops_q[CNT_W-1:CntHalf])
+  `ERW_ASSERT(a_errors_top, cnt_errors_top_q == &cnt_errors_q[CntHalf-1:ITER_W])
+  `ERW_ASSERT(a_errors_full, cnt_errors_full_q == &cnt_errors_q[CNT_W-1:CntHalf])
 
 endmodule

@@ -597,10 +597,18 @@ module tb;
     // Saturation, from a preset near the top
     @(posedge clk);
     force u_csr.cnt_iters_q = 32'hFFFF_FFF0;
+    force u_csr.cnt_iters_top_q = 1'b1;
+    force u_csr.cnt_iters_full_q = 1'b1;
     force u_csr.cnt_frames_q = 32'hFFFF_FFFF;
+    force u_csr.cnt_frames_top_q = 1'b1;
+    force u_csr.cnt_frames_full_q = 1'b1;
     @(posedge clk);
     release u_csr.cnt_iters_q;
+    release u_csr.cnt_iters_top_q;
+    release u_csr.cnt_iters_full_q;
     release u_csr.cnt_frames_q;
+    release u_csr.cnt_frames_top_q;
+    release u_csr.cnt_frames_full_q;
     pulse_evt(cpl_evt(1, 31, 10, 0, 0));
     rd(REG_CNT_ITERS, 32'hFFFF_FFFF, OKAY, "CNT_ITERS saturates");
     rd(REG_CNT_FRAMES, 32'hFFFF_FFFF, OKAY, "CNT_FRAMES saturates");
