@@ -444,7 +444,10 @@ module erw_sched
   // a group issuing DEC4_DEPTH cycles later passes. Groups of one layer pass
   // read disjoint symbols, so only older passes can hold a group back. The
   // word one-hots of an absent column are zero, which keeps the column
-  // enables off the hazard path.
+  // enables off the hazard path. A group of the check-only pass writes
+  // nothing, so it sets no bits and clears none. It still waits for the
+  // writes of the last iteration, and the rest of the pass then issues
+  // without a stall.
   always_comb begin
     hazard = 1'b0;
     for (int j = 0; j < int'(NumCols); j++) begin
@@ -472,9 +475,12 @@ module erw_sched
 
   always_comb begin
     clear_next = pipe_addr_q[DEC4_WB-2];
-    if (!pipe_valid_q[DEC4_WB-2] || pipe_q32[DEC4_WB-2]) clear_next.col_en = '0;
+    if (!pipe_valid_q[DEC4_WB-2] || pipe_q32[DEC4_WB-2] || pipe_q[DEC4_WB-2].check) begin
+      clear_next.col_en = '0;
+    end
     if (pipe_valid_q[Wb32-2] && pipe_q32[Wb32-2] && pipe_q[Wb32-2].beat == '0) begin
       clear_next = clear32_addr;
+      if (pipe_q[Wb32-2].check) clear_next.col_en = '0;
     end
   end
 
@@ -507,7 +513,7 @@ module erw_sched
       pend_q <= '0;
     end else begin
       for (int j = 0; j < int'(NumCols); j++) begin
-        pend_q[j] <= (pend_q[j] & ~clear_mask[j]) | (fire ? cand_mask[j] : '0);
+        pend_q[j] <= (pend_q[j] & ~clear_mask[j]) | ((fire && !cand_check_q) ? cand_mask[j] : '0);
       end
     end
   end
@@ -681,8 +687,9 @@ module erw_sched
   // The flags of a GF(32) check come with its last beat
   assign wb_group_end = wb_live && (!wb32_sel_q || wb_stage_q.beat == BEAT_W'(BEATS32 - 1));
 
-  // Writes of the check-only pass and of groups issued after the stop are
-  // dropped here, their scoreboard bits having cleared a cycle earlier.
+  // Writes of the check-only pass, which holds no scoreboard bits, and of
+  // groups issued after the stop, whose bits cleared a cycle earlier, are
+  // dropped here.
   assign wb_o.valid   = wb_valid_q;
   assign wb_o.ctx     = wb_stage_q.ctx;
   assign wb_o.q32     = wb_stage_q.q32;
@@ -852,8 +859,10 @@ module erw_sched
   `ERW_ASSERT_KNOWN(a_wb_known, wb_o.valid, wb_o)
 
   // Scoreboard invariants. The pending bits are exactly the reads of the
-  // groups ahead of their write stage, and no two groups up to and including
-  // the write stage share a symbol, which is the interlock property itself.
+  // writing groups ahead of their write stage, and no group up to and
+  // including the write stage shares a symbol with an older writing group,
+  // which is the interlock property itself. Groups of the check-only pass
+  // write nothing and may share symbols with any younger group.
   // The interlock proof also takes them as induction lemmas.
 `ifndef SYNTHESIS
   `define ERW_SCHED_INVARIANTS
@@ -932,14 +941,17 @@ module erw_sched
       if (HAS_GF32) begin
         carrier[s] = carrier[s] && (pipe_q32[s] ? (pipe_q[s].beat == '0) : (s <= DEC4_WB));
       end
-      carrier_pending[s] = (s < DEC4_WB) || (HAS_GF32 && s < Wb32 && pipe_q32[s]);
+      carrier_pending[s] = ((s < DEC4_WB) || (HAS_GF32 && s < Wb32 && pipe_q32[s]))
+                        && !pipe_q[s].check;
       for (int j = 0; j < int'(NumCols); j++) begin
         flight_mask[s][j] = '0;
         if (carrier[s] && flight_addr[s].col_en[j]) begin
           flight_mask[s][j] =
             read_mask(flight_addr[s].word[j], flight_addr[s].rot[j], flight_addr[s].last_word);
         end
-        flight_overlap  = flight_overlap || (|(flight_union[j] & flight_mask[s][j]));
+        if (!pipe_q[s].check) begin
+          flight_overlap = flight_overlap || (|(flight_union[j] & flight_mask[s][j]));
+        end
         flight_union[j] = flight_union[j] | flight_mask[s][j];
         if (carrier_pending[s]) pend_expect[j] = pend_expect[j] | flight_mask[s][j];
       end
