@@ -138,12 +138,16 @@ module erw_sched_fv
   // A symbol read by a group or GF(32) beat issued in cycle t is written in
   // cycle t + Depth, so a read before t + Depth + 1 sees stale data. The
   // model keeps the symbols read in each of the last Depth cycles. A GF(32)
-  // beat reads only its own eight columns.
+  // beat reads only its own eight columns. A group of the check-only pass is
+  // left out of the history, because it writes nothing, which a_write_in_step
+  // checks. Its pass bit is taken from the issue stage of the device.
   typedef logic [NumCols-1:0][MaxSyms-1:0] sym_set_t;
 
   sym_set_t  [  Depth+1:1] read_hist_q;
   sym_set_t                in_flight;
   sym_set_t                reads;
+  sym_set_t                writes;
+  logic                    iss_check;
   logic      [NumCols-1:0] stale;
   logic      [NumCols-1:0] misplaced;
   logic      [ CODE_W-1:0] job_code_q;
@@ -172,7 +176,9 @@ module erw_sched_fv
   endfunction
 
   always_comb begin
+    iss_check = u_dut.pipe_q[0].check;
     reads     = group_syms(iss.valid, iss.addr, iss.beat);
+    writes    = group_syms(iss.valid && !iss_check, iss.addr, iss.beat);
     in_flight = '0;
     for (int m = 1; m <= Depth; m++) in_flight = in_flight | read_hist_q[m];
     stale = '0;
@@ -204,7 +210,7 @@ module erw_sched_fv
     if (!rst_ni) begin
       read_hist_q <= '0;
     end else begin
-      read_hist_q <= {read_hist_q[Depth:1], reads};
+      read_hist_q <= {read_hist_q[Depth:1], writes};
     end
   end
 
@@ -220,6 +226,7 @@ module erw_sched_fv
   logic      [Depth:1][GROUP_W-1:0] hist_group_q;
   logic      [Depth:1][NumCols-1:0] hist_en_q;
   logic      [Depth:1][ BEAT_W-1:0] hist_beat_q;
+  logic      [Depth:1]              hist_check_q;
   logic                             wb_misplaced;
   logic                             any_out_valid;
   logic                             split;
@@ -242,11 +249,13 @@ module erw_sched_fv
     hist_group_q <= {hist_group_q[Depth-1:1], iss.group};
     hist_en_q    <= {hist_en_q[Depth-1:1], iss.addr.col_en[NumCols-1:0]};
     hist_beat_q  <= {hist_beat_q[Depth-1:1], iss.beat};
+    hist_check_q <= {hist_check_q[Depth-1:1], iss_check};
   end
 
   assign wb_misplaced = wb.valid && (!hist_valid_q[Depth] || wb.group != hist_group_q[Depth]
                                      || wb.addr.col_en[NumCols-1:0] != hist_en_q[Depth]
-                                     || wb.beat != hist_beat_q[Depth]);
+                                     || wb.beat != hist_beat_q[Depth]
+                                     || hist_check_q[Depth]);
 
   // Beats of a GF(32) group in consecutive cycles, in order
   assign split = Q32 ? (hist_valid_q[1] && hist_beat_q[1] != BEAT_W'(BEATS32 - 1)
@@ -286,7 +295,8 @@ module erw_sched_fv
                   && (u_dut.pipe_q[s+1].group == u_dut.pipe_q[s].group)
                   && (u_dut.flight_addr[s+1] == u_dut.flight_addr[s])
                   && (u_dut.pipe_q[s+1].slot == u_dut.pipe_q[s].slot)
-                  && (u_dut.pipe_q[s+1].tag == u_dut.pipe_q[s].tag);
+                  && (u_dut.pipe_q[s+1].tag == u_dut.pipe_q[s].tag)
+                  && (u_dut.pipe_q[s+1].check == u_dut.pipe_q[s].check);
         end
         if (s > 0 && u_dut.pipe_q[s].beat != BEAT_W'(BEATS32 - 1) && Q32) begin
           beats_ok = beats_ok && u_dut.pipe_valid_q[s-1]
@@ -301,12 +311,14 @@ module erw_sched_fv
     hist_ok = 1'b1;
     hist_ok = !hist_valid_q[1] || prev_addr_q == u_dut.flight_addr[1];
     for (int m = 1; m <= Depth; m++) begin
-      hist_ok = hist_ok && (read_hist_q[m] == group_syms(
-                            u_dut.pipe_valid_q[m], u_dut.flight_addr[m], u_dut.pipe_q[m].beat));
+      hist_ok = hist_ok &&
+        (read_hist_q[m] == group_syms(u_dut.pipe_valid_q[m] && !u_dut.pipe_q[m].check,
+                                      u_dut.flight_addr[m], u_dut.pipe_q[m].beat));
       hist_ok = hist_ok && (hist_valid_q[m] == u_dut.pipe_valid_q[m])
         && (!hist_valid_q[m] || (hist_group_q[m] == u_dut.pipe_q[m].group
                                  && hist_en_q[m] == u_dut.flight_addr[m].col_en[NumCols-1:0]
                                  && hist_beat_q[m] == u_dut.pipe_q[m].beat
+                                 && hist_check_q[m] == u_dut.pipe_q[m].check
                                  && u_dut.pipe_q[m].q32 == Q32));
     end
   end
