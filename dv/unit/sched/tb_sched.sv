@@ -136,8 +136,18 @@ module tb;
     return q32 ? DEC32_WB : DEC4_WB;
   endfunction
 
+  // Groups of the check-only pass write nothing
+  function automatic bit will_write(input flight_t f);
+    return f.valid && !f.check;
+  endfunction
+
+  function automatic bit write_ahead(input flight_t f, input int stage);
+    return will_write(f) && stage < depth_of(f.q32);
+  endfunction
+
   // Bound on the cycles from command to completion at the cap, check-only
-  // pass included, with G groups per layer
+  // pass included, with G groups per layer. The pass stalls only on the
+  // writes of the last iteration.
   function automatic int decode_bound(input dec_cmd_t cmd);
     int g;
     int mb;
@@ -146,8 +156,9 @@ module tb;
     mb  = int'(cmd.hdr.mb);
     cap = int'(cmd.cap);
     if (cmd.hdr.q32)
-      return (cap + 1) * mb * (BEATS32 * g + DEC32_DEPTH - BEATS32) + 2 * DEC32_DEPTH + 1;
-    return (cap + 1) * mb * (g + DEC4_DEPTH - 1) + 2 * DEC4_DEPTH + 1;
+      return cap * mb * (BEATS32 * g + DEC32_DEPTH - BEATS32) + BEATS32 * mb * g
+             + 3 * DEC32_DEPTH - (BEATS32 - 1);
+    return cap * mb * (g + DEC4_DEPTH - 1) + mb * g + 3 * DEC4_DEPTH;
   endfunction
 
   function automatic void fail(input string msg);
@@ -467,7 +478,8 @@ module tb;
 
         // a late issue must have had a real hit one cycle earlier: an older
         // GF(32) beat b counts while its beat 0 is within DEC32_WB cycles.
-        // The first group of an iteration may take one cycle more.
+        // The first group of an iteration may take one cycle more. Groups of
+        // the check-only pass write nothing, so they hold back no group.
         if (seq > 0 && last_issue_cycle[front_job] != int'(cycle) - (f.q32 ? BEATS32 : 1)
             - ((f.layer == 0 && f.index == 0) ? 1 : 0)) begin
           bit hit;
@@ -475,7 +487,7 @@ module tb;
           for (int s = 0; s < History; s++) begin
             int distance;
             distance = s + hist[s].beat;
-            if (hist[s].valid && distance >= 1 && distance <= depth_of(hist[s].q32)) begin
+            if (will_write(hist[s]) && distance >= 1 && distance <= depth_of(hist[s].q32)) begin
               for (int j = 0; j < MAX_COLS; j++) begin
                 if (|(hist[s].syms[j] & f.syms_all[j])) hit = 1'b1;
               end
@@ -502,7 +514,7 @@ module tb;
       if (f.valid) begin
         for (int s = 0; s < History; s++) begin
           for (int j = 0; j < MAX_COLS; j++) begin
-            if (hist[s].valid && s < depth_of(hist[s].q32) && |(hist[s].syms[j] & f.syms[j])) begin
+            if (write_ahead(hist[s], s) && |(hist[s].syms[j] & f.syms[j])) begin
               fail($sformatf(
                    "job %0d seq %0d beat %0d reads col %0d while job %0d seq %0d is in flight",
                    f.job,
@@ -623,7 +635,7 @@ module tb;
   // ===========================================================================
 
   // Symbols read at the issue port in this cycle, against those of every
-  // group or beat still ahead of its write stage
+  // writing group or beat still ahead of its write stage
   logic [MAX_COLS-1:0][MAX_Z-1:0] issue_syms;
   logic                           stale_read;
 
@@ -639,7 +651,7 @@ module tb;
     stale_read = 1'b0;
     for (int s = 0; s < History; s++) begin
       for (int j = 0; j < MAX_COLS; j++) begin
-        if (hist[s].valid && s < depth_of(hist[s].q32) && |(hist[s].syms[j] & issue_syms[j])) begin
+        if (write_ahead(hist[s], s) && |(hist[s].syms[j] & issue_syms[j])) begin
           stale_read = 1'b1;
         end
       end
