@@ -372,23 +372,27 @@ status ``DECODE_FAIL``, and its hard decisions are still delivered.
 7.5 Decode time
 ---------------
 
-A group that reads a symbol of an earlier group is issued at least D cycles
-after that group, with D = 13 for GF(4) and D32 = 22 for GF(32). A GF(4)
-group takes one issue cycle and a GF(32) group four, one per beat. The first
-group of an iteration, or of the check-only pass, is issued no earlier than
-two cycles after the last issue cycle of the iteration before it. With
-G = Z/8 groups per layer and a job capped at I iterations, the time from the
-acceptance of a decode to its completion, check-only pass included, is at
-most
+A group that reads a symbol written by an earlier group is issued at least
+D cycles after that group, with D = 13 for GF(4) and D32 = 22 for GF(32). A
+GF(4) group takes one issue cycle and a GF(32) group four, one per beat. The
+first group of an iteration, or of the check-only pass, is issued no earlier
+than two cycles after the last issue cycle of the iteration before it. The
+check-only pass writes nothing, so its groups wait only for the writes of
+the last iteration. After its first group the pass issues without a stall.
+With G = Z/8 groups per layer and a job capped at I iterations, the time
+from the acceptance of a decode to its completion, check-only pass included,
+is at most
 
-  T_dec = (I + 1)·mb·(G + D − 1) + 2·D + 1 cycles for GF(4),
+  T_dec = I·mb·(G + D − 1) + mb·G + 3·D cycles for GF(4),
 
-  T_dec32 = (I + 1)·mb·(4·G + D32 − 4) + 2·D32 + 1 cycles for GF(32).
+  T_dec32 = I·mb·(4·G + D32 − 4) + 4·mb·G + 3·D32 − 3 cycles for GF(32).
 
 The bounds assume that the code table serves the decode's row reads without
 waiting. A GF(4) job that follows a GF(32) job can take up to D32 cycles more,
 because its first group waits for the last write of that job. The table below
-gives the bounds for the team's codes and for the largest GF(32) decode.
+gives the bounds for the team's codes and for the largest GF(32) decode. The
+scheduler unit test (``make unit-sched``, case ``decode_time``) runs the team
+codes at I = 10 against these bounds.
 
 .. list-table:: Decode time bounds
    :header-rows: 1
@@ -398,13 +402,13 @@ gives the bounds for the team's codes and for the largest GF(32) decode.
      - Bound (cycles)
    * - GF(4) team code (Z = 144, mb = 3)
      - 10
-     - 1,017
+     - 993
    * - GF(32) team code (Z = 32, mb = 4)
      - 10
-     - 1,541
+     - 1,487
    * - GF(32), Z = 32, mb = 6
      - 31
-     - 6,573
+     - 6,483
 
 An urgent job that arrives while both contexts are busy starts decoding
 within the bound of the decode in progress plus 200 cycles, provided no
