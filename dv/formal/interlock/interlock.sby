@@ -18,7 +18,10 @@ cover32: depth 48
 multiclock off
 
 [engines]
-smtbmc yices
+kind: smtbmc bitwuzla
+kind32: smtbmc yices
+cover: smtbmc yices
+cover32: smtbmc yices
 
 [script]
 gf4: read_slang -D SYNTHESIS -D FORMAL -I rtl rtl/erw_pkg.sv rtl/erw_sched.sv dv/formal/interlock/erw_sched_fv.sv --top erw_sched_fv
