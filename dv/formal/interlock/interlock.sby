@@ -19,7 +19,7 @@ multiclock off
 
 [engines]
 kind: smtbmc bitwuzla
-kind32: smtbmc yices
+kind32: smtbmc bitwuzla
 cover: smtbmc yices
 cover32: smtbmc yices
 
