@@ -49,7 +49,8 @@ def decode_time(code, cap):
     depth = DEPTH[code.q]
     beats = GROUP_BEATS[code.q]
     groups = code.z // 8
-    return (cap + 1) * code.mb * (beats * groups + depth - beats) + 2 * depth + 1
+    return (cap * code.mb * (beats * groups + depth - beats) + beats * code.mb * groups +
+            3 * depth - (beats - 1))
 
 
 def codeword(code, rng, s=0):
