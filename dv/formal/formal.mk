@@ -6,7 +6,8 @@
 BUILD         ?= build
 FORMAL_LIMIT  ?= 1200
 FORMAL_LIMITED = $(abspath dv/formal/limit.sh) $(FORMAL_LIMIT) $(SBY)
-FORMAL_TARGETS = formal-jobq formal-harq formal-interlock formal-streams formal-cnu-fill
+FORMAL_TARGETS = formal-jobq formal-harq formal-interlock formal-interlock-gf32 formal-streams \
+                 formal-cnu-fill
 
 .PHONY: formal formal-harq formal-streams
 
