@@ -379,7 +379,9 @@ GF(4) group takes one issue cycle and a GF(32) group four, one per beat. The
 first group of an iteration, or of the check-only pass, is issued no earlier
 than two cycles after the last issue cycle of the iteration before it. The
 check-only pass writes nothing, so its groups wait only for the writes of
-the last iteration. After its first group the pass issues without a stall.
+the last iteration, never for each other. Every group of the pass is issued
+no later than D cycles (D32 for GF(32)) after the last issue cycle of the
+last iteration, or one issue slot after the group before it if that is later.
 With G = Z/8 groups per layer and a job capped at I iterations, the time
 from the acceptance of a decode to its completion, check-only pass included,
 is at most
