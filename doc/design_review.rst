@@ -237,3 +237,87 @@ fault. The table gives the one finding, on the stated cost.
        (17,966 um²) for the GF(32) banks and 22 of 128 x 64 bits (6,054 um²)
        for the GF(4) store, in a unit of 59,167 um²
 
+
+5. Check-only pass without scoreboard marks
+===========================================
+
+The check-only pass of row 15 issued its groups like a decoding iteration,
+so its layers stalled on each other at every layer boundary. A frame whose
+decode ran the pass took 1,001 cycles, over the 993 cycles that 4 Gb/s
+allows, and the decode-time bound of the plan's budget left the pass out.
+The pass writes nothing, so its groups now neither set nor clear scoreboard
+bits and wait only for the writes of the last iteration. The change is given
+below.
+
+.. list-table:: Change to the check-only pass
+   :header-rows: 1
+   :widths: 4 30 30 18 18
+
+   * - #
+     - Planned
+     - Built, and why
+     - Cost
+     - Covering test or run
+   * - 20
+     - The check-only pass issues and marks its reads like an iteration.
+     - Check-only groups leave the scoreboard alone, so the pass stalls
+       only on the last iteration's writes. The decode-time bound of the
+       interface specification (section 7.5) is restated, 993 cycles for
+       the GF(4) team code at I = 10.
+     - none
+     - ``throughput_e400`` and ``throughput_punctured`` (977 cycles per
+       frame, both builds); unit ``sched`` ``decode_time``;
+       ``formal-interlock`` and ``formal-interlock-gf32``
+
+The change was reviewed after it was built, by a reviewer who had no part
+in it. Codes with mb = 1 and 2 at Z = 8 in both fields, the next job on
+either context after a pass with q changing both ways, a stop with groups of
+the pass in flight, a reset in mid-pass, a scoreboard clear over symbols
+that a group of the pass also reads, GF(32) beats, and the reported result
+and iteration count were worked through and raised no fault in the design.
+The table gives the findings.
+
+.. list-table:: Findings of the check-only pass review
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 21
+     - The specification said that the pass issues without a stall after its
+       first group. With Z = 8, nb = 4 and mb = 3, layer 0 on columns 0 and
+       1 and layers 1 and 2 on columns 2 and 3, cap 2, layer 1 of the pass
+       waits ten cycles for the write of layer 2 of the last iteration. The
+       design waits, and a design built to the sentence would read stale
+       decisions.
+     - medium
+     - The sentence is replaced by the issue rule that the design and the
+       bound use.
+     - ``make unit-sched`` and ``formal-interlock``, whose interlock check
+       covers every group of the pass; no unit case times this code's pass
+       issue by issue
+   * - 22
+     - The restated bound is not tight and counts no hand-off between
+       decodes. At the ports a decode is offered only when none runs, and
+       the next one starts two cycles after a completion, so a decode at the
+       bound would give 995 cycles per frame.
+     - low
+     - None. Decodes of the team code measure at most 975 cycles in
+       ``make unit-sched`` and frames at most 977, within 993.
+     - ``decode_time``; ``throughput_e400`` and ``throughput_punctured``
+   * - 23
+     - The README gave the old GF(32) bound of 1,541 cycles and older
+       figures.
+     - low
+     - The README gives the new bound and figures.
+     - ``make unit-sched`` (``decode_time``)
+   * - 24
+     - The unit case ``throughput_gf4`` never runs the pass, so the unit
+       test measures no frame period with it.
+     - low
+     - None. The top-level throughput cases of frames that run the pass
+       measure it in both builds.
+     - ``throughput_e400``, ``throughput_punctured``
