@@ -92,10 +92,8 @@ covers it. A second review of the plan found the cases of section 2.
      - medium
      - Bind a context at frame start and write the frame straight into it.
      - top-level ``latency`` and ``latency_harq`` (the frame's process in
-       use), both within 1,200 cycles for the full-length frame. The short
-       first transmission of ``latency_harq`` (E = 400) takes 1,233 cycles,
-       because its unsent positions are filled after the last beat (README
-       known issues)
+       use), 1,026 cycles each, and the short first transmission of
+       ``latency_harq`` (E = 400), 1,027 cycles, all within 1,200
    * - 11
      - The urgent bound assumed a 10-iteration GF(4) decode in progress, but a
        cap-31 or GF(32) job can take about 7,400 cycles.
@@ -108,12 +106,10 @@ covers it. A second review of the plan found the cases of section 2.
        the stall in one cycle, about 2 ns.
      - medium
      - Form the next group's addresses a cycle ahead.
-     - ``make synth`` of the whole default build on this release: the
-       addresses are formed a cycle ahead, and no scheduler path is among the
-       failing paths of the full run, which misses by 36 ps at module borders
-       between the APP memory and the check-node units (README known
-       issues); ``make synth-unit UNIT=erw_sched`` meets the layout estimate
-       with 45 ps to spare
+     - ``make synth``: the addresses are formed a cycle ahead, and no
+       scheduler path is among the worst paths of either build;
+       ``make synth-border`` meets the clock in ``erw_sched`` with 16 ps to
+       spare and half the period outside every port
 
 2. Second review of the plan
 ============================
