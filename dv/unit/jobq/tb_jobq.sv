@@ -1715,10 +1715,8 @@ module tb;
     end_test();
   endtask
 
-  // Both contexts hold decoded jobs whose output is held while an urgent frame
-  // goes to its process only. Releasing the output frees the contexts two
-  // edges apart, and the release is moved one cycle per trial.
-  task automatic urgent_frame_trial(input int shift, input bit early_head);
+  // Two normal jobs decoded in both contexts with their output held
+  task automatic both_decoded_held(input bit early_head);
     int wait_count;
     do_reset();
     ready_pct    = 100;
@@ -1739,6 +1737,14 @@ module tb;
       wait_count++;
     end
     check(u_dut.u_table.ctx_decoded == 2'b11, "both contexts decoded");
+  endtask
+
+  // Both contexts hold decoded jobs whose output is held while an urgent frame
+  // goes to its process only. Releasing the output frees the contexts two
+  // edges apart, and the release is moved one cycle per trial.
+  task automatic urgent_frame_trial(input int shift, input bit early_head);
+    int wait_count;
+    both_decoded_held(early_head);
 
     // Urgent job 3 into its process only, normal job 4 behind it
     put_desc(0, 3, 0, 3);
@@ -1830,24 +1836,7 @@ module tb;
     begin_test("ready job and a higher frame in one cycle");
     hits = 0;
     for (int shift = 0; shift <= 8; shift++) begin
-      do_reset();
-      ready_pct = 100;
-      dec_time  = 10;
-      out_time  = 1;
-      enable();
-      @(negedge clk_i);
-      out_enable = 1'b0;
-
-      put_desc(1, 1, 0, 1);
-      put_desc(1, 2, 0, 2);
-      send_frame(1, 0);
-      send_frame(2, 0);
-      wait_count = 0;
-      while (u_dut.u_table.ctx_decoded != 2'b11 && wait_count < 400) begin
-        @(negedge clk_i);
-        wait_count++;
-      end
-      check(u_dut.u_table.ctx_decoded == 2'b11, "both contexts decoded");
+      both_decoded_held(1'b0);
 
       // Normal job 3 ready in its process, urgent job 4 fetched
       put_desc(1, 3, 0, 3);
