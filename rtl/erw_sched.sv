@@ -445,9 +445,8 @@ module erw_sched
   // read disjoint symbols, so only older passes can hold a group back. The
   // word one-hots of an absent column are zero, which keeps the column
   // enables off the hazard path. A group of the check-only pass writes
-  // nothing, so it sets no bits and clears none. It still waits for the
-  // writes of the last iteration, and the rest of the pass then issues
-  // without a stall.
+  // nothing, so it sets no bits and clears none, and waits only for the
+  // writes of the last iteration.
   always_comb begin
     hazard = 1'b0;
     for (int j = 0; j < int'(NumCols); j++) begin
