@@ -520,6 +520,17 @@ module tb;
     return PROBE_REGS[1+(probe_turn+step)%PROBE_OTHERS];
   endfunction
 
+  // Edge at which the memory answers, so that the focus register is read at
+  // the last edge before the change shows or at the first edge after
+  function automatic longint unsigned release_edge(input longint unsigned first,
+                                                   input longint unsigned second,
+                                                   input bit show_new, output int steps);
+    int period;
+    period = int'(second - first);
+    steps  = (period >= 5) ? 1 : (5 + period - 1) / period;
+    return second + longint'(steps * period) - (show_new ? 4 : 3);
+  endfunction
+
   // Reads around the write response of the next record. The memory answers
   // it so that the focus register is read at the last edge before the record
   // shows, or at the first edge after, in turn.
@@ -527,12 +538,10 @@ module tb;
     longint unsigned        first;
     longint unsigned        second;
     longint unsigned        raised;
-    longint unsigned        target;
     logic            [15:0] focus;
     bit                     show_new;
     bit                     ok;
     int                     answered;
-    int                     period;
     int                     steps;
     int                     turn;
 
@@ -552,10 +561,7 @@ module tb;
     probe_read(focus, first, ok);
     if (ok) probe_read(probe_other(1), second, ok);
     if (ok && records_answered == answered) begin
-      period           = int'(second - first);
-      steps            = (period >= 5) ? 1 : (5 + period - 1) / period;
-      target           = second + longint'(steps * period);
-      b_release_edge   = target - (show_new ? 4 : 3);
+      b_release_edge   = release_edge(first, second, show_new, steps);
       b_release_record = b_presented + 1;
       for (int i = 1; ok && i <= steps; i++) begin
         probe_read(i == steps ? focus : probe_other(i + 1), raised, ok);
@@ -573,12 +579,10 @@ module tb;
     longint unsigned        first;
     longint unsigned        second;
     longint unsigned        raised;
-    longint unsigned        target;
     logic            [15:0] focus;
     bit                     show_new;
     bit                     ok;
     int                     answered;
-    int                     period;
     int                     steps;
 
     read_busy = 1'b1;
@@ -590,10 +594,7 @@ module tb;
     probe_read(focus, first, ok);
     if (ok) probe_read(HALT_REGS[halt_turn%3], second, ok);
     if (ok && read_errors_answered == answered && read_err_waiting) begin
-      period         = int'(second - first);
-      steps          = (period >= 5) ? 1 : (5 + period - 1) / period;
-      target         = second + longint'(steps * period);
-      r_release_edge = target - (show_new ? 4 : 3);
+      r_release_edge = release_edge(first, second, show_new, steps);
       r_release_set  = 1'b1;
       for (int i = 1; ok && i <= steps; i++) begin
         probe_read(i == steps ? focus : HALT_REGS[(halt_turn+i)%3], raised, ok);
