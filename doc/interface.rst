@@ -18,8 +18,9 @@ stream and returns the systematic codeword on the output stream.
 The block has one clock (``clk_i``) and one asynchronous active-low reset
 (``rst_ni``). The reset is released synchronously inside the block.
 
-The build options below are fixed at build time. The minimum build is selected
-with the define ``ERW_MIN_BUILD``.
+The build options below are fixed when the block is built. The file list
+``rtl/erw_top.f`` gives the default build, and ``rtl/erw_top_min.f`` gives the
+minimum build by adding the define ``ERW_MIN_BUILD`` to it.
 
 .. list-table:: Build options
    :header-rows: 1
@@ -79,10 +80,15 @@ the ports of ``erw_top``.
      - 1
      - level, high while an enabled cause is set
 
-The AXI4 manager issues single-beat transfers only: ``*len`` = 0,
-``*size`` = 4 (16 bytes), ``*burst`` = INCR, ``*id`` = 0, ``*cache`` = 0b0011
-and ``*prot`` = 0. It expects responses in order. Read data and write
-responses with any ``*resp`` other than OKAY are errors (section 9).
+The AXI4 manager issues single-beat transfers only, with these attributes:
+
+- ``*len`` = 0, ``*size`` = 4 (16 bytes) and ``*burst`` = INCR
+- ``*id`` = 0, ``*cache`` = 0b0011 and ``*prot`` = 0
+- ``WLAST`` set and every bit of ``WSTRB`` set on each write beat
+
+It expects responses in order and ignores ``BID``, ``RID`` and ``RLAST``.
+Read data and write responses with any ``*resp`` other than OKAY are errors
+(section 9).
 
 On both streams ``TUSER[3:0]`` is the stream slot and ``TUSER[7:4]`` is the
 job sequence number. The input stream carries them on every beat, and the
@@ -98,8 +104,8 @@ The AXI4-Lite readies and ``s_axis_tready_o`` rise at the third rising edge
 after ``rst_ni`` rises, so the first transfer can be accepted at the fourth.
 A reset abandons every job, frame, ring pointer and counter. Registers and
 the code table return to their reset values (the code table entries become
-invalid). An input frame that was partly received before the reset is
-not resumed: after the reset, the next beat on the input stream is taken as
+invalid). An input frame that was partly received before the reset is not
+resumed, and the next beat on the input stream after the reset is taken as
 the first beat of a new frame.
 
 4. Data formats
@@ -125,20 +131,22 @@ has ceil(E / V) beats, and the unused part of the last beat is ignored.
 ---------------
 
 The output packet of a decode job holds the hard decisions of the K
-information symbols in index order, packed contiguously LSB first, log2(q)
-bits per symbol. It is cut into 256-bit beats, the last beat is padded with
-zeros and carries ``TLAST``. A GF(4) job with K = 3,456 takes 27 beats.
+information symbols (section 6) in index order, packed contiguously LSB
+first, log2(q) bits per symbol. It is cut into 256-bit beats, and the last
+beat is padded with zeros and carries ``TLAST``. A GF(4) job with K = 3,456
+takes 27 beats.
 
 4.4 Information bits
 --------------------
 
-The frame of an encode job holds the K = Km − S information symbols in index
-order, packed contiguously LSB first, w = log2(q) bits per symbol. Symbol i
-occupies bits [w·i, w·i + w) of the frame, and frame bit b is bit b mod 512
-of beat b div 512. A frame has ceil(K·w / 512) beats. The unused part of the
-last beat is ignored. The shortened positions are not sent and are encoded
-as zero. The team's GF(4) code at S = 0 takes 14 beats, and the team's GF(32)
-code at S = 91 takes 7.
+The frame of an encode job holds the K = Km − S information symbols
+(sections 5.1 and 6) in index order, packed contiguously LSB first,
+w = log2(q) bits per symbol. Symbol i occupies bits [w·i, w·i + w) of the
+frame, and frame bit b is bit b mod 512 of beat b div 512. A frame has
+ceil(K·w / 512) beats. The unused part of the last beat is ignored. The
+shortened positions are not sent and are encoded as zero. The team's GF(4)
+code (section 5.1) at S = 0 takes 14 beats, and the team's GF(32) code at
+S = 91 takes 7.
 
 4.5 Codeword bits
 -----------------
@@ -174,6 +182,11 @@ is n = j·Z + ((r + s) mod Z). A word c is a codeword when every check gives
 sum over n of h·c_n = 0 over GF(q). The last mb block columns are parity, so
 the mother code has N = nb·Z symbols and Km = (nb − mb)·Z information
 positions.
+
+The examples of this specification use the team's two codes. The GF(4) code
+has Z = 144, nb = 27 and mb = 3 (N = 3,888, Km = 3,456), and the GF(32) code
+has Z = 32, nb = 29 and mb = 4 (N = 928, Km = 800) and is sent with S = 91
+shortened symbols.
 
 A commit is refused unless every rule below holds. Blocks in columns at or
 beyond nb and in rows at or beyond mb are ignored.
@@ -629,7 +642,7 @@ rings, and the next record is then written at the unchanged tail.
      - 1 when ``harq_combine`` was set but the HARQ process was restarted from zero vectors (section 8.7)
    * - 95:64
      - ``latency``
-     - cycles from the frame's last input beat to the end of the output, which the block marks one cycle after the last output beat is accepted; 0 without output
+     - cycles from the frame's last input beat to the end of the output, which the block marks one cycle after the last output beat is accepted, or 0 for a job without output
    * - 127:96
      - reserved
      - 0
@@ -829,8 +842,10 @@ after the clear until the next AXI error sets it again.
 =============
 
 All registers are 32 bits wide at 4-byte aligned addresses. Byte strobes are
-ignored: a write replaces the whole register. The table lists the register
-map.
+ignored, so a write replaces the whole register. The C header
+``include/erw_regs.h`` gives the offsets and fields of this section and the
+layouts of the descriptor and the completion record. The table lists the
+register map.
 
 .. list-table:: Register map
    :header-rows: 1
@@ -844,7 +859,7 @@ map.
      - ``ID``
      - RO
      - 0xE7100007, minimum build 0xE7100000
-     - [31:24] 0xE7, [23:20] major version 1, [19:16] minor version 0, [2] ``HAS_ENC``, [1] ``HAS_HARQ``, [0] ``HAS_GF32``
+     - [31:24] 0xE7, [23:16] version 0x10, [2] ``HAS_ENC``, [1] ``HAS_HARQ``, [0] ``HAS_GF32``
    * - 0x0004
      - ``CTRL``
      - RW
@@ -952,9 +967,9 @@ map.
      - [0] q32 (0 for GF(4)), [15:8] Z, [21:16] nb, [26:24] mb
    * - 0x4004 + 0x400·c
      - ``CODE_CMD`` c
-     - W: [0] commit; R: status
+     - W, reads status
      - 0
-     - read [0] valid, [1] locked, [2] refused
+     - write [0] 1 to commit, read [0] valid, [1] locked, [2] refused
    * - 0x4100 + 0x400·c + 4·(32·l + j)
      - ``CODE_BLK`` c, l, j
      - RW
@@ -962,7 +977,8 @@ map.
      - [7:0] shift, [12:8] coefficient, [15] present
 
 The version field of ``ID`` holds the major release in bits [23:20] and the
-minor release in bits [19:16], so release 1.0 reads 0x10.
+minor release in bits [19:16], so release 1.0 reads 0x10 (``ERW_ID_VERSION``
+in the header).
 
 Ring index r is 0 urgent, 1 normal, 2 background and 3 completion. A write to
 ``RING_BASE`` or ``RING_SIZE`` while ``CTRL.ENABLE`` is set gets SLVERR and has
