@@ -1035,3 +1035,5 @@ The table gives the outcome wherever two requests can meet on one resource.
      - their records are queued in this order: the job answered at the stream head, the job of context 0, of context 1, the encode job, then timed-out jobs by increasing slot
    * - decode output and encode output ready together
      - the order of section 8.9
+   * - AXI error responses on a descriptor read and on a record write in one cycle
+     - one halt, and ``FATAL_INFO`` holds the record write
