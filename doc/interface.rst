@@ -91,9 +91,9 @@ Read data and write responses with any ``*resp`` other than OKAY are errors
 (section 9).
 
 On both streams ``TUSER[3:0]`` is the stream slot and ``TUSER[7:4]`` is the
-job sequence number. The input stream carries them on every beat, and the
-block samples them on the first beat of a frame. The output stream drives them
-on every beat.
+job sequence number (section 8.2). The input stream carries them on every
+beat, and the block samples them on the first beat of a frame. The output
+stream drives them on every beat.
 
 3. Reset
 ========
@@ -121,11 +121,12 @@ a symbol is the coefficient of x^i. Addition is XOR.
 ---------------
 
 An LLR vector holds one 8-bit cost per field element, element a in byte a.
-Lower cost means more likely. Only differences within a vector matter. A
-GF(4) vector takes 32 bits (16 per beat) and a GF(32) vector 256 bits (2 per
-beat). Frame symbol f occupies beat f div V at bit offset (f mod V) times the
-vector width, where V is 16 for GF(4) and 2 for GF(32). A frame of E symbols
-has ceil(E / V) beats, and the unused part of the last beat is ignored.
+Lower cost means more likely. Only differences within a vector matter. A GF(4)
+vector takes 32 bits (16 per beat) and a GF(32) vector 256 bits (2 per beat).
+Frame symbol f occupies beat f div V at bit offset (f mod V) times the vector
+width, where V is 16 for GF(4) and 2 for GF(32). A frame of E symbols
+(section 6) has ceil(E / V) beats, and the unused part of the last beat is
+ignored.
 
 4.3 Output bits
 ---------------
@@ -224,16 +225,16 @@ of an entry clears its valid and refused bits. A commit checks the rules of
 section 5.1 and sets either valid or refused. A refused commit also sets the
 interrupt cause ``CODE``.
 
-An entry is locked while any job that refers to it is in the job table, from
-the validation of its descriptor to the write of its completion record. A
-descriptor fetched but not yet validated does not lock its entry. A write to
-any word of a locked entry, its commit word included, gets SLVERR and has no
-effect. Reads are always allowed. A commit answers after its checks, a few
-cycles plus one per block row. When the entry becomes locked while a commit
-runs, the commit gets SLVERR and has no effect. A write to ``CODE_CMD`` with
-bit 0 clear has no effect. When a code table write and the validation
-of a descriptor that names the same entry fall in the same cycle, the
-validation goes first and the write gets SLVERR.
+An entry is locked while any job that refers to it is in the job table
+(section 8.1), from the validation of its descriptor to the write of its
+completion record. A descriptor fetched but not yet validated does not lock
+its entry. A write to any word of a locked entry, its commit word included,
+gets SLVERR and has no effect. Reads are always allowed. A commit answers
+after its checks, a few cycles plus one per block row. When the entry becomes
+locked while a commit runs, the commit gets SLVERR and has no effect. A write
+to ``CODE_CMD`` with bit 0 clear has no effect. When a code table write and
+the validation of a descriptor that names the same entry fall in the same
+cycle, the validation goes first and the write gets SLVERR.
 
 5.3 Encodable codes
 -------------------
@@ -426,9 +427,9 @@ codes at I = 10 against these bounds.
      - 31
      - 6,483
 
-An urgent job that arrives while both contexts are busy starts decoding
-within the bound of the decode in progress plus 200 cycles, provided no
-earlier urgent job is pending and the output stream is ready.
+An urgent job (section 8.1) that arrives while both contexts are busy starts
+decoding within the bound of the decode in progress plus 200 cycles, provided
+no earlier urgent job is pending and the output stream is ready.
 
 8. Jobs
 =======
@@ -437,19 +438,22 @@ earlier urgent job is pending and the output stream is ready.
 --------------------
 
 Three descriptor rings (0 urgent, 1 normal, 2 background) and one completion
-ring live in system memory. Each ring has a base address (16-byte aligned), a
-size in entries (2 to 65,535), a head and a tail. Software produces
-descriptors at the tail of a descriptor ring and writes the new TAIL (the
-doorbell). The block consumes at the head. The block produces completion
+ring live in system memory. A job takes the class of the ring it was fetched
+from, and urgent is the highest class. Each ring has a base address (16-byte
+aligned), a size in entries (2 to 65,535), a head and a tail. Software
+produces descriptors at the tail of a descriptor ring and writes the new TAIL
+(the doorbell). The block consumes at the head. The block produces completion
 records at the completion ring's tail, and software consumes them and writes
 its HEAD. A ring is empty when head equals tail. The completion ring is full
 when (tail + 1) mod size equals head. Entry i of a ring is at base + 16·i.
 
-The block fetches descriptors only while ``CTRL.ENABLE`` is set and the rings
-are not halted. It always fetches from the highest-priority non-empty ring
-whose head descriptor can enter the job table. A descriptor whose slot is
-still held by a live job waits at its ring head, and the lower rings may be
-served meanwhile.
+A fetched descriptor enters the job table, which holds at most one job per
+stream slot (16 slots) until the job's completion record is written or
+discarded. The block fetches descriptors only while ``CTRL.ENABLE`` is set and
+the rings are not halted. It always fetches from the highest-priority
+non-empty ring whose head descriptor can enter the job table. A descriptor
+whose slot is still held by a live job waits at its ring head, and the lower
+rings may be served meanwhile.
 
 8.2 Descriptor
 --------------
