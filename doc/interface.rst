@@ -19,8 +19,9 @@ The block has one clock (``clk_i``) and one asynchronous active-low reset
 (``rst_ni``). The reset is released synchronously inside the block.
 
 The build options below are fixed when the block is built. The file list
-``rtl/erw_top.f`` gives the default build, and ``rtl/erw_top_min.f`` gives the
-minimum build by adding the define ``ERW_MIN_BUILD`` to it.
+``rtl/erw_top.f`` gives the default build. The file list
+``rtl/erw_top_min.f`` gives the minimum build, which is the same list with the
+define ``ERW_MIN_BUILD``.
 
 .. list-table:: Build options
    :header-rows: 1
