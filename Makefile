@@ -33,6 +33,14 @@ lint-%:
 	$(VERILATOR) $(VERILATOR_LINT) -f $(FLIST_$*)
 	$(SLANG) -q -f $(FLIST_$*) --top erw_top
 
+# The header serves both builds and is checked with the default lint
+lint-default: header-check
+
+.PHONY: header-check
+
+header-check:
+	$(PYTHON) dv/check_header.py
+
 # =============================================================================
 # Elaboration check
 # =============================================================================
