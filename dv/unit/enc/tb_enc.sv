@@ -25,7 +25,12 @@ module tb_enc;
   logic clk_i;
   // verilator lint_off SYNCASYNCNET
   logic rst_ni;
+  logic enc_rst_n;
   // verilator lint_on SYNCASYNCNET
+  logic enc_reset;
+
+  // The encoder can be reset on its own, so the code table keeps its entries
+  assign enc_rst_n = rst_ni && !enc_reset;
 
   initial begin
     clk_i = 1'b0;
@@ -98,7 +103,7 @@ module tb_enc;
 
   erw_enc dut (
     .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
+    .rst_ni         (enc_rst_n),
     .start_valid_i  (start_valid),
     .start_code_i   (start_code),
     .start_hdr_i    (start_hdr),
@@ -156,6 +161,7 @@ module tb_enc;
   int                    got_done;
   int                    got_frame;
   int                    got_len_err;
+  int                    reset_starts;
   bit                    collecting;
   bit                    abort_frame;
 
@@ -278,7 +284,36 @@ module tb_enc;
   // Case runner
   // ===========================================================================
 
-  task automatic run_case(input int index, input int entry);
+  // One start, taken at the next edge. From reset the start goes with the
+  // release of the encoder reset, so the first edge that sees the reset high
+  // also takes the start.
+  task automatic offer_start(input int entry, input bit from_reset);
+    if (from_reset) begin
+      enc_reset <= 1'b1;
+      repeat (3) @(posedge clk_i);
+      enc_reset <= 1'b0;
+    end else begin
+      while (!enc_idle) @(posedge clk_i);
+    end
+    start_valid <= 1'b1;
+    start_code  <= CODE_W'(entry);
+    start_hdr   <= ct_hdr[entry];
+    start_s     <= (POS_W + 1)'(s);
+    if (from_reset) begin
+      #1;
+      if (!enc_idle || in_ready || out_valid || row_valid)
+        fail("encoder not idle at reset release");
+    end
+    @(posedge clk_i);
+    start_valid <= 1'b0;
+    if (from_reset) begin
+      #1;
+      if (enc_idle) fail("start in the first cycle after reset not taken");
+      reset_starts++;
+    end
+  endtask
+
+  task automatic run_case(input int index, input int entry, input bit from_reset);
     int wait_cycles;
     load_code(entry);
     if (kind == KindRefused) return;
@@ -290,13 +325,7 @@ module tb_enc;
     got_len_err      = 0;
     collecting       = 1'b1;
 
-    while (!enc_idle) @(posedge clk_i);
-    start_valid <= 1'b1;
-    start_code  <= CODE_W'(entry);
-    start_hdr   <= ct_hdr[entry];
-    start_s     <= (POS_W + 1)'(s);
-    @(posedge clk_i);
-    start_valid <= 1'b0;
+    offer_start(entry, from_reset);
 
     if (kind == KindEncode) begin
       send_frame(num_in, num_in - 1);
@@ -332,13 +361,7 @@ module tb_enc;
   // encoder is idle in the first cycle after it
   task automatic reset_mid_job(input int entry, input int delay);
     load_code(entry);
-    while (!enc_idle) @(posedge clk_i);
-    start_valid <= 1'b1;
-    start_code  <= CODE_W'(entry);
-    start_hdr   <= ct_hdr[entry];
-    start_s     <= (POS_W + 1)'(s);
-    @(posedge clk_i);
-    start_valid <= 1'b0;
+    offer_start(entry, 1'b0);
     abort_frame = 1'b0;
     fork
       send_frame(num_in, num_in - 1);
@@ -381,6 +404,8 @@ module tb_enc;
     in_last      = 1'b0;
     collecting   = 1'b0;
     abort_frame  = 1'b0;
+    enc_reset    = 1'b1;
+    reset_starts = 0;
     steal_pct    = 0;
     gap_pct      = 0;
     ready_mode   = ReadyAlways;
@@ -430,7 +455,7 @@ module tb_enc;
         end else if (c % 10 == 3 && kind == KindEncode) begin
           reset_mid_job(c % NUM_CODES, 12 + (nb - mb) * mb + 2 * mb);
         end
-        run_case(c, c % NUM_CODES);
+        run_case(c, c % NUM_CODES, c == 0 || c % 10 == 5);
         if (errors == errors_before) passed++;
       end
       if (c < 2 && kind == KindEncode) begin
@@ -440,6 +465,8 @@ module tb_enc;
     end
     $fclose(fd);
 
+    $display("%0d jobs started in the first cycle after reset", reset_starts);
+    if (reset_starts < 2) fail("fewer than two jobs started in the first cycle after reset");
     $display("%0d passed, %0d failed", passed, count - passed);
     if (errors != 0) $fatal(1, "FAIL tb_enc: %0d errors", errors);
     $display("PASS tb_enc");
