@@ -446,28 +446,39 @@ def test_harq_preempt(stim):
     harq_status(stim, store)
 
 
-def test_harq_reset_mid(stim):
-    if only(stim, "default"):
-        return
+def noiseless_first(stim, slot, tag, seed):
+    """Team GF(4) code on its own, and a noiseless first job on the process."""
     code = load_code("gf4_n3888")
     codes = {0: code}
     stim.setup(codes)
     store = HarqStore()
-    rng = random.Random(101)
-    slot = 6
+    rng = random.Random(seed)
     old_word = codeword(code, rng)
     word = codeword(code, rng)
-    desc = Descriptor(tag=0x6E000001, slot=slot, seq=1, code=0, e=code.n, nc=2, cap=10)
-    harq_job(stim, store, desc, make_frame(code, old_word, code.n, 0, 0, 0), note="noiseless")
+    first = Descriptor(tag=tag, slot=slot, seq=1, code=0, e=code.n, nc=2, cap=10)
+    harq_job(stim, store, first, make_frame(code, old_word, code.n, 0, 0, 0), note="noiseless")
     stim.cmd("wait_cpl", stim.jobs)
+    return code, codes, store, first, old_word, word
+
+
+def cut_frame(stim, code, slot, tag, word, seed):
+    """Combining frame that a reset will cut, so it leaves no record."""
+    stim.comment("combining frame cut by a reset, no record")
+    cut = Descriptor(tag=tag, slot=slot, seq=2, code=0, e=code.n, nc=2, cap=10,
+                     harq_combine=True)
+    stim.post(cut, NORMAL)
+    stim.frame(cut, noisy_frame(code, word, 7.0, seed), code.q)
+
+
+def test_harq_reset_mid(stim):
+    if only(stim, "default"):
+        return
+    slot = 6
+    code, codes, store, desc, old_word, word = noiseless_first(stim, slot, 0x6E000001, 101)
     harq_status(stim, store)
 
     # Reset while the combining frame streams in, which abandons the job
-    stim.comment("combining frame cut by a reset, no record")
-    cut = Descriptor(tag=0x6E000002, slot=slot, seq=2, code=0, e=code.n, nc=2, cap=10,
-                     harq_combine=True)
-    stim.post(cut, NORMAL)
-    stim.frame(cut, noisy_frame(code, word, 7.0, 102), code.q)
+    cut_frame(stim, code, slot, 0x6E000002, word, 102)
     stim.cmd("wait", 120)
     resetup(stim, codes, 4)
     store.reset()
@@ -689,25 +700,12 @@ def test_harq_reload_gf32(stim):
 def test_harq_reset_stream(stim):
     if only(stim, "default"):
         return
-    code = load_code("gf4_n3888")
-    codes = {0: code}
-    stim.setup(codes)
-    store = HarqStore()
-    rng = random.Random(221)
     slot = 4
-    old_word = codeword(code, rng)
-    word = codeword(code, rng)
-    first = Descriptor(tag=0x6F000001, slot=slot, seq=1, code=0, e=code.n, nc=2, cap=10)
-    harq_job(stim, store, first, make_frame(code, old_word, code.n, 0, 0, 0), note="noiseless")
-    stim.cmd("wait_cpl", stim.jobs)
+    code, codes, store, _, _, word = noiseless_first(stim, slot, 0x6F000001, 221)
 
     # The next frame is queued behind the one cut by the reset, so the stream
     # offers its first beat in the first cycle after the reset
-    stim.comment("combining frame cut by a reset, no record")
-    cut = Descriptor(tag=0x6F000002, slot=slot, seq=2, code=0, e=code.n, nc=2, cap=10,
-                     harq_combine=True)
-    stim.post(cut, NORMAL)
-    stim.frame(cut, noisy_frame(code, word, 7.0, 222), code.q)
+    cut_frame(stim, code, slot, 0x6F000002, word, 222)
     after = Descriptor(tag=0x6F000003, slot=slot, seq=3, code=0, e=code.n, nc=2, cap=10,
                        harq_combine=True)
     frame = noisy_frame(code, word, 7.5, 223)
