@@ -619,6 +619,228 @@ module tb;
     wr(REG_CNT_FRAMES, 32'h0, OKAY, "counter clear");
   endtask
 
+  // ===========================================================================
+  // Counter carry and saturation
+  // ===========================================================================
+
+  localparam int CountFrames = 0;
+  localparam int CountIters = 1;
+  localparam int CountFails = 2;
+  localparam int CountDrops = 3;
+  localparam int CountErrors = 4;
+  localparam int NumCounts = 5;
+
+  localparam logic [15:0] CountAddr[NumCounts] = '{
+    REG_CNT_FRAMES,
+    REG_CNT_ITERS,
+    REG_CNT_FAILS,
+    REG_CNT_DROPS,
+    REG_CNT_ERRORS
+  };
+
+  localparam logic [31:0] CountMax = 32'hFFFF_FFFF;
+
+  logic [31:0] count_model[NumCounts];
+
+  function automatic logic [31:0] sat_add(input logic [31:0] count, input int step);
+    logic [32:0] sum;
+    sum = {1'b0, count} + 33'(step);
+    return sum[32] ? CountMax : sum[31:0];
+  endfunction
+
+  // One completion that decodes and fails, or one error completion with a
+  // frame dropped in the same cycle
+  function automatic jobq_evt_t count_evt(input bit decode, input int iters);
+    jobq_evt_t e;
+    e     = '0;
+    e.cpl = 1'b1;
+    if (decode) begin
+      e.decoded = 1'b1;
+      e.iters   = ITER_W'(iters);
+      e.fail    = 1'b1;
+    end else begin
+      e.err  = 1'b1;
+      e.drop = 1'b1;
+    end
+    return e;
+  endfunction
+
+  task automatic model_evt(input jobq_evt_t e);
+    if (e.cpl && e.decoded) begin
+      count_model[CountFrames] = sat_add(count_model[CountFrames], 1);
+      count_model[CountIters]  = sat_add(count_model[CountIters], int'(e.iters));
+    end
+    if (e.fail) count_model[CountFails] = sat_add(count_model[CountFails], 1);
+    if (e.drop) count_model[CountDrops] = sat_add(count_model[CountDrops], 1);
+    if (e.err) count_model[CountErrors] = sat_add(count_model[CountErrors], 1);
+  endtask
+
+  // Events on consecutive edges, decode and error completions in turn
+  task automatic stream_evts(input int count, input int first);
+    for (int i = 0; i < count; i++) begin
+      jobq_evt_t e;
+      e = count_evt((first + i) % 2 == 0, (7 * (first + i) + 3) % 32);
+      model_evt(e);
+      evt <= e;
+      @(posedge clk);
+    end
+    evt <= '0;
+    @(posedge clk);
+  endtask
+
+  task automatic check_counts(input string what);
+    for (int k = 0; k < NumCounts; k++) begin
+      rd(CountAddr[k], count_model[k], OKAY, $sformatf("%s, counter 0x%04h", what, CountAddr[k]));
+    end
+  endtask
+
+  task automatic clear_counts();
+    for (int k = 0; k < NumCounts; k++) begin
+      wr(CountAddr[k], 32'h0, OKAY, "counter clear");
+      count_model[k] = '0;
+    end
+  endtask
+
+  // A preset is deposited with force and release in one step, so the count
+  // goes on from it at the next edge. It is a value the counter reaches by
+  // counting, with its two flags as the counting leaves them, and it must
+  // read back unchanged. The task is static, because a force may not name an
+  // automatic variable.
+  `define TB_PRESET(name) \
+  begin \
+    force u_csr.cnt_``name``_q = value; \
+    force u_csr.cnt_``name``_top_q = &value[15:ITER_W]; \
+    force u_csr.cnt_``name``_full_q = &value[31:16]; \
+    release u_csr.cnt_``name``_q; \
+    release u_csr.cnt_``name``_top_q; \
+    release u_csr.cnt_``name``_full_q; \
+  end
+
+  task preset_count(input int which, input logic [31:0] value);
+    @(negedge clk);
+    case (which)
+      CountFrames: `TB_PRESET(frames)
+      CountIters:  `TB_PRESET(iters)
+      CountFails:  `TB_PRESET(fails)
+      CountDrops:  `TB_PRESET(drops)
+      default:     `TB_PRESET(errors)
+    endcase
+    count_model[which] = value;
+    rd(CountAddr[which], value, OKAY, $sformatf("preset of counter 0x%04h", CountAddr[which]));
+  endtask
+
+  `undef TB_PRESET
+
+  task automatic pulse_count_evt(input bit decode, input int iters);
+    model_evt(count_evt(decode, iters));
+    pulse_evt(count_evt(decode, iters));
+  endtask
+
+  task automatic test_counter_carry();
+    clear_counts();
+
+    // Every counter stops one below its upper half, then steps across it
+    stream_evts(2 * 65535, 0);
+    check_counts("below the carry");
+    for (int k = 0; k < NumCounts; k++) begin
+      if (k != CountIters) check_eq(count_model[k], 32'h0000_FFFF, "model below the carry");
+    end
+    stream_evts(2, 0);
+    check_counts("at the carry");
+    stream_evts(2, 0);
+    check_counts("past the carry");
+    check(count_model[CountIters] > 32'h0001_0000, "iteration sum crossed its upper half");
+    clear_counts();
+  endtask
+
+  task automatic test_counter_saturation();
+    clear_counts();
+
+    // Counters of single steps
+    for (int k = 0; k < NumCounts; k++) begin
+      if (k == CountIters) continue;
+      preset_count(k, 32'hFFFE_FFFE);
+    end
+    pulse_count_evt(1'b1, 0);
+    pulse_count_evt(1'b0, 0);
+    check_counts("low half full below the top");
+    pulse_count_evt(1'b1, 0);
+    pulse_count_evt(1'b0, 0);
+    check_counts("carry into the full upper half");
+    for (int k = 0; k < NumCounts; k++) begin
+      if (k == CountIters) continue;
+      preset_count(k, 32'hFFFF_FFFD);
+    end
+    for (int i = 0; i < 2; i++) begin
+      pulse_count_evt(1'b1, 0);
+      pulse_count_evt(1'b0, 0);
+    end
+    check_counts("at saturation");
+    for (int k = 0; k < NumCounts; k++) begin
+      if (k != CountIters) check_eq(count_model[k], CountMax, "model at saturation");
+    end
+    for (int i = 0; i < 3; i++) begin
+      pulse_count_evt(1'b1, 0);
+      pulse_count_evt(1'b0, 0);
+    end
+    check_counts("past saturation");
+
+    // Iteration sum, steps across the carry and onto the top
+    preset_count(CountIters, 32'hFFFE_FFF0);
+    pulse_count_evt(1'b1, 31);
+    check_counts("iteration sum across the carry below the top");
+    preset_count(CountIters, 32'hFFFF_FFE0);
+    pulse_count_evt(1'b1, 15);
+    pulse_count_evt(1'b1, 16);
+    check_eq(count_model[CountIters], CountMax, "model iteration sum at saturation");
+    check_counts("iteration sum at saturation");
+    pulse_count_evt(1'b1, 31);
+    pulse_count_evt(1'b1, 1);
+    check_counts("iteration sum past saturation");
+    preset_count(CountIters, 32'hFFFF_FFF0);
+    pulse_count_evt(1'b1, 31);
+    check_counts("iteration sum saturated by one step");
+
+    // Counting again after a clear
+    clear_counts();
+    pulse_count_evt(1'b1, 5);
+    pulse_count_evt(1'b0, 0);
+    check_counts("after a clear from saturation");
+    clear_counts();
+  endtask
+
+  // The worst latency is compared by halves, so the cases differ in one
+  // half only
+  task automatic test_latency_max();
+    logic [31:0] latencies[$] = '{
+      32'h0000_FFFF,
+      32'h0001_0000,
+      32'h0000_FFFF,
+      32'h0001_0001,
+      32'h0001_0000,
+      32'h0002_0000,
+      32'hFFFE_FFFF,
+      32'hFFFF_0000,
+      32'hFFFF_FFFE,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFE,
+      32'h0000_0001
+    };
+    logic [31:0] worst;
+    wr(REG_CNT_LAT_MAX, 32'h0, OKAY, "CNT_LAT_MAX clear");
+    worst = '0;
+    foreach (latencies[i]) begin
+      jobq_evt_t e;
+      e         = cpl_evt(1, 3, 0, 0, i % 2 == 1);
+      e.latency = latencies[i];
+      pulse_evt(e);
+      if (latencies[i] > worst) worst = latencies[i];
+      rd(REG_CNT_LAT_MAX, worst, OKAY, $sformatf("CNT_LAT_MAX after 0x%08h", latencies[i]));
+    end
+    wr(REG_CNT_LAT_MAX, 32'h0, OKAY, "CNT_LAT_MAX clear");
+    clear_counts();
+  endtask
+
   task automatic test_irq();
     jobq_evt_t e;
     wr(REG_IRQ_STATUS, 32'h3F, OKAY, "IRQ_STATUS clear all");
@@ -1123,6 +1345,12 @@ module tb;
     report("harq");
     test_counters();
     report("counters");
+    test_counter_carry();
+    report("counter_carry");
+    test_counter_saturation();
+    report("counter_saturation");
+    test_latency_max();
+    report("latency_max");
     test_irq();
     report("irq");
     test_code_rw();
