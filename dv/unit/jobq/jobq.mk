@@ -5,8 +5,10 @@
 JOBQ_DIR    = dv/unit/jobq
 JOBQ_OUT    = $(BUILD)/unit/jobq
 JOBQ_SEEDS ?= 1 2 3
+# The counter presets use force, which Verilator reports as a second driver
+# of the preset register
 JOBQ_VFLAGS = --binary --timing --assert --timescale 1ns/1ps --x-initial unique \
-              --x-assign unique -Wno-fatal -Wno-lint -Wno-style
+              --x-assign unique -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN
 
 .PHONY: test-jobq test-jobq-verilator test-jobq-sim test-jobq-ready-edge formal-jobq \
         jobq-planted

@@ -2514,6 +2514,354 @@ module tb;
     end_test();
   endtask
 
+  // ===========================================================================
+  // Counter carry and saturation
+  // ===========================================================================
+
+  localparam logic [LAT_W-1:0] LatMax = '1;
+  localparam logic [TIMEOUT_W-1:0] WaitMax = '1;
+  localparam int LatHalf = LAT_W / 2;
+  localparam int WaitHalf = TIMEOUT_W / 2;
+  localparam int LongHold = 66000;
+
+  int drop_cycle = -1;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && evt.drop) drop_cycle = int'(cycle);
+  end
+
+  function automatic logic [LAT_W-1:0] lat_sat(input longint value);
+    return value > longint'(LatMax) ? LatMax : LAT_W'(value);
+  endfunction
+
+  // Presets are deposited at a falling edge with force and release in one
+  // step, so the count goes on from the preset at the next edge. A counter
+  // must be counting, one step a cycle, when it is preset, so the preset
+  // stands for a longer wait of the same job. The returned shift is added
+  // to the latency measured here. The preset tasks are static, because a
+  // force may not name an automatic variable.
+  task preset_enc_lat(input logic [LAT_W-1:0] value, output longint shift);
+    logic [LAT_W-1:0] previous;
+    @(negedge clk_i);
+    previous = u_dut.u_table.u_enc.enc_lat_q;
+    @(negedge clk_i);
+    check(u_dut.u_table.u_enc.enc_lat_q == previous + 1'b1, "encoder latency not counting");
+    shift = longint'(value) - longint'(u_dut.u_table.u_enc.enc_lat_q);
+    force u_dut.u_table.u_enc.enc_lat_q = value;
+    force u_dut.u_table.u_enc.enc_lat_low_full_q = &value[LatHalf-1:0];
+    force u_dut.u_table.u_enc.enc_lat_high_full_q = &value[LAT_W-1:LatHalf];
+    release u_dut.u_table.u_enc.enc_lat_q;
+    release u_dut.u_table.u_enc.enc_lat_low_full_q;
+    release u_dut.u_table.u_enc.enc_lat_high_full_q;
+  endtask
+
+  task preset_ctx_lat(input int ctx, input logic [LAT_W-1:0] value, output longint shift);
+    logic [NUM_CTX-1:0][LAT_W-1:0] lat;
+    logic [NUM_CTX-1:0]            low_full;
+    logic [NUM_CTX-1:0]            high_full;
+    logic [  LAT_W-1:0]            previous;
+    @(negedge clk_i);
+    previous = u_dut.u_table.u_ctx.ctx_lat_q[ctx];
+    @(negedge clk_i);
+    check(u_dut.u_table.u_ctx.ctx_lat_q[ctx] == previous + 1'b1, "decode latency not counting");
+    lat            = u_dut.u_table.u_ctx.ctx_lat_q;
+    low_full       = u_dut.u_table.u_ctx.ctx_lat_low_full_q;
+    high_full      = u_dut.u_table.u_ctx.ctx_lat_high_full_q;
+    shift          = longint'(value) - longint'(lat[ctx]);
+    lat[ctx]       = value;
+    low_full[ctx]  = &value[LatHalf-1:0];
+    high_full[ctx] = &value[LAT_W-1:LatHalf];
+    force u_dut.u_table.u_ctx.ctx_lat_q = lat;
+    force u_dut.u_table.u_ctx.ctx_lat_low_full_q = low_full;
+    force u_dut.u_table.u_ctx.ctx_lat_high_full_q = high_full;
+    release u_dut.u_table.u_ctx.ctx_lat_q;
+    release u_dut.u_table.u_ctx.ctx_lat_low_full_q;
+    release u_dut.u_table.u_ctx.ctx_lat_high_full_q;
+  endtask
+
+  task preset_job_wait(input int slot, input logic [TIMEOUT_W-1:0] value);
+    logic [NUM_SLOTS-1:0][TIMEOUT_W-1:0] count;
+    logic [NUM_SLOTS-1:0]                low_full;
+    logic [NUM_SLOTS-1:0]                high_full;
+    logic [TIMEOUT_W-1:0]                previous;
+    @(negedge clk_i);
+    previous = u_dut.u_table.job_wait_q[slot];
+    @(negedge clk_i);
+    check(u_dut.u_table.job_wait_q[slot] == previous + 1'b1, $sformatf(
+          "frame-missing timer of slot %0d not counting", slot));
+    count           = u_dut.u_table.job_wait_q;
+    low_full        = u_dut.u_table.job_wait_low_full_q;
+    high_full       = u_dut.u_table.job_wait_high_full_q;
+    count[slot]     = value;
+    low_full[slot]  = &value[WaitHalf-1:0];
+    high_full[slot] = &value[TIMEOUT_W-1:WaitHalf];
+    force u_dut.u_table.job_wait_q = count;
+    force u_dut.u_table.job_wait_low_full_q = low_full;
+    force u_dut.u_table.job_wait_high_full_q = high_full;
+    release u_dut.u_table.job_wait_q;
+    release u_dut.u_table.job_wait_low_full_q;
+    release u_dut.u_table.job_wait_high_full_q;
+  endtask
+
+  task preset_head_wait(input logic [TIMEOUT_W-1:0] value);
+    logic [TIMEOUT_W-1:0] previous;
+    @(negedge clk_i);
+    previous = u_dut.u_table.head_wait_q;
+    @(negedge clk_i);
+    check(u_dut.u_table.head_wait_q == previous + 1'b1, "head timer not counting");
+    force u_dut.u_table.head_wait_q = value;
+    force u_dut.u_table.head_wait_low_full_q = &value[WaitHalf-1:0];
+    force u_dut.u_table.head_wait_high_full_q = &value[TIMEOUT_W-1:WaitHalf];
+    release u_dut.u_table.head_wait_q;
+    release u_dut.u_table.head_wait_low_full_q;
+    release u_dut.u_table.head_wait_high_full_q;
+  endtask
+
+  function automatic int cpl_at(input int tag);
+    int i;
+    i = find_cpl(tag);
+    return i >= 0 ? cpl_cycle[i] : -1;
+  endfunction
+
+  function automatic logic [LAT_W-1:0] cpl_latency(input int tag);
+    int i;
+    i = find_cpl(tag);
+    return i >= 0 ? cpl_log[i].latency : '0;
+  endfunction
+
+  // A decode job and, where built, an encode job whose output is held past
+  // the carry of the latency count into its upper half
+  task automatic test_latency_carry();
+    longint worst;
+    begin_test("latency counts across the carry into their upper half");
+    do_reset();
+    set_timeout(0);
+    set_dec(1'b0);
+    enable();
+    code_enc_ok[0] = 1'b1;
+    enc_ready      = 1'b0;
+    put_desc(1, 1, 0, 11);
+    if (HAS_ENC) put_desc(1, 8, 0, 18, .encode(1'b1));
+    send_frame(1, 0);
+    if (HAS_ENC) send_frame(8, 0);
+    cycles(LongHold);
+    set_dec(1'b1);
+    enc_ready = 1'b1;
+    wait_cpl(HAS_ENC ? 2 : 1, 400);
+    cycles(8);
+
+    expect_cpl(11, ST_OK, 1);
+    check(cpl_latency(11) == LAT_W'(lat_expect[1]), $sformatf(
+          "decode latency %0d, expected %0d", cpl_latency(11), lat_expect[1]));
+    check(lat_expect[1] > 1 << LatHalf, "decode latency past its lower half");
+    worst = lat_expect[1];
+    if (HAS_ENC) begin
+      expect_cpl(18, ST_OK, 8);
+      check(cpl_latency(18) == LAT_W'(lat_expect[8]), $sformatf(
+            "encode latency %0d, expected %0d", cpl_latency(18), lat_expect[8]));
+      check(lat_expect[8] > 1 << LatHalf, "encode latency past its lower half");
+      if (lat_expect[8] > worst) worst = lat_expect[8];
+    end
+    check(u_csr.cnt_lat_max_q == lat_sat(worst), "CNT_LAT_MAX");
+    code_enc_ok = '0;
+    wait_idle();
+    end_test();
+  endtask
+
+  task automatic latency_top_case(input logic [LAT_W-1:0] preset, input int hold, input int tag);
+    longint dec_shift;
+    longint enc_shift;
+    longint dec_want;
+    longint enc_want;
+    int     records;
+    records  = cpl_log.size();
+    enc_want = 0;
+    set_dec(1'b0);
+    enc_ready = 1'b0;
+    put_desc(1, 1, tag % 16, tag);
+    if (HAS_ENC) put_desc(1, 8, tag % 16, tag + 1, .encode(1'b1));
+    send_frame(1, tag % 16);
+    if (HAS_ENC) send_frame(8, tag % 16);
+    cycles(80);
+    preset_ctx_lat(0, preset, dec_shift);
+    if (HAS_ENC) preset_enc_lat(preset, enc_shift);
+    cycles(hold);
+    set_dec(1'b1);
+    enc_ready = 1'b1;
+    wait_cpl(records + (HAS_ENC ? 2 : 1), 400);
+    cycles(8);
+
+    dec_want = longint'(lat_expect[1]) + dec_shift;
+    expect_cpl(tag, ST_OK, 1);
+    check(cpl_latency(tag) == lat_sat(dec_want), $sformatf(
+          "decode latency 0x%08h, expected 0x%08h", cpl_latency(tag), lat_sat(dec_want)));
+    if (HAS_ENC) begin
+      enc_want = longint'(lat_expect[8]) + enc_shift;
+      expect_cpl(tag + 1, ST_OK, 8);
+      check(cpl_latency(tag + 1) == lat_sat(enc_want), $sformatf(
+            "encode latency 0x%08h, expected 0x%08h", cpl_latency(tag + 1), lat_sat(enc_want)));
+    end
+    check(u_csr.cnt_lat_max_q == lat_sat(dec_want > enc_want ? dec_want : enc_want), $sformatf(
+          "CNT_LAT_MAX 0x%08h", u_csr.cnt_lat_max_q));
+    wait_idle();
+  endtask
+
+  // The first case stops between the carry into the all-ones upper half and
+  // the top, the second runs past the top
+  task automatic test_latency_saturation();
+    begin_test("latency counts at and past saturation, from a preset");
+    do_reset();
+    set_timeout(0);
+    enable();
+    code_enc_ok[0] = 1'b1;
+    latency_top_case(32'hFFFE_FF00, 300, 32);
+    check(cpl_latency(32) > 32'hFFFF_0000 && cpl_latency(32) < LatMax,
+          "first case ends between the carry and the top");
+    latency_top_case(32'hFFFF_FF00, 400, 48);
+    check(cpl_latency(48) == LatMax, "second case saturated");
+    code_enc_ok = '0;
+    end_test();
+  endtask
+
+  // Each cycle of timeout must delay the expiry by exactly one cycle, on
+  // both sides of the carry into the upper half. The subordinate answers at
+  // once, so every run takes the same path.
+  task automatic timer_run(input int timeout, output int missing_at, output int drop_at);
+    int start;
+    do_reset();
+    ready_pct  = 100;
+    drop_cycle = -1;
+    set_timeout(timeout);
+    enable();
+    start = int'(cycle);
+    put_desc(1, 5, 0, 50);
+    send_frame(7, 0);
+    wait_cpl(1, timeout + 200);
+    cycles(4);
+
+    expect_cpl(50, ST_FRAME_MISSING, 5);
+    missing_at = cpl_at(50) - start;
+    drop_at    = drop_cycle - start;
+    check(missing_at >= timeout && missing_at < timeout + 100, $sformatf(
+          "frame missing after %0d cycles at timeout %0d", missing_at, timeout));
+    check(drop_cycle >= 0 && drop_at >= timeout && drop_at < timeout + 100, $sformatf(
+          "frame dropped after %0d cycles at timeout %0d", drop_at, timeout));
+    ready_pct = 70;
+  endtask
+
+  task automatic test_timer_carry();
+    int timeouts  [4] = '{100, 4095, 4096, 4097};
+    int missing_at[4];
+    int drop_at   [4];
+    begin_test("frame timers across the carry into their upper half");
+    foreach (timeouts[i]) timer_run(timeouts[i], missing_at[i], drop_at[i]);
+    for (int i = 1; i < 4; i++) begin
+      check(missing_at[i] - missing_at[0] == timeouts[i] - timeouts[0], $sformatf(
+            "frame missing after %0d cycles at timeout %0d, after %0d at timeout %0d",
+            missing_at[i],
+            timeouts[i],
+            missing_at[0],
+            timeouts[0]
+            ));
+      check(drop_at[i] - drop_at[0] == timeouts[i] - timeouts[0], $sformatf(
+            "frame dropped after %0d cycles at timeout %0d, after %0d at timeout %0d",
+            drop_at[i],
+            timeouts[i],
+            drop_at[0],
+            timeouts[0]
+            ));
+    end
+    wait_idle();
+    end_test();
+  endtask
+
+  // With the timeout off both timers run on and must hold at the top, so a
+  // timeout written later finds that the wait has passed it
+  task automatic test_timer_saturation();
+    int preset_at;
+    begin_test("frame timers at and past saturation, from a preset");
+    do_reset();
+    set_timeout(0);
+    drop_cycle = -1;
+    enable();
+    put_desc(1, 5, 0, 50);
+    put_desc(1, 6, 0, 60);
+    send_frame(7, 0);
+    cycles(80);
+    preset_job_wait(5, WaitMax - 24'd63);
+    preset_head_wait(WaitMax - 24'd63);
+    cycles(300);
+    check(cpl_log.size() == 0 && drop_cycle < 0, "nothing expires with the timeout off");
+    set_timeout(int'(WaitMax));
+    cycles(20);
+    expect_cpl(50, ST_FRAME_MISSING, 5);
+    check(drop_cycle >= 0 && frame_q.size() == 0, "waiting frame dropped once the timeout is set");
+    check(find_cpl(60) < 0, "job without a preset still waits");
+
+    // Timers that reach the top with the timeout at its largest value
+    send_frame(7, 1);
+    cycles(40);
+    drop_cycle = -1;
+    preset_job_wait(6, WaitMax - 24'd15);
+    preset_head_wait(WaitMax - 24'd15);
+    preset_at = int'(cycle);
+    wait_cpl(2, 100);
+    cycles(4);
+    expect_cpl(60, ST_FRAME_MISSING, 6);
+    check(cpl_at(60) - preset_at >= 15, $sformatf(
+          "job expired %0d cycles after a preset 15 below the top", cpl_at(60) - preset_at));
+    check(drop_cycle - preset_at >= 15 && drop_cycle - preset_at < 60, $sformatf(
+          "frame dropped %0d cycles after a preset 15 below the top", drop_cycle - preset_at));
+    wait_idle();
+    end_test();
+  endtask
+
+  // The cycle count is preset while no job waits in a process, which stands
+  // for a block that has run longer. Its wrap then falls between the end of a
+  // frame written into its process only and the claim of a context.
+  task preset_now(input logic [LAT_W-1:0] value);
+    logic [LAT_W-1:0] previous;
+    @(negedge clk_i);
+    previous = u_dut.u_table.u_ctx.now_q;
+    @(negedge clk_i);
+    check(u_dut.u_table.u_ctx.now_q == previous + 1'b1, "cycle count not counting");
+    check(stat.harq_ready == '0, "no job waits in a process at the preset");
+    force u_dut.u_table.u_ctx.now_q = value;
+    force u_dut.u_table.u_ctx.now_prev_q = value - 1'b1;
+    force u_dut.u_table.u_ctx.now_low_full_q = &value[LatHalf-1:0];
+    release u_dut.u_table.u_ctx.now_q;
+    release u_dut.u_table.u_ctx.now_prev_q;
+    release u_dut.u_table.u_ctx.now_low_full_q;
+  endtask
+
+  task automatic test_cycle_count_wrap();
+    begin_test("latency of a reloaded job across the wrap of the cycle count");
+    do_reset();
+    enable();
+    set_dec(1'b0);
+    put_desc(1, 1, 0, 1);
+    put_desc(1, 2, 0, 2);
+    send_frame(1, 0);
+    send_frame(2, 0);
+    cycles(60);
+    preset_now(32'hFFFF_FE00);
+    put_desc(1, 3, 0, 3);
+    cycles(30);
+    send_frame(3, 0);
+    cycles(40);
+    check(stat.harq_ready == 8'b0000_1000, "job ready in its process");
+    cycles(600);
+    check(u_dut.u_table.u_ctx.now_q < 32'h0000_1000, "cycle count wrapped while the job waited");
+    set_dec(1'b1);
+    wait_cpl(3, 2000);
+    expect_cpl(3, ST_OK, 3);
+    check(load_log.size() == 1 && load_log[0] == 3, "job loaded from its process");
+    check(cpl_latency(3) == LAT_W'(lat_expect[3]), $sformatf(
+          "latency of the reloaded job %0d, expected %0d", cpl_latency(3), lat_expect[3]));
+    wait_idle();
+    end_test();
+  endtask
+
   initial begin
     rst_ni        = 1'b0;
     cfg           = '0;
@@ -2566,6 +2914,11 @@ module tb;
     test_ring_reset();
     test_reset_mid_job();
     test_random_traffic();
+    test_timer_carry();
+    test_timer_saturation();
+    test_latency_carry();
+    test_latency_saturation();
+    if (HAS_HARQ) test_cycle_count_wrap();
 
     begin_test("no AXI attribute or lock error");
     check(attr_errors == 0, "AXI attributes");
