@@ -731,6 +731,12 @@ module tb;
 
   `undef TB_PRESET
 
+  task automatic preset_single(input logic [31:0] value);
+    foreach (CountAddr[k]) begin
+      if (k != CountIters) preset_count(k, value);
+    end
+  endtask
+
   task automatic pulse_count_evt(input bit decode, input int iters);
     model_evt(count_evt(decode, iters));
     pulse_evt(count_evt(decode, iters));
@@ -757,32 +763,18 @@ module tb;
     clear_counts();
 
     // Counters of single steps
-    for (int k = 0; k < NumCounts; k++) begin
-      if (k == CountIters) continue;
-      preset_count(k, 32'hFFFE_FFFE);
-    end
-    pulse_count_evt(1'b1, 0);
-    pulse_count_evt(1'b0, 0);
+    preset_single(32'hFFFE_FFFE);
+    stream_evts(2, 0);
     check_counts("low half full below the top");
-    pulse_count_evt(1'b1, 0);
-    pulse_count_evt(1'b0, 0);
+    stream_evts(2, 0);
     check_counts("carry into the full upper half");
-    for (int k = 0; k < NumCounts; k++) begin
-      if (k == CountIters) continue;
-      preset_count(k, 32'hFFFF_FFFD);
-    end
-    for (int i = 0; i < 2; i++) begin
-      pulse_count_evt(1'b1, 0);
-      pulse_count_evt(1'b0, 0);
-    end
+    preset_single(32'hFFFF_FFFD);
+    stream_evts(4, 0);
     check_counts("at saturation");
-    for (int k = 0; k < NumCounts; k++) begin
+    foreach (CountAddr[k]) begin
       if (k != CountIters) check_eq(count_model[k], CountMax, "model at saturation");
     end
-    for (int i = 0; i < 3; i++) begin
-      pulse_count_evt(1'b1, 0);
-      pulse_count_evt(1'b0, 0);
-    end
+    stream_evts(6, 0);
     check_counts("past saturation");
 
     // Iteration sum, steps across the carry and onto the top
