@@ -534,7 +534,9 @@ status ``FRAME_MISSING``. A job holds its slot until its completion record is
 written, so a full completion ring keeps slots held. Its timer runs only while the
 block could accept that frame, that is while the frame at the stream head (if
 any) is not waiting for a context. A FRAME_TIMEOUT of 0 disables both
-timeouts.
+timeouts. The timers keep counting while it is 0 and stop at their maximum, so
+a job that has already waited longer than a timeout written later expires at
+once.
 
 A frame of an invalid job is consumed and dropped, and the job completes with
 ``DESC_INVALID`` when the drop is decided. If it does not arrive within the frame timeout the job
@@ -647,7 +649,7 @@ rings, and the next record is then written at the unchanged tail.
      - 1 when ``harq_combine`` was set but the HARQ process was restarted from zero vectors (section 8.7)
    * - 95:64
      - ``latency``
-     - cycles from the frame's last input beat to the end of the output, which the block marks one cycle after the last output beat is accepted, or 0 for a job without output
+     - cycles from the frame's last input beat to the end of the output, which the block marks one cycle after the last output beat is accepted, or 0 for a job without output. It stops at 2^32 − 1
    * - 127:96
      - reserved
      - 0
