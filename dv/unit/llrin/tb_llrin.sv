@@ -406,8 +406,9 @@ module tb;
   logic [SLOT_W-1:0] slot_p;
   logic [ SEQ_W-1:0] seq_p;
   bit                drop_p;
-  logic [SYM4_W-1:0] frame     [ E_MAX];
-  logic [SYM4_W-1:0] expect_sym[MAX_N4];
+  int                slot_force = -1;
+  logic [SYM4_W-1:0] frame           [ E_MAX];
+  logic [SYM4_W-1:0] expect_sym      [MAX_N4];
 
   function automatic logic [SYM4_W-1:0] norm(logic [SYM4_W-1:0] v);
     int                m = 255;
@@ -639,7 +640,7 @@ module tb;
     int d0 = dones;
     drop_p = drop;
     ctx_p  = 1'($urandom());
-    slot_p = SLOT_W'($urandom());
+    slot_p = (slot_force < 0) ? SLOT_W'($urandom()) : SLOT_W'(slot_force);
     seq_p  = SEQ_W'($urandom());
     for (int f = 0; f < e_p; f++) frame[f] = $urandom();
     if (verbose)
@@ -938,6 +939,28 @@ module tb;
       gap_pct = ($urandom_range(1) == 0) ? 0 : $urandom_range(60);
       run_frame("random frame", 0, 0);
     end
+
+    // Short circular buffers repeated back to back, so that a word comes
+    // round again while its last write is still on the way to the context
+    act_delay_max = 0;
+    gap_pct       = 0;
+    z_p           = 8;
+    nb_p          = (MAX_COLS < 11) ? MAX_COLS : 11;
+    mb_p          = 1;
+    n_p           = nb_p * z_p;
+    km_p          = (nb_p - mb_p) * z_p;
+    for (int l = z_p; l <= n_p; l++) begin
+      for (int bypass = 0; bypass < 2; bypass++) begin
+        l_p        = l;
+        p_p        = $urandom_range(n_p - l_p, n_p - l_p - km_p + 1 > 0 ? n_p - l_p - km_p + 1 : 0);
+        s_p        = n_p - l_p - p_p;
+        k0_p       = $urandom_range(l_p - 1);
+        e_p        = 3 * l_p + $urandom_range(l_p);
+        slot_force = bypass ? 8 + $urandom_range(7) : $urandom_range(7);
+        run_frame("short buffer, repeats", 0, 0);
+      end
+    end
+    slot_force = -1;
 
     // Length errors, then a clean frame
     for (int i = 0; i < 40; i++) begin
