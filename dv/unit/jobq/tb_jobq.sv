@@ -649,6 +649,16 @@ module tb;
     return -1;
   endfunction
 
+  // Slot used once in the test, so its last output end is this job's
+  task automatic expect_latency(input int tag, input int slot);
+    int i;
+    i = find_cpl(tag);
+    if (i >= 0) begin
+      check(cpl_log[i].latency == 32'(lat_expect[slot]), $sformatf(
+            "latency of tag %0d %0d, expected %0d", tag, cpl_log[i].latency, lat_expect[slot]));
+    end
+  endtask
+
   task automatic expect_cpl(input int tag, input status_e status, input int slot = -1);
     int i;
     i = find_cpl(tag);
@@ -1561,11 +1571,26 @@ module tb;
   // HARQ builds
   // ===========================================================================
 
-  task automatic test_harq_ready();
-    int i;
-    begin_test("HARQ frames without a context, ready order and reload");
+  task automatic test_harq_ready(input logic [31:0] now_start = '0);
+    int    i;
+    string name;
+    name = (now_start == '0) ? "HARQ frames without a context, ready order and reload" :
+        "HARQ reload with the cycle count wrapping between frame and load";
+    begin_test(name);
     do_reset();
     enable();
+    // The cycle count is preset so that both of its halves carry between the
+    // frames' last beats and the loads that take their latency
+    if (now_start != '0) begin
+      @(negedge clk_i);
+      force u_dut.u_table.u_ctx.now_q = now_start;
+      force u_dut.u_table.u_ctx.now_prev_q = now_start - 1;
+      force u_dut.u_table.u_ctx.now_low_full_q = &now_start[15:0];
+      @(negedge clk_i);
+      release u_dut.u_table.u_ctx.now_q;
+      release u_dut.u_table.u_ctx.now_prev_q;
+      release u_dut.u_table.u_ctx.now_low_full_q;
+    end
     set_dec(1'b0);
     // Both contexts taken, then three frames go to their processes only
     put_desc(1, 1, 0, 1, .combine(1'b1));
@@ -1598,6 +1623,7 @@ module tb;
     check(dec_log.size() == 5 && dec_log[2] == 3 && dec_log[3] == 5 && dec_log[4] == 4,
           "decode order follows the loads");
     for (int t = 1; t <= 5; t++) expect_cpl(t, ST_OK);
+    for (int t = 1; t <= 5; t++) expect_latency(t, t);
     i = find_cpl(3);
     if (i >= 0) begin
       check(cpl_log[i].latency == 32'(lat_expect[3]), $sformatf(
@@ -1672,11 +1698,13 @@ module tb;
     end
     check(dec_log.size() == 4, "four decodes");
     for (int t = 1; t <= 4; t++) expect_cpl(t, ST_OK);
+    for (int t = 1; t <= 4; t++) expect_latency(t, t);
     wait_idle();
     end_test();
   endtask
 
   task automatic test_harq_preempt();
+    int tags[4] = '{1, 2, 3, 5};
     begin_test("ready urgent job preempts a loaded job, never a loading one");
     do_reset();
     dec_time = 200;
@@ -1711,6 +1739,7 @@ module tb;
     check(dec_log.size() == 4 && dec_log[2] == 5 && dec_log[3] == 3, "urgent job decoded first");
     expect_cpl(3, ST_OK);
     expect_cpl(5, ST_OK);
+    foreach (tags[k]) expect_latency(tags[k], tags[k]);
     wait_idle();
     end_test();
   endtask
@@ -2551,6 +2580,7 @@ module tb;
     test_enc_slot();
     if (HAS_HARQ) begin
       test_harq_ready();
+      test_harq_ready(32'hFFFF_FED0);
       test_harq_reserve();
       test_harq_preempt();
       test_urgent_with_frame();
