@@ -561,8 +561,11 @@ preempted job completes with status ``PREEMPTED``. While a fetched urgent job
 awaits its frame, a lower-class frame at the stream head that finds no context
 is consumed and dropped, and its job completes with ``PREEMPTED``.
 
-With HARQ built, a decode frame that finds no context is accepted at once and
-written into its HARQ process only. Its job becomes ready at the frame's end
+With HARQ built, a decode frame that finds no context is accepted without
+waiting for one and written into its HARQ process only. It waits only in the
+cycle after a job becomes ready or takes a context from the ready set, while
+the next ready job is chosen, so that it never takes a context ahead of a
+ready job. The frame-missing timers pause in that cycle. Its job becomes ready at the frame's end
 and waits in the process for a context. A preempted job also becomes ready,
 in the cycle it is preempted, because its frame is complete in its process.
 Status ``PREEMPTED`` is never reported in this build. A ready job is loaded
