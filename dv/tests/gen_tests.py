@@ -25,6 +25,7 @@ from model.construct import build_staircase  # noqa: E402
 from model.ratematch import buffer_length, frame_positions  # noqa: E402
 from model.harq import HarqStore  # noqa: E402
 from gen_harq import HARQ_TESTS, harq_job  # noqa: E402
+from gen_soak import SOAK_TESTS  # noqa: E402
 
 CODE_DIR = os.path.join(HERE, "cases", "codes")
 
@@ -95,6 +96,9 @@ class Stim:
         self.offset = offset
         self.codes = {}
         self.tail = [0, 0, 0]
+        self.ring_base = list(DESC_BASE)
+        self.ring_size = [DESC_RING_SIZE] * 3
+        self.cpl_size = CPL_RING_SIZE
         self.jobs = 0
         self.final = []
         self.results = []
@@ -189,10 +193,10 @@ class Stim:
         for entry, code in codes.items():
             self.program(entry, code)
         for ring in range(3):
-            self.wr(ring_reg(ring, RING_BASE), DESC_BASE[ring])
-            self.wr(ring_reg(ring, RING_SIZE), DESC_RING_SIZE)
+            self.wr(ring_reg(ring, RING_BASE), self.ring_base[ring])
+            self.wr(ring_reg(ring, RING_SIZE), self.ring_size[ring])
         self.wr(ring_reg(CPL_RING, RING_BASE), CPL_BASE)
-        self.wr(ring_reg(CPL_RING, RING_SIZE), CPL_RING_SIZE)
+        self.wr(ring_reg(CPL_RING, RING_SIZE), self.cpl_size)
         self.set_offset(self.offset)
         self.wr(REG_CTRL, 1)
 
@@ -216,9 +220,9 @@ class Stim:
 
     def post(self, desc, ring=1, doorbell=True):
         self.posted[desc.tag] = desc
-        addr = DESC_BASE[ring] + 16 * self.tail[ring]
+        addr = self.ring_base[ring] + 16 * self.tail[ring]
         self.cmd("mem", f"{addr:08X}", f"{desc.pack():032X}")
-        self.tail[ring] = (self.tail[ring] + 1) % DESC_RING_SIZE
+        self.tail[ring] = (self.tail[ring] + 1) % self.ring_size[ring]
         if doorbell:
             self.wr(ring_reg(ring, RING_TAIL), self.tail[ring])
 
@@ -1516,6 +1520,7 @@ TESTS = {
     "rate_random": test_rate_random,
     "rate_harq": test_rate_harq,
     **HARQ_TESTS,
+    **SOAK_TESTS,
 }
 
 
