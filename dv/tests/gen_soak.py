@@ -405,6 +405,8 @@ def soak_round(soak, number):
     rng.shuffle(encode_free)
     used = {}
     odd = rng.randrange(len(plan))
+    paused = number % 2 == 1
+    stim.doorbells = number % 2 == 0
     for index, (ring, kind) in enumerate(plan):
         repeat = [s for s, r in used.items() if r == ring and (s < 8) == (kind == "decode")]
         if repeat and rng.random() < 0.3:
@@ -421,7 +423,24 @@ def soak_round(soak, number):
                         short=(index == odd and number % 3 == 2))
         if index == len(plan) // 2:
             soak.probe()
+            if paused:
+                stim.wr(REG_CTRL, 0)
+        if not stim.doorbells and index in (0, len(plan) // 2):
+            ring_doorbells(stim)
+
+    # The frames of jobs posted while fetching is off wait at the stream
+    # head, far within the frame timeout
+    stim.doorbells = True
+    ring_doorbells(stim)
+    if paused:
+        stim.cmd("wait", 1500)
+        stim.wr(REG_CTRL, 1)
     drain(stim)
+
+
+def ring_doorbells(stim):
+    for ring in range(3):
+        stim.wr(ring_reg(ring, RING_TAIL), stim.tail[ring])
 
 
 def move_rings(stim, soak):

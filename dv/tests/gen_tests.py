@@ -98,6 +98,7 @@ class Stim:
         self.tail = [0, 0, 0]
         self.ring_base = list(DESC_BASE)
         self.ring_size = [DESC_RING_SIZE] * 3
+        self.doorbells = True
         self.cpl_size = CPL_RING_SIZE
         self.jobs = 0
         self.final = []
@@ -223,7 +224,7 @@ class Stim:
         addr = self.ring_base[ring] + 16 * self.tail[ring]
         self.cmd("mem", f"{addr:08X}", f"{desc.pack():032X}")
         self.tail[ring] = (self.tail[ring] + 1) % self.ring_size[ring]
-        if doorbell:
+        if doorbell and self.doorbells:
             self.wr(ring_reg(ring, RING_TAIL), self.tail[ring])
 
     def frame(self, desc, frame, q):
