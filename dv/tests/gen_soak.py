@@ -269,6 +269,53 @@ def test_code_lock_shared(stim):
 
 
 # =============================================================================
+# Completion rings of no usable entry
+# =============================================================================
+
+def cpl_ring_tiny(stim, first_size):
+    small = load_code("gf4_z16_mb2")
+    stim.cpl_size = first_size
+    stim.setup({0: small})
+    rng = random.Random(0xC9)
+
+    # A completion ring of size 0 or 1 is always full, so the records wait
+    # in the block until the ring is given room
+    jobs = []
+    for number in range(2):
+        desc = Descriptor(tag=0xC9000001 + number, slot=number, seq=number, code=0, e=small.n,
+                          nc=2, cap=8)
+        frame = make_frame(small, codeword(small, rng), small.n, 0, 0, 0)
+        jobs.append(stim.job(desc, frame))
+    stim.cmd("wait", 3000)
+    stim.cmd("check_cpl", 0)
+    for size in (first_size, 1, 3):
+        stim.wr(REG_CTRL, 0)
+        stim.wr(ring_reg(CPL_RING, RING_SIZE), size)
+        stim.wr(REG_CTRL, 1)
+        stim.cmd("wait", 1000)
+        stim.cmd("check_cpl", 0 if size < 2 else 2)
+    stim.rd(ring_reg(CPL_RING, RING_TAIL), 2)
+
+    # The ring then works as usual, across its wrap
+    for number in range(4):
+        desc = Descriptor(tag=0xC9000010 + number, slot=number, seq=number + 4, code=0,
+                          e=small.n, nc=1, cap=4)
+        frame = make_frame(small, codeword(small, rng), small.n, 0, 0, 0)
+        stim.job(desc, frame)
+        stim.cmd("wait_cpl", stim.jobs)
+        stim.wr(ring_reg(CPL_RING, RING_HEAD), stim.jobs % 3)
+    stim.check_counters()
+
+
+def test_cpl_ring_size0(stim):
+    cpl_ring_tiny(stim, 0)
+
+
+def test_cpl_ring_size1(stim):
+    cpl_ring_tiny(stim, 1)
+
+
+# =============================================================================
 # Mixed traffic
 # =============================================================================
 
@@ -536,6 +583,8 @@ SOAK_TESTS = {
     "code_shapes_gf4": test_code_shapes_gf4,
     "code_shapes_gf32": test_code_shapes_gf32,
     "code_lock_shared": test_code_lock_shared,
+    "cpl_ring_size0": test_cpl_ring_size0,
+    "cpl_ring_size1": test_cpl_ring_size1,
     "soak_mixed": test_soak_mixed,
     "soak_mixed_b": test_soak_mixed_b,
     "soak_min": test_soak_min,
