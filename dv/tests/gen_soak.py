@@ -295,6 +295,7 @@ def cpl_ring_tiny(stim, first_size):
         stim.cmd("wait", 1000)
         stim.cmd("check_cpl", 0 if size < 2 else 2)
     stim.rd(ring_reg(CPL_RING, RING_TAIL), 2)
+    stim.wr(ring_reg(CPL_RING, RING_HEAD), 2)
 
     # The ring then works as usual, across its wrap
     for number in range(4):
