@@ -37,6 +37,10 @@ RING_TAIL = 0xC
 SLVERR = 2
 DEFAULT_TIMEOUT = 65536
 
+# The testbench holds a record's write response for up to 32 cycles, and an
+# entry stays locked until that response
+RESPONSE_WAIT = 50
+
 
 def ring_reg(ring, word):
     return 0x40 + 16 * ring + word
@@ -164,6 +168,7 @@ def code_shapes(stim, shapes, seed):
             tag += 1
         stim.cmd("wait_cpl", stim.jobs)
         if valid:
+            stim.cmd("wait", RESPONSE_WAIT)
             stim.rd(code_cmd(entry), 1, 0x7)
     stim.check_counters()
 
@@ -202,6 +207,8 @@ def release(stim, job):
 def locked(stim, entry, is_locked):
     """A header write is refused exactly while the entry is locked."""
     code = stim.codes[entry][0]
+    if not is_locked:
+        stim.cmd("wait", RESPONSE_WAIT)
     stim.rd(code_cmd(entry), 3 if is_locked else 1, 0x7)
     if is_locked:
         stim.wr(0x4000 + 0x400 * entry, code.header_word(), SLVERR)
