@@ -104,7 +104,8 @@ module erw_jobq_cpl
   logic                       b_okay;
 
   assign tail_next = (tail_q + 1'b1 == cfg_i.ring_size[CplRing]) ? '0 : tail_q + 1'b1;
-  assign ring_full = tail_next == cfg_i.cpl_head;
+  // A ring of size 0 counts as full, because its tail never wraps
+  assign ring_full = tail_next == cfg_i.cpl_head || cfg_i.ring_size[CplRing] == '0;
 
   // While halted the queue drains without writes, so jobs in progress finish
   assign discard = wr_state_q == WR_IDLE && !fifo_empty && halted_i;
