@@ -1,0 +1,515 @@
+# =============================================================================
+# gen_soak3.py : HARQ, encoder and GF(32) corner cases
+# =============================================================================
+
+import os
+import random
+import sys
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
+
+from model.block import DESC_INVALID, FRAME_MISSING, Descriptor  # noqa: E402
+from model.channel import make_frame  # noqa: E402
+from model.harq import HarqStore, run_harq_job  # noqa: E402
+from model.ratematch import buffer_length  # noqa: E402
+from model.encode import run_encode_job  # noqa: E402
+from gen_harq import (ALLOWANCE, BACKGROUND, GF32_SHORTENED, NORMAL, REG_HARQ_CLEAR,  # noqa: E402
+                      SLVERR, URGENT, URGENT_MARGIN, codeword, decode_time, describe,
+                      encode_frame, encode_job, expect, harq_job, harq_status, load_code,
+                      long_job, noisy_frame, only)
+from gen_soak import random_staircase  # noqa: E402
+
+REG_FRAME_TIMEOUT = 0x0010
+DEFAULT_TIMEOUT = 65536
+
+
+def ring_post(stim, desc, frame, q, ring=NORMAL):
+    stim.post(desc, ring)
+    stim.frame(desc, frame, q)
+
+
+# =============================================================================
+# One process across code changes
+# =============================================================================
+
+# Entries 0 and 1 share q = 4 and N = 96, entries 2 and 3 share q = 32 and
+# N = 64, so a combine across each pair keeps the process contents
+def change_codes():
+    return {
+        0: load_code("gf4_z16_mb2"),
+        1: random_staircase(4, 8, 12, 3, 0x3C01),
+        2: random_staircase(32, 8, 8, 2, 0x3C02),
+        3: random_staircase(32, 16, 4, 2, 0x3C03),
+        4: load_code("gf32_n928"),
+        5: random_staircase(32, 32, 32, 6, 0x3C05),
+        6: load_code("gf4_n3888"),
+    }
+
+
+# Entry, E, k0, S, P, nc, cap, Es/N0 of each frame on the process. Short
+# frames leave most positions at the process vectors, and a cap of 1 keeps
+# those vectors visible in the hard decisions.
+CHANGE_PLAN = [
+    (0, 64, 0, 0, 0, 2, 4, 4.0),
+    (1, 12, 50, 0, 0, 2, 1, 4.0),
+    (2, 20, 3, 0, 0, 1, 1, 9.0),
+    (3, 10, 30, 0, 0, 2, 1, 9.0),
+    (3, 40, 0, 5, 4, 1, 31, 10.0),
+    (0, 8, 0, 0, 0, 2, 1, 4.0),
+    (5, 300, 100, 0, 0, 2, 2, 11.0),
+    (6, 600, 1000, 0, 0, 1, 1, 5.0),
+    (5, 500, 0, 0, 0, 1, 2, 11.0),
+    (5, 200, 500, 40, 30, 2, 1, 11.0),
+    (4, 400, 0, GF32_SHORTENED, 0, 2, 1, 11.0),
+    (4, 300, 200, GF32_SHORTENED, 20, 1, 31, 11.5),
+    (6, 3888, 0, 0, 0, 2, 3, 6.0),
+    (2, 64, 0, 0, 0, 1, 1, 8.0),
+]
+
+
+def test_harq_code_change(stim):
+    if only(stim, "default"):
+        return
+    codes = change_codes()
+    stim.setup(codes)
+    store = HarqStore()
+    rng = random.Random(0x3C00)
+    slot = 2
+    bystander = 7
+    words = {}
+
+    for number, (entry, e, k0, s, p, nc, cap, snr) in enumerate(CHANGE_PLAN):
+        code = codes[entry]
+        if (entry, s) not in words:
+            words[(entry, s)] = codeword(code, rng, s)
+        desc = Descriptor(tag=0x3C000001 + number, slot=slot, seq=(number + 1) % 16, code=entry,
+                          e=e, k0=k0, s=s, p=p, nc=nc, cap=cap, et_disable=cap < 4,
+                          harq_combine=number > 0)
+        frame = noisy_frame(code, words[(entry, s)], snr, 0x3C00 + number, e, k0, s, p)
+        proc = store.processes[slot]
+        same = proc.valid and proc.q == code.q and proc.n == code.n
+        harq_job(stim, store, desc, frame,
+                 note="same q and N, combines" if same else "q or N differs, harq_reset")
+
+        # Other traffic between the frames of the process
+        if number % 3 == 1:
+            entry = rng.choice([0, 2, 4])
+            other = codes[entry]
+            s = GF32_SHORTENED if entry == 4 else 0
+            other_desc = Descriptor(tag=0x3C100001 + number, slot=bystander,
+                                    seq=(number + 3) % 16, code=entry,
+                                    e=buffer_length(other, s, 0), s=s, nc=1, cap=4)
+            harq_job(stim, store, other_desc,
+                     noisy_frame(other, codeword(other, rng, s), 12.0, number, s=s),
+                     note="other slot")
+        stim.cmd("wait_cpl", stim.jobs)
+        harq_status(stim, store)
+    stim.check_counters()
+
+
+# A noiseless word of code B fills the process, a zero word of code A with
+# the same q and N replaces it, and a combining frame of one symbol on code B
+# must then decode the zero word from the process
+SAME_N = [
+    (4, (8, 12, 3), (16, 6, 2)),
+    (32, (8, 8, 2), (16, 4, 2)),
+    (32, (32, 4, 2), (16, 8, 3)),
+]
+
+
+def test_harq_same_n(stim):
+    if only(stim, "default"):
+        return
+    codes = {}
+    for number, (q, shape_a, shape_b) in enumerate(SAME_N):
+        codes[2 * number] = random_staircase(q, *shape_a, 0x3A00 + 2 * number)
+        codes[2 * number + 1] = random_staircase(q, *shape_b, 0x3A01 + 2 * number)
+    stim.setup(codes)
+    store = HarqStore()
+    rng = random.Random(0x3A00)
+    tag = 0x3A000001
+
+    for number in range(len(SAME_N)):
+        slot = number + 1
+        first, second = codes[2 * number], codes[2 * number + 1]
+        assert first.q == second.q and first.n == second.n and first.z != second.z
+        steps = [
+            (2 * number + 1, codeword(second, rng), second.n, False, "code B word, fresh"),
+            (2 * number, [0] * first.n, first.n, False, "code A zero word, fresh"),
+            (2 * number + 1, [0] * second.n, 1, True, "code B, one symbol, combines"),
+        ]
+        for seq, (entry, word, e, combining, note) in enumerate(steps):
+            code = codes[entry]
+            desc = Descriptor(tag=tag, slot=slot, seq=seq + 1, code=entry, e=e, nc=1, cap=1,
+                              harq_combine=combining)
+            result = harq_job(stim, store, desc, make_frame(code, word, e, 0, 0, 0), note=note)
+            stim.cmd("wait_cpl", stim.jobs)
+            tag += 1
+        assert not result.completion.harq_reset and not any(result.decisions)
+    harq_status(stim, store)
+
+
+# =============================================================================
+# Jobs that leave the process untouched, and HARQ_CLEAR races
+# =============================================================================
+
+def test_harq_untouched(stim):
+    if only(stim, "default"):
+        return
+    small = load_code("gf4_z16_mb2")
+    team = load_code("gf4_n3888")
+    stim.setup({0: small, 1: team})
+    store = HarqStore()
+    rng = random.Random(0x3D00)
+    slot = 4
+    word = codeword(small, rng)
+
+    def desc(number, combine=True, **fields):
+        values = dict(tag=0x3D000001 + number, slot=slot, seq=number % 16, code=0, e=small.n,
+                      nc=2, cap=1, et_disable=True, harq_combine=combine)
+        values.update(fields)
+        return Descriptor(**values)
+
+    # First transmission makes the process valid
+    harq_job(stim, store, desc(1, False), noisy_frame(small, word, 5.0, 1), note="first")
+    stim.cmd("wait_cpl", stim.jobs)
+    harq_status(stim, store)
+
+    # A combining job whose frame never comes
+    stim.wr(REG_FRAME_TIMEOUT, 2000)
+    missing = desc(2)
+    stim.post(missing, NORMAL)
+    stim.expect_status(missing, FRAME_MISSING, "combining, no frame")
+    stim.cmd("wait_cpl", stim.jobs)
+    harq_status(stim, store)
+
+    # A combining job refused for nc 3, whose frame is dropped
+    invalid = desc(3, nc=3)
+    result = harq_job(stim, store, invalid, noisy_frame(small, word, 5.0, 3),
+                      note="nc 3, frame dropped")
+    assert result.completion.status == DESC_INVALID
+    stim.cmd("wait_cpl", stim.jobs)
+    harq_status(stim, store)
+    stim.wr(REG_FRAME_TIMEOUT, DEFAULT_TIMEOUT)
+
+    # An older frame for the slot ahead of the combining frame is dropped
+    late = desc(8, e=10, k0=20)
+    stim.post(late, NORMAL)
+    stim.cmd("wait", 100)
+    stale = desc(5)
+    stim.frame(stale, noisy_frame(small, [0] * small.n, 5.0, 5), small.q)
+    frame = noisy_frame(small, word, 5.0, 8, e=10, k0=20)
+    stim.frame(late, frame, small.q)
+    result = harq_job(stim, store, late, frame, note="short frame on the first transmission",
+                      send_frame=False)
+    assert not result.completion.harq_reset
+    stim.cmd("wait_cpl", stim.jobs)
+    harq_status(stim, store)
+    stim.cmd("expect_drop", 1)
+
+    # Every other process made valid, slot 3 on the team code
+    for other in (0, 1, 2, 3, 5, 6, 7):
+        code, entry = (team, 1) if other == 3 else (small, 0)
+        fresh = Descriptor(tag=0x3D100000 + other, slot=other, seq=1, code=entry, e=code.n,
+                           nc=1, cap=2)
+        harq_job(stim, store, fresh, noisy_frame(code, codeword(code, rng), 6.0, 20 + other),
+                 note="fills the process")
+    stim.cmd("wait_cpl", stim.jobs)
+    harq_status(stim, store)
+
+    # A clear mask that takes a held slot is refused as a whole
+    held = Descriptor(tag=0x3D200001, slot=5, seq=2, code=0, e=small.n, nc=2, cap=4,
+                      harq_combine=True)
+    frame = noisy_frame(small, codeword(small, rng), 7.0, 30)
+    stim.post(held, NORMAL)
+    stim.cmd("wait", 100)
+    stim.wr(REG_HARQ_CLEAR, 0x30, SLVERR)
+    harq_status(stim, store)
+    stim.frame(held, frame, small.q)
+    harq_job(stim, store, held, frame, note="combines after the refused clear", send_frame=False)
+    stim.cmd("wait_cpl", stim.jobs)
+
+    # Both contexts hold cap-31 jobs, so the
+    # combining job of slot 3 waits in its process and is loaded when context
+    # 0 comes free. Clears of idle processes run across the end of the cap-31
+    # decode, because the load starts at an edge the ports do not show.
+    busy, busy_frame = long_job(team, 1, 0x3D300001, 0, 0x3D31, cap=31)
+    harq_job(stim, store, busy, busy_frame, note="cap 31, early termination off")
+    loaded, loaded_frame = long_job(team, 1, 0x3D300002, 1, 0x3D32, cap=31)
+    harq_job(stim, store, loaded, loaded_frame, note="cap 31, early termination off")
+    ready = Descriptor(tag=0x3D300003, slot=3, seq=2, code=1, e=300, k0=1000, nc=2, cap=1,
+                       et_disable=True, harq_combine=True)
+    result = harq_job(stim, store, ready,
+                      noisy_frame(team, codeword(team, rng), 6.0, 40, e=300, k0=1000),
+                      note="combines, loaded from its process while clears run")
+    assert not result.completion.harq_reset
+    stim.cmd("measure", f"{busy.tag:08X}", "cap31_decode_clears")
+    stim.cmd("wait", decode_time(team, 31) // 2)
+    for number in range(200):
+        if number % 3 == 0:
+            stim.wr(REG_HARQ_CLEAR, 1 << 3, SLVERR)
+        else:
+            target = [2, 6, 7, 4, 5][number % 5]
+            stim.wr(REG_HARQ_CLEAR, 1 << target)
+            store.clear(1 << target)
+        stim.cmd("wait", 5)
+    stim.cmd("wait_cpl", stim.jobs)
+    harq_status(stim, store)
+    stim.check_counters()
+
+
+# =============================================================================
+# Six ready processes and urgent arrivals
+# =============================================================================
+
+def test_harq_all_ready(stim):
+    if only(stim, "default"):
+        return
+    team = load_code("gf4_n3888")
+    small = load_code("gf4_z16_mb2")
+    stim.setup({0: team, 1: small})
+    store = HarqStore()
+    rng = random.Random(0x3E00)
+    limit = decode_time(team, 31) + URGENT_MARGIN
+    own = decode_time(small, 1)
+
+    # Partial first transmissions on slots 1 and 3, combined later
+    words = {}
+    for slot in (1, 3):
+        words[slot] = codeword(small, rng)
+        first = Descriptor(tag=0x3E000010 + slot, slot=slot, seq=1, code=1, e=24, k0=slot * 8,
+                           nc=2, cap=2)
+        harq_job(stim, store, first, noisy_frame(small, words[slot], 4.0, slot, e=24,
+                                                 k0=slot * 8), note="partial first")
+        stim.cmd("wait_cpl", stim.jobs)
+    harq_status(stim, store)
+    stim.cmd("order")
+
+    jobs = {}
+
+    def queue(name, desc, code, frame, ring, note):
+        result = run_harq_job(desc, code, True, frame, stim.offset, store, stim.build)
+        describe(stim, desc, result, note)
+        ring_post(stim, desc, frame, code.q, ring)
+        jobs[name] = result
+
+    # A decodes to cap 31, B is loaded into context 1, C to F find no context
+    busy, frame = long_job(team, 0, 0x3E000001, 0, 0x3E01, cap=31)
+    queue("A", busy, team, frame, NORMAL, "cap 31, decodes first")
+    plan = [("B", 1, NORMAL, True), ("C", 2, BACKGROUND, False), ("D", 3, NORMAL, True),
+            ("E", 4, BACKGROUND, False), ("F", 5, NORMAL, False)]
+    for number, (name, slot, ring, combine) in enumerate(plan):
+        word = words.get(slot) or codeword(small, rng)
+        desc = Descriptor(tag=0x3E000002 + number, slot=slot, seq=2, code=1, e=40,
+                          k0=(13 * slot) % small.n, nc=2, cap=3, harq_combine=combine)
+        queue(name, desc, small, noisy_frame(small, word, 4.5, 0x3E10 + slot, e=40, k0=desc.k0),
+              ring, "combines" if combine else "fresh")
+    stim.cmd("wait", 600)
+
+    # U1 preempts B, U2 finds both contexts taken by A and U1
+    urgent = []
+    for number, slot in enumerate((6, 7)):
+        desc = Descriptor(tag=0x3E000020 + number, slot=slot, seq=3, code=1, e=small.n, nc=1,
+                          cap=1)
+        frame = make_frame(small, codeword(small, rng), small.n, 0, 0, 0)
+        queue(f"U{number + 1}", desc, small, frame, URGENT, "urgent")
+        urgent.append(desc)
+        stim.cmd("wait", 150)
+    stim.cmd("wait", 150)
+    harq_status(stim, store, ready=0xBE)
+
+    # One decoder serves them: urgent first, then by class in ready order.
+    # B became ready when it was preempted, after F.
+    for name in ["A", "U1", "U2", "D", "F", "B", "C", "E"]:
+        expect(stim, jobs[name])
+    window = limit + own + ALLOWANCE
+    stim.comment(f"first urgent output within {window} cycles of its last input beat: bound "
+                 f"{limit}, own decode {own}, allowance {ALLOWANCE}")
+    stim.cmd("latency_bound", f"{urgent[0].tag:08X}", window)
+    stim.cmd("wait_cpl", stim.jobs)
+    harq_status(stim, store)
+    stim.check_counters()
+
+
+# =============================================================================
+# Encoder shapes
+# =============================================================================
+
+# q, Z, nb, mb: every block-row count for each field, at small and large N
+ENCODE_SHAPES = [
+    (4, 8, 2, 1), (4, 160, 24, 2), (4, 40, 12, 3), (4, 96, 5, 4), (4, 16, 32, 5),
+    (4, 120, 32, 6), (32, 32, 32, 1), (32, 8, 3, 2), (32, 24, 10, 3), (32, 32, 29, 4),
+    (32, 16, 20, 5), (32, 8, 7, 6), (32, 32, 32, 6),
+]
+
+
+def encode_shapes(stim, shapes, seed):
+    rng = random.Random(seed)
+    codes = {entry: random_staircase(q, z, nb, mb, seed + entry)
+             for entry, (q, z, nb, mb) in enumerate(shapes)}
+    stim.setup(codes)
+    store = HarqStore()
+    stim.cmd("sink", 40)
+    stim.cmd("gaps", 80)
+    seq = [0] * 16
+
+    def next_seq(slot):
+        seq[slot] = (seq[slot] + 1) % 16
+        return seq[slot]
+
+    # Four shortenings of every code, a decode frame between encodes
+    tag = seed << 16
+    for entry, code in codes.items():
+        for number, s in enumerate([0, 1, rng.randrange(2, code.km - 1), code.km - 1]):
+            slot = 8 + (4 * entry + number) % 8
+            desc = Descriptor(tag=tag, slot=slot, seq=next_seq(slot), code=entry, e=0, s=s,
+                              encode=True)
+            encode_job(stim, desc, [rng.randrange(code.q) for _ in range(code.km - s)],
+                       note=f"q {code.q} mb {code.mb} S {s}")
+            tag += 1
+            if number % 2 == 1:
+                slot = (entry + number) % 8
+                ds = rng.randrange(code.km // 2)
+                dp = rng.randrange((code.km - ds) // 4 + 1)
+                length = buffer_length(code, ds, dp)
+                decode = Descriptor(tag=tag, slot=slot, seq=next_seq(slot), code=entry,
+                                    e=rng.randrange(length // 2, length + 9),
+                                    k0=rng.randrange(length), s=ds, p=dp,
+                                    nc=rng.choice([1, 2]), cap=rng.choice([1, 3, 6]))
+                snr = 6.0 if code.q == 4 else 12.0
+                harq_job(stim, store, decode,
+                         noisy_frame(code, codeword(code, rng, ds), snr, tag, decode.e,
+                                     decode.k0, ds, dp),
+                         note=f"decode between encodes, Es/N0 {snr} dB")
+                tag += 1
+        stim.cmd("wait_cpl", stim.jobs)
+    stim.cmd("sink", 100)
+    stim.check_counters()
+
+
+def test_enc_shapes_gf4(stim):
+    if only(stim, "default"):
+        return
+    encode_shapes(stim, [shape for shape in ENCODE_SHAPES if shape[0] == 4], 0x3F40)
+
+
+def test_enc_shapes_gf32(stim):
+    if only(stim, "default"):
+        return
+    encode_shapes(stim, [shape for shape in ENCODE_SHAPES if shape[0] == 32], 0x3F20)
+
+
+# =============================================================================
+# Encode and decode output order
+# =============================================================================
+
+def test_enc_dec_order(stim):
+    if only(stim, "default"):
+        return
+    team = load_code("gf4_n3888")
+    team32 = load_code("gf32_n928")
+    tiny = load_code("gf4_z8_mb1")
+    wide = random_staircase(32, 32, 32, 6, 0x3F01)
+    stim.setup({0: team, 1: team32, 2: tiny, 3: wide})
+    store = HarqStore()
+    rng = random.Random(0x3F00)
+    stim.cmd("order")
+    tag = 0x3F000001
+
+    # A long decode, then an encode frame right behind it: the encode is
+    # ready long before the decode ends, so its packet goes first
+    pairs = [(0, team, 0, 8, 100), (1, team32, GF32_SHORTENED, 9, 100),
+             (0, team, 500, 10, 30), (1, team32, 300, 11, 30)]
+    for number, (entry, code, s, encode_slot, sink) in enumerate(pairs):
+        stim.cmd("sink", sink)
+        decode = Descriptor(tag=tag, slot=number, seq=1, code=entry,
+                            e=buffer_length(code, s, 0), s=s, nc=2, cap=10, et_disable=True)
+        frame = noisy_frame(code, codeword(code, rng, s), 6.0 if code.q == 4 else 12.0, tag,
+                            s=s)
+        result = run_harq_job(decode, code, True, frame, stim.offset, store, stim.build)
+        describe(stim, decode, result, "cap 10, early termination off")
+        ring_post(stim, decode, frame, code.q)
+        info = [rng.randrange(code.q) for _ in range(code.km - s)]
+        encode = Descriptor(tag=tag + 1, slot=encode_slot, seq=1, code=entry, e=0, s=s,
+                            encode=True)
+        encoded = run_encode_job(encode, code, True, info, build=stim.build)
+        describe(stim, encode, encoded, f"behind the decode, output ready {sink} %")
+        stim.post(encode, NORMAL)
+        encode_frame(stim, encode, info, code.q)
+        expect(stim, encoded)
+        expect(stim, result)
+        stim.cmd("wait_cpl", stim.jobs)
+        tag += 2
+
+    # A short decode, then the encode of the largest GF(32) shape behind it
+    for number, sink in enumerate([100, 25]):
+        stim.cmd("sink", sink)
+        decode = Descriptor(tag=tag, slot=4 + number, seq=1, code=2, e=tiny.n, nc=1, cap=1)
+        harq_job(stim, store, decode, make_frame(tiny, codeword(tiny, rng), tiny.n, 0, 0, 0),
+                 note="short decode ahead of a long encode")
+        encode = Descriptor(tag=tag + 1, slot=12 + number, seq=1, code=3, e=0, s=number * 100,
+                            encode=True)
+        encode_job(stim, encode, [rng.randrange(32) for _ in range(wide.km - encode.s)],
+                   note="Z 32 nb 32 mb 6")
+        stim.cmd("wait_cpl", stim.jobs)
+        tag += 2
+    stim.cmd("sink", 100)
+    stim.check_counters()
+
+
+# =============================================================================
+# GF(32) next to GF(4)
+# =============================================================================
+
+def test_gf32_mix(stim):
+    if only(stim, "default"):
+        return
+    team32 = load_code("gf32_n928")
+    small32 = random_staircase(32, 8, 6, 2, 0x3B01)
+    small = load_code("gf4_z16_mb2")
+    team = load_code("gf4_n3888")
+    stim.setup({0: team32, 1: small32, 2: small, 3: team})
+    store = HarqStore()
+    rng = random.Random(0x3B00)
+    stim.cmd("sink", 70)
+    stim.cmd("gaps", 85)
+
+    # Frames back to back, GF(32) and GF(4) in turn, at both caps and nc
+    plan = [
+        (0, 1, 1, GF32_SHORTENED, 0, 11.0), (2, 1, 31, 0, 0, 6.0),
+        (0, 2, 31, GF32_SHORTENED, 30, 12.0), (3, 2, 1, 0, 0, 7.0),
+        (1, 1, 31, 10, 6, 11.0), (0, 2, 1, 200, 100, 12.5),
+        (2, 2, 31, 8, 4, 7.0), (1, 2, 1, 0, 15, 10.0),
+        (0, 1, 31, GF32_SHORTENED, 0, 10.5), (3, 1, 31, 100, 200, 8.0),
+        (1, 1, 1, 20, 0, 12.0), (0, 2, 31, 600, 150, 12.0),
+    ]
+    seq = [0] * 8
+    for number, (entry, nc, cap, s, p, snr) in enumerate(plan):
+        code = stim.codes[entry][0]
+        slot = number % 8
+        seq[slot] += 1
+        length = buffer_length(code, s, p)
+        e = rng.choice([length, length - length // 5, length + length // 3])
+        desc = Descriptor(tag=0x3B000001 + number, slot=slot, seq=seq[slot], code=entry, e=e,
+                          k0=rng.randrange(length), s=s, p=p, nc=nc, cap=cap,
+                          et_disable=number % 4 == 3, harq_combine=number >= 8)
+        harq_job(stim, store, desc,
+                 noisy_frame(code, codeword(code, rng, s), snr, 0x3B00 + number, e, desc.k0, s,
+                             p),
+                 note=f"Es/N0 {snr} dB")
+    stim.cmd("wait_cpl", stim.jobs)
+    stim.cmd("sink", 100)
+    harq_status(stim, store)
+    stim.check_counters()
+
+
+SOAK3_TESTS = {
+    "harq_code_change": test_harq_code_change,
+    "harq_same_n": test_harq_same_n,
+    "harq_untouched": test_harq_untouched,
+    "harq_all_ready": test_harq_all_ready,
+    "enc_shapes_gf4": test_enc_shapes_gf4,
+    "enc_shapes_gf32": test_enc_shapes_gf32,
+    "enc_dec_order": test_enc_dec_order,
+    "gf32_mix": test_gf32_mix,
+}
