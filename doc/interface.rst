@@ -713,10 +713,10 @@ zero vector:
    * - ``harq_combine`` = 0
      - zero vector
      - 0
-   * - ``harq_combine`` = 1, process valid, same q and N as the frame that last wrote it
+   * - ``harq_combine`` = 1, process valid, same q, Z and N as the frame that last wrote it
      - the process vector of position n
      - 0
-   * - ``harq_combine`` = 1, process invalid, or q or N differs
+   * - ``harq_combine`` = 1, process invalid, or q, Z or N differs
      - zero vector
      - 1
 
@@ -735,8 +735,9 @@ not carry. Decoding, its outcome and the completion record leave the process
 unchanged, so a later frame with ``harq_combine`` = 1 combines with the
 vectors of the previous frame, not with the decoder's result.
 
-A frame that ends without error makes its process valid and records its q
-and N. A frame that ends with a length error makes its process invalid. A
+A frame that ends without error makes its process valid and records its q,
+Z and N. The process keeps its vectors in the order of the code's circulants,
+so two codes of the same length but another Z do not share a process. A frame that ends with a length error makes its process invalid. A
 write of 1 to a bit of ``HARQ_CLEAR`` (section 10) makes that process
 invalid. A frame that is dropped (invalid descriptor, older sequence number,
 timeout) does not touch the process. The ``harq_reset`` bit is 0 in every

@@ -38,10 +38,12 @@ module erw_harq
   input  logic [  PROC_W-1:0]            frm_proc_i,
   input  logic                           frm_ok_i,
   input  logic                           frm_q32_i,
+  input  logic [     Z_W-1:0]            frm_z_i,
   input  logic [   POS_W-1:0]            frm_n_i,
   input  logic [NUM_PROC-1:0]            clear_i,
   output logic [NUM_PROC-1:0]            valid_o,
   output logic [NUM_PROC-1:0]            q32_o,
+  output logic [NUM_PROC-1:0][  Z_W-1:0] z_o,
   output logic [NUM_PROC-1:0][POS_W-1:0] n_o
 );
 
@@ -400,12 +402,14 @@ module erw_harq
 
   logic [NUM_PROC-1:0]            valid_q;
   logic [NUM_PROC-1:0]            q32_q;
+  logic [NUM_PROC-1:0][  Z_W-1:0] z_q;
   logic [NUM_PROC-1:0][POS_W-1:0] n_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
       q32_q   <= '0;
+      z_q     <= '0;
       n_q     <= '0;
     end else begin
       for (int p = 0; p < NUM_PROC; p++) begin
@@ -417,6 +421,7 @@ module erw_harq
       end
       if (frm_end_i) begin
         q32_q[frm_proc_i] <= frm_q32_i;
+        z_q[frm_proc_i]   <= frm_z_i;
         n_q[frm_proc_i]   <= frm_n_i;
       end
     end
@@ -424,6 +429,7 @@ module erw_harq
 
   assign valid_o = valid_q;
   assign q32_o   = q32_q;
+  assign z_o     = z_q;
   assign n_o     = n_q;
 
   // ===========================================================================

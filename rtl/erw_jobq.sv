@@ -76,6 +76,7 @@ module erw_jobq
 
   input  logic [ NUM_PROC-1:0]            harq_valid_i,
   input  logic [ NUM_PROC-1:0]            harq_q32_i,
+  input  logic [ NUM_PROC-1:0][  Z_W-1:0] harq_z_i,
   input  logic [ NUM_PROC-1:0][POS_W-1:0] harq_n_i,
   output logic                            hl_start_o,
   output logic [   PROC_W-1:0]            hl_proc_o,
@@ -87,6 +88,7 @@ module erw_jobq
   output logic [   PROC_W-1:0]            harq_end_proc_o,
   output logic                            harq_end_ok_o,
   output logic                            harq_end_q32_o,
+  output logic [      Z_W-1:0]            harq_end_z_o,
   output logic [    POS_W-1:0]            harq_end_n_o,
   input  logic                            enc_ready_i
 );
@@ -226,6 +228,7 @@ module erw_jobq
     .free_slot_i     (free_slot),
     .harq_valid_i    (harq_valid_i),
     .harq_q32_i      (harq_q32_i),
+    .harq_z_i        (harq_z_i),
     .harq_n_i        (harq_n_i),
     .harq_ready_o    (harq_ready),
     .hl_start_o      (hl_start_o),
@@ -238,6 +241,7 @@ module erw_jobq
     .harq_end_proc_o (harq_end_proc_o),
     .harq_end_ok_o   (harq_end_ok_o),
     .harq_end_q32_o  (harq_end_q32_o),
+    .harq_end_z_o    (harq_end_z_o),
     .harq_end_n_o    (harq_end_n_o)
   );
 

@@ -80,6 +80,7 @@ module erw_jobq_ctx
   output logic [   PROC_W-1:0] harq_end_proc_o,
   output logic                 harq_end_ok_o,
   output logic                 harq_end_q32_o,
+  output logic [      Z_W-1:0] harq_end_z_o,
   output logic [    POS_W-1:0] harq_end_n_o
 );
 
@@ -535,6 +536,7 @@ module erw_jobq_ctx
   logic [PROC_W-1:0] harq_end_proc_q;
   logic              harq_end_ok_q;
   logic              harq_end_q32_q;
+  logic [   Z_W-1:0] harq_end_z_q;
   logic [ POS_W-1:0] harq_end_n_q;
   logic [SLOT_W-1:0] done_slot;
 
@@ -546,6 +548,7 @@ module erw_jobq_ctx
       harq_end_proc_q <= '0;
       harq_end_ok_q   <= 1'b0;
       harq_end_q32_q  <= 1'b0;
+      harq_end_z_q    <= '0;
       harq_end_n_q    <= '0;
     end else begin
       harq_end_q <= HAS_HARQ && frm_done_valid_i && !frm_done_i.dropped && !frm_done_i.enc &&
@@ -555,6 +558,7 @@ module erw_jobq_ctx
         harq_end_proc_q <= done_slot[PROC_W-1:0];
         harq_end_ok_q   <= !frm_done_i.len_err;
         harq_end_q32_q  <= job_hdr_i[done_slot].q32;
+        harq_end_z_q    <= job_hdr_i[done_slot].z;
         harq_end_n_q    <= job_n_i[done_slot];
       end
     end
@@ -564,6 +568,7 @@ module erw_jobq_ctx
   assign harq_end_proc_o = harq_end_proc_q;
   assign harq_end_ok_o   = harq_end_ok_q;
   assign harq_end_q32_o  = harq_end_q32_q;
+  assign harq_end_z_o    = harq_end_z_q;
   assign harq_end_n_o    = harq_end_n_q;
 
   // ===========================================================================

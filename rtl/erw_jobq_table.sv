@@ -57,6 +57,7 @@ module erw_jobq_table
 
   input  logic [ NUM_PROC-1:0]            harq_valid_i,
   input  logic [ NUM_PROC-1:0]            harq_q32_i,
+  input  logic [ NUM_PROC-1:0][  Z_W-1:0] harq_z_i,
   input  logic [ NUM_PROC-1:0][POS_W-1:0] harq_n_i,
   output logic [ NUM_PROC-1:0]            harq_ready_o,
   output logic                            hl_start_o,
@@ -69,6 +70,7 @@ module erw_jobq_table
   output logic [   PROC_W-1:0]            harq_end_proc_o,
   output logic                            harq_end_ok_o,
   output logic                            harq_end_q32_o,
+  output logic [      Z_W-1:0]            harq_end_z_o,
   output logic [    POS_W-1:0]            harq_end_n_o
 );
 
@@ -230,6 +232,7 @@ module erw_jobq_table
     assign head_harq = !frm_slot_i[SLOT_W-1] && job_combine_q[frm_slot_i];
     assign head_combine    = head_harq && harq_valid_i[head_proc] &&
                              harq_q32_i[head_proc] == job_hdr_q[frm_slot_i].q32 &&
+                             harq_z_i[head_proc] == job_hdr_q[frm_slot_i].z &&
                              harq_n_i[head_proc] == job_n_q[frm_slot_i];
     assign head_harq_reset = head_harq && !head_combine;
   end else begin : g_no_head_harq
@@ -238,7 +241,7 @@ module erw_jobq_table
     assign head_harq_reset = 1'b0;
 
     logic unused_harq;
-    assign unused_harq = ^{harq_valid_i, harq_q32_i, harq_n_i, job_combine_q, job_n_q, head_harq};
+    assign unused_harq = ^{harq_valid_i, harq_q32_i, harq_z_i, harq_n_i, job_combine_q, job_n_q, head_harq};
   end
 
   // Timeout compares, by halves
@@ -674,6 +677,7 @@ module erw_jobq_table
     .harq_end_proc_o (harq_end_proc_o),
     .harq_end_ok_o   (harq_end_ok_o),
     .harq_end_q32_o  (harq_end_q32_o),
+    .harq_end_z_o    (harq_end_z_o),
     .harq_end_n_o    (harq_end_n_o)
   );
 

@@ -224,11 +224,13 @@ module erw_top
   logic       [            1:0][ HARQ_ROW_W-1:0]            hc_data;
   logic       [   NUM_PROC-1:0]                             harq_valid;
   logic       [   NUM_PROC-1:0]                             harq_q32;
+  logic       [   NUM_PROC-1:0][        Z_W-1:0]            harq_z;
   logic       [   NUM_PROC-1:0][      POS_W-1:0]            harq_n;
   logic                                                     harq_end;
   logic       [     PROC_W-1:0]                             harq_end_proc;
   logic                                                     harq_end_ok;
   logic                                                     harq_end_q32;
+  logic       [        Z_W-1:0]                             harq_end_z;
   logic       [      POS_W-1:0]                             harq_end_n;
   logic                                                     hl_start;
   logic       [     PROC_W-1:0]                             hl_proc;
@@ -372,6 +374,7 @@ module erw_top
     .out_done_i      (out_done),
     .harq_valid_i    (harq_valid),
     .harq_q32_i      (harq_q32),
+    .harq_z_i        (harq_z),
     .harq_n_i        (harq_n),
     .hl_start_o      (hl_start),
     .hl_proc_o       (hl_proc),
@@ -383,6 +386,7 @@ module erw_top
     .harq_end_proc_o (harq_end_proc),
     .harq_end_ok_o   (harq_end_ok),
     .harq_end_q32_o  (harq_end_q32),
+    .harq_end_z_o    (harq_end_z),
     .harq_end_n_o    (harq_end_n),
     .enc_ready_i     (enc_ready)
   );
@@ -479,10 +483,12 @@ module erw_top
       .frm_proc_i (harq_end_proc),
       .frm_ok_i   (harq_end_ok),
       .frm_q32_i  (harq_end_q32),
+      .frm_z_i    (harq_end_z),
       .frm_n_i    (harq_end_n),
       .clear_i    (csr_cfg.harq_clear),
       .valid_o    (harq_valid),
       .q32_o      (harq_q32),
+      .z_o        (harq_z),
       .n_o        (harq_n)
     );
 
@@ -495,6 +501,7 @@ module erw_top
     assign hc_data    = '0;
     assign harq_valid = '0;
     assign harq_q32   = '0;
+    assign harq_z     = '0;
     assign harq_n     = '0;
     assign hl_done    = 1'b0;
     assign hl_valid   = 1'b0;
@@ -504,7 +511,7 @@ module erw_top
 
     logic unused_harq;
     assign unused_harq = ^{hw_valid, hw_proc, hw_q32, hw_row, hw_lane_en, hw_add, hw_data,
-                           harq_end, harq_end_proc, harq_end_ok, harq_end_q32, harq_end_n,
+                           harq_end, harq_end_proc, harq_end_ok, harq_end_q32, harq_end_z, harq_end_n,
                            hl_start, hl_proc, hl_rows};
   end
 

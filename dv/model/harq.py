@@ -18,6 +18,7 @@ PROCESSES = 8
 class Process:
     valid: bool = False
     q: int = 0
+    z: int = 0
     n: int = 0
     vectors: list = dc_field(default_factory=list)
 
@@ -44,7 +45,7 @@ class HarqStore:
         proc = self.processes[slot]
         if not combine:
             return None, False
-        if proc.valid and proc.q == code.q and proc.n == code.n:
+        if proc.valid and proc.q == code.q and proc.z == code.z and proc.n == code.n:
             return proc.vectors, False
         return None, True
 
@@ -82,7 +83,7 @@ def run_harq_job(desc, code, valid, frame, offset, store, build=DEFAULT_BUILD, c
                                     harq_reset=harq_reset), [])
 
     vectors = combine(code, frame, desc.k0, desc.s, desc.p, start)
-    store.processes[desc.slot] = Process(True, code.q, code.n, [list(v) for v in vectors])
+    store.processes[desc.slot] = Process(True, code.q, code.z, code.n, [list(v) for v in vectors])
 
     app = [symbol(list(v)) for v in vectors]
     result = decode(code, app, desc.nc, desc.cap, desc.et_disable, offset)

@@ -108,8 +108,8 @@ def test_harq_code_change(stim):
 
 
 # A noiseless word of code B fills the process, a zero word of code A with
-# the same q and N replaces it, and a combining frame of one symbol on code B
-# must then decode the zero word from the process
+# the same q and N but another Z replaces it, and a combining frame of one
+# symbol on code B must then start from zero vectors with harq_reset set
 SAME_N = [
     (4, (8, 12, 3), (16, 6, 2)),
     (32, (8, 8, 2), (16, 4, 2)),
@@ -145,7 +145,7 @@ def test_harq_same_n(stim):
             result = harq_job(stim, store, desc, make_frame(code, word, e, 0, 0, 0), note=note)
             stim.cmd("wait_cpl", stim.jobs)
             tag += 1
-        assert not result.completion.harq_reset and not any(result.decisions)
+        assert result.completion.harq_reset
     harq_status(stim, store)
 
 

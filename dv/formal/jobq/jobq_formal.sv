@@ -156,6 +156,7 @@ module jobq_formal
     .out_done_i      (out_done_i),
     .harq_valid_i    (harq_valid_i),
     .harq_q32_i      ('0),
+    .harq_z_i        ('0),
     .harq_n_i        ('0),
     .hl_start_o      (hl_start),
     .hl_proc_o       (hl_proc),
@@ -167,6 +168,7 @@ module jobq_formal
     .harq_end_proc_o (),
     .harq_end_ok_o   (),
     .harq_end_q32_o  (),
+    .harq_end_z_o    (),
     .harq_end_n_o    (),
     .enc_ready_i     (enc_ready_i)
   );

@@ -41,10 +41,12 @@ module tb;
   logic [     PROC_W-1:0]                  frm_proc;
   logic                                    frm_ok;
   logic                                    frm_q32;
+  logic [        Z_W-1:0]                  frm_z;
   logic [      POS_W-1:0]                  frm_n;
   logic [   NUM_PROC-1:0]                  clear;
   logic [   NUM_PROC-1:0]                  proc_valid;
   logic [   NUM_PROC-1:0]                  proc_q32;
+  logic [   NUM_PROC-1:0][        Z_W-1:0] proc_z;
   logic [   NUM_PROC-1:0][      POS_W-1:0] proc_n;
 
   erw_harq u_dut (
@@ -75,10 +77,12 @@ module tb;
     .frm_proc_i (frm_proc),
     .frm_ok_i   (frm_ok),
     .frm_q32_i  (frm_q32),
+    .frm_z_i    (frm_z),
     .frm_n_i    (frm_n),
     .clear_i    (clear),
     .valid_o    (proc_valid),
     .q32_o      (proc_q32),
+    .z_o        (proc_z),
     .n_o        (proc_n)
   );
 
@@ -436,15 +440,18 @@ module tb;
     frm_proc = 3;
     frm_ok   = 1'b1;
     frm_q32  = 1'b0;
+    frm_z    = 8'd144;
     frm_n    = 12'd3888;
     @(negedge clk_i);
     frm_proc = 5;
     frm_q32  = 1'b1;
+    frm_z    = 8'd32;
     frm_n    = 12'd928;
     @(negedge clk_i);
     frm_end = 1'b0;
     checks++;
-    if (proc_valid != 8'b0010_1000 || proc_n[3] != 12'd3888 || !proc_q32[5]) begin
+    if (proc_valid != 8'b0010_1000 || proc_n[3] != 12'd3888 || proc_z[3] != 8'd144 ||
+        !proc_q32[5] || proc_z[5] != 8'd32) begin
       errors++;
       $display("state after two frames: valid %b", proc_valid);
     end
@@ -484,6 +491,7 @@ module tb;
     frm_proc  = '0;
     frm_ok    = 1'b0;
     frm_q32   = 1'b0;
+    frm_z     = '0;
     frm_n     = '0;
     clear     = '0;
     repeat (3) @(posedge clk_i);

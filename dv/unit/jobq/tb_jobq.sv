@@ -147,6 +147,7 @@ module tb;
     .out_done_i      (out_done),
     .harq_valid_i    (proc_valid),
     .harq_q32_i      (proc_q32),
+    .harq_z_i        (proc_z),
     .harq_n_i        (proc_n),
     .hl_start_o      (hl_start),
     .hl_proc_o       (hl_proc),
@@ -158,6 +159,7 @@ module tb;
     .harq_end_proc_o (harq_end_proc),
     .harq_end_ok_o   (harq_end_ok),
     .harq_end_q32_o  (harq_end_q32),
+    .harq_end_z_o    (harq_end_z),
     .harq_end_n_o    (harq_end_n),
     .enc_ready_i     (enc_ready)
   );
@@ -423,6 +425,7 @@ module tb;
 
   logic [ NUM_PROC-1:0]            proc_valid;
   logic [ NUM_PROC-1:0]            proc_q32;
+  logic [ NUM_PROC-1:0][  Z_W-1:0] proc_z;
   logic [ NUM_PROC-1:0][POS_W-1:0] proc_n;
   logic                            hl_start;
   logic [   PROC_W-1:0]            hl_proc;
@@ -434,6 +437,7 @@ module tb;
   logic [   PROC_W-1:0]            harq_end_proc;
   logic                            harq_end_ok;
   logic                            harq_end_q32;
+  logic [      Z_W-1:0]            harq_end_z;
   logic [    POS_W-1:0]            harq_end_n;
   int                              load_time = 12;
   bit                              verbose = 1'b0;
@@ -448,6 +452,7 @@ module tb;
     if (!rst_ni) begin
       proc_valid <= '0;
       proc_q32   <= '0;
+      proc_z     <= '0;
       proc_n     <= '0;
       hl_done    <= 1'b0;
       load_left = 0;
@@ -457,6 +462,7 @@ module tb;
         harq_end_log.push_back(int'(harq_end_proc));
         proc_valid[harq_end_proc] <= harq_end_ok;
         proc_q32[harq_end_proc]   <= harq_end_q32;
+        proc_z[harq_end_proc]     <= harq_end_z;
         proc_n[harq_end_proc]     <= harq_end_n;
       end
       if (load_left > 0) begin

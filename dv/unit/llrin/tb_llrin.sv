@@ -180,10 +180,12 @@ module tb;
       .frm_proc_i ('0),
       .frm_ok_i   (1'b0),
       .frm_q32_i  (1'b0),
+      .frm_z_i    ('0),
       .frm_n_i    ('0),
       .clear_i    ('0),
       .valid_o    (),
       .q32_o      (),
+      .z_o        (),
       .n_o        ()
     );
   end else begin : g_no_harq
