@@ -26,6 +26,7 @@ from model.ratematch import buffer_length, frame_positions  # noqa: E402
 from model.harq import HarqStore  # noqa: E402
 from gen_harq import HARQ_TESTS, harq_job  # noqa: E402
 from gen_soak import SOAK_TESTS  # noqa: E402
+from gen_soak2 import SOAK2_TESTS  # noqa: E402
 
 CODE_DIR = os.path.join(HERE, "cases", "codes")
 
@@ -1522,6 +1523,7 @@ TESTS = {
     "rate_harq": test_rate_harq,
     **HARQ_TESTS,
     **SOAK_TESTS,
+    **SOAK2_TESTS,
 }
 
 

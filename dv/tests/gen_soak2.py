@@ -1,0 +1,677 @@
+# =============================================================================
+# gen_soak2.py : error and limit path test cases
+# =============================================================================
+
+import os
+import random
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
+
+from model.block import (DECODE_FAIL, DESC_INVALID, FRAME_MISSING, OK,  # noqa: E402
+                         Descriptor, descriptor_refusal, run_job)
+from model.channel import make_frame  # noqa: E402
+from model.code import Code  # noqa: E402
+from model.encode import run_encode_job  # noqa: E402
+from model.harq import HarqStore  # noqa: E402
+from model.ratematch import buffer_length  # noqa: E402
+from gen_harq import (BACKGROUND, NORMAL, REG_HARQ_CLEAR, URGENT, codeword,  # noqa: E402
+                      encode_frame, encode_job, expect, harq_job, harq_status, load_code,
+                      noisy_frame)
+
+REG_CTRL = 0x0004
+REG_STATUS = 0x0008
+REG_FRAME_TIMEOUT = 0x0010
+REG_IRQ_STATUS = 0x0014
+REG_IRQ_ENABLE = 0x0018
+REG_ERR_INFO = 0x001C
+REG_FATAL_INFO = 0x0020
+CPL_RING = 3
+RING_SIZE = 0x4
+RING_HEAD = 0x8
+RING_TAIL = 0xC
+CPL_BASE = 0x0008_0000
+DEFAULT_TIMEOUT = 65536
+
+EXOKAY = 1
+SLVERR = 2
+
+IRQ_CPL = 0x01
+IRQ_ERR = 0x02
+IRQ_FAIL = 0x04
+IRQ_DROP = 0x08
+IRQ_FATAL = 0x10
+IRQ_CODE = 0x20
+IRQ_ALL = 0x3F
+
+# Descriptor bits that no field uses (47, 55:50 and 63:61)
+RESERVED_BITS = 1 << 47 | 0x3F << 50 | 0x7 << 61
+
+# A record's write response can be held up to 32 cycles by the testbench
+RESPONSE_WAIT = 50
+
+
+def ring_reg(ring, word):
+    return 0x40 + 16 * ring + word
+
+
+def code_cmd(entry):
+    return 0x4004 + 0x400 * entry
+
+
+def post_raw(stim, desc, extra, ring=NORMAL):
+    """Post a descriptor with extra bits ORed into its word."""
+    stim.posted[desc.tag] = desc
+    addr = stim.ring_base[ring] + 16 * stim.tail[ring]
+    stim.cmd("mem", f"{addr:08X}", f"{desc.pack() | extra:032X}")
+    stim.tail[ring] = (stim.tail[ring] + 1) % stim.ring_size[ring]
+    stim.wr(ring_reg(ring, RING_TAIL), stim.tail[ring])
+
+
+def raw_job(stim, desc, frame, extra, note):
+    result = stim.predict(desc, frame, note=note)
+    post_raw(stim, desc, extra)
+    stim.send(desc, frame)
+    stim.expect(result)
+    stim.results.append(result)
+    return result
+
+
+def settle(stim):
+    stim.cmd("wait_cpl", stim.jobs)
+    stim.cmd("wait", RESPONSE_WAIT)
+
+
+# =============================================================================
+# Descriptor fields at their limits
+# =============================================================================
+
+def test_limit_fields(stim):
+    small = load_code("gf4_z16_mb2")
+    tiny = load_code("gf4_z8_mb1")
+    stim.setup({0: small, 1: tiny})
+    rng = random.Random(0x11F0)
+    nrng = np.random.default_rng(0x11F0)
+    tag = 0x11F00000
+    full = small.n
+
+    def decode(label, extra=0, snr=None, **fields):
+        nonlocal tag
+        tag += 1
+        values = dict(tag=tag, slot=tag % 8, seq=tag % 16, code=0, e=full, nc=1, cap=8)
+        values.update(fields)
+        desc = Descriptor(**values)
+        code, valid = stim.codes[desc.code]
+        if descriptor_refusal(desc, code, valid, stim.build) is None:
+            word = codeword(code, rng, desc.s)
+            frame = make_frame(code, word, desc.e, desc.k0, desc.s, desc.p, snr,
+                               nrng if snr is not None else None)
+        else:
+            frame = make_frame(code, codeword(code, rng), code.n, 0, 0, 0)
+        result = raw_job(stim, desc, frame, extra, label)
+        stim.cmd("wait_cpl", stim.jobs)
+        return result
+
+    # E at and past its limits
+    assert decode("E 0", e=0).completion.status == DESC_INVALID
+    assert decode("E 16385", e=16385).completion.status == DESC_INVALID
+    assert decode("E 65535", e=0xFFFF).completion.status == DESC_INVALID
+
+    # Reserved bits set, each field at a limit
+    assert decode("reserved bits, cap 31", RESERVED_BITS, snr=5.0,
+                  cap=31, nc=2).completion.status in (OK, DECODE_FAIL)
+    assert decode("reserved bits, cap 32 in five bits", RESERVED_BITS,
+                  cap=0).completion.status == DESC_INVALID
+    assert decode("reserved bits, nc 0", RESERVED_BITS, nc=0).completion.status == DESC_INVALID
+    assert decode("cap 1, nc 2, noisy", snr=4.0, cap=1, nc=2).completion.status in (OK,
+                                                                                   DECODE_FAIL)
+
+    # P takes every information position left
+    length = buffer_length(small, 0, small.km)
+    decode("P = Km, parity only", snr=9.0, p=small.km, e=length)
+    length = buffer_length(small, 17, small.km - 17)
+    decode("S 17, P = Km - S", snr=9.0, s=17, p=small.km - 17, e=length, k0=length - 1)
+    assert decode("S 17, P = Km - S + 1", s=17, p=small.km - 16,
+                  e=length).completion.status == DESC_INVALID
+
+    # k0 at L - 1 with a wrap at once, and E of two buffers plus one
+    length = buffer_length(small, 5, 3)
+    decode("k0 L - 1, E 2L + 1", snr=2.0, s=5, p=3, k0=length - 1, e=2 * length + 1, nc=2)
+    assert decode("k0 L", s=5, p=3, k0=length, e=length).completion.status == DESC_INVALID
+    assert decode("S Km", s=small.km, e=10).completion.status == DESC_INVALID
+
+    # An entry rewritten after its commit is not valid until committed again
+    stim.comment("entry 1: a block word written after the commit clears valid")
+    row, col = sorted(tiny.blocks)[0]
+    shift, coef = tiny.blocks[(row, col)]
+    stim.wr(0x4000 + 0x400 * 1 + 0x100 + 4 * (32 * row + col), Code.block_word(shift, coef))
+    stim.rd(code_cmd(1), 0, 0x7)
+    stim.codes[1] = (tiny, False)
+    assert decode("entry written, not committed", code=1,
+                  e=tiny.n).completion.status == DESC_INVALID
+    stim.cmd("wait", RESPONSE_WAIT)
+    stim.wr(code_cmd(1), 0)
+    stim.rd(code_cmd(1), 0, 0x7)
+    stim.wr(code_cmd(1), 1)
+    stim.rd(code_cmd(1), 1, 0x7)
+    stim.codes[1] = (tiny, True)
+    assert decode("committed again", code=1, e=tiny.n, snr=6.0).completion.status in (
+        OK, DECODE_FAIL)
+
+    # Encode descriptors ignore the decode fields and reserved bits
+    if stim.build.has_enc:
+        for slot, s, extra, label in [(15, 0, RESERVED_BITS, "reserved bits"),
+                                      (8, small.km - 1, 0, "S Km - 1")]:
+            tag += 1
+            desc = Descriptor(tag=tag, slot=slot, seq=3, code=0, encode=True, s=s, e=0, nc=0,
+                              cap=0, k0=0xFFFF, p=0xFFFF, harq_combine=True, et_disable=True)
+            info = [rng.randrange(small.q) for _ in range(small.km - s)]
+            result = run_encode_job(desc, small, True, info, None, stim.build)
+            assert result.completion.status == OK
+            stim.comment(f"encode job {desc.tag:08X} slot {slot} S {s}: {label}, decode fields "
+                         "out of range")
+            post_raw(stim, desc, extra)
+            encode_frame(stim, desc, info, small.q)
+            expect(stim, result)
+            stim.cmd("wait_cpl", stim.jobs)
+
+        # One beat too many, S = Km, and a decode slot
+        info = [rng.randrange(small.q) for _ in range(small.km)]
+        for slot, s, beats, label in [(12, 0, 2, "one beat too many"), (13, small.km, 1, "S Km"),
+                                      (7, 0, None, "decode slot")]:
+            tag += 1
+            desc = Descriptor(tag=tag, slot=slot, seq=5, code=0, encode=True, s=s, e=1)
+            result = encode_job(stim, desc, info[:small.km - s], beats=beats, note=label)
+            assert result.completion.status != OK
+            stim.cmd("wait_cpl", stim.jobs)
+    stim.check_counters()
+
+
+# =============================================================================
+# Descriptor rings of size 0 and 1, pointers at their bounds
+# =============================================================================
+
+def test_desc_ring_tiny(stim):
+    small = load_code("gf4_z16_mb2")
+    stim.setup({0: small})
+    rng = random.Random(0x7117)
+    tag = 0x71170000
+
+    def job(ring, slot, seq):
+        nonlocal tag
+        tag += 1
+        desc = Descriptor(tag=tag, slot=slot, seq=seq, code=0, e=small.n, nc=2, cap=6)
+        frame = make_frame(small, codeword(small, rng), small.n, 0, 0, 0)
+        return desc, frame
+
+    # Sizes 0 and 1 take no doorbell that would make them non-empty
+    stim.wr(REG_CTRL, 0)
+    stim.wr(ring_reg(NORMAL, RING_SIZE), 0)
+    stim.wr(ring_reg(URGENT, RING_SIZE), 1)
+    stim.wr(ring_reg(BACKGROUND, RING_SIZE), 0xFFFF)
+    stim.ring_size = [1, 0, 0xFFFF]
+    stim.tail = [0, 0, 0]
+    stim.wr(REG_CTRL, 1)
+    held = {}
+    for ring in (URGENT, NORMAL):
+        desc, frame = job(ring, ring, 1)
+        held[ring] = (desc, frame)
+        addr = stim.ring_base[ring]
+        stim.cmd("mem", f"{addr:08X}", f"{desc.pack():032X}")
+    stim.wr(ring_reg(NORMAL, RING_TAIL), 0, SLVERR)
+    stim.wr(ring_reg(NORMAL, RING_TAIL), 1, SLVERR)
+    stim.wr(ring_reg(URGENT, RING_TAIL), 1, SLVERR)
+    stim.wr(ring_reg(URGENT, RING_TAIL), 0)
+
+    # The whole word is compared, not its low half
+    stim.wr(ring_reg(BACKGROUND, RING_TAIL), 0xFFFF, SLVERR)
+    stim.wr(ring_reg(BACKGROUND, RING_TAIL), 0x0001_0000, SLVERR)
+    stim.wr(ring_reg(BACKGROUND, RING_TAIL), 0x8000_0000, SLVERR)
+    stim.wr(ring_reg(CPL_RING, RING_HEAD), 0x0001_0000, SLVERR)
+    stim.wr(ring_reg(CPL_RING, RING_HEAD), stim.cpl_size, SLVERR)
+    stim.cmd("wait", 400)
+    stim.cmd("check_cpl", 0)
+    for ring in range(3):
+        stim.rd(ring_reg(ring, RING_HEAD), 0)
+        stim.rd(ring_reg(ring, RING_TAIL), 0)
+    stim.rd(ring_reg(CPL_RING, RING_HEAD), 0)
+    stim.rd(REG_STATUS, 2, 0x3)
+
+    # Size 2 is the smallest ring that works, across its wrap
+    stim.wr(REG_CTRL, 0)
+    stim.wr(ring_reg(URGENT, RING_SIZE), 2)
+    stim.wr(ring_reg(NORMAL, RING_SIZE), 2)
+    stim.wr(ring_reg(BACKGROUND, RING_SIZE), 2)
+    stim.ring_size = [2, 2, 2]
+    stim.wr(REG_CTRL, 1)
+    for ring in (URGENT, NORMAL):
+        desc, frame = held[ring]
+        result = stim.predict(desc, frame, note=f"left in ring {ring} while it was unusable")
+        stim.tail[ring] = 1
+        stim.wr(ring_reg(ring, RING_TAIL), 1)
+        stim.send(desc, frame)
+        stim.expect(result)
+        stim.results.append(result)
+    stim.cmd("wait_cpl", stim.jobs)
+    for number in range(5):
+        ring = [URGENT, NORMAL, BACKGROUND][number % 3]
+        desc, frame = job(ring, 2 + number % 5, 2 + number)
+        stim.job(desc, frame, ring=ring, note=f"ring {ring} of two entries")
+        stim.cmd("wait_cpl", stim.jobs)
+    for ring in range(3):
+        stim.rd(ring_reg(ring, RING_HEAD), stim.tail[ring])
+    stim.check_counters()
+
+
+# =============================================================================
+# EXOKAY on the manager port, under long memory latency
+# =============================================================================
+
+def test_axi_exokay(stim):
+    small = load_code("gf4_z16_mb2")
+    stim.setup({0: small})
+    stim.wr(REG_IRQ_ENABLE, IRQ_FATAL)
+    rng = random.Random(0xE0C)
+    nrng = np.random.default_rng(0xE0C)
+    tag = 0xE0C00000
+    done = []
+
+    def job(slot, snr=5.0):
+        nonlocal tag
+        tag += 1
+        desc = Descriptor(tag=tag, slot=slot, seq=tag % 16, code=0, e=small.n, nc=2, cap=6)
+        frame = make_frame(small, codeword(small, rng), small.n, 0, 0, 0, snr, nrng)
+        return desc, frame
+
+    def halted(info):
+        stim.rd(REG_STATUS, 1, 1)
+        stim.rd(REG_FATAL_INFO, info)
+        stim.rd(REG_IRQ_STATUS, IRQ_FATAL, IRQ_FATAL)
+        stim.cmd("irq", 1)
+        stim.rd(ring_reg(CPL_RING, RING_TAIL), len(done))
+
+    def clear(info):
+        stim.wr(REG_IRQ_STATUS, IRQ_FATAL)
+        stim.rd(REG_STATUS, 0, 1)
+        stim.rd(REG_FATAL_INFO, info)
+        stim.cmd("irq", 0)
+
+    desc, frame = job(0)
+    done.append(stim.job(desc, frame, note="record at entry 0"))
+    settle(stim)
+
+    # Record write answered EXOKAY
+    record_info = EXOKAY << 4 | 3 << 1 | 1
+    stim.cmd("mem_lat", 60, 200)
+    stim.cmd("mem_err", f"{CPL_BASE + 16:08X}", EXOKAY)
+    desc, frame = job(1)
+    stim.comment("record write answered EXOKAY")
+    stim.job(desc, frame, note="its record write gets EXOKAY")
+    settle(stim)
+    halted(record_info)
+    clear(record_info)
+    desc, frame = job(2)
+    done.append(stim.job(desc, frame, note="record at entry 1 after the clear"))
+    settle(stim)
+
+    # Descriptor read answered EXOKAY, read again after the clear
+    read_info = EXOKAY << 4 | URGENT << 1
+    head = stim.tail[URGENT]
+    stim.cmd("mem_err", f"{stim.ring_base[URGENT] + 16 * head:08X}", EXOKAY)
+    desc, frame = job(3)
+    stim.comment("descriptor read answered EXOKAY")
+    stim.post(desc, URGENT)
+    stim.cmd("wait_fetch", 4)
+    stim.cmd("wait", 400)
+    halted(read_info)
+    stim.rd(ring_reg(URGENT, RING_HEAD), head)
+    clear(read_info)
+    stim.send(desc, frame)
+    done.append(stim.expect_job(desc, frame, note="read again after the clear"))
+    settle(stim)
+
+    # Back-to-back jobs on slow memory fill the completion queue
+    stim.cmd("mem_lat", 150, 300)
+    for number in range(6):
+        desc, frame = job(number, snr=6.0)
+        done.append(stim.job(desc, frame, ring=number % 3, note="slow memory"))
+    settle(stim)
+    stim.rd(ring_reg(CPL_RING, RING_TAIL), len(done))
+    stim.rd(REG_FATAL_INFO, read_info)
+    stim.results = done
+    stim.check_counters()
+
+
+# =============================================================================
+# Interrupt causes and enables
+# =============================================================================
+
+def test_irq_causes(stim):
+    small = load_code("gf4_z16_mb2")
+    stim.setup({0: small})
+    rng = random.Random(0x1A0)
+    tag = 0x1A000000
+
+    def clear_all():
+        stim.wr(REG_IRQ_STATUS, IRQ_ALL)
+        stim.rd(REG_IRQ_STATUS, 0)
+        stim.cmd("irq", 0)
+
+    # CODE from a refused commit, raised when its enable is written later
+    bad = Code(4, 12, 4, 1, {(0, 0): (1, 1), (0, 3): (2, 2)})
+    stim.program(3, bad)
+    stim.rd(REG_IRQ_STATUS, IRQ_CODE)
+    stim.cmd("irq", 0)
+    stim.wr(REG_IRQ_ENABLE, IRQ_CODE)
+    stim.cmd("irq", 1)
+    stim.wr(REG_IRQ_STATUS, IRQ_ALL & ~IRQ_CODE)
+    stim.cmd("irq", 1)
+    stim.wr(REG_IRQ_STATUS, IRQ_CODE)
+    stim.cmd("irq", 0)
+
+    # ERR from an invalid descriptor, with ERR_INFO
+    stim.wr(REG_IRQ_ENABLE, IRQ_ERR | IRQ_CODE)
+    tag += 1
+    desc = Descriptor(tag=tag, slot=5, seq=9, code=3, e=small.n)
+    frame = make_frame(small, codeword(small, rng), small.n, 0, 0, 0)
+    stim.job(desc, frame, note="entry refused")
+    settle(stim)
+    stim.rd(REG_IRQ_STATUS, IRQ_CPL | IRQ_ERR)
+    stim.rd(REG_ERR_INFO, DESC_INVALID | 5 << 8 | 9 << 12)
+    stim.cmd("irq", 1)
+    clear_all()
+
+    # DROP from a frame for no job, CPL left disabled
+    stim.wr(REG_FRAME_TIMEOUT, 400)
+    stim.wr(REG_IRQ_ENABLE, IRQ_DROP)
+    stray = Descriptor(tag=0, slot=6, seq=2, code=0, e=small.n)
+    stim.frame(stray, make_frame(small, [0] * small.n, small.n, 0, 0, 0), small.q)
+    stim.cmd("wait", 1200)
+    stim.rd(REG_IRQ_STATUS, IRQ_DROP)
+    stim.cmd("irq", 1)
+    clear_all()
+    stim.cmd("expect_drop", 1)
+
+    # ERR from a missing frame, FAIL from a failed decode
+    stim.wr(REG_IRQ_ENABLE, IRQ_FAIL)
+    tag += 1
+    desc = Descriptor(tag=tag, slot=1, seq=4, code=0, e=small.n, nc=1, cap=3)
+    stim.post(desc)
+    stim.expect_status(desc, FRAME_MISSING, "no frame")
+    settle(stim)
+    stim.rd(REG_IRQ_STATUS, IRQ_CPL | IRQ_ERR)
+    stim.rd(REG_ERR_INFO, FRAME_MISSING | 1 << 8 | 4 << 12)
+    stim.cmd("irq", 0)
+    stim.wr(REG_FRAME_TIMEOUT, DEFAULT_TIMEOUT)
+    for seed in range(200):
+        tag += 1
+        desc = Descriptor(tag=tag, slot=2, seq=7, code=0, e=small.n, nc=1, cap=1,
+                          et_disable=True)
+        frame = noisy_frame(small, codeword(small, rng), 1.5, seed)
+        if run_job(desc, small, True, frame, stim.offset, stim.build).completion.status \
+                == DECODE_FAIL:
+            break
+    stim.job(desc, frame, note="fails at cap 1")
+    settle(stim)
+    stim.rd(REG_IRQ_STATUS, IRQ_CPL | IRQ_ERR | IRQ_FAIL)
+    stim.cmd("irq", 1)
+    stim.wr(REG_IRQ_ENABLE, IRQ_CODE | IRQ_DROP | IRQ_FATAL)
+    stim.cmd("irq", 0)
+    stim.wr(REG_IRQ_ENABLE, IRQ_CPL)
+    stim.cmd("irq", 1)
+    clear_all()
+    stim.wr(REG_IRQ_ENABLE, 0)
+    stim.check_counters()
+
+
+# =============================================================================
+# CTRL.ENABLE and HARQ_CLEAR with jobs in flight
+# =============================================================================
+
+def enable_clear_min(stim, small):
+    """Without HARQ a clear is taken whatever the job table holds."""
+    rng = random.Random(0xEC2)
+    jobs = []
+    for slot in (2, 5):
+        desc = Descriptor(tag=0xEC200000 + slot, slot=slot, seq=slot, code=0, e=small.n, nc=2,
+                          cap=6)
+        jobs.append((desc, make_frame(small, codeword(small, rng), small.n, 0, 0, 0)))
+        stim.post(desc)
+    stim.cmd("wait", 300)
+    stim.wr(REG_CTRL, 0)
+    stim.wr(REG_HARQ_CLEAR, 0xFF)
+    stim.rd(REG_HARQ_CLEAR, 0)
+    stim.rd(0x0024, 0)
+    for desc, frame in jobs:
+        stim.expect_job(desc, frame, note="fetched before CTRL.ENABLE fell")
+        stim.send(desc, frame)
+    stim.cmd("wait_cpl", stim.jobs)
+    stim.wr(REG_CTRL, 1)
+    stim.check_counters()
+
+
+def test_enable_clear_live(stim):
+    small = load_code("gf4_z16_mb2")
+    stim.setup({0: small})
+    if not stim.build.has_harq:
+        enable_clear_min(stim, small)
+        return
+    store = HarqStore()
+    rng = random.Random(0xEC1)
+    tag = 0xEC100000
+
+    def desc_for(slot, seq, combine=False):
+        nonlocal tag
+        tag += 1
+        return Descriptor(tag=tag, slot=slot, seq=seq, code=0, e=small.n, nc=2, cap=6,
+                          harq_combine=combine)
+
+    # Processes 0 to 3 valid
+    words = {}
+    for slot in range(4):
+        words[slot] = codeword(small, rng)
+        harq_job(stim, store, desc_for(slot, 1), noisy_frame(small, words[slot], 6.0, slot),
+                 note="fills the process")
+    stim.cmd("wait_cpl", stim.jobs)
+    harq_status(stim, store)
+
+    # Fetched jobs of slots 2 and 5 wait for frames while fetching is turned off
+    live = [desc_for(2, 2, True), desc_for(5, 2)]
+    for desc in live:
+        stim.post(desc)
+    stim.cmd("wait", 300)
+    stim.wr(REG_CTRL, 0)
+    later = desc_for(6, 3)
+    stim.post(later)
+    stim.cmd("wait", 200)
+    stim.rd(ring_reg(NORMAL, RING_HEAD), (stim.tail[NORMAL] - 1) % stim.ring_size[NORMAL])
+
+    # A clear that names a live slot is refused for every bit it holds
+    stim.wr(REG_HARQ_CLEAR, 0x0B | 1 << 2, SLVERR)
+    stim.wr(REG_HARQ_CLEAR, 1 << 5, SLVERR)
+    harq_status(stim, store)
+    stim.wr(REG_HARQ_CLEAR, 1 << 1)
+    store.clear(1 << 1)
+    harq_status(stim, store)
+
+    # The fetched jobs finish while fetching stays off
+    frames = [noisy_frame(small, words[2], 6.0, 20), noisy_frame(small, codeword(small, rng),
+                                                                 6.0, 21)]
+    for desc, frame in zip(live, frames):
+        harq_job(stim, store, desc, frame, note="fetched before CTRL.ENABLE fell",
+                 send_frame=False)
+        stim.send(desc, frame)
+    stim.cmd("wait_cpl", stim.jobs)
+    stim.cmd("wait", RESPONSE_WAIT)
+    harq_status(stim, store)
+    stim.wr(REG_HARQ_CLEAR, 1 << 2 | 1 << 5)
+    store.clear(1 << 2 | 1 << 5)
+    harq_status(stim, store)
+
+    # Fetching on again takes the held descriptor
+    frame = noisy_frame(small, codeword(small, rng), 6.0, 22)
+    harq_job(stim, store, later, frame, note="posted while fetching was off",
+             send_frame=False)
+    stim.wr(REG_CTRL, 1)
+    stim.send(later, frame)
+    stim.cmd("wait_cpl", stim.jobs)
+    harq_job(stim, store, desc_for(1, 9, True), noisy_frame(small, words[1], 6.0, 23),
+             note="process 1 cleared, harq_reset")
+    stim.cmd("wait_cpl", stim.jobs)
+    harq_status(stim, store)
+    stim.check_counters()
+
+
+# =============================================================================
+# Sequence numbers at the older limit, timeouts shortened later
+# =============================================================================
+
+def test_stream_seq_edges(stim):
+    small = load_code("gf4_z16_mb2")
+    stim.setup({0: small})
+    stim.wr(REG_FRAME_TIMEOUT, 600)
+    rng = random.Random(0x5E0)
+    tag = 0x5E000000
+    drops = 0
+
+    def job(slot, seq):
+        nonlocal tag
+        tag += 1
+        desc = Descriptor(tag=tag, slot=slot, seq=seq, code=0, e=small.n, nc=1, cap=6)
+        return desc, make_frame(small, codeword(small, rng), small.n, 0, 0, 0)
+
+    def stray(slot, seq):
+        desc = Descriptor(tag=0, slot=slot, seq=seq, code=0, e=small.n)
+        stim.frame(desc, make_frame(small, [0] * small.n, small.n, 0, 0, 0), small.q)
+
+    # A waiting frame half a sequence ahead is kept until its timeout, one
+    # step less is older and goes once the job is fetched. Each job is
+    # posted 250 cycles after its stray frame starts to wait.
+    for slot, stray_seq, label in [(3, 0, "seq 8 ahead, kept until the timeout"),
+                                   (4, 1, "seq 7 behind, dropped")]:
+        stray(slot, stray_seq)
+        stim.cmd("wait", 250)
+        desc, frame = job(slot, 8)
+        stim.job(desc, frame, note=f"after a stray frame of {label}")
+        drops += 1
+        stim.cmd("wait_cpl", stim.jobs)
+        stim.cmd("wait", RESPONSE_WAIT)
+        stim.rd(0x0090, drops)
+
+    # The job comes first, so the kept frame holds the stream past its timer
+    desc, frame = job(5, 8)
+    stim.post(desc)
+    stim.cmd("wait", 100)
+    stray(5, 0)
+    stim.frame(desc, frame, small.q)
+    stim.expect_status(desc, FRAME_MISSING, "frame behind a kept stray frame")
+    drops += 2
+    stim.cmd("wait_cpl", stim.jobs)
+    stim.cmd("wait", 1500)
+    stim.rd(0x0090, drops)
+
+    # Timeouts written after a long wait expire at once
+    stim.wr(REG_FRAME_TIMEOUT, 0)
+    desc, frame = job(6, 2)
+    stim.post(desc)
+    stray(7, 3)
+    stim.cmd("wait", 3000)
+    stim.cmd("check_cpl", stim.jobs)
+    stim.rd(0x0090, drops)
+    stim.wr(REG_FRAME_TIMEOUT, 1000)
+    stim.expect_status(desc, FRAME_MISSING, "timeout written after 3,000 cycles")
+    drops += 1
+    stim.cmd("wait", 100)
+    stim.cmd("check_cpl", stim.jobs)
+    stim.rd(0x0090, drops)
+    stim.cmd("expect_drop", drops)
+    stim.wr(REG_FRAME_TIMEOUT, DEFAULT_TIMEOUT)
+    stim.check_counters()
+
+
+# =============================================================================
+# Locks and slots freed by a failed or discarded record
+# =============================================================================
+
+def test_halt_releases(stim):
+    small = load_code("gf4_z16_mb2")
+    tiny = load_code("gf4_z8_mb1")
+    stim.setup({0: small, 1: tiny, 2: tiny})
+    stim.wr(REG_IRQ_ENABLE, IRQ_FATAL)
+    rng = random.Random(0x4A1)
+    tag = 0x4A100000
+    done = []
+    decerr = 3
+    info = decerr << 4 | 3 << 1 | 1
+    harq_answer = SLVERR if stim.build.has_harq else 0
+
+    def job(slot, entry, seq):
+        nonlocal tag
+        tag += 1
+        code = stim.codes[entry][0]
+        desc = Descriptor(tag=tag, slot=slot, seq=seq, code=entry, e=code.n, nc=2, cap=6)
+        return desc, make_frame(code, codeword(code, rng), code.n, 0, 0, 0)
+
+    desc, frame = job(0, 0, 1)
+    done.append(stim.job(desc, frame, note="record at entry 0"))
+    settle(stim)
+
+    # Job A fails its record write while job B waits for its frame
+    stim.cmd("mem_err", f"{CPL_BASE + 16:08X}", decerr)
+    failing, failing_frame = job(1, 1, 2)
+    waiting, waiting_frame = job(2, 2, 3)
+    stim.post(waiting)
+    stim.post(failing)
+    stim.cmd("wait", 200)
+    stim.send(failing, failing_frame)
+    stim.expect_job(failing, failing_frame, note="record write answered DECERR")
+    settle(stim)
+    stim.rd(REG_STATUS, 1, 1)
+    stim.rd(REG_FATAL_INFO, info)
+    stim.cmd("irq", 1)
+
+    # A's entry and slot are free, B's are held
+    stim.rd(code_cmd(1), 1, 0x7)
+    stim.rd(code_cmd(2), 3, 0x7)
+    stim.wr(REG_HARQ_CLEAR, 1 << 1)
+    stim.wr(REG_HARQ_CLEAR, 1 << 2, harq_answer)
+    stim.program(1, tiny)
+
+    # B completes in the halt, its record is discarded
+    stim.send(waiting, waiting_frame)
+    stim.expect_job(waiting, waiting_frame, note="completes in the halt, no record")
+    stim.cmd("expect_discard", f"{waiting.tag:08X}")
+    stim.jobs -= 1
+    stim.cmd("wait", 600)
+    stim.cmd("check_cpl", stim.jobs)
+    stim.rd(code_cmd(2), 1, 0x7)
+    stim.wr(REG_HARQ_CLEAR, 1 << 2)
+    stim.program(2, tiny)
+    stim.rd(REG_STATUS, 1, 1)
+
+    # After the clear both slots and entries run again
+    stim.wr(REG_IRQ_STATUS, IRQ_FATAL)
+    stim.rd(REG_STATUS, 0, 1)
+    stim.cmd("irq", 0)
+    for slot, entry, seq in [(1, 1, 4), (2, 2, 5), (1, 2, 6)]:
+        desc, frame = job(slot, entry, seq)
+        done.append(stim.job(desc, frame, note="after the clear"))
+        stim.cmd("wait_cpl", stim.jobs)
+    settle(stim)
+    stim.rd(ring_reg(CPL_RING, RING_TAIL), len(done))
+    stim.rd(REG_FATAL_INFO, info)
+    stim.results = done
+    stim.check_counters()
+
+
+SOAK2_TESTS = {
+    "limit_fields": test_limit_fields,
+    "desc_ring_tiny": test_desc_ring_tiny,
+    "axi_exokay": test_axi_exokay,
+    "irq_causes": test_irq_causes,
+    "enable_clear_live": test_enable_clear_live,
+    "stream_seq_edges": test_stream_seq_edges,
+    "halt_releases": test_halt_releases,
+}
