@@ -572,6 +572,15 @@ def test_stream_seq_edges(stim):
     stim.cmd("wait", 1500)
     stim.rd(0x0090, drops)
 
+    # An invalid job without a frame ends at the timeout, not at its fetch
+    desc = Descriptor(tag=tag + 1, slot=0, seq=9, code=0, e=small.n, nc=3, cap=6)
+    tag += 1
+    stim.post(desc)
+    stim.cmd("wait", 300)
+    stim.cmd("check_cpl", stim.jobs)
+    stim.expect_status(desc, DESC_INVALID, "nc 3, no frame")
+    stim.cmd("wait_cpl", stim.jobs)
+
     # Timeouts written after a long wait expire at once
     stim.wr(REG_FRAME_TIMEOUT, 0)
     desc, frame = job(6, 2)
@@ -666,6 +675,112 @@ def test_halt_releases(stim):
     stim.check_counters()
 
 
+# =============================================================================
+# Frame timers held while an encode frame waits for the encoder
+# =============================================================================
+
+def test_enc_wait_timer(stim):
+    if not stim.build.has_enc:
+        stim.cmd("only", "default")
+        return
+    small = load_code("gf4_z16_mb2")
+    team = load_code("gf4_n3888")
+    stim.setup({0: small, 1: team})
+    stim.wr(REG_FRAME_TIMEOUT, 300)
+    rng = random.Random(0xE7A)
+
+    # The second encode frame waits about 1,000 cycles behind the first
+    # packet, three times the timeout, while the decode job's frame is
+    # queued behind it
+    stim.cmd("sink", 3)
+    desc = Descriptor(tag=0xE7A00001, slot=4, seq=1, code=0, e=small.n, nc=2, cap=6)
+    frame = make_frame(small, codeword(small, rng), small.n, 0, 0, 0)
+    result = stim.predict(desc, frame, note="frame behind two encode frames")
+    stim.post(desc)
+    stim.cmd("wait", 100)
+    for number, slot in enumerate((8, 9)):
+        encode = Descriptor(tag=0xE7A00002 + number, slot=slot, seq=2, code=1, encode=True,
+                            s=0, e=1)
+        encode_job(stim, encode, [rng.randrange(4) for _ in range(team.km)],
+                   note="team code, slow sink")
+    stim.send(desc, frame)
+    stim.expect(result)
+    stim.results.append(result)
+    stim.cmd("wait_cpl", stim.jobs)
+    stim.cmd("sink", 100)
+    stim.wr(REG_FRAME_TIMEOUT, DEFAULT_TIMEOUT)
+    stim.check_counters()
+
+
+# =============================================================================
+# A descriptor read that fails twice, a halt ended by reset
+# =============================================================================
+
+def test_halt_twice_reset(stim):
+    small = load_code("gf4_z16_mb2")
+    stim.setup({0: small})
+    stim.wr(REG_IRQ_ENABLE, IRQ_FATAL)
+    rng = random.Random(0x2F2)
+    tag = 0x2F200000
+
+    def job(slot, seq):
+        nonlocal tag
+        tag += 1
+        desc = Descriptor(tag=tag, slot=slot, seq=seq, code=0, e=small.n, nc=2, cap=6)
+        return desc, make_frame(small, codeword(small, rng), small.n, 0, 0, 0)
+
+    def halted(info):
+        stim.rd(REG_STATUS, 1, 1)
+        stim.rd(REG_FATAL_INFO, info)
+        stim.rd(REG_IRQ_STATUS, IRQ_FATAL, IRQ_FATAL)
+        stim.cmd("irq", 1)
+
+    def clear():
+        stim.wr(REG_IRQ_STATUS, IRQ_FATAL)
+        stim.rd(REG_STATUS, 0, 1)
+        stim.cmd("irq", 0)
+
+    desc, frame = job(0, 1)
+    stim.job(desc, frame, note="record at entry 0")
+    settle(stim)
+
+    # The read of the same descriptor fails again after the first clear
+    stim.comment("descriptor 1 of the normal ring answered SLVERR, then DECERR")
+    address = f"{stim.ring_base[NORMAL] + 16 * stim.tail[NORMAL]:08X}"
+    stim.cmd("mem_err", address, SLVERR)
+    stim.cmd("mem_err", address, 3)
+    desc, frame = job(1, 2)
+    stim.post(desc)
+    stim.cmd("wait_fetch", 2)
+    stim.cmd("wait", 200)
+    halted(SLVERR << 4 | NORMAL << 1)
+    clear()
+    stim.cmd("wait_fetch", 3)
+    stim.cmd("wait", 200)
+    halted(3 << 4 | NORMAL << 1)
+    stim.rd(ring_reg(NORMAL, RING_HEAD), 1)
+    clear()
+    stim.send(desc, frame)
+    stim.expect_job(desc, frame, note="read a third time")
+    settle(stim)
+
+    # A reset ends a halt and clears FATAL_INFO
+    stim.cmd("mem_err", f"{CPL_BASE + 32:08X}", SLVERR)
+    desc, frame = job(2, 3)
+    stim.job(desc, frame, note="its record write gets SLVERR")
+    settle(stim)
+    halted(SLVERR << 4 | 3 << 1 | 1)
+    stim.reset(10)
+    stim.rd(REG_STATUS, 2, 3)
+    stim.rd(REG_FATAL_INFO, 0)
+    stim.rd(REG_IRQ_STATUS, 0)
+    stim.cmd("irq", 0)
+    stim.setup({0: small}, reset=0)
+    desc, frame = job(3, 4)
+    stim.job(desc, frame, note="record at entry 0 after the reset")
+    stim.check_counters()
+
+
 SOAK2_TESTS = {
     "limit_fields": test_limit_fields,
     "desc_ring_tiny": test_desc_ring_tiny,
@@ -674,4 +789,6 @@ SOAK2_TESTS = {
     "enable_clear_live": test_enable_clear_live,
     "stream_seq_edges": test_stream_seq_edges,
     "halt_releases": test_halt_releases,
+    "enc_wait_timer": test_enc_wait_timer,
+    "halt_twice_reset": test_halt_twice_reset,
 }
