@@ -10,7 +10,7 @@ import numpy as np
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
 
-from model.block import (DECODE_FAIL, DESC_INVALID, FRAME_MISSING, OK,  # noqa: E402
+from model.block import (DECODE_FAIL, DESC_INVALID, FRAME_LENGTH, FRAME_MISSING, OK,  # noqa: E402
                          Descriptor, descriptor_refusal, run_job)
 from model.channel import make_frame  # noqa: E402
 from model.code import Code  # noqa: E402
@@ -262,6 +262,26 @@ def test_desc_ring_tiny(stim):
         stim.cmd("wait_cpl", stim.jobs)
     for ring in range(3):
         stim.rd(ring_reg(ring, RING_HEAD), stim.tail[ring])
+
+    # A tail written back to the head takes back descriptors not yet fetched
+    stim.wr(REG_CTRL, 0)
+    stim.wr(ring_reg(BACKGROUND, RING_SIZE), 4)
+    stim.ring_size[BACKGROUND] = 4
+    stim.tail[BACKGROUND] = 0
+    taken = [job(BACKGROUND, slot, 9) for slot in (6, 7)]
+    for desc, _ in taken:
+        stim.post(desc, BACKGROUND)
+    stim.wr(ring_reg(BACKGROUND, RING_TAIL), 0)
+    stim.wr(REG_CTRL, 1)
+    stim.cmd("wait", 400)
+    stim.cmd("check_cpl", stim.jobs)
+    stim.rd(ring_reg(BACKGROUND, RING_HEAD), 0)
+    stim.wr(ring_reg(BACKGROUND, RING_TAIL), 2)
+    for desc, frame in taken:
+        stim.send(desc, frame)
+        stim.expect_job(desc, frame, note="posted again by a second doorbell")
+    stim.cmd("wait_cpl", stim.jobs)
+    stim.rd(ring_reg(BACKGROUND, RING_HEAD), 2)
     stim.check_counters()
 
 
@@ -781,6 +801,90 @@ def test_halt_twice_reset(stim):
     stim.check_counters()
 
 
+# =============================================================================
+# Frames longer than any counter of beats
+# =============================================================================
+
+def zero_frame(stim, desc, beats):
+    stim.cmd("frame", f"{desc.tuser:02X}", f"{beats:X}")
+    stim.lines.extend(["0 0"] * (beats - 1) + ["1 0"])
+
+
+def test_frame_wrap(stim):
+    tiny = load_code("gf4_z8_mb1")
+    stim.setup({0: tiny})
+    rng = random.Random(0xF3A)
+    tag = 0xF3A00000
+
+    # Two beats wanted, then each count that a 13 or 14-bit counter would
+    # take for two
+    for number, extra in enumerate([1 << 13, 1 << 14]):
+        tag += 1
+        desc = Descriptor(tag=tag, slot=number, seq=number, code=0, e=tiny.n, nc=1, cap=4)
+        stim.post(desc)
+        zero_frame(stim, desc, 2 + extra)
+        stim.expect_status(desc, FRAME_LENGTH, f"{2 + extra} beats for 2")
+        stim.cmd("wait_cpl", stim.jobs)
+    for number, extra in enumerate([1 << 5, 1 << 6, 1 << 8, 1 << 10]):
+        if not stim.build.has_enc:
+            break
+        tag += 1
+        desc = Descriptor(tag=tag, slot=9 + number, seq=1, code=0, encode=True, s=0, e=1)
+        stim.post(desc)
+        zero_frame(stim, desc, 1 + extra)
+        stim.expect_status(desc, FRAME_LENGTH, f"encode, {1 + extra} beats for 1")
+        stim.cmd("wait_cpl", stim.jobs)
+
+    tag += 1
+    desc = Descriptor(tag=tag, slot=5, seq=5, code=0, e=tiny.n, nc=1, cap=4)
+    frame = make_frame(tiny, codeword(tiny, rng), tiny.n, 0, 0, 0)
+    stim.job(desc, frame, note="the stream works on")
+    stim.check_counters()
+
+
+# =============================================================================
+# Held records written while fetching is off
+# =============================================================================
+
+def test_cpl_full_disabled(stim):
+    small = load_code("gf4_z16_mb2")
+    stim.cpl_size = 2
+    stim.setup({0: small})
+    rng = random.Random(0xCF0)
+    held_answer = SLVERR if stim.build.has_harq else 0
+
+    for number in range(3):
+        desc = Descriptor(tag=0xCF000001 + number, slot=number, seq=number, code=0, e=small.n,
+                          nc=2, cap=6)
+        frame = make_frame(small, codeword(small, rng), small.n, 0, 0, 0)
+        stim.job(desc, frame, note="behind a full completion ring")
+    stim.cmd("wait", 1500)
+    stim.cmd("check_cpl", 1)
+
+    # The slots of held records stay in the job table
+    stim.wr(REG_CTRL, 0)
+    stim.wr(REG_HARQ_CLEAR, 1 << 1, held_answer)
+    stim.wr(REG_HARQ_CLEAR, 1 << 2, held_answer)
+    stim.rd(code_cmd(0), 3, 0x7)
+    stim.rd(REG_STATUS, 0, 0x3)
+
+    # Each head write lets one more record out although fetching is off
+    for number in (1, 2):
+        stim.wr(ring_reg(CPL_RING, RING_HEAD), number % 2)
+        stim.cmd("wait_cpl", 1 + number)
+        stim.cmd("wait", RESPONSE_WAIT)
+    stim.wr(REG_HARQ_CLEAR, 1 << 1 | 1 << 2)
+    stim.rd(code_cmd(0), 1, 0x7)
+    stim.rd(REG_STATUS, 2, 0x3)
+    stim.wr(ring_reg(CPL_RING, RING_HEAD), 1)
+    stim.wr(REG_CTRL, 1)
+
+    desc = Descriptor(tag=0xCF000004, slot=3, seq=3, code=0, e=small.n, nc=2, cap=6)
+    frame = make_frame(small, codeword(small, rng), small.n, 0, 0, 0)
+    stim.job(desc, frame, note="after fetching is on again")
+    stim.check_counters()
+
+
 SOAK2_TESTS = {
     "limit_fields": test_limit_fields,
     "desc_ring_tiny": test_desc_ring_tiny,
@@ -791,4 +895,6 @@ SOAK2_TESTS = {
     "halt_releases": test_halt_releases,
     "enc_wait_timer": test_enc_wait_timer,
     "halt_twice_reset": test_halt_twice_reset,
+    "frame_wrap": test_frame_wrap,
+    "cpl_full_disabled": test_cpl_full_disabled,
 }
