@@ -455,6 +455,7 @@ module tb_cpl
               "record write at %08h answered %0d, the rings halt", effect.record.addr, m_axi_bresp
               ));
             record_failed(effect.record.addr);
+            allow_repeat_read();
             cpl_halted = 1'b1;
             idle_lost  = 1'b1;
             if (records_pending.size() > 0 && !records_lost) begin
@@ -481,6 +482,7 @@ module tb_cpl
           info($sformatf(
                "descriptor read at %08h answered %0d, the rings halt", read_failed_addr, m_axi_rresp
                ));
+          allow_repeat_read();
           cpl_halted = 1'b1;
           idle_lost  = 1'b1;
         end else begin

@@ -136,6 +136,8 @@ package tb_pkg;
   logic [15:0] ring_head[4];
   logic [15:0] ring_tail[4];
   logic [31:0] read_failed_addr = '1;
+  logic [31:0] last_read_addr = '1;
+  logic [31:0] repeat_read_addr = '1;
   bit cpl_halted = 1'b0;
   bit record_addr_lost = 1'b0;
   bit code_q32[16];
@@ -148,6 +150,8 @@ package tb_pkg;
       ring_tail[r] = '0;
     end
     read_failed_addr = '1;
+    last_read_addr   = '1;
+    repeat_read_addr = '1;
     cpl_halted       = 1'b0;
     record_addr_lost = 1'b0;
   endfunction
@@ -179,13 +183,26 @@ package tb_pkg;
       read_failed_addr = '1;
       return;
     end
+    if (addr == repeat_read_addr) begin
+      repeat_read_addr = '1;
+      return;
+    end
     for (int r = 0; r < 3; r++) begin
       if (ring_head[r] != ring_tail[r] && addr == ring_base[r] + 32'(ring_head[r]) * 16) begin
-        ring_head[r] = next_index(r, ring_head[r]);
+        ring_head[r]     = next_index(r, ring_head[r]);
+        last_read_addr   = addr;
+        repeat_read_addr = '1;
         return;
       end
     end
     fail($sformatf("read at %08h is not the head descriptor of a non-empty ring", addr));
+  endfunction
+
+  // The block may drop a descriptor whose data comes while the rings are
+  // halted and read it again after the clear, so the last read before a
+  // halt may be repeated once.
+  function automatic void allow_repeat_read();
+    repeat_read_addr = last_read_addr;
   endfunction
 
   function automatic void check_record_addr(input logic [31:0] addr);
