@@ -885,6 +885,63 @@ def test_cpl_full_disabled(stim):
     stim.check_counters()
 
 
+# =============================================================================
+# A descriptor read answered while the rings are halted
+# =============================================================================
+
+def test_halt_read_in_flight(stim):
+    small = load_code("gf4_z16_mb2")
+    stim.setup({0: small})
+    stim.wr(REG_IRQ_ENABLE, IRQ_FATAL)
+    rng = random.Random(0x4F1)
+    tag = 0x4F100000
+    done = []
+    latency = 300
+
+    def job(slot, seq):
+        nonlocal tag
+        tag += 1
+        desc = Descriptor(tag=tag, slot=slot, seq=seq, code=0, e=small.n, nc=2, cap=6)
+        return desc, make_frame(small, codeword(small, rng), small.n, 0, 0, 0)
+
+    stim.cmd("mem_lat", latency, latency)
+    desc, frame = job(0, 1)
+    done.append(stim.job(desc, frame, note="record at entry 0"))
+    stim.cmd("wait_cpl", stim.jobs)
+    stim.cmd("wait", latency + RESPONSE_WAIT)
+
+    # B's descriptor is read 100 cycles after A's record is written, so its
+    # data comes after the error response to that record
+    stim.cmd("mem_err", f"{CPL_BASE + 16:08X}", SLVERR)
+    desc, frame = job(1, 2)
+    stim.job(desc, frame, note="its record write gets SLVERR")
+    stim.cmd("wait_cpl", stim.jobs)
+    stim.cmd("wait", 100)
+    late, late_frame = job(2, 3)
+    stim.post(late)
+    stim.cmd("wait", 2 * latency + 100)
+    stim.rd(REG_STATUS, 1, 1)
+    stim.rd(REG_FATAL_INFO, SLVERR << 4 | 3 << 1 | 1)
+    stim.cmd("irq", 1)
+    stim.rd(ring_reg(CPL_RING, RING_TAIL), 1)
+
+    # B runs once after the clear, whether it was kept or read again
+    stim.wr(REG_IRQ_STATUS, IRQ_FATAL)
+    stim.rd(REG_STATUS, 0, 1)
+    stim.cmd("irq", 0)
+    stim.send(late, late_frame)
+    done.append(stim.expect_job(late, late_frame, note="descriptor answered in the halt"))
+    stim.cmd("wait_cpl", stim.jobs)
+    desc, frame = job(3, 4)
+    done.append(stim.job(desc, frame, note="next descriptor"))
+    stim.cmd("wait_cpl", stim.jobs)
+    stim.cmd("wait", latency + RESPONSE_WAIT)
+    stim.rd(ring_reg(NORMAL, RING_HEAD), stim.tail[NORMAL])
+    stim.rd(ring_reg(CPL_RING, RING_TAIL), len(done))
+    stim.results = done
+    stim.check_counters()
+
+
 SOAK2_TESTS = {
     "limit_fields": test_limit_fields,
     "desc_ring_tiny": test_desc_ring_tiny,
@@ -897,4 +954,5 @@ SOAK2_TESTS = {
     "halt_twice_reset": test_halt_twice_reset,
     "frame_wrap": test_frame_wrap,
     "cpl_full_disabled": test_cpl_full_disabled,
+    "halt_read_in_flight": test_halt_read_in_flight,
 }
