@@ -133,6 +133,8 @@ module tb_cpl
   bit                     enable_known;
   int                     live_jobs;
   int                     fetches_open;
+  int                     reads_issued;
+  int                     reads_before;
   longint unsigned        idle_settled;
   bit                     halted;
   bit                     idle_lost;
@@ -240,6 +242,8 @@ module tb_cpl
     enable_known = 1'b1;
     live_jobs    = 0;
     fetches_open = 0;
+    reads_issued = 0;
+    reads_before = 0;
     idle_settled = 0;
     halted       = 1'b0;
     idle_lost    = 1'b0;
@@ -269,6 +273,7 @@ module tb_cpl
     int index;
     index = reg_index(write.addr);
     if (write.addr == REG_IRQ_ENABLE) enable_known = 1'b0;
+    if ({write.addr[15:2], 2'b00} == 16'h0004) reads_before = reads_issued - fetches_open;
     if ({write.addr[15:2], 2'b00} == 16'h0074) index = TAIL;
     if (index < 0 || index == INFO || index == STAT || index == FATAL) return;
     if (index == TAIL && {write.addr[15:2], 2'b00} != 16'h0074) return;
@@ -287,6 +292,14 @@ module tb_cpl
     if (write.addr == REG_IRQ_ENABLE) begin
       if (resp == 2'b00) irq_enable = write.data[5:0];
       enable_known = 1'b1;
+    end
+
+    // A descriptor read open while fetching is turned off may be dropped by
+    // the block and read again later, so IDLE is no longer followed
+    if ({write.addr[15:2], 2'b00} == 16'h0004 && !write.data[0] &&
+        (fetches_open > 0 || reads_issued - fetches_open > reads_before)) begin
+      allow_repeat_read();
+      idle_lost = 1'b1;
     end
     if ({write.addr[15:2], 2'b00} == 16'h0074) index = TAIL;
     if (index < 0 || index == INFO || index == STAT || index == FATAL) return;
@@ -468,7 +481,10 @@ module tb_cpl
       end
 
       // Descriptor fetches make jobs live
-      if (m_axi_arvalid && m_axi_arready) fetches_open++;
+      if (m_axi_arvalid && m_axi_arready) begin
+        fetches_open++;
+        reads_issued++;
+      end
       if (m_axi_rvalid && m_axi_rready) begin
         fetches_open--;
         if (m_axi_rresp != 2'b00) begin
