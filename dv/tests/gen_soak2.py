@@ -942,6 +942,39 @@ def test_halt_read_in_flight(stim):
     stim.check_counters()
 
 
+# =============================================================================
+# Fetching turned off and on while a descriptor read is open
+# =============================================================================
+
+def test_enable_read_in_flight(stim):
+    small = load_code("gf4_z16_mb2")
+    stim.setup({0: small})
+    rng = random.Random(0xEF1)
+    latency = 300
+    stim.cmd("mem_lat", latency, latency)
+
+    # The read of each descriptor is open while CTRL.ENABLE falls, and the
+    # enable comes back before, or after, its data
+    for number, gap in enumerate([10, 400, 10, 400]):
+        desc = Descriptor(tag=0xEF100001 + number, slot=number, seq=number, code=0,
+                          e=small.n, nc=2, cap=6)
+        frame = make_frame(small, codeword(small, rng), small.n, 0, 0, 0)
+        result = stim.predict(desc, frame, note=f"enable back after {gap} cycles")
+        stim.post(desc)
+        stim.cmd("wait", 20)
+        stim.wr(REG_CTRL, 0)
+        stim.cmd("wait", gap)
+        stim.rd(ring_reg(NORMAL, RING_HEAD), 0, 0)
+        stim.wr(REG_CTRL, 1)
+        stim.send(desc, frame)
+        stim.expect(result)
+        stim.results.append(result)
+        stim.cmd("wait_cpl", stim.jobs)
+        stim.cmd("wait", latency + RESPONSE_WAIT)
+        stim.rd(ring_reg(NORMAL, RING_HEAD), stim.tail[NORMAL])
+    stim.check_counters()
+
+
 SOAK2_TESTS = {
     "limit_fields": test_limit_fields,
     "desc_ring_tiny": test_desc_ring_tiny,
@@ -955,4 +988,5 @@ SOAK2_TESTS = {
     "frame_wrap": test_frame_wrap,
     "cpl_full_disabled": test_cpl_full_disabled,
     "halt_read_in_flight": test_halt_read_in_flight,
+    "enable_read_in_flight": test_enable_read_in_flight,
 }
