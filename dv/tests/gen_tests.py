@@ -16,11 +16,12 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(HERE, ".."))
 
 from model.block import (DEFAULT_BUILD, DESC_INVALID, MIN_BUILD, OK, DECODE_FAIL,  # noqa: E402
-                         PREEMPTED, Completion, Descriptor, JobResult, descriptor_refusal,
+                         PREEMPTED, Completion, Descriptor, JobResult,
                          frame_beats, output_beats, run_job)
 from model.channel import COST_SCALE, make_frame  # noqa: E402
 from model.checknode import Stats  # noqa: E402
 from model.code import Code  # noqa: E402
+from model.encode import encode_refusal  # noqa: E402
 from model.construct import build_staircase  # noqa: E402
 from model.ratematch import buffer_length, frame_positions  # noqa: E402
 from model.harq import HarqStore  # noqa: E402
@@ -299,8 +300,7 @@ class Stim:
             value |= sym << (width * i)
         count = -(-len(info) * width // 512)
         beats = [(value >> (512 * i)) & ((1 << 512) - 1) for i in range(count)]
-        refused = descriptor_refusal(desc, code, valid, self.build) is not None
-        if refused or not code.is_staircase():
+        if encode_refusal(desc, code, valid, self.build) is not None:
             result = JobResult(Completion(desc.tag, DESC_INVALID, desc.slot, desc.seq), [])
         else:
             word = code.encode(list(info) + [0] * desc.s)
