@@ -609,8 +609,8 @@ def test_stream_seq_edges(stim):
     stim.cmd("wait", 3000)
     stim.cmd("check_cpl", stim.jobs)
     stim.rd(0x0090, drops)
-    stim.wr(REG_FRAME_TIMEOUT, 1000)
     stim.expect_status(desc, FRAME_MISSING, "timeout written after 3,000 cycles")
+    stim.wr(REG_FRAME_TIMEOUT, 1000)
     drops += 1
     stim.cmd("wait", 100)
     stim.cmd("check_cpl", stim.jobs)
