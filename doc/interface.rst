@@ -456,6 +456,12 @@ non-empty ring whose head descriptor can enter the job table. A descriptor
 whose slot is still held by a live job waits at its ring head, and the lower
 rings may be served meanwhile.
 
+A descriptor read that is open when the rings halt or ``CTRL.ENABLE`` is
+cleared completes on the bus, but its data is dropped and ``RING_HEAD`` stays
+on that descriptor, so it is read again once fetching resumes. A write to
+``RING_SIZE`` while such a read is open empties the ring (section 10), and
+the descriptor is then never run.
+
 8.2 Descriptor
 --------------
 
@@ -996,7 +1002,8 @@ Ring index r is 0 urgent, 1 normal, 2 background and 3 completion. A write to
 no effect. A write to ``RING_SIZE`` resets that ring's head and tail to 0. A
 write of a ``RING_TAIL`` (or completion ``RING_HEAD``) value not below the
 ring's size gets SLVERR and has no effect, and the whole 32-bit value is
-compared. Sizes 0 and 1 are accepted and leave the ring unusable. Counters
+compared. Sizes 0 and 1 are accepted and leave the ring unusable, so a completion ring
+of either size holds every record as a full ring does. Counters
 saturate at their maximum. Unused register bits read as 0. Address bits [1:0]
 are ignored. Addresses in the code window that hold no word of section 5 are
 unmapped.
