@@ -31,6 +31,10 @@ PNR_UTILIZATION_erw_cnu32   = 35
 # margin the routed unit was 2 ps short at WC.
 PNR_SETUP_MARGIN_erw_jobq = 30
 
+# The intake has 10,507 port bits, and its die at 45% has 7,008 pin places at
+# every second track
+PNR_PINS_erw_llrin = -min_distance 1 -min_distance_in_tracks
+
 # The C2V store has 30,739 port bits, more than the 20,040 pin places of its
 # die at every second track, so its pins take every track
 PNR_PINS_erw_c2v = -min_distance 1 -min_distance_in_tracks
