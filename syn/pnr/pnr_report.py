@@ -47,6 +47,13 @@ def read_unit(folder):
     figures.update(read_pairs(reports / "5_route_signoff.rpt", ["drc_violations"]))
     figures.update(read_pairs(folder / "flow" / "run_time", ["run_time_s"]))
     figures.update(read_pairs(folder / "equiv" / "result", ["equivalence_exit"]))
+
+    # A layout run again on its own leaves the check of the last netlist behind
+    netlist = folder / "flow" / "results" / "asap7" / unit / "base" / "6_final.v"
+    if not netlist.is_file():
+        raise ReportError(f"{netlist}: missing")
+    if (folder / "equiv" / "result").stat().st_mtime < netlist.stat().st_mtime:
+        raise ReportError(f"{folder / 'equiv'}: older than the routed netlist")
     return figures
 
 
