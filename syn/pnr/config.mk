@@ -49,7 +49,7 @@ export PLACE_DENSITY     = $(PNR_DENSITY)
 # =============================================================================
 
 export HOLD_SLACK_MARGIN     = 10
-export SETUP_SLACK_MARGIN    = $(PNR_SETUP_MARGIN)
+export SETUP_SLACK_MARGIN    = 0
 export PRE_CTS_TCL           = $(PNR_DIR)/cts_timing.tcl
 export POST_DETAIL_ROUTE_TCL = $(PNR_DIR)/route_report.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_DIR)/signoff_report.tcl

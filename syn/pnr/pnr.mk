@@ -12,12 +12,11 @@ PNR_UNITS = erw_csr erw_out erw_codetab erw_jobq erw_llrin erw_sched erw_harq \
             erw_enc erw_cnu erw_cnu32 erw_c2v erw_qmem
 
 # =============================================================================
-# Floorplan and repair settings per unit
+# Floorplan settings per unit
 # =============================================================================
 
-PNR_UTILIZATION  ?= 45
-PNR_DENSITY      ?= 0.60
-PNR_SETUP_MARGIN ?= 0
+PNR_UTILIZATION ?= 45
+PNR_DENSITY     ?= 0.60
 
 # Units with macros get room for the halos and the channels between them
 PNR_UTILIZATION_erw_c2v     = 30
@@ -25,11 +24,6 @@ PNR_UTILIZATION_erw_harq    = 30
 PNR_UTILIZATION_erw_enc     = 35
 PNR_UTILIZATION_erw_codetab = 35
 PNR_UTILIZATION_erw_cnu32   = 35
-
-# The completion FIFO of the job queue is loaded from its configuration inputs
-# through about twenty levels. Its repair aims 30 ps past zero, because with no
-# margin the routed unit was 2 ps short at WC.
-PNR_SETUP_MARGIN_erw_jobq = 30
 
 # The intake has 10,507 port bits, and its die at 45% has 7,008 pin places at
 # every second track
@@ -46,7 +40,6 @@ PNR_DEFINES_erw_qmem = ERW_REDUCED_SIZE
 pnr_settings = PNR_DIR=$(abspath $(PNR_DIR)) \
                PNR_UTILIZATION=$(or $(PNR_UTILIZATION_$(1)),$(PNR_UTILIZATION)) \
                PNR_DENSITY=$(or $(PNR_DENSITY_$(1)),$(PNR_DENSITY)) \
-               PNR_SETUP_MARGIN=$(or $(PNR_SETUP_MARGIN_$(1)),$(PNR_SETUP_MARGIN)) \
                PNR_PINS="$(PNR_PINS_$(1))"
 
 pnr_sources = rtl/erw_pkg.sv $(SYNTH_EXTRA_$(1)) $(wildcard rtl/$(1)*.sv)
