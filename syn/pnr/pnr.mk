@@ -18,9 +18,12 @@ PNR_UNITS = erw_csr erw_out erw_codetab erw_jobq erw_llrin erw_sched erw_harq \
 PNR_UTILIZATION ?= 45
 PNR_DENSITY     ?= 0.60
 
-# Units with macros get room for the halos and the channels between them
+# Units with macros get room for the halos and the channels between them. The
+# HARQ store is 256 small macros with about 21,000 um2 of cells among them, and
+# at 30% the wires across its 620 um die left setup 358 ps short after global
+# routing, so it is packed to 50%.
 PNR_UTILIZATION_erw_c2v     = 30
-PNR_UTILIZATION_erw_harq    = 30
+PNR_UTILIZATION_erw_harq    = 50
 PNR_UTILIZATION_erw_enc     = 35
 PNR_UTILIZATION_erw_codetab = 35
 PNR_UTILIZATION_erw_cnu32   = 35
