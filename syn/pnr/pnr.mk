@@ -18,12 +18,19 @@ PNR_UNITS = erw_csr erw_out erw_codetab erw_jobq erw_llrin erw_sched erw_harq \
 PNR_UTILIZATION ?= 45
 PNR_DENSITY     ?= 0.60
 
-# Units with macros get room for the halos and the channels between them
+# Units with macros get room for the halos and the channels between them. The
+# HARQ store is 256 small macros with about 21,000 um2 of cells among them, and
+# at 30% the wires across its 620 um die left setup 358 ps short after global
+# routing, so it is packed to 50%.
 PNR_UTILIZATION_erw_c2v     = 30
-PNR_UTILIZATION_erw_harq    = 30
+PNR_UTILIZATION_erw_harq    = 50
 PNR_UTILIZATION_erw_enc     = 35
 PNR_UTILIZATION_erw_codetab = 35
 PNR_UTILIZATION_erw_cnu32   = 35
+
+# The intake has 10,507 port bits, and its die at 45% has 7,008 pin places at
+# every second track
+PNR_PINS_erw_llrin = -min_distance 1 -min_distance_in_tracks
 
 # The C2V store has 30,739 port bits, more than the 20,040 pin places of its
 # die at every second track, so its pins take every track
