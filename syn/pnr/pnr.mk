@@ -33,6 +33,10 @@ PNR_PINS_erw_c2v = -min_distance 1 -min_distance_in_tracks
 # so it is laid out at the reduced geometry of the package
 PNR_DEFINES_erw_qmem = ERW_REDUCED_SIZE
 
+# At that geometry the APP memory still has 23,203 port bits, against about
+# 18,000 pin places of its die at every second track
+PNR_PINS_erw_qmem = -min_distance 1 -min_distance_in_tracks
+
 pnr_settings = PNR_DIR=$(abspath $(PNR_DIR)) \
                PNR_UTILIZATION=$(or $(PNR_UTILIZATION_$(1)),$(PNR_UTILIZATION)) \
                PNR_DENSITY=$(or $(PNR_DENSITY_$(1)),$(PNR_DENSITY)) \
