@@ -44,6 +44,14 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = $(PNR_DENSITY)
 
+# Macro fence of one unit (lx ly ux uy in um), none when empty
+ifneq ($(strip $(PNR_MACRO_FENCE)),)
+export RTLMP_FENCE_LX = $(word 1,$(PNR_MACRO_FENCE))
+export RTLMP_FENCE_LY = $(word 2,$(PNR_MACRO_FENCE))
+export RTLMP_FENCE_UX = $(word 3,$(PNR_MACRO_FENCE))
+export RTLMP_FENCE_UY = $(word 4,$(PNR_MACRO_FENCE))
+endif
+
 # =============================================================================
 # Timing repair and hooks
 # =============================================================================

@@ -40,7 +40,8 @@ PNR_PINS_erw_qmem = -min_distance 1 -min_distance_in_tracks
 pnr_settings = PNR_DIR=$(abspath $(PNR_DIR)) \
                PNR_UTILIZATION=$(or $(PNR_UTILIZATION_$(1)),$(PNR_UTILIZATION)) \
                PNR_DENSITY=$(or $(PNR_DENSITY_$(1)),$(PNR_DENSITY)) \
-               PNR_PINS="$(PNR_PINS_$(1))"
+               PNR_PINS="$(PNR_PINS_$(1))" \
+               PNR_MACRO_FENCE="$(PNR_MACRO_FENCE_$(1))"
 
 pnr_sources = rtl/erw_pkg.sv $(SYNTH_EXTRA_$(1)) $(wildcard rtl/$(1)*.sv)
 
