@@ -36,14 +36,25 @@ PNR_PINS_erw_llrin = -min_distance 1 -min_distance_in_tracks
 # die at every second track, so its pins take every track
 PNR_PINS_erw_c2v = -min_distance 1 -min_distance_in_tracks
 
+# With pins on every track, register files placed against an edge of the die
+# could not reach their own pins, and the port nets that fan out to all 218
+# of them crossed the die. The register files are therefore fenced into the
+# middle 250 um of the 482 um die.
+PNR_MACRO_FENCE_erw_c2v = 116 116 366 366
+
 # The APP memory is about four million cells at full size, far past one run,
 # so it is laid out at the reduced geometry of the package
 PNR_DEFINES_erw_qmem = ERW_REDUCED_SIZE
 
+# At that geometry the APP memory still has 23,203 port bits, against about
+# 18,000 pin places of its die at every second track
+PNR_PINS_erw_qmem = -min_distance 1 -min_distance_in_tracks
+
 pnr_settings = PNR_DIR=$(abspath $(PNR_DIR)) \
                PNR_UTILIZATION=$(or $(PNR_UTILIZATION_$(1)),$(PNR_UTILIZATION)) \
                PNR_DENSITY=$(or $(PNR_DENSITY_$(1)),$(PNR_DENSITY)) \
-               PNR_PINS="$(PNR_PINS_$(1))"
+               PNR_PINS="$(PNR_PINS_$(1))" \
+               PNR_MACRO_FENCE="$(PNR_MACRO_FENCE_$(1))"
 
 pnr_sources = rtl/erw_pkg.sv $(SYNTH_EXTRA_$(1)) $(wildcard rtl/$(1)*.sv)
 
