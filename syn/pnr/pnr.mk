@@ -29,12 +29,6 @@ PNR_UTILIZATION_erw_cnu32   = 35
 # die at every second track, so its pins take every track
 PNR_PINS_erw_c2v = -min_distance 1 -min_distance_in_tracks
 
-# With pins on every track, register files placed against an edge of the die
-# could not reach their own pins, and the port nets that fan out to all 218
-# of them crossed the die. The register files are therefore fenced into the
-# middle 250 um of the 482 um die.
-PNR_MACRO_FENCE_erw_c2v = 116 116 366 366
-
 # The APP memory is about four million cells at full size, far past one run,
 # so it is laid out at the reduced geometry of the package
 PNR_DEFINES_erw_qmem = ERW_REDUCED_SIZE
