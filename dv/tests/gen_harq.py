@@ -23,10 +23,65 @@ from model.ratematch import buffer_length, frame_positions  # noqa: E402
 
 CODE_DIR = os.path.join(HERE, "cases", "codes")
 
-REG_HARQ_STATUS = 0x0024
-REG_HARQ_CLEAR = 0x0028
-URGENT, NORMAL, BACKGROUND = range(3)
+# =============================================================================
+# Register map
+# =============================================================================
+
+REG_ID            = 0x0000
+REG_CTRL          = 0x0004
+REG_STATUS        = 0x0008
+REG_OFFSET        = 0x000C
+REG_FRAME_TIMEOUT = 0x0010
+REG_IRQ_STATUS    = 0x0014
+REG_IRQ_ENABLE    = 0x0018
+REG_ERR_INFO      = 0x001C
+REG_FATAL_INFO    = 0x0020
+REG_HARQ_STATUS   = 0x0024
+REG_HARQ_CLEAR    = 0x0028
+REG_CNT_FRAMES    = 0x0080
+REG_CNT_ITERS     = 0x0084
+REG_CNT_FAILS     = 0x0088
+REG_CNT_LAT_MAX   = 0x008C
+REG_CNT_ERRORS    = 0x0094
+DEFAULT_TIMEOUT   = 65536
+
+
+def ring_reg(ring, word):
+    return 0x40 + 16 * ring + 4 * word
+
+
+def code_cmd(entry):
+    return 0x4004 + 0x400 * entry
+
+
+RING_BASE, RING_SIZE, RING_HEAD, RING_TAIL = range(4)
+URGENT, NORMAL, BACKGROUND, CPL_RING = range(4)
+
+# Interrupt bits
+IRQ_CPL             = 0x01
+IRQ_ERR             = 0x02
+IRQ_FAIL            = 0x04
+IRQ_DROP            = 0x08
+IRQ_FATAL           = 0x10
+IRQ_CODE            = 0x20
+IRQ_ALL             = 0x3F
+IRQ_COMPLETION_BITS = 0x07
+
+# Bus responses
+EXOKAY = 1
 SLVERR = 2
+DECERR = 3
+
+# Memory map of the testbench memory
+DESC_BASE       = [0x0001_0000, 0x0002_0000, 0x0003_0000]
+CPL_BASE        = 0x0008_0000
+DESC_RING_SIZE  = 64
+CPL_RING_SIZE   = 64
+
+# =============================================================================
+# Codes and decode time
+# =============================================================================
+
 
 # Pipeline depth D and issue beats per check group, by q
 DEPTH = {4: 13, 32: 22}

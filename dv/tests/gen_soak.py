@@ -17,37 +17,16 @@ from model.construct import build_staircase, staircase_pattern  # noqa: E402
 from model.harq import HarqStore  # noqa: E402
 from model.ratematch import buffer_length  # noqa: E402
 from model.encode import run_encode_job  # noqa: E402
-from gen_harq import (BACKGROUND, NORMAL, REG_HARQ_CLEAR, URGENT, codeword,  # noqa: E402
-                      encode_frame, encode_job, expect, harq_job, harq_status, load_code,
-                      noisy_frame, only)
-
-REG_CTRL = 0x0004
-REG_STATUS = 0x0008
-REG_OFFSET = 0x000C
-REG_FRAME_TIMEOUT = 0x0010
-REG_IRQ_STATUS = 0x0014
-REG_IRQ_ENABLE = 0x0018
-REG_CNT_FRAMES = 0x0080
-REG_CNT_LAT_MAX = 0x008C
-CPL_RING = 3
-RING_BASE = 0x0
-RING_SIZE = 0x4
-RING_HEAD = 0x8
-RING_TAIL = 0xC
-SLVERR = 2
-DEFAULT_TIMEOUT = 65536
+from gen_harq import (BACKGROUND, CPL_RING, DEFAULT_TIMEOUT, IRQ_COMPLETION_BITS,  # noqa: E402
+                      NORMAL, REG_CNT_FRAMES, REG_CNT_LAT_MAX, REG_CTRL, REG_FRAME_TIMEOUT,
+                      REG_HARQ_CLEAR, REG_IRQ_ENABLE, REG_IRQ_STATUS, REG_OFFSET, REG_STATUS,
+                      RING_BASE, RING_HEAD, RING_SIZE, RING_TAIL, SLVERR, URGENT, code_cmd,
+                      codeword, encode_frame, encode_job, expect, harq_job, harq_status,
+                      load_code, noisy_frame, only, ring_reg)
 
 # The testbench holds a record's write response for up to 32 cycles, and an
 # entry stays locked until that response
 RESPONSE_WAIT = 50
-
-
-def ring_reg(ring, word):
-    return 0x40 + 16 * ring + word
-
-
-def code_cmd(entry):
-    return 0x4004 + 0x400 * entry
 
 
 def random_staircase(q, z, nb, mb, seed):
@@ -333,7 +312,6 @@ SOAK_CPL = 6
 MOVED_BASE = [0x0005_0000, 0x0006_0000, 0x0007_0000, 0x0009_0000]
 MOVED_RINGS = [2, 7, 3]
 MOVED_CPL = 2
-IRQ_COMPLETION_BITS = 0x07
 SOAK_SNR = {0: (5.0, 8.0), 1: (9.5, 12.5), 2: (3.5, 6.0), 3: (7.0, 11.0), 4: (2.5, 5.0)}
 
 

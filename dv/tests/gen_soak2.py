@@ -17,48 +17,18 @@ from model.code import Code  # noqa: E402
 from model.encode import run_encode_job  # noqa: E402
 from model.harq import HarqStore  # noqa: E402
 from model.ratematch import buffer_length  # noqa: E402
-from gen_harq import (BACKGROUND, NORMAL, REG_HARQ_CLEAR, URGENT, codeword,  # noqa: E402
-                      encode_frame, encode_job, expect, harq_job, harq_status, load_code,
-                      noisy_frame)
-
-REG_CTRL = 0x0004
-REG_STATUS = 0x0008
-REG_FRAME_TIMEOUT = 0x0010
-REG_IRQ_STATUS = 0x0014
-REG_IRQ_ENABLE = 0x0018
-REG_ERR_INFO = 0x001C
-REG_FATAL_INFO = 0x0020
-CPL_RING = 3
-RING_SIZE = 0x4
-RING_HEAD = 0x8
-RING_TAIL = 0xC
-CPL_BASE = 0x0008_0000
-DEFAULT_TIMEOUT = 65536
-
-EXOKAY = 1
-SLVERR = 2
-
-IRQ_CPL = 0x01
-IRQ_ERR = 0x02
-IRQ_FAIL = 0x04
-IRQ_DROP = 0x08
-IRQ_FATAL = 0x10
-IRQ_CODE = 0x20
-IRQ_ALL = 0x3F
+from gen_harq import (BACKGROUND, CPL_BASE, CPL_RING, DEFAULT_TIMEOUT, EXOKAY,  # noqa: E402
+                      IRQ_ALL, IRQ_CODE, IRQ_CPL, IRQ_DROP, IRQ_ERR, IRQ_FAIL, IRQ_FATAL, NORMAL,
+                      REG_CTRL, REG_ERR_INFO, REG_FATAL_INFO, REG_FRAME_TIMEOUT, REG_HARQ_CLEAR,
+                      REG_IRQ_ENABLE, REG_IRQ_STATUS, REG_STATUS, RING_HEAD, RING_SIZE, RING_TAIL,
+                      SLVERR, URGENT, code_cmd, codeword, encode_frame, encode_job, expect,
+                      harq_job, harq_status, load_code, noisy_frame, ring_reg)
 
 # Descriptor bits that no field uses (47, 55:50 and 63:61)
 RESERVED_BITS = 1 << 47 | 0x3F << 50 | 0x7 << 61
 
 # A record's write response can be held up to 32 cycles by the testbench
 RESPONSE_WAIT = 50
-
-
-def ring_reg(ring, word):
-    return 0x40 + 16 * ring + word
-
-
-def code_cmd(entry):
-    return 0x4004 + 0x400 * entry
 
 
 def post_raw(stim, desc, extra, ring=NORMAL):

@@ -13,14 +13,11 @@ from model.channel import make_frame  # noqa: E402
 from model.harq import HarqStore, run_harq_job  # noqa: E402
 from model.ratematch import buffer_length  # noqa: E402
 from model.encode import run_encode_job  # noqa: E402
-from gen_harq import (ALLOWANCE, BACKGROUND, GF32_SHORTENED, NORMAL, REG_HARQ_CLEAR,  # noqa: E402
-                      SLVERR, URGENT, URGENT_MARGIN, codeword, decode_time, describe,
-                      encode_frame, encode_job, expect, harq_job, harq_status, load_code,
-                      long_job, noisy_frame, only)
+from gen_harq import (ALLOWANCE, BACKGROUND, DEFAULT_TIMEOUT, GF32_SHORTENED,  # noqa: E402
+                      NORMAL, REG_FRAME_TIMEOUT, REG_HARQ_CLEAR, SLVERR, URGENT, URGENT_MARGIN,
+                      codeword, decode_time, describe, encode_frame, encode_job, expect,
+                      harq_job, harq_status, load_code, long_job, noisy_frame, only)
 from gen_soak import random_staircase  # noqa: E402
-
-REG_FRAME_TIMEOUT = 0x0010
-DEFAULT_TIMEOUT = 65536
 
 
 def ring_post(stim, desc, frame, q, ring=NORMAL):

@@ -25,44 +25,15 @@ from model.encode import encode_refusal  # noqa: E402
 from model.construct import build_staircase  # noqa: E402
 from model.ratematch import buffer_length, frame_positions  # noqa: E402
 from model.harq import HarqStore  # noqa: E402
-from gen_harq import HARQ_TESTS, harq_job  # noqa: E402
+from gen_harq import (CPL_BASE, CPL_RING, CPL_RING_SIZE, DECERR, DESC_BASE,  # noqa: E402
+                      DESC_RING_SIZE, HARQ_TESTS, IRQ_COMPLETION_BITS, IRQ_FATAL, REG_CNT_ERRORS,
+                      REG_CNT_FAILS, REG_CNT_FRAMES, REG_CNT_ITERS, REG_CTRL, REG_ERR_INFO,
+                      REG_FATAL_INFO, REG_FRAME_TIMEOUT, REG_ID, REG_IRQ_ENABLE, REG_IRQ_STATUS,
+                      REG_OFFSET, REG_STATUS, RING_BASE, RING_HEAD, RING_SIZE, RING_TAIL, SLVERR,
+                      harq_job, load_code, ring_reg)
 from gen_soak import SOAK_TESTS  # noqa: E402
 from gen_soak2 import SOAK2_TESTS  # noqa: E402
 from gen_soak3 import SOAK3_TESTS  # noqa: E402
-
-CODE_DIR = os.path.join(HERE, "cases", "codes")
-
-# =============================================================================
-# Register map
-# =============================================================================
-
-REG_ID = 0x0000
-REG_CTRL = 0x0004
-REG_STATUS = 0x0008
-REG_OFFSET = 0x000C
-REG_FRAME_TIMEOUT = 0x0010
-REG_IRQ_STATUS = 0x0014
-REG_IRQ_ENABLE = 0x0018
-REG_ERR_INFO = 0x001C
-REG_FATAL_INFO = 0x0020
-REG_CNT_FRAMES = 0x0080
-REG_CNT_ITERS = 0x0084
-REG_CNT_FAILS = 0x0088
-REG_CNT_ERRORS = 0x0094
-
-
-def ring_reg(ring, word):
-    return 0x40 + 16 * ring + 4 * word
-
-
-RING_BASE, RING_SIZE, RING_HEAD, RING_TAIL = range(4)
-CPL_RING = 3
-
-# Memory map of the testbench memory
-DESC_BASE = [0x0001_0000, 0x0002_0000, 0x0003_0000]
-CPL_BASE = 0x0008_0000
-DESC_RING_SIZE = 64
-CPL_RING_SIZE = 64
 
 # Requirements' latency target, from the last input beat to the last output beat
 LATENCY_BOUND = 1200
@@ -71,10 +42,6 @@ LATENCY_CAP = 10
 # Requirements' throughput target of 4 Gb/s on back-to-back GF(4) frames:
 # 6,912 information bits of the team code in at most 993 cycles at 575 MHz
 THROUGHPUT_BOUND = 993
-
-
-def load_code(name):
-    return Code.load(os.path.join(CODE_DIR, name + ".txt"))
 
 
 @functools.lru_cache(maxsize=None)
@@ -1261,11 +1228,6 @@ def test_rate_harq(stim):
 # =============================================================================
 # Record writes that fail, and jobs after the halt
 # =============================================================================
-
-IRQ_FATAL = 0x10
-IRQ_COMPLETION_BITS = 0x07
-SLVERR = 2
-DECERR = 3
 
 # A record's response may come 32 cycles after its write, and its effect two
 # edges later
