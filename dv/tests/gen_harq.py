@@ -99,6 +99,14 @@ def load_code(name):
     return Code.load(os.path.join(CODE_DIR, name + ".txt"))
 
 
+def harq_setup(stim, seed, *names):
+    """Program the named codes as entries 0 onwards, and return them with an
+    empty process store and a generator seeded for the test."""
+    codes = [load_code(name) for name in names]
+    stim.setup(dict(enumerate(codes)))
+    return codes, HarqStore(), random.Random(seed)
+
+
 def decode_time(code, cap):
     """The specification's bound on one decode, check-only pass included."""
     depth = DEPTH[code.q]
@@ -356,11 +364,7 @@ def pattern_frame(code, word, e, k0, s, rng, weights):
 def test_harq_saturate(stim):
     if only(stim, "default"):
         return
-    small = load_code("gf4_z16_mb2")
-    team = load_code("gf4_n3888")
-    stim.setup({0: small, 1: team})
-    store = HarqStore()
-    rng = random.Random(61)
+    (small, team), store, rng = harq_setup(stim, 61, "gf4_z16_mb2", "gf4_n3888")
 
     # First transmission sets (0, 90, 200, 250), the second adds (150, 160, 230, 240)
     word = codeword(small, rng)
@@ -396,11 +400,7 @@ def test_harq_saturate(stim):
 def test_harq_length(stim):
     if only(stim, "default"):
         return
-    code = load_code("gf4_z16_mb2")
-    other = load_code("gf4_z8_mb1")
-    stim.setup({0: code, 1: other})
-    store = HarqStore()
-    rng = random.Random(71)
+    (code, other), store, rng = harq_setup(stim, 71, "gf4_z16_mb2", "gf4_z8_mb1")
     slot = 5
     first_word = codeword(code, rng)
     word = codeword(code, rng)
@@ -471,11 +471,7 @@ def long_job(code, entry, tag, slot, seed, cap=12, snr=8.0):
 def test_harq_preempt(stim):
     if only(stim, "default"):
         return
-    code = load_code("gf4_n3888")
-    small = load_code("gf4_z16_mb2")
-    stim.setup({0: code, 1: small})
-    store = HarqStore()
-    rng = random.Random(91)
+    (code, small), store, rng = harq_setup(stim, 91, "gf4_n3888", "gf4_z16_mb2")
 
     # A partial first transmission of the packet that is preempted later
     word = codeword(code, rng)
@@ -960,11 +956,7 @@ def test_enc_reset_mid(stim):
 def test_urgent_encode(stim):
     if only(stim, "default"):
         return
-    team = load_code("gf4_n3888")
-    small = load_code("gf4_z16_mb2")
-    stim.setup({0: team, 1: small})
-    rng = random.Random(191)
-    store = HarqStore()
+    (team, small), store, rng = harq_setup(stim, 191, "gf4_n3888", "gf4_z16_mb2")
     limit = decode_time(team, 31) + URGENT_MARGIN
     own = decode_time(small, 1)
     stim.comment(f"decode time at cap 31 {decode_time(team, 31)}, urgent bound {limit}, "

@@ -16,7 +16,8 @@ from model.encode import run_encode_job  # noqa: E402
 from gen_harq import (ALLOWANCE, BACKGROUND, DEFAULT_TIMEOUT, GF32_SHORTENED,  # noqa: E402
                       NORMAL, REG_FRAME_TIMEOUT, REG_HARQ_CLEAR, SLVERR, URGENT, URGENT_MARGIN,
                       codeword, decode_time, describe, encode_frame, encode_job, expect,
-                      harq_job, harq_status, load_code, long_job, noisy_frame, only)
+                      harq_job, harq_setup, harq_status, load_code, long_job, noisy_frame,
+                      only)
 from gen_soak import random_staircase  # noqa: E402
 
 
@@ -153,11 +154,7 @@ def test_harq_same_n(stim):
 def test_harq_untouched(stim):
     if only(stim, "default"):
         return
-    small = load_code("gf4_z16_mb2")
-    team = load_code("gf4_n3888")
-    stim.setup({0: small, 1: team})
-    store = HarqStore()
-    rng = random.Random(0x3D00)
+    (small, team), store, rng = harq_setup(stim, 0x3D00, "gf4_z16_mb2", "gf4_n3888")
     slot = 4
     word = codeword(small, rng)
 
@@ -262,11 +259,7 @@ def test_harq_untouched(stim):
 def test_harq_all_ready(stim):
     if only(stim, "default"):
         return
-    team = load_code("gf4_n3888")
-    small = load_code("gf4_z16_mb2")
-    stim.setup({0: team, 1: small})
-    store = HarqStore()
-    rng = random.Random(0x3E00)
+    (team, small), store, rng = harq_setup(stim, 0x3E00, "gf4_n3888", "gf4_z16_mb2")
     limit = decode_time(team, 31) + URGENT_MARGIN
     own = decode_time(small, 1)
 
