@@ -13,39 +13,24 @@ sys.path.insert(0, os.path.join(HERE, ".."))
 from model.block import (DEFAULT_BUILD, DESC_INVALID, FRAME_MISSING, MIN_BUILD,  # noqa: E402
                          Descriptor, descriptor_refusal)
 from model.code import Code  # noqa: E402
+from gen_harq import (CPL_BASE, CPL_RING, IRQ_CPL, REG_CNT_ERRORS, REG_CTRL,  # noqa: E402
+                      REG_FRAME_TIMEOUT, REG_ID, REG_IRQ_ENABLE, REG_IRQ_STATUS, code_cmd,
+                      ring_reg)
 
 # =============================================================================
-# Register and memory map
+# Memory map and case settings
 # =============================================================================
-
-REG_ID = 0x0000
-REG_CTRL = 0x0004
-REG_FRAME_TIMEOUT = 0x0010
-REG_IRQ_STATUS = 0x0014
-REG_IRQ_ENABLE = 0x0018
-REG_CNT_ERRORS = 0x0094
 
 NORMAL_RING = 1
-CPL_RING = 3
 DESC_BASE = 0x0001_0000
-CPL_BASE = 0x0008_0000
 RING_ENTRIES = 64
 
-IRQ_CPL = 0x1
 FRAME_TIMEOUT = 0x40
 ENTRY = 0
 
 
-def ring_reg(ring, word):
-    return 0x40 + 16 * ring + 4 * word
-
-
 def code_hdr(entry):
     return 0x4000 + 0x400 * entry
-
-
-def code_cmd(entry):
-    return 0x4004 + 0x400 * entry
 
 
 # =============================================================================
