@@ -54,6 +54,26 @@ def settle(stim):
     stim.cmd("wait", RESPONSE_WAIT)
 
 
+class JobMaker:
+    """Noiseless decode jobs at cap 6, tagged in order after the given tag."""
+
+    def __init__(self, stim, rng, tag, nc=2):
+        self.stim = stim
+        self.rng = rng
+        self.tag = tag
+        self.nc = nc
+
+    def next_tag(self):
+        self.tag += 1
+        return self.tag
+
+    def __call__(self, slot, seq, entry=0):
+        code = self.stim.codes[entry][0]
+        desc = Descriptor(tag=self.next_tag(), slot=slot, seq=seq, code=entry, e=code.n,
+                          nc=self.nc, cap=6)
+        return desc, make_frame(code, codeword(code, self.rng), code.n, 0, 0, 0)
+
+
 # =============================================================================
 # Descriptor fields at their limits
 # =============================================================================
@@ -522,15 +542,8 @@ def test_stream_seq_edges(stim):
     small = load_code("gf4_z16_mb2")
     stim.setup({0: small})
     stim.wr(REG_FRAME_TIMEOUT, 600)
-    rng = random.Random(0x5E0)
-    tag = 0x5E000000
+    job = JobMaker(stim, random.Random(0x5E0), 0x5E000000, nc=1)
     drops = 0
-
-    def job(slot, seq):
-        nonlocal tag
-        tag += 1
-        desc = Descriptor(tag=tag, slot=slot, seq=seq, code=0, e=small.n, nc=1, cap=6)
-        return desc, make_frame(small, codeword(small, rng), small.n, 0, 0, 0)
 
     def stray(slot, seq):
         desc = Descriptor(tag=0, slot=slot, seq=seq, code=0, e=small.n)
@@ -563,8 +576,7 @@ def test_stream_seq_edges(stim):
     stim.rd(0x0090, drops)
 
     # An invalid job without a frame ends at the timeout, not at its fetch
-    desc = Descriptor(tag=tag + 1, slot=0, seq=9, code=0, e=small.n, nc=3, cap=6)
-    tag += 1
+    desc = Descriptor(tag=job.next_tag(), slot=0, seq=9, code=0, e=small.n, nc=3, cap=6)
     stim.post(desc)
     stim.cmd("wait", 300)
     stim.cmd("check_cpl", stim.jobs)
@@ -599,28 +611,20 @@ def test_halt_releases(stim):
     tiny = load_code("gf4_z8_mb1")
     stim.setup({0: small, 1: tiny, 2: tiny})
     stim.wr(REG_IRQ_ENABLE, IRQ_FATAL)
-    rng = random.Random(0x4A1)
-    tag = 0x4A100000
+    job = JobMaker(stim, random.Random(0x4A1), 0x4A100000)
     done = []
     decerr = 3
     info = decerr << 4 | 3 << 1 | 1
     harq_answer = SLVERR if stim.build.has_harq else 0
 
-    def job(slot, entry, seq):
-        nonlocal tag
-        tag += 1
-        code = stim.codes[entry][0]
-        desc = Descriptor(tag=tag, slot=slot, seq=seq, code=entry, e=code.n, nc=2, cap=6)
-        return desc, make_frame(code, codeword(code, rng), code.n, 0, 0, 0)
-
-    desc, frame = job(0, 0, 1)
+    desc, frame = job(0, 1)
     done.append(stim.job(desc, frame, note="record at entry 0"))
     settle(stim)
 
     # Job A fails its record write while job B waits for its frame
     stim.cmd("mem_err", f"{CPL_BASE + 16:08X}", decerr)
-    failing, failing_frame = job(1, 1, 2)
-    waiting, waiting_frame = job(2, 2, 3)
+    failing, failing_frame = job(1, 2, 1)
+    waiting, waiting_frame = job(2, 3, 2)
     stim.post(waiting)
     stim.post(failing)
     stim.cmd("wait", 200)
@@ -655,7 +659,7 @@ def test_halt_releases(stim):
     stim.rd(REG_STATUS, 0, 1)
     stim.cmd("irq", 0)
     for slot, entry, seq in [(1, 1, 4), (2, 2, 5), (1, 2, 6)]:
-        desc, frame = job(slot, entry, seq)
+        desc, frame = job(slot, seq, entry)
         done.append(stim.job(desc, frame, note="after the clear"))
         stim.cmd("wait_cpl", stim.jobs)
     settle(stim)
@@ -710,14 +714,7 @@ def test_halt_twice_reset(stim):
     small = load_code("gf4_z16_mb2")
     stim.setup({0: small})
     stim.wr(REG_IRQ_ENABLE, IRQ_FATAL)
-    rng = random.Random(0x2F2)
-    tag = 0x2F200000
-
-    def job(slot, seq):
-        nonlocal tag
-        tag += 1
-        desc = Descriptor(tag=tag, slot=slot, seq=seq, code=0, e=small.n, nc=2, cap=6)
-        return desc, make_frame(small, codeword(small, rng), small.n, 0, 0, 0)
+    job = JobMaker(stim, random.Random(0x2F2), 0x2F200000)
 
     def halted(info):
         stim.rd(REG_STATUS, 1, 1)
@@ -863,16 +860,9 @@ def test_halt_read_in_flight(stim):
     small = load_code("gf4_z16_mb2")
     stim.setup({0: small})
     stim.wr(REG_IRQ_ENABLE, IRQ_FATAL)
-    rng = random.Random(0x4F1)
-    tag = 0x4F100000
+    job = JobMaker(stim, random.Random(0x4F1), 0x4F100000)
     done = []
     latency = 300
-
-    def job(slot, seq):
-        nonlocal tag
-        tag += 1
-        desc = Descriptor(tag=tag, slot=slot, seq=seq, code=0, e=small.n, nc=2, cap=6)
-        return desc, make_frame(small, codeword(small, rng), small.n, 0, 0, 0)
 
     stim.cmd("mem_lat", latency, latency)
     desc, frame = job(0, 1)
