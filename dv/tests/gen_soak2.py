@@ -643,10 +643,7 @@ def test_halt_releases(stim):
     stim.program(1, tiny)
 
     # B completes in the halt, its record is discarded
-    stim.send(waiting, waiting_frame)
-    stim.expect_job(waiting, waiting_frame, note="completes in the halt, no record")
-    stim.cmd("expect_discard", f"{waiting.tag:08X}")
-    stim.jobs -= 1
+    stim.halted_job(waiting, waiting_frame)
     stim.cmd("wait", 600)
     stim.cmd("check_cpl", stim.jobs)
     stim.rd(code_cmd(2), 1, 0x7)

@@ -251,6 +251,14 @@ class Stim:
         self.results.append(result)
         return result
 
+    def halted_job(self, desc, frame):
+        """A job that completes in the halt. Its record is discarded, so it
+        leaves the count of records to wait for."""
+        self.send(desc, frame)
+        self.expect_job(desc, frame, note="completes in the halt, no record")
+        self.cmd("expect_discard", f"{desc.tag:08X}")
+        self.jobs -= 1
+
     def expect_status(self, desc, status, note=""):
         """A job that ends without output, such as a preempted one."""
         self.comment(f"job {desc.tag:08X} slot {desc.slot}: status {status} {note}")
@@ -1286,10 +1294,7 @@ def test_axi_err_record_jobs(stim):
     stim.cmd("wait_cpl", stim.jobs)
     stim.cmd("wait", RESPONSE_WAIT)
     halted(DECERR, 1, 1, 0, 0)
-    stim.send(late, late_frame)
-    stim.expect_job(late, late_frame, note="completes in the halt, no record")
-    stim.cmd("expect_discard", f"{late.tag:08X}")
-    stim.jobs -= 1
+    stim.halted_job(late, late_frame)
     stim.cmd("wait", 600)
     stim.cmd("check_cpl", stim.jobs)
 
@@ -1407,10 +1412,7 @@ def test_axi_err_desc_jobs(stim):
         fetches += 1
         stim.cmd("wait_fetch", fetches)
         if busy:
-            stim.send(running, running_frame)
-            stim.expect_job(running, running_frame, note="completes in the halt, no record")
-            stim.cmd("expect_discard", f"{running.tag:08X}")
-            stim.jobs -= 1
+            stim.halted_job(running, running_frame)
         stim.cmd("wait", RESPONSE_WAIT)
         halted(info)
         stim.rd(ring_reg(ring, RING_HEAD), head)
