@@ -102,9 +102,7 @@ def load_code(name):
 def harq_setup(stim, seed, *names):
     """Program the named codes as entries 0 onwards, and return them with an
     empty process store and a generator seeded for the test."""
-    codes = [load_code(name) for name in names]
-    stim.setup(dict(enumerate(codes)))
-    return codes, HarqStore(), random.Random(seed)
+    return stim.setup_codes(*names), HarqStore(), random.Random(seed)
 
 
 def decode_time(code, cap):
@@ -290,8 +288,7 @@ def combine_until(stim, store, code, entry, slot, plan, snr, seeds, s=0, tag=0x4
 def test_harq_two(stim):
     if only(stim, "default"):
         return
-    code = load_code("gf4_n3888")
-    stim.setup({0: code})
+    [code] = stim.setup_codes("gf4_n3888")
     store = HarqStore()
     length = code.n
     plan = [(0, 2411), (length // 2, 2600)]
@@ -303,8 +300,7 @@ def test_harq_two(stim):
 def test_harq_three(stim):
     if only(stim, "default"):
         return
-    code = load_code("gf4_n3888")
-    stim.setup({0: code})
+    [code] = stim.setup_codes("gf4_n3888")
     store = HarqStore()
     third = code.n // 3
     plan = [(0, 1750), (third, 1600), (2 * third, 1900)]
@@ -315,8 +311,7 @@ def test_harq_three(stim):
 def test_harq_gf32(stim):
     if only(stim, "default"):
         return
-    code = load_code("gf32_n928")
-    stim.setup({0: code})
+    [code] = stim.setup_codes("gf32_n928")
     store = HarqStore()
     length = buffer_length(code, GF32_SHORTENED, 0)
     plan = [(0, 520), (length // 2, 560)]
@@ -328,8 +323,7 @@ def test_harq_gf32(stim):
 def test_harq_three_gf32(stim):
     if only(stim, "default"):
         return
-    code = load_code("gf32_n928")
-    stim.setup({0: code})
+    [code] = stim.setup_codes("gf32_n928")
     store = HarqStore()
     length = buffer_length(code, GF32_SHORTENED, 0)
     plan = [(0, 330), (length // 3, 300), (2 * length // 3, 360)]
@@ -549,9 +543,7 @@ def test_harq_reset_mid(stim):
 
 
 def test_urgent_drain(stim):
-    code = load_code("gf4_n3888")
-    small = load_code("gf4_z16_mb2")
-    stim.setup({0: code, 1: small})
+    code, small = stim.setup_codes("gf4_n3888", "gf4_z16_mb2")
     rng = random.Random(111)
     stim.cmd("sink", 5)
 
@@ -572,9 +564,7 @@ def test_urgent_drain(stim):
 def test_urgent_head_min(stim):
     if only(stim, "min"):
         return
-    code = load_code("gf4_n3888")
-    small = load_code("gf4_z16_mb2")
-    stim.setup({0: code, 1: small})
+    code, small = stim.setup_codes("gf4_n3888", "gf4_z16_mb2")
     rng = random.Random(121)
 
     # Context 0 decodes, context 1 holds a loaded job, a third frame waits at the head
@@ -594,9 +584,7 @@ def test_urgent_head_min(stim):
 
 
 def test_urgent_wait(stim):
-    code = load_code("gf4_n3888")
-    small = load_code("gf4_z16_mb2")
-    stim.setup({0: code, 1: small})
+    code, small = stim.setup_codes("gf4_n3888", "gf4_z16_mb2")
     rng = random.Random(131)
     has_harq = stim.build.has_harq
     store = HarqStore()
@@ -709,9 +697,7 @@ def test_urgent_wait_gf32_max(stim):
 def test_harq_reload_gf32(stim):
     if only(stim, "default"):
         return
-    team = load_code("gf4_n3888")
-    code = load_code("gf32_n928")
-    stim.setup({0: team, 1: code})
+    team, code = stim.setup_codes("gf4_n3888", "gf32_n928")
     store = HarqStore()
     slot = 2
     length = buffer_length(code, GF32_SHORTENED, 0)
@@ -778,8 +764,7 @@ def test_harq_reset_stream(stim):
 def test_latency_harq(stim):
     if only(stim, "default"):
         return
-    code = load_code("gf4_n3888")
-    stim.setup({0: code})
+    [code] = stim.setup_codes("gf4_n3888")
     store = HarqStore()
 
     # A short first transmission, then a combining frame that runs to the cap
@@ -848,9 +833,7 @@ def test_enc_roundtrip_gf32(stim):
 def test_enc_interleave(stim):
     if only(stim, "default"):
         return
-    team = load_code("gf4_n3888")
-    small = load_code("gf4_z16_mb2")
-    stim.setup({0: team, 1: small})
+    team, small = stim.setup_codes("gf4_n3888", "gf4_z16_mb2")
     rng = random.Random(151)
     tag = 0xE1000001
     plan = ["enc", "dec", "enc", "dec", "dec", "enc", "enc", "dec"]
@@ -875,9 +858,7 @@ def test_enc_interleave(stim):
 def test_enc_backpressure(stim):
     if only(stim, "default"):
         return
-    team = load_code("gf4_n3888")
-    small = load_code("gf4_z16_mb2")
-    stim.setup({0: team, 1: small})
+    team, small = stim.setup_codes("gf4_n3888", "gf4_z16_mb2")
     rng = random.Random(161)
     stim.cmd("sink", 30)
     for number, (entry, code, s) in enumerate([(0, team, 0), (1, small, 5), (0, team, 1000)]):

@@ -197,9 +197,7 @@ def locked(stim, entry, is_locked):
 
 
 def test_code_lock_shared(stim):
-    small = load_code("gf4_z16_mb2")
-    tiny = load_code("gf4_z8_mb1")
-    stim.setup({0: small, 1: tiny})
+    small, tiny = stim.setup_codes("gf4_z16_mb2", "gf4_z8_mb1")
     rng = random.Random(0x10C5)
 
     def job(tag, slot, entry, note):

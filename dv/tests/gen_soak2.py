@@ -79,9 +79,7 @@ class JobMaker:
 # =============================================================================
 
 def test_limit_fields(stim):
-    small = load_code("gf4_z16_mb2")
-    tiny = load_code("gf4_z8_mb1")
-    stim.setup({0: small, 1: tiny})
+    small, tiny = stim.setup_codes("gf4_z16_mb2", "gf4_z8_mb1")
     rng = random.Random(0x11F0)
     nrng = np.random.default_rng(0x11F0)
     tag = 0x11F00000
@@ -184,8 +182,7 @@ def test_limit_fields(stim):
 # =============================================================================
 
 def test_desc_ring_tiny(stim):
-    small = load_code("gf4_z16_mb2")
-    stim.setup({0: small})
+    [small] = stim.setup_codes("gf4_z16_mb2")
     rng = random.Random(0x7117)
     tag = 0x71170000
 
@@ -280,8 +277,7 @@ def test_desc_ring_tiny(stim):
 # =============================================================================
 
 def test_axi_exokay(stim):
-    small = load_code("gf4_z16_mb2")
-    stim.setup({0: small})
+    [small] = stim.setup_codes("gf4_z16_mb2")
     stim.wr(REG_IRQ_ENABLE, IRQ_FATAL)
     rng = random.Random(0xE0C)
     nrng = np.random.default_rng(0xE0C)
@@ -359,8 +355,7 @@ def test_axi_exokay(stim):
 # =============================================================================
 
 def test_irq_causes(stim):
-    small = load_code("gf4_z16_mb2")
-    stim.setup({0: small})
+    [small] = stim.setup_codes("gf4_z16_mb2")
     rng = random.Random(0x1A0)
     tag = 0x1A000000
 
@@ -463,8 +458,7 @@ def enable_clear_min(stim, small):
 
 
 def test_enable_clear_live(stim):
-    small = load_code("gf4_z16_mb2")
-    stim.setup({0: small})
+    [small] = stim.setup_codes("gf4_z16_mb2")
     if not stim.build.has_harq:
         enable_clear_min(stim, small)
         return
@@ -539,8 +533,7 @@ def test_enable_clear_live(stim):
 # =============================================================================
 
 def test_stream_seq_edges(stim):
-    small = load_code("gf4_z16_mb2")
-    stim.setup({0: small})
+    [small] = stim.setup_codes("gf4_z16_mb2")
     stim.wr(REG_FRAME_TIMEOUT, 600)
     job = JobMaker(stim, random.Random(0x5E0), 0x5E000000, nc=1)
     drops = 0
@@ -674,9 +667,7 @@ def test_enc_wait_timer(stim):
     if not stim.build.has_enc:
         stim.cmd("only", "default")
         return
-    small = load_code("gf4_z16_mb2")
-    team = load_code("gf4_n3888")
-    stim.setup({0: small, 1: team})
+    small, team = stim.setup_codes("gf4_z16_mb2", "gf4_n3888")
     stim.wr(REG_FRAME_TIMEOUT, 300)
     rng = random.Random(0xE7A)
 
@@ -708,8 +699,7 @@ def test_enc_wait_timer(stim):
 # =============================================================================
 
 def test_halt_twice_reset(stim):
-    small = load_code("gf4_z16_mb2")
-    stim.setup({0: small})
+    [small] = stim.setup_codes("gf4_z16_mb2")
     stim.wr(REG_IRQ_ENABLE, IRQ_FATAL)
     job = JobMaker(stim, random.Random(0x2F2), 0x2F200000)
 
@@ -775,8 +765,7 @@ def zero_frame(stim, desc, beats):
 
 
 def test_frame_wrap(stim):
-    tiny = load_code("gf4_z8_mb1")
-    stim.setup({0: tiny})
+    [tiny] = stim.setup_codes("gf4_z8_mb1")
     rng = random.Random(0xF3A)
     tag = 0xF3A00000
 
@@ -854,8 +843,7 @@ def test_cpl_full_disabled(stim):
 # =============================================================================
 
 def test_halt_read_in_flight(stim):
-    small = load_code("gf4_z16_mb2")
-    stim.setup({0: small})
+    [small] = stim.setup_codes("gf4_z16_mb2")
     stim.wr(REG_IRQ_ENABLE, IRQ_FATAL)
     job = JobMaker(stim, random.Random(0x4F1), 0x4F100000)
     done = []
@@ -904,8 +892,7 @@ def test_halt_read_in_flight(stim):
 # =============================================================================
 
 def test_enable_read_in_flight(stim):
-    small = load_code("gf4_z16_mb2")
-    stim.setup({0: small})
+    [small] = stim.setup_codes("gf4_z16_mb2")
     rng = random.Random(0xEF1)
     latency = 300
     stim.cmd("mem_lat", latency, latency)

@@ -171,6 +171,12 @@ class Stim:
         self.set_offset(self.offset)
         self.wr(REG_CTRL, 1)
 
+    def setup_codes(self, *names):
+        """Program the named codes as entries 0 onwards and return them."""
+        codes = [load_code(name) for name in names]
+        self.setup(dict(enumerate(codes)))
+        return codes
+
     def program(self, entry, code):
         self.comment(f"code entry {entry}: q {code.q} Z {code.z} nb {code.nb} mb {code.mb}")
         for addr, data in code.register_writes(entry):
@@ -375,8 +381,7 @@ def find_frame(code, entry, want, seeds, snr, offset, build, **fields):
 # =============================================================================
 
 def test_smoke(stim):
-    code = load_code("gf4_z16_mb2")
-    stim.setup({0: code})
+    [code] = stim.setup_codes("gf4_z16_mb2")
     rng = random.Random(1)
     desc = Descriptor(tag=0x5A000001, slot=0, seq=1, code=0, e=code.n, nc=1, cap=10)
     frame = make_frame(code, codeword(code, rng), desc.e, 0, 0, 0)
@@ -385,8 +390,7 @@ def test_smoke(stim):
 
 
 def test_gf4_snr(stim):
-    code = load_code("gf4_n3888")
-    stim.setup({0: code})
+    [code] = stim.setup_codes("gf4_n3888")
     for i, snr in enumerate([8.0, 7.5, 7.0, 6.5]):
         rng = random.Random(100 + i)
         nrng = np.random.default_rng(100 + i)
@@ -396,8 +400,7 @@ def test_gf4_snr(stim):
 
 
 def test_early_term(stim):
-    code = load_code("gf4_n3888")
-    stim.setup({0: code})
+    [code] = stim.setup_codes("gf4_n3888")
     rng = random.Random(7)
     desc = Descriptor(tag=0xE7000001, slot=0, seq=2, code=0, e=code.n, nc=2, cap=10)
     frame = make_frame(code, codeword(code, rng), desc.e, 0, 0, 0, margin=60)
@@ -413,8 +416,7 @@ def test_early_term(stim):
 
 
 def test_cap_fail(stim):
-    code = load_code("gf4_n3888")
-    stim.setup({0: code})
+    [code] = stim.setup_codes("gf4_n3888")
     fail = lambda r: r.completion.status == DECODE_FAIL  # noqa: E731
     desc, frame, _ = find_frame(code, 0, fail, range(200, 210), 4.5, stim.offset, stim.build,
                                 tag=0xCF000001, slot=0, nc=2, cap=6)
@@ -429,9 +431,7 @@ def test_cap_fail(stim):
 
 
 def test_punct_short(stim):
-    small = load_code("gf4_z16_mb2")
-    team = load_code("gf4_n3888")
-    stim.setup({0: small, 1: team})
+    small, team = stim.setup_codes("gf4_z16_mb2", "gf4_n3888")
     rng = random.Random(11)
     nrng = np.random.default_rng(11)
     desc, frame, _ = awgn_job(small, 0, 0x95000001, 0, None, nrng, rng, s=40, p=16, nc=2,
@@ -450,9 +450,7 @@ def large_vector(q, symbol, pattern):
 
 
 def test_repeats(stim):
-    code = load_code("gf4_z16_mb2")
-    team = load_code("gf4_n3888")
-    stim.setup({0: code, 1: team})
+    code, team = stim.setup_codes("gf4_z16_mb2", "gf4_n3888")
     patterns = [(150, 160, 230, 240), (0, 200, 255, 255), (20, 255, 0, 255), (255, 128, 255, 0)]
     rng = random.Random(21)
     for i, (c, entry, s, p) in enumerate([(code, 0, 8, 4), (team, 1, 300, 200)]):
@@ -474,8 +472,7 @@ def test_repeats(stim):
 
 
 def test_offset_mid(stim):
-    code = load_code("gf4_n3888")
-    stim.setup({0: code})
+    [code] = stim.setup_codes("gf4_n3888")
     stim.set_offset(2)
     seeds = range(300, 340)
     differ = {}
@@ -500,8 +497,7 @@ def test_offset_mid(stim):
 
 
 def test_mb1(stim):
-    code = load_code("gf4_z8_mb1")
-    stim.setup({0: code})
+    [code] = stim.setup_codes("gf4_z8_mb1")
     rng = random.Random(31)
     nrng = np.random.default_rng(31)
     for i, (snr, nc, s, p) in enumerate([(None, 1, 0, 0), (6.0, 2, 0, 0), (5.0, 1, 4, 2),
@@ -512,8 +508,7 @@ def test_mb1(stim):
 
 
 def test_latency(stim):
-    code = load_code("gf4_n3888")
-    stim.setup({0: code})
+    [code] = stim.setup_codes("gf4_n3888")
     ten = lambda r: r.completion.iters == 10  # noqa: E731
     desc, frame, _ = find_frame(code, 0, ten, range(400, 440), 5.0, stim.offset, stim.build,
                                 tag=0x1A000001, slot=0, nc=1, cap=10)
@@ -522,8 +517,7 @@ def test_latency(stim):
 
 
 def test_throughput(stim):
-    code = load_code("gf4_n3888")
-    stim.setup({0: code})
+    [code] = stim.setup_codes("gf4_n3888")
     tags = []
     for i in range(8):
         rng = random.Random(500 + i)
@@ -958,8 +952,7 @@ def test_byte_strobes(stim):
 
 
 def test_ring_priority(stim):
-    code = load_code("gf4_z16_mb2")
-    stim.setup({0: code})
+    [code] = stim.setup_codes("gf4_z16_mb2")
     stim.wr(REG_FRAME_TIMEOUT, 4000)
     stim.cmd("order")
     rng = random.Random(63)
@@ -988,9 +981,7 @@ def test_ring_priority(stim):
 
 @build_only("min")
 def test_preempt_no_harq(stim):
-    team = load_code("gf4_n3888")
-    small = load_code("gf4_z16_mb2")
-    stim.setup({0: team, 1: small})
+    team, small = stim.setup_codes("gf4_n3888", "gf4_z16_mb2")
     rng = random.Random(64)
     nrng = np.random.default_rng(64)
     running, running_frame, _ = awgn_job(team, 0, 0x9E000001, 0, 8.0, nrng, rng, nc=1, cap=20,
@@ -1015,8 +1006,7 @@ def test_preempt_no_harq(stim):
 
 
 def test_frames_one_slot(stim):
-    code = load_code("gf4_z16_mb2")
-    stim.setup({0: code})
+    [code] = stim.setup_codes("gf4_z16_mb2")
     rng = random.Random(65)
     nrng = np.random.default_rng(65)
     first, first_frame, _ = awgn_job(code, 0, 0x2F000001, 0, 5.0, nrng, rng, seq=1, nc=2, cap=6)
@@ -1095,8 +1085,7 @@ def test_latency_repeats(stim):
 
 
 def test_throughput_e400(stim):
-    code = load_code("gf4_n3888")
-    stim.setup({0: code})
+    [code] = stim.setup_codes("gf4_n3888")
     tags = []
     for i in range(8):
         rng = random.Random(1440 + i)
@@ -1111,8 +1100,7 @@ def test_throughput_e400(stim):
 
 # Eight frames of one latency shape back to back on the GF(4) team code
 def throughput_case(stim, shape, tag, seed):
-    code = load_code("gf4_n3888")
-    stim.setup({0: code})
+    [code] = stim.setup_codes("gf4_n3888")
     fields, snr, _, _ = LATENCY_SHAPES[shape]
     tags = []
     extra = 0
@@ -1248,8 +1236,7 @@ def fatal_info(resp):
 
 
 def test_axi_err_record_jobs(stim):
-    code = load_code("gf4_z16_mb2")
-    stim.setup({0: code})
+    [code] = stim.setup_codes("gf4_z16_mb2")
     stim.wr(REG_IRQ_ENABLE, IRQ_COMPLETION_BITS | IRQ_FATAL)
     rng = random.Random(1501)
     nrng = np.random.default_rng(1501)
@@ -1353,8 +1340,7 @@ def read_fatal_info(ring, resp):
 
 
 def test_axi_err_desc_jobs(stim):
-    code = load_code("gf4_z16_mb2")
-    stim.setup({0: code})
+    [code] = stim.setup_codes("gf4_z16_mb2")
     stim.wr(REG_IRQ_ENABLE, IRQ_COMPLETION_BITS | IRQ_FATAL)
     rng = random.Random(1601)
     nrng = np.random.default_rng(1601)
