@@ -54,6 +54,16 @@ def settle(stim):
     stim.cmd("wait", RESPONSE_WAIT)
 
 
+def check_halt_end(stim, done, info):
+    """Close a halt test on the records that were written, which are the
+    only ones the counters see."""
+    settle(stim)
+    stim.rd(ring_reg(CPL_RING, RING_TAIL), len(done))
+    stim.rd(REG_FATAL_INFO, info)
+    stim.results = done
+    stim.check_counters()
+
+
 class JobMaker:
     """Noiseless decode jobs at cap 6, tagged in order after the given tag."""
 
@@ -343,11 +353,7 @@ def test_axi_exokay(stim):
     for number in range(6):
         desc, frame = job(number, snr=6.0)
         done.append(stim.job(desc, frame, ring=number % 3, note="slow memory"))
-    settle(stim)
-    stim.rd(ring_reg(CPL_RING, RING_TAIL), len(done))
-    stim.rd(REG_FATAL_INFO, read_info)
-    stim.results = done
-    stim.check_counters()
+    check_halt_end(stim, done, read_info)
 
 
 # =============================================================================
@@ -652,11 +658,7 @@ def test_halt_releases(stim):
         desc, frame = job(slot, seq, entry)
         done.append(stim.job(desc, frame, note="after the clear"))
         stim.cmd("wait_cpl", stim.jobs)
-    settle(stim)
-    stim.rd(ring_reg(CPL_RING, RING_TAIL), len(done))
-    stim.rd(REG_FATAL_INFO, info)
-    stim.results = done
-    stim.check_counters()
+    check_halt_end(stim, done, info)
 
 
 # =============================================================================
