@@ -209,6 +209,19 @@ def harq_status(stim, store, ready=0):
     stim.rd(REG_HARQ_STATUS, store.status_word() | ready << 8, 0xFFFF)
 
 
+def harq_end(stim, store):
+    stim.cmd("wait_cpl", stim.jobs)
+    harq_status(stim, store)
+    stim.check_counters()
+
+
+def urgent_bound(stim, tag, limit, own, label="urgent"):
+    window = limit + own + ALLOWANCE
+    stim.comment(f"{label} output within {window} cycles of its last input beat: bound "
+                 f"{limit}, own decode {own}, allowance {ALLOWANCE}")
+    stim.cmd("latency_bound", f"{tag:08X}", window)
+
+
 def resetup(stim, codes, cycles):
     """Reset of a few cycles, a HARQ_STATUS read in the first cycle after it,
     then the usual setup."""
@@ -729,9 +742,7 @@ def test_harq_reload_gf32(stim):
                  f"are queued, cap-31 decode bound {decode_time(team, 31)}")
     stim.cmd("wait", delay)
     harq_status(stim, store, ready=1 << slot)
-    stim.cmd("wait_cpl", stim.jobs)
-    harq_status(stim, store)
-    stim.check_counters()
+    harq_end(stim, store)
 
 
 def test_harq_reset_stream(stim):
@@ -987,14 +998,9 @@ def test_urgent_encode(stim):
     # The window starts at the urgent frame's last beat, so the encode frame
     # ahead of it, which may hold it at the stream head for one encode, is
     # not counted
-    window = limit + own + ALLOWANCE
-    stim.comment(f"urgent output within {window} cycles of its last input beat: bound "
-                 f"{limit}, own decode {own}, allowance {ALLOWANCE}")
-    stim.cmd("latency_bound", f"{urgent.tag:08X}", window)
+    urgent_bound(stim, urgent.tag, limit, own)
     stim.cmd("measure", f"{urgent.tag:08X}", "urgent_busy_encode")
-    stim.cmd("wait_cpl", stim.jobs)
-    harq_status(stim, store)
-    stim.check_counters()
+    harq_end(stim, store)
 
 
 HARQ_TESTS = {

@@ -22,7 +22,7 @@ from gen_harq import (BACKGROUND, CPL_BASE, CPL_RING, DEFAULT_TIMEOUT, EXOKAY,  
                       REG_CTRL, REG_ERR_INFO, REG_FATAL_INFO, REG_FRAME_TIMEOUT, REG_HARQ_CLEAR,
                       REG_IRQ_ENABLE, REG_IRQ_STATUS, REG_STATUS, RING_HEAD, RING_SIZE, RING_TAIL,
                       SLVERR, URGENT, code_cmd, codeword, encode_frame, encode_job, expect,
-                      harq_job, harq_status, load_code, noisy_frame, ring_reg)
+                      harq_end, harq_job, harq_status, load_code, noisy_frame, ring_reg)
 
 # Descriptor bits that no field uses (47, 55:50 and 63:61)
 RESERVED_BITS = 1 << 47 | 0x3F << 50 | 0x7 << 61
@@ -529,9 +529,7 @@ def test_enable_clear_live(stim):
     stim.cmd("wait_cpl", stim.jobs)
     harq_job(stim, store, desc_for(1, 9, True), noisy_frame(small, words[1], 6.0, 23),
              note="process 1 cleared, harq_reset")
-    stim.cmd("wait_cpl", stim.jobs)
-    harq_status(stim, store)
-    stim.check_counters()
+    harq_end(stim, store)
 
 
 # =============================================================================

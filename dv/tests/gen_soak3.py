@@ -13,11 +13,11 @@ from model.channel import make_frame  # noqa: E402
 from model.harq import HarqStore, run_harq_job  # noqa: E402
 from model.ratematch import buffer_length  # noqa: E402
 from model.encode import run_encode_job  # noqa: E402
-from gen_harq import (ALLOWANCE, BACKGROUND, DEFAULT_TIMEOUT, GF32_SHORTENED,  # noqa: E402
-                      NORMAL, REG_FRAME_TIMEOUT, REG_HARQ_CLEAR, SLVERR, URGENT, URGENT_MARGIN,
-                      codeword, decode_time, describe, encode_frame, encode_job, expect,
-                      harq_job, harq_setup, harq_status, load_code, long_job, noisy_frame,
-                      only)
+from gen_harq import (BACKGROUND, DEFAULT_TIMEOUT, GF32_SHORTENED, NORMAL,  # noqa: E402
+                      REG_FRAME_TIMEOUT, REG_HARQ_CLEAR, SLVERR, URGENT, URGENT_MARGIN, codeword,
+                      decode_time, describe, encode_frame, encode_job, expect, harq_end, harq_job,
+                      harq_setup, harq_status, load_code, long_job, noisy_frame, only,
+                      urgent_bound)
 from gen_soak import random_staircase  # noqa: E402
 
 
@@ -247,9 +247,7 @@ def test_harq_untouched(stim):
             stim.wr(REG_HARQ_CLEAR, 1 << target)
             store.clear(1 << target)
         stim.cmd("wait", 5)
-    stim.cmd("wait_cpl", stim.jobs)
-    harq_status(stim, store)
-    stim.check_counters()
+    harq_end(stim, store)
 
 
 # =============================================================================
@@ -312,13 +310,8 @@ def test_harq_all_ready(stim):
     # B became ready when it was preempted, after F.
     for name in ["A", "U1", "U2", "D", "F", "B", "C", "E"]:
         expect(stim, jobs[name])
-    window = limit + own + ALLOWANCE
-    stim.comment(f"first urgent output within {window} cycles of its last input beat: bound "
-                 f"{limit}, own decode {own}, allowance {ALLOWANCE}")
-    stim.cmd("latency_bound", f"{urgent[0].tag:08X}", window)
-    stim.cmd("wait_cpl", stim.jobs)
-    harq_status(stim, store)
-    stim.check_counters()
+    urgent_bound(stim, urgent[0].tag, limit, own, "first urgent")
+    harq_end(stim, store)
 
 
 # =============================================================================
