@@ -43,7 +43,9 @@ REG_CNT_ITERS     = 0x0084
 REG_CNT_FAILS     = 0x0088
 REG_CNT_LAT_MAX   = 0x008C
 REG_CNT_ERRORS    = 0x0094
-DEFAULT_TIMEOUT   = 65536
+
+# Reset value of FRAME_TIMEOUT
+DEFAULT_TIMEOUT = 65536
 
 
 def ring_reg(ring, word):
@@ -54,8 +56,9 @@ def code_cmd(entry):
     return 0x4004 + 0x400 * entry
 
 
-RING_BASE, RING_SIZE, RING_HEAD, RING_TAIL = range(4)
+# Rings and ring registers
 URGENT, NORMAL, BACKGROUND, CPL_RING = range(4)
+RING_BASE, RING_SIZE, RING_HEAD, RING_TAIL = range(4)
 
 # Interrupt bits
 IRQ_CPL             = 0x01
@@ -73,15 +76,14 @@ SLVERR = 2
 DECERR = 3
 
 # Memory map of the testbench memory
-DESC_BASE       = [0x0001_0000, 0x0002_0000, 0x0003_0000]
-CPL_BASE        = 0x0008_0000
-DESC_RING_SIZE  = 64
-CPL_RING_SIZE   = 64
+DESC_BASE      = [0x0001_0000, 0x0002_0000, 0x0003_0000]
+CPL_BASE       = 0x0008_0000
+DESC_RING_SIZE = 64
+CPL_RING_SIZE  = 64
 
 # =============================================================================
 # Codes and decode time
 # =============================================================================
-
 
 # Pipeline depth D and issue beats per check group, by q
 DEPTH = {4: 13, 32: 22}
