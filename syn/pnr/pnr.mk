@@ -19,11 +19,11 @@ PNR_UTILIZATION ?= 45
 PNR_DENSITY     ?= 0.60
 
 # Units with macros get room for the halos and the channels between them. The
-# HARQ store is 256 small macros with about 21,000 um2 of cells among them, and
-# at 30% the wires across its 620 um die left setup 358 ps short after global
-# routing, so it is packed to 50%.
+# HARQ store (256 small macros, about 21,000 um2 of cells) missed setup by
+# 289 ps at 30% across its 620 um die, and by 438 ps at 50%, where global
+# routing was congested, so it stays at 30%.
 PNR_UTILIZATION_erw_c2v     = 30
-PNR_UTILIZATION_erw_harq    = 50
+PNR_UTILIZATION_erw_harq    = 30
 PNR_UTILIZATION_erw_enc     = 35
 PNR_UTILIZATION_erw_codetab = 35
 PNR_UTILIZATION_erw_cnu32   = 35
