@@ -536,17 +536,17 @@ matches no job waits at the head of the stream. When it has waited for the
 frame timeout it is dropped and counted.
 
 A job whose frame has not started within the frame timeout completes with
-status ``FRAME_MISSING``. A job holds its slot until its completion record is
-written, so a full completion ring keeps slots held. Its timer runs only while the
-block could accept that frame, that is while the frame at the stream head (if
-any) is not waiting for a context. A FRAME_TIMEOUT of 0 disables both
-timeouts. The timers keep counting while it is 0 and stop at their maximum, so
-a job that has already waited longer than a timeout written later expires at
-once.
+status ``FRAME_MISSING``. Its timer runs only while the block could accept
+that frame, so it stops while the frame at the stream head waits for a
+context (section 8.4) or for the encoder (section 8.8). A FRAME_TIMEOUT of 0
+disables both timeouts. The timers keep counting while it is 0 and stop at
+their maximum, so a job that has already waited longer than a timeout written
+later expires at once. A job holds its slot until its completion record is
+written, so a full completion ring keeps slots held.
 
 A frame of an invalid job is consumed and dropped, and the job completes with
-``DESC_INVALID`` when the drop is decided. If it does not arrive within the frame timeout the job
-completes with ``DESC_INVALID`` at the timeout.
+``DESC_INVALID`` when the drop is decided. If the frame does not arrive within
+the frame timeout, the job completes with ``DESC_INVALID`` at the timeout.
 
 8.4 Contexts and priority
 -------------------------
