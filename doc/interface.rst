@@ -92,9 +92,9 @@ Read data and write responses with any ``*resp`` other than OKAY are errors
 (section 9).
 
 On both streams ``TUSER[3:0]`` is the stream slot and ``TUSER[7:4]`` is the
-job sequence number (section 8.2). The input stream carries them on every
-beat, and the block samples them on the first beat of a frame. The output
-stream drives them on every beat.
+job sequence number (sections 8.2 and 8.3). The input stream carries them on
+every beat, and the block samples them on the first beat of a frame. The
+output stream drives them on every beat.
 
 3. Reset
 ========
