@@ -1750,6 +1750,54 @@ module tb;
     end_test();
   endtask
 
+  // Code 3 has the q and N of code 0 and twice its Z, so neither code may
+  // combine with a process that the other wrote
+  task automatic test_harq_other_z();
+    int               tags      [4] = '{1, 2, 3, 4};
+    int               codes     [4] = '{0, 3, 3, 0};
+    bit               combine   [4] = '{1'b0, 1'b1, 1'b1, 1'b1};
+    bit               restart   [4] = '{1'b0, 1'b1, 1'b0, 1'b1};
+    logic             q32_first;
+    logic [  Z_W-1:0] z_first;
+    logic [POS_W-1:0] n_first;
+    int               i;
+    begin_test("HARQ combine across a change of Z restarts the process");
+    do_reset();
+    code_valid[3] = 1'b1;
+    code_hdr[3]   = '{q32: 1'b0, z: 8'd32, nb: 6'd4, mb: 3'd2};
+    enable();
+    foreach (tags[k]) begin
+      put_desc(1, 1, k, tags[k], .code(codes[k]), .combine(combine[k]));
+      send_frame(1, k);
+      wait_cpl(k + 1);
+      cycles(4);
+      check(stat.harq_valid[1], $sformatf("process valid after frame %0d", k));
+      if (act_log.size() == k + 1) begin
+        check(act_log[k].combine == (combine[k] && !restart[k]), $sformatf(
+              "frame %0d combine %b", k, act_log[k].combine));
+      end
+      if (k == 0) begin
+        q32_first = proc_q32[1];
+        z_first   = proc_z[1];
+        n_first   = proc_n[1];
+      end else if (k == 1) begin
+        check(proc_q32[1] == q32_first && proc_n[1] == n_first && proc_z[1] != z_first,
+              "same q and N, another Z");
+      end
+    end
+    foreach (tags[k]) begin
+      expect_cpl(tags[k], ST_OK, 1);
+      i = find_cpl(tags[k]);
+      if (i >= 0) begin
+        check(cpl_log[i].harq_reset == restart[k], $sformatf(
+              "tag %0d harq_reset %b", tags[k], cpl_log[i].harq_reset));
+      end
+    end
+    code_valid[3] = 1'b0;
+    wait_idle();
+    end_test();
+  endtask
+
   // Two normal jobs decoded in both contexts with their output held
   task automatic both_decoded_held(input bit early_head);
     int wait_count;
@@ -1938,6 +1986,70 @@ module tb;
     for (int i = 0; i < n; i++) check(cpl_log[i].tag == 32'(100 + i), "record order");
     check(mem_read(RING_BASE_ADDR[3]) == AXI_DATA_W'(cpl_log[4]), "wrapped record at entry 0");
     wait_idle();
+    end_test();
+  endtask
+
+  // Sizes 0 and 1 hold every record as a full ring does. The size write is
+  // made with fetching off, as the register block requires, and resets the
+  // ring pointers on the edge the new size is taken.
+  task automatic resize_cpl(input int size);
+    @(negedge clk_i);
+    cfg.enable = 1'b0;
+    @(negedge clk_i);
+    cfg.ring_size[3]  = 16'(size);
+    cfg.ring_reset[3] = 1'b1;
+    @(negedge clk_i);
+    cfg.ring_reset[3] = 1'b0;
+    cfg.enable        = 1'b1;
+  endtask
+
+  task automatic test_cpl_small_ring();
+    logic [$bits(quiet_view)-1:0] quiet_ref;
+    int                           writes;
+    cpl_t                         want;
+    begin_test("completion ring of size 0 or 1 holds records");
+    do_reset();
+    lite_write(REG_IRQ_ENABLE, 32'(1 << IRQ_CPL));
+    @(negedge clk_i);
+    cfg.ring_size[3] = '0;
+    enable();
+    quiet_ref    = quiet_view;
+    writes       = aw_count;
+    dec_iters[4] = 6;
+    put_desc(1, 4, 5, 401);
+    send_frame(4, 5);
+    cycles(300);
+    check(out_log.size() == 1, "output ended");
+    check(aw_count == writes && cpl_log.size() == 0, "no record written at size 0");
+    check(quiet_view == quiet_ref, "tail, counters and interrupt causes unchanged at size 0");
+    check(!stat.idle && !irq, "job held without an interrupt at size 0");
+
+    resize_cpl(1);
+    cycles(200);
+    check(aw_count == writes && cpl_log.size() == 0, "no record written at size 1");
+    check(quiet_view == quiet_ref, "tail, counters and interrupt causes unchanged at size 1");
+    check(!stat.idle && !irq, "job held without an interrupt at size 1");
+
+    // Room for the record at entry 0
+    resize_cpl(4);
+    wait_cpl(1, 400);
+    cycles(20);
+    want         = '0;
+    want.tag     = 32'd401;
+    want.status  = ST_OK;
+    want.slot    = SLOT_W'(4);
+    want.seq     = SEQ_W'(5);
+    want.iters   = ITER_W'(6);
+    want.latency = LAT_W'(lat_expect[4]);
+    check(aw_count == writes + 1 && cpl_log.size() == 1, "one record after the size write");
+    if (cpl_log.size() == 1) begin
+      check(cpl_log[0] == want, $sformatf("record %h, expected %h", cpl_log[0], want));
+    end
+    check(mem_read(RING_BASE_ADDR[3]) == AXI_DATA_W'(want), "record at entry 0");
+    check(stat.cpl_tail == 1, "tail after the record");
+    check(u_csr.cnt_frames_q == 1 && u_csr.irq_status_q[IRQ_CPL] && irq,
+          "counter and interrupt after the record");
+    check(stat.idle, "job table empty");
     end_test();
   endtask
 
@@ -2937,10 +3049,12 @@ module tb;
       test_harq_ready(32'hFFFF_FED0);
       test_harq_reserve();
       test_harq_preempt();
+      test_harq_other_z();
       test_urgent_with_frame();
       test_ready_behind_frame();
     end
     test_cpl_full();
+    test_cpl_small_ring();
     test_axi_error();
     test_record_error();
     test_read_error();
