@@ -10,6 +10,7 @@ import csv
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -218,14 +219,18 @@ def run(args):
             continue
         venv = ROOT / "build" / "venv"
         extra = [f"VENV={venv}", f"STIM_DIR={ROOT / 'build' / 'stim'}"] if venv.exists() else []
+        proc = subprocess.Popen(["make", "-s", row["test"]] + extra, cwd=copy,
+                                stdout=subprocess.PIPE, stderr=subprocess.PIPE, text=True,
+                                start_new_session=True)
         try:
-            proc = subprocess.run(["make", "-s", row["test"]] + extra, cwd=copy,
-                                  capture_output=True, text=True, timeout=args.timeout)
+            stdout, stderr = proc.communicate(timeout=args.timeout)
         except subprocess.TimeoutExpired:
+            stop_session(proc.pid)
+            proc.communicate()
             print(f"mutant {row['id']} ({row['unit']}): wall-clock time-out, not a kill")
             survived += 1
             continue
-        log = proc.stdout + proc.stderr
+        log = stdout + stderr
         (copy / "mutant.log").write_text(log)
         if proc.returncode != 0:
             print(f"mutant {row['id']} ({row['unit']}): killed by {row['test']}")
@@ -234,6 +239,33 @@ def run(args):
             print(f"mutant {row['id']} ({row['unit']}): SURVIVED {row['test']}")
             survived += 1
     return 1 if survived or broken else 0
+
+
+def session_pids(sid):
+    pids = []
+    for entry in Path("/proc").glob("[0-9]*"):
+        try:
+            fields = (entry / "stat").read_text().rsplit(")", 1)[1].split()
+        except (OSError, IndexError):
+            continue
+        if fields[0] != "Z" and int(fields[3]) == sid:
+            pids.append(int(entry.name))
+    return pids
+
+
+def stop_session(sid):
+    # A test under timeout runs in a process group of its own, so every
+    # process of the session that make leads is killed, until none is left
+    for _ in range(50):
+        pids = session_pids(sid)
+        if not pids:
+            return
+        for pid in pids:
+            try:
+                os.kill(pid, signal.SIGKILL)
+            except ProcessLookupError:
+                pass
+        time.sleep(0.1)
 
 
 def run_parallel(args, rows):
