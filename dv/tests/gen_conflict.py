@@ -15,7 +15,7 @@ from model.block import (DEFAULT_BUILD, DESC_INVALID, FRAME_MISSING, MIN_BUILD, 
 from model.code import Code  # noqa: E402
 from gen_harq import (CPL_BASE, CPL_RING, IRQ_CPL, REG_CNT_ERRORS, REG_CTRL,  # noqa: E402
                       REG_FRAME_TIMEOUT, REG_ID, REG_IRQ_ENABLE, REG_IRQ_STATUS, code_cmd,
-                      ring_reg)
+                      code_hdr, ring_reg)
 
 # =============================================================================
 # Memory map and case settings
@@ -27,10 +27,6 @@ RING_ENTRIES = 64
 
 FRAME_TIMEOUT = 0x40
 ENTRY = 0
-
-
-def code_hdr(entry):
-    return 0x4000 + 0x400 * entry
 
 
 # =============================================================================

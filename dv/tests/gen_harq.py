@@ -42,6 +42,7 @@ REG_CNT_FRAMES    = 0x0080
 REG_CNT_ITERS     = 0x0084
 REG_CNT_FAILS     = 0x0088
 REG_CNT_LAT_MAX   = 0x008C
+REG_CNT_DROPS     = 0x0090
 REG_CNT_ERRORS    = 0x0094
 
 # Reset value of FRAME_TIMEOUT
@@ -52,8 +53,16 @@ def ring_reg(ring, word):
     return 0x40 + 16 * ring + 4 * word
 
 
+def code_hdr(entry):
+    return 0x4000 + 0x400 * entry
+
+
 def code_cmd(entry):
     return 0x4004 + 0x400 * entry
+
+
+def code_blk(entry, row, col):
+    return 0x4100 + 0x400 * entry + 4 * (32 * row + col)
 
 
 # Rings and ring registers
@@ -74,6 +83,18 @@ IRQ_COMPLETION_BITS = 0x07
 EXOKAY = 1
 SLVERR = 2
 DECERR = 3
+
+
+
+def fatal_info(resp):
+    """FATAL_INFO of a failed record write: completion ring, record bit set."""
+    return resp << 4 | CPL_RING << 1 | 1
+
+
+def read_fatal_info(ring, resp):
+    """FATAL_INFO of a failed descriptor read: its ring, record bit clear."""
+    return resp << 4 | ring << 1
+
 
 # Memory map of the testbench memory
 DESC_BASE      = [0x0001_0000, 0x0002_0000, 0x0003_0000]

@@ -19,10 +19,10 @@ from model.ratematch import buffer_length  # noqa: E402
 from model.encode import run_encode_job  # noqa: E402
 from gen_harq import (BACKGROUND, CPL_RING, DEFAULT_TIMEOUT, IRQ_COMPLETION_BITS,  # noqa: E402
                       NORMAL, REG_CNT_FRAMES, REG_CNT_LAT_MAX, REG_CTRL, REG_FRAME_TIMEOUT,
-                      REG_HARQ_CLEAR, REG_IRQ_ENABLE, REG_IRQ_STATUS, REG_OFFSET, REG_STATUS,
-                      RING_BASE, RING_HEAD, RING_SIZE, RING_TAIL, SLVERR, URGENT, code_cmd,
-                      codeword, encode_frame, encode_job, expect, harq_job, harq_status,
-                      load_code, noisy_frame, only, ring_reg)
+                      REG_HARQ_CLEAR, REG_HARQ_STATUS, REG_IRQ_ENABLE, REG_IRQ_STATUS, REG_OFFSET,
+                      REG_STATUS, RING_BASE, RING_HEAD, RING_SIZE, RING_TAIL, SLVERR, URGENT,
+                      code_blk, code_cmd, code_hdr, codeword, encode_frame, encode_job, expect,
+                      harq_job, harq_status, load_code, noisy_frame, only, ring_reg)
 
 # The testbench holds a record's write response for up to 32 cycles, and an
 # entry stays locked until that response
@@ -78,9 +78,8 @@ def reload_entry(stim, entry, code):
     out, then load the new one."""
     old = stim.codes.get(entry, (None, False))[0]
     if old is not None:
-        base = 0x4000 + 0x400 * entry
         for row, col in sorted(set(old.blocks) - set(code.blocks)):
-            stim.wr(base + 0x100 + 4 * (32 * row + col), 0)
+            stim.wr(code_blk(entry, row, col), 0)
     stim.program(entry, code)
 
 
@@ -107,7 +106,7 @@ def code_shapes(stim, shapes, seed):
         stim.post(first)
         if valid:
             stim.cmd("wait", 200)
-            stim.wr(0x4000 + 0x400 * entry, code.header_word(), SLVERR)
+            stim.wr(code_hdr(entry), code.header_word(), SLVERR)
             stim.rd(code_cmd(entry), 3, 0x7)
         stim.send(first, frame)
         stim.expect(result)
@@ -190,7 +189,7 @@ def locked(stim, entry, is_locked):
         stim.cmd("wait", RESPONSE_WAIT)
     stim.rd(code_cmd(entry), 3 if is_locked else 1, 0x7)
     if is_locked:
-        stim.wr(0x4000 + 0x400 * entry, code.header_word(), SLVERR)
+        stim.wr(code_hdr(entry), code.header_word(), SLVERR)
         stim.rd(code_cmd(entry), 3, 0x7)
     else:
         stim.program(entry, code)
@@ -398,7 +397,7 @@ class Soak:
         """Register reads in the middle of traffic. The testbench checks the
         completion registers to the edge, so their reads carry no mask."""
         stim, rng = self.stim, self.rng
-        for addr in rng.sample([REG_STATUS, REG_CNT_FRAMES, REG_CNT_LAT_MAX, 0x0024,
+        for addr in rng.sample([REG_STATUS, REG_CNT_FRAMES, REG_CNT_LAT_MAX, REG_HARQ_STATUS,
                                 ring_reg(rng.randrange(3), RING_HEAD),
                                 ring_reg(CPL_RING, RING_TAIL)], 3):
             stim.rd(addr, 0, 0)

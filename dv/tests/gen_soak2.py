@@ -17,12 +17,14 @@ from model.code import Code  # noqa: E402
 from model.encode import run_encode_job  # noqa: E402
 from model.harq import HarqStore  # noqa: E402
 from model.ratematch import buffer_length  # noqa: E402
-from gen_harq import (BACKGROUND, CPL_BASE, CPL_RING, DEFAULT_TIMEOUT, EXOKAY,  # noqa: E402
-                      IRQ_ALL, IRQ_CODE, IRQ_CPL, IRQ_DROP, IRQ_ERR, IRQ_FAIL, IRQ_FATAL, NORMAL,
-                      REG_CTRL, REG_ERR_INFO, REG_FATAL_INFO, REG_FRAME_TIMEOUT, REG_HARQ_CLEAR,
-                      REG_IRQ_ENABLE, REG_IRQ_STATUS, REG_STATUS, RING_HEAD, RING_SIZE, RING_TAIL,
-                      SLVERR, URGENT, code_cmd, codeword, encode_frame, encode_job, expect,
-                      harq_end, harq_job, harq_status, load_code, noisy_frame, ring_reg)
+from gen_harq import (BACKGROUND, CPL_BASE, CPL_RING, DECERR, DEFAULT_TIMEOUT,  # noqa: E402
+                      EXOKAY, IRQ_ALL, IRQ_CODE, IRQ_CPL, IRQ_DROP, IRQ_ERR, IRQ_FAIL, IRQ_FATAL,
+                      NORMAL, REG_CNT_DROPS, REG_CTRL, REG_ERR_INFO, REG_FATAL_INFO,
+                      REG_FRAME_TIMEOUT, REG_HARQ_CLEAR, REG_HARQ_STATUS, REG_IRQ_ENABLE,
+                      REG_IRQ_STATUS, REG_STATUS, RING_HEAD, RING_SIZE, RING_TAIL, SLVERR, URGENT,
+                      code_blk, code_cmd, codeword, encode_frame, encode_job, expect, fatal_info,
+                      harq_end, harq_job, harq_status, load_code, noisy_frame, read_fatal_info,
+                      ring_reg)
 
 # Descriptor bits that no field uses (47, 55:50 and 63:61)
 RESERVED_BITS = 1 << 47 | 0x3F << 50 | 0x7 << 61
@@ -144,7 +146,7 @@ def test_limit_fields(stim):
     stim.comment("entry 1: a block word written after the commit clears valid")
     row, col = sorted(tiny.blocks)[0]
     shift, coef = tiny.blocks[(row, col)]
-    stim.wr(0x4000 + 0x400 * 1 + 0x100 + 4 * (32 * row + col), Code.block_word(shift, coef))
+    stim.wr(code_blk(1, row, col), Code.block_word(shift, coef))
     stim.rd(code_cmd(1), 0, 0x7)
     stim.codes[1] = (tiny, False)
     assert decode("entry written, not committed", code=1,
@@ -319,7 +321,7 @@ def test_axi_exokay(stim):
     settle(stim)
 
     # Record write answered EXOKAY
-    record_info = EXOKAY << 4 | 3 << 1 | 1
+    record_info = fatal_info(EXOKAY)
     stim.cmd("mem_lat", 60, 200)
     stim.cmd("mem_err", f"{CPL_BASE + 16:08X}", EXOKAY)
     desc, frame = job(1)
@@ -333,7 +335,7 @@ def test_axi_exokay(stim):
     settle(stim)
 
     # Descriptor read answered EXOKAY, read again after the clear
-    read_info = EXOKAY << 4 | URGENT << 1
+    read_info = read_fatal_info(URGENT, EXOKAY)
     head = stim.tail[URGENT]
     stim.cmd("mem_err", f"{stim.ring_base[URGENT] + 16 * head:08X}", EXOKAY)
     desc, frame = job(3)
@@ -454,7 +456,7 @@ def enable_clear_min(stim, small):
     stim.wr(REG_CTRL, 0)
     stim.wr(REG_HARQ_CLEAR, 0xFF)
     stim.rd(REG_HARQ_CLEAR, 0)
-    stim.rd(0x0024, 0)
+    stim.rd(REG_HARQ_STATUS, 0)
     for desc, frame in jobs:
         stim.expect_job(desc, frame, note="fetched before CTRL.ENABLE fell")
         stim.send(desc, frame)
@@ -558,7 +560,7 @@ def test_stream_seq_edges(stim):
         drops += 1
         stim.cmd("wait_cpl", stim.jobs)
         stim.cmd("wait", RESPONSE_WAIT)
-        stim.rd(0x0090, drops)
+        stim.rd(REG_CNT_DROPS, drops)
 
     # The job comes first, so the kept frame holds the stream past its timer
     desc, frame = job(5, 8)
@@ -570,7 +572,7 @@ def test_stream_seq_edges(stim):
     drops += 2
     stim.cmd("wait_cpl", stim.jobs)
     stim.cmd("wait", 1500)
-    stim.rd(0x0090, drops)
+    stim.rd(REG_CNT_DROPS, drops)
 
     # An invalid job without a frame ends at the timeout, not at its fetch
     desc = Descriptor(tag=job.next_tag(), slot=0, seq=9, code=0, e=small.n, nc=3, cap=6)
@@ -587,13 +589,13 @@ def test_stream_seq_edges(stim):
     stray(7, 3)
     stim.cmd("wait", 3000)
     stim.cmd("check_cpl", stim.jobs)
-    stim.rd(0x0090, drops)
+    stim.rd(REG_CNT_DROPS, drops)
     stim.expect_status(desc, FRAME_MISSING, "timeout written after 3,000 cycles")
     stim.wr(REG_FRAME_TIMEOUT, 1000)
     drops += 1
     stim.cmd("wait", 100)
     stim.cmd("check_cpl", stim.jobs)
-    stim.rd(0x0090, drops)
+    stim.rd(REG_CNT_DROPS, drops)
     stim.cmd("expect_drop", drops)
     stim.wr(REG_FRAME_TIMEOUT, DEFAULT_TIMEOUT)
     stim.check_counters()
@@ -610,8 +612,7 @@ def test_halt_releases(stim):
     stim.wr(REG_IRQ_ENABLE, IRQ_FATAL)
     job = JobMaker(stim, random.Random(0x4A1), 0x4A100000)
     done = []
-    decerr = 3
-    info = decerr << 4 | 3 << 1 | 1
+    info = fatal_info(DECERR)
     harq_answer = SLVERR if stim.build.has_harq else 0
 
     desc, frame = job(0, 1)
@@ -619,7 +620,7 @@ def test_halt_releases(stim):
     settle(stim)
 
     # Job A fails its record write while job B waits for its frame
-    stim.cmd("mem_err", f"{CPL_BASE + 16:08X}", decerr)
+    stim.cmd("mem_err", f"{CPL_BASE + 16:08X}", DECERR)
     failing, failing_frame = job(1, 2, 1)
     waiting, waiting_frame = job(2, 3, 2)
     stim.post(waiting)
@@ -722,16 +723,16 @@ def test_halt_twice_reset(stim):
     stim.comment("descriptor 1 of the normal ring answered SLVERR, then DECERR")
     address = f"{stim.ring_base[NORMAL] + 16 * stim.tail[NORMAL]:08X}"
     stim.cmd("mem_err", address, SLVERR)
-    stim.cmd("mem_err", address, 3)
+    stim.cmd("mem_err", address, DECERR)
     desc, frame = job(1, 2)
     stim.post(desc)
     stim.cmd("wait_fetch", 2)
     stim.cmd("wait", 200)
-    halted(SLVERR << 4 | NORMAL << 1)
+    halted(read_fatal_info(NORMAL, SLVERR))
     clear()
     stim.cmd("wait_fetch", 3)
     stim.cmd("wait", 200)
-    halted(3 << 4 | NORMAL << 1)
+    halted(read_fatal_info(NORMAL, DECERR))
     stim.rd(ring_reg(NORMAL, RING_HEAD), 1)
     clear()
     stim.send(desc, frame)
@@ -743,7 +744,7 @@ def test_halt_twice_reset(stim):
     desc, frame = job(2, 3)
     stim.job(desc, frame, note="its record write gets SLVERR")
     settle(stim)
-    halted(SLVERR << 4 | 3 << 1 | 1)
+    halted(fatal_info(SLVERR))
     stim.reset(10)
     stim.rd(REG_STATUS, 2, 3)
     stim.rd(REG_FATAL_INFO, 0)
@@ -866,7 +867,7 @@ def test_halt_read_in_flight(stim):
     stim.post(late)
     stim.cmd("wait", 2 * latency + 100)
     stim.rd(REG_STATUS, 1, 1)
-    stim.rd(REG_FATAL_INFO, SLVERR << 4 | 3 << 1 | 1)
+    stim.rd(REG_FATAL_INFO, fatal_info(SLVERR))
     stim.cmd("irq", 1)
     stim.rd(ring_reg(CPL_RING, RING_TAIL), 1)
 

@@ -30,7 +30,7 @@ from gen_harq import (CPL_BASE, CPL_RING, CPL_RING_SIZE, DECERR, DESC_BASE,  # n
                       REG_CNT_FAILS, REG_CNT_FRAMES, REG_CNT_ITERS, REG_CTRL, REG_ERR_INFO,
                       REG_FATAL_INFO, REG_FRAME_TIMEOUT, REG_ID, REG_IRQ_ENABLE, REG_IRQ_STATUS,
                       REG_OFFSET, REG_STATUS, RING_BASE, RING_HEAD, RING_SIZE, RING_TAIL, SLVERR,
-                      harq_job, load_code, ring_reg)
+                      fatal_info, harq_job, load_code, read_fatal_info, ring_reg)
 from gen_soak import SOAK_TESTS  # noqa: E402
 from gen_soak2 import SOAK2_TESTS  # noqa: E402
 from gen_soak3 import SOAK3_TESTS  # noqa: E402
@@ -1230,11 +1230,6 @@ def test_rate_harq(stim):
 RESPONSE_WAIT = 40
 
 
-def fatal_info(resp):
-    """FATAL_INFO of a failed record write: completion ring 3, record bit set."""
-    return resp << 4 | 3 << 1 | 1
-
-
 def test_axi_err_record_jobs(stim):
     [code] = stim.setup_codes("gf4_z16_mb2")
     stim.wr(REG_IRQ_ENABLE, IRQ_COMPLETION_BITS | IRQ_FATAL)
@@ -1332,11 +1327,6 @@ def test_axi_err_record_jobs(stim):
     # Counters from the records that were written and answered OKAY
     stim.results = done
     stim.check_counters()
-
-
-def read_fatal_info(ring, resp):
-    """FATAL_INFO of a failed descriptor read: its ring, record bit clear."""
-    return resp << 4 | ring << 1
 
 
 def test_axi_err_desc_jobs(stim):
