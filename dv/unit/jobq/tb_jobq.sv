@@ -1587,16 +1587,7 @@ module tb;
     enable();
     // The cycle count is preset so that both of its halves carry between the
     // frames' last beats and the loads that take their latency
-    if (now_start != '0) begin
-      @(negedge clk_i);
-      force u_dut.u_table.u_ctx.now_q = now_start;
-      force u_dut.u_table.u_ctx.now_prev_q = now_start - 1;
-      force u_dut.u_table.u_ctx.now_low_full_q = &now_start[15:0];
-      @(negedge clk_i);
-      release u_dut.u_table.u_ctx.now_q;
-      release u_dut.u_table.u_ctx.now_prev_q;
-      release u_dut.u_table.u_ctx.now_low_full_q;
-    end
+    if (now_start != '0) preset_now(now_start);
     set_dec(1'b0);
     // Both contexts taken, then three frames go to their processes only
     put_desc(1, 1, 0, 1, .combine(1'b1));
@@ -1631,11 +1622,7 @@ module tb;
     for (int t = 1; t <= 5; t++) expect_cpl(t, ST_OK);
     for (int t = 1; t <= 5; t++) expect_latency(t, t);
     i = find_cpl(3);
-    if (i >= 0) begin
-      check(cpl_log[i].latency == 32'(lat_expect[3]), $sformatf(
-            "latency of a reloaded job %0d, expected %0d", cpl_log[i].latency, lat_expect[3]));
-      check(cpl_log[i].harq_reset, "combine on an empty process restarts it");
-    end
+    if (i >= 0) check(cpl_log[i].harq_reset, "combine on an empty process restarts it");
     i = find_cpl(1);
     if (i >= 0) check(cpl_log[i].harq_reset, "harq_reset on an empty process");
     i = find_cpl(2);
