@@ -241,7 +241,8 @@ module erw_jobq_table
     assign head_harq_reset = 1'b0;
 
     logic unused_harq;
-    assign unused_harq = ^{harq_valid_i, harq_q32_i, harq_z_i, harq_n_i, job_combine_q, job_n_q, head_harq};
+    assign unused_harq = ^{harq_valid_i, harq_q32_i, harq_z_i, harq_n_i, job_combine_q, job_n_q,
+                           head_harq};
   end
 
   // Timeout compares, by halves

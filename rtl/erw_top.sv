@@ -511,8 +511,8 @@ module erw_top
 
     logic unused_harq;
     assign unused_harq = ^{hw_valid, hw_proc, hw_q32, hw_row, hw_lane_en, hw_add, hw_data,
-                           harq_end, harq_end_proc, harq_end_ok, harq_end_q32, harq_end_z, harq_end_n,
-                           hl_start, hl_proc, hl_rows};
+                           harq_end, harq_end_proc, harq_end_ok, harq_end_q32, harq_end_z,
+                           harq_end_n, hl_start, hl_proc, hl_rows};
   end
 
   // ===========================================================================
