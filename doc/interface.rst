@@ -571,14 +571,14 @@ With HARQ built, a decode frame that finds no context is accepted without
 waiting for one and written into its HARQ process only. It waits only in the
 cycle after a job becomes ready or takes a context from the ready set, while
 the next ready job is chosen, so that it never takes a context ahead of a
-ready job. The frame-missing timers pause in that cycle. Its job becomes ready at the frame's end
-and waits in the process for a context. A preempted job also becomes ready,
-in the cycle it is preempted, because its frame is complete in its process.
-Status ``PREEMPTED`` is never reported in this build. A ready job is loaded
-from its process into a context (section 8.7) and then counts as a loaded job
-that has not started. Ready jobs are served by class, urgent first, and
-within a class in the order they became ready. Jobs that became ready in the
-same cycle are served by increasing slot.
+ready job. The frame-missing timers pause in that cycle. Its job becomes ready
+at the frame's end and waits in the process for a context. A preempted job
+also becomes ready, in the cycle it is preempted, because its frame is
+complete in its process. Status ``PREEMPTED`` is never reported in this build.
+A ready job is loaded from its process into a context (section 8.7) and then
+counts as a loaded job that has not started. Ready jobs are served by class,
+urgent first, and within a class in the order they became ready. Jobs that
+became ready in the same cycle are served by increasing slot.
 
 A context that is free is given out in this order:
 
@@ -741,13 +741,14 @@ not carry. Decoding, its outcome and the completion record leave the process
 unchanged, so a later frame with ``harq_combine`` = 1 combines with the
 vectors of the previous frame, not with the decoder's result.
 
-A frame that ends without error makes its process valid and records its q,
-Z and N. The process keeps its vectors in the order of the code's circulants,
-so two codes of the same length but another Z do not share a process. A frame that ends with a length error makes its process invalid. A
-write of 1 to a bit of ``HARQ_CLEAR`` (section 10) makes that process
-invalid. A frame that is dropped (invalid descriptor, older sequence number,
-timeout) does not touch the process. The ``harq_reset`` bit is 0 in every
-record of a job whose frame was not accepted into a context or process.
+A frame that ends without error makes its process valid and records its q, Z
+and N. The process keeps its vectors in the order of the code's circulants, so
+two codes of the same length but another Z do not share a process. A frame
+that ends with a length error makes its process invalid. A write of 1 to a bit
+of ``HARQ_CLEAR`` (section 10) makes that process invalid. A frame that is
+dropped (invalid descriptor, older sequence number, timeout) does not touch
+the process. The ``harq_reset`` bit is 0 in every record of a job whose frame
+was not accepted into a context or process.
 
 A ready job is loaded from its process into a context at no less than 1,024
 bits per cycle (32 GF(4) or 4 GF(32) vectors), plus a fixed start of at most
@@ -998,15 +999,15 @@ minor release in bits [19:16], so release 1.0 reads 0x10 (``ERW_ID_VERSION``
 in the header).
 
 Ring index r is 0 urgent, 1 normal, 2 background and 3 completion. A write to
-``RING_BASE`` or ``RING_SIZE`` while ``CTRL.ENABLE`` is set gets SLVERR and has
-no effect. A write to ``RING_SIZE`` resets that ring's head and tail to 0. A
-write of a ``RING_TAIL`` (or completion ``RING_HEAD``) value not below the
+``RING_BASE`` or ``RING_SIZE`` while ``CTRL.ENABLE`` is set gets SLVERR and
+has no effect. A write to ``RING_SIZE`` resets that ring's head and tail to 0.
+A write of a ``RING_TAIL`` (or completion ``RING_HEAD``) value not below the
 ring's size gets SLVERR and has no effect, and the whole 32-bit value is
-compared. Sizes 0 and 1 are accepted and leave the ring unusable, so a completion ring
-of either size holds every record as a full ring does. Counters
-saturate at their maximum. Unused register bits read as 0. Address bits [1:0]
-are ignored. Addresses in the code window that hold no word of section 5 are
-unmapped.
+compared. Sizes 0 and 1 are accepted and leave the ring unusable, so a
+completion ring of either size holds every record as a full ring does.
+Counters saturate at their maximum. Unused register bits read as 0. Address
+bits [1:0] are ignored. Addresses in the code window that hold no word of
+section 5 are unmapped.
 
 A ``HARQ_CLEAR`` write that sets the bit of a slot whose job is in the job
 table (from the fetch of its descriptor to the write or discard of its
