@@ -273,7 +273,7 @@ module tb_cpl
     int index;
     index = reg_index(write.addr);
     if (write.addr == REG_IRQ_ENABLE) enable_known = 1'b0;
-    if ({write.addr[15:2], 2'b00} == 16'h0004) reads_before = reads_issued - fetches_open;
+    if ({write.addr[15:2], 2'b00} == REG_CTRL) reads_before = reads_issued - fetches_open;
     if ({write.addr[15:2], 2'b00} == 16'h0074) index = TAIL;
     if (index < 0 || index == INFO || index == STAT || index == FATAL) return;
     if (index == TAIL && {write.addr[15:2], 2'b00} != 16'h0074) return;
@@ -296,7 +296,7 @@ module tb_cpl
 
     // A descriptor read open while fetching is turned off may be dropped by
     // the block and read again later, so IDLE is no longer followed
-    if ({write.addr[15:2], 2'b00} == 16'h0004 && !write.data[0] &&
+    if ({write.addr[15:2], 2'b00} == REG_CTRL && !write.data[0] &&
         (fetches_open > 0 || reads_issued - fetches_open > reads_before)) begin
       allow_repeat_read();
       idle_lost = 1'b1;
