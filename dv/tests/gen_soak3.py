@@ -30,14 +30,15 @@ def ring_post(stim, desc, frame, q, ring=NORMAL):
 # One process across code changes
 # =============================================================================
 
-# Entries 0 and 1 share q = 4 and N = 96, entries 2 and 3 share q = 32 and
-# N = 64, so a combine across each pair keeps the process contents
+# Entries 0 and 1 share q = 4, Z = 16 and N = 96, entries 2 and 3 share
+# q = 32, Z = 8 and N = 64, so a combine across each pair keeps the process
+# contents although mb and the blocks differ
 def change_codes():
     return {
         0: load_code("gf4_z16_mb2"),
-        1: random_staircase(4, 8, 12, 3, 0x3C01),
+        1: random_staircase(4, 16, 6, 1, 0x3C01),
         2: random_staircase(32, 8, 8, 2, 0x3C02),
-        3: random_staircase(32, 16, 4, 2, 0x3C03),
+        3: random_staircase(32, 8, 8, 3, 0x3C03),
         4: load_code("gf32_n928"),
         5: random_staircase(32, 32, 32, 6, 0x3C05),
         6: load_code("gf4_n3888"),
@@ -85,9 +86,14 @@ def test_harq_code_change(stim):
                           harq_combine=number > 0)
         frame = noisy_frame(code, words[(entry, s)], snr, 0x3C00 + number, e, k0, s, p)
         proc = store.processes[slot]
-        same = proc.valid and proc.q == code.q and proc.n == code.n
-        harq_job(stim, store, desc, frame,
-                 note="same q and N, combines" if same else "q or N differs, harq_reset")
+        same = proc.valid and proc.q == code.q and proc.z == code.z and proc.n == code.n
+        if number == 0:
+            note = "first frame"
+        elif same:
+            note = "same q, Z and N, combines"
+        else:
+            note = "q, Z or N differs, harq_reset"
+        harq_job(stim, store, desc, frame, note=note)
 
         # Other traffic between the frames of the process
         if number % 3 == 1:
