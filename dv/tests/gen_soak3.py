@@ -8,17 +8,19 @@ import sys
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
 
-from model.block import DESC_INVALID, FRAME_MISSING, Descriptor  # noqa: E402
+from model.block import (DECODE_FAIL, DESC_INVALID, FRAME_LENGTH, FRAME_MISSING,  # noqa: E402
+                         Descriptor, frame_beats)
 from model.channel import make_frame  # noqa: E402
 from model.harq import HarqStore, run_harq_job  # noqa: E402
 from model.ratematch import buffer_length  # noqa: E402
 from model.encode import run_encode_job  # noqa: E402
-from gen_harq import (BACKGROUND, DEFAULT_TIMEOUT, GF32_SHORTENED, NORMAL,  # noqa: E402
-                      REG_FRAME_TIMEOUT, REG_HARQ_CLEAR, SLVERR, URGENT, URGENT_MARGIN, codeword,
-                      decode_time, describe, encode_frame, encode_job, expect, harq_end, harq_job,
-                      harq_setup, harq_status, load_code, long_job, noisy_frame, only,
-                      urgent_bound)
+from gen_harq import (BACKGROUND, CPL_BASE, DEFAULT_TIMEOUT, GF32_SHORTENED,  # noqa: E402
+                      IRQ_FATAL, NORMAL, REG_FRAME_TIMEOUT, REG_HARQ_CLEAR, REG_IRQ_STATUS,
+                      REG_STATUS, SLVERR, URGENT, URGENT_MARGIN, alone, codeword, decode_time,
+                      describe, encode_frame, encode_job, expect, harq_end, harq_job, harq_setup,
+                      harq_status, load_code, long_job, noisy_frame, only, resetup, urgent_bound)
 from gen_soak import random_staircase  # noqa: E402
+from gen_soak2 import JobMaker, check_halt_end, settle  # noqa: E402
 
 
 def ring_post(stim, desc, frame, q, ring=NORMAL):
@@ -315,6 +317,390 @@ def test_harq_all_ready(stim):
 
 
 # =============================================================================
+# Codes of equal N on one process
+# =============================================================================
+
+# Entries 0 and 1 differ only in q (Z 16, N 96), as do entries 2 and 3 (Z 8,
+# N 96) and entries 4 and 5 (Z 8, N 32)
+def equal_n_codes():
+    return {
+        0: load_code("gf4_z16_mb2"),
+        1: random_staircase(32, 16, 6, 2, 0x3901),
+        2: random_staircase(32, 8, 12, 2, 0x3902),
+        3: random_staircase(4, 8, 12, 3, 0x3903),
+        4: load_code("gf4_z8_mb1"),
+        5: random_staircase(32, 8, 4, 2, 0x3905),
+    }
+
+
+def process_note(store, slot, code, combine):
+    proc = store.processes[slot]
+    if not combine:
+        return "fresh"
+    if not proc.valid:
+        return "process invalid"
+    held = f"process holds q {proc.q} Z {proc.z} N {proc.n}"
+    if (proc.q, proc.z, proc.n) == (code.q, code.z, code.n):
+        return held + ", combines"
+    return held + ", frame of another code"
+
+
+def short_job(stim, store, rng, tag, slot, seq, entry, e, **fields):
+    """Noiseless frame of a new word at cap 1. The positions it does not
+    carry keep their start vectors, so the packet shows which it took."""
+    code = stim.codes[entry][0]
+    values = dict(tag=tag, slot=slot, seq=seq, code=entry, e=e, k0=rng.randrange(code.n),
+                  nc=1, cap=1, et_disable=True, harq_combine=True)
+    values.update(fields)
+    desc = Descriptor(**values)
+    frame = make_frame(code, codeword(code, rng), e, desc.k0, 0, 0)
+    return desc, frame, process_note(store, slot, code, desc.harq_combine)
+
+
+# Entry and E of each frame on four processes, None for the whole buffer.
+# Each process moves across q at equal N, and slots 2 and 3 also across Z.
+Q_CHAINS = {
+    1: [(0, None), (1, 6), (1, 6), (0, 8)],
+    2: [(1, None), (0, 8), (3, 8), (3, 8)],
+    3: [(2, None), (3, 8), (2, 6), (1, 6)],
+    4: [(4, None), (5, 4), (5, 4), (4, 6)],
+}
+
+
+def test_harq_q_same_n(stim):
+    if only(stim, "default"):
+        return
+    codes = equal_n_codes()
+    stim.setup(codes)
+    store = HarqStore()
+    rng = random.Random(0x3900)
+    tag = 0x39000001
+    seq = dict.fromkeys(Q_CHAINS, 0)
+
+    def step(slot, entry, e, combine):
+        nonlocal tag
+        code = codes[entry]
+        seq[slot] += 1
+        if combine:
+            desc, frame, note = short_job(stim, store, rng, tag, slot, seq[slot], entry, e)
+        else:
+            desc = Descriptor(tag=tag, slot=slot, seq=seq[slot], code=entry, e=code.n, nc=2,
+                              cap=4)
+            frame = make_frame(code, codeword(code, rng), code.n, 0, 0, 0)
+            note = "fresh, noiseless"
+        tag += 1
+        return harq_job(stim, store, desc, frame, note=note)
+
+    # The frames of one round go back to back, mixing q on the stream
+    for number in range(4):
+        for slot, chain in Q_CHAINS.items():
+            entry, e = chain[number]
+            step(slot, entry, e, number > 0)
+        stim.cmd("wait_cpl", stim.jobs)
+        harq_status(stim, store)
+    stim.check_counters()
+
+
+# =============================================================================
+# Combining after jobs that fail, are refused, time out or end in a halt
+# =============================================================================
+
+def test_harq_error_ends(stim):
+    if only(stim, "default"):
+        return
+    codes = {0: load_code("gf4_z16_mb2"), 1: random_staircase(4, 8, 12, 3, 0x3903),
+             2: random_staircase(32, 16, 6, 2, 0x3901)}
+    stim.setup(codes)
+    small = codes[0]
+    store = HarqStore()
+    rng = random.Random(0x3800)
+    slot = 4
+    tag = 0x38000000
+
+    def next_tag():
+        nonlocal tag
+        tag += 1
+        return tag
+
+    def short(seq, entry, e=8, **fields):
+        return short_job(stim, store, rng, next_tag(), slot, seq, entry, e, **fields)
+
+    def run(seq, entry, note_extra="", **fields):
+        desc, frame, note = short(seq, entry, **fields)
+        result = harq_job(stim, store, desc, frame, note=f"{note}{note_extra}")
+        stim.cmd("wait_cpl", stim.jobs)
+        harq_status(stim, store)
+        return result
+
+    def missing(seq, entry, note):
+        desc = Descriptor(tag=next_tag(), slot=slot, seq=seq, code=entry, e=8, nc=1, cap=1,
+                          harq_combine=True)
+        stim.post(desc, NORMAL)
+        stim.expect_status(desc, FRAME_MISSING, note)
+        stim.cmd("wait_cpl", stim.jobs)
+        harq_status(stim, store)
+
+    # A first transmission whose decode fails
+    word = codeword(small, rng)
+    for seed in range(0x3810, 0x3850):
+        first = Descriptor(tag=0x38000100, slot=slot, seq=1, code=0, e=small.n, nc=2, cap=2)
+        frame = noisy_frame(small, word, 2.0, seed)
+        if alone(first, small, frame, stim.offset).completion.status == DECODE_FAIL:
+            break
+    else:
+        raise RuntimeError("no seed fails at cap 2")
+    harq_job(stim, store, first, frame, note="decode fails")
+    stim.cmd("wait_cpl", stim.jobs)
+    harq_status(stim, store)
+
+    # Jobs of other codes that never write the process
+    stim.wr(REG_FRAME_TIMEOUT, 300)
+    run(2, 1, ", nc 3, frame dropped", nc=3)
+    missing(3, 2, "GF(32) entry, no frame")
+    result = run(4, 0, ", after the failed decode")
+    assert not result.completion.harq_reset
+
+    # An older frame of another q is dropped ahead of the combining frame
+    late, frame, note = short(8, 0)
+    stim.post(late, NORMAL)
+    stim.cmd("wait", 100)
+    stale = Descriptor(tag=0, slot=slot, seq=5, code=2, e=codes[2].n)
+    stim.frame(stale, make_frame(codes[2], [0] * codes[2].n, codes[2].n, 0, 0, 0), 32)
+    stim.frame(late, frame, small.q)
+    result = harq_job(stim, store, late, frame, note=note + ", behind an older frame",
+                      send_frame=False)
+    assert not result.completion.harq_reset
+    stim.cmd("wait_cpl", stim.jobs)
+    harq_status(stim, store)
+    stim.cmd("expect_drop", 1)
+
+    # The same jobs on an invalid process, whose records keep harq_reset at 0
+    stim.wr(REG_HARQ_CLEAR, 1 << slot)
+    store.clear(1 << slot)
+    harq_status(stim, store)
+    run(9, 1, ", cap 0, frame dropped", cap=0)
+    missing(10, 2, "process invalid, no frame")
+    stim.wr(REG_FRAME_TIMEOUT, DEFAULT_TIMEOUT)
+
+    # The combining job ends in a halt that a record of slot 5 starts. Its
+    # record is discarded, but its frame is in the process.
+    maker = JobMaker(stim, rng, 0x38100000)
+    trigger, trigger_frame = maker(5, 1)
+    held, held_frame, note = short(11, 0, e=40)
+    stim.cmd("mem_err", f"{CPL_BASE + 16 * stim.jobs:08X}", 3)
+    stim.post(held, NORMAL)
+    stim.post(trigger, NORMAL)
+    stim.cmd("wait", 200)
+    stim.send(trigger, trigger_frame)
+    harq_job(stim, store, trigger, trigger_frame, note="record write answered DECERR",
+             send_frame=False)
+    settle(stim)
+    stim.rd(REG_STATUS, 1, 1)
+    stim.wr(REG_HARQ_CLEAR, 1 << slot, SLVERR)
+    stim.send(held, held_frame)
+    harq_job(stim, store, held, held_frame, note=note + ", completes in the halt",
+             send_frame=False)
+    stim.cmd("expect_discard", f"{held.tag:08X}")
+    stim.jobs -= 1
+    stim.cmd("wait", 400)
+    stim.cmd("check_cpl", stim.jobs)
+    harq_status(stim, store)
+
+    # After the clear the next frame combines with the one of the halt
+    stim.wr(REG_IRQ_STATUS, IRQ_FATAL)
+    stim.rd(REG_STATUS, 0, 1)
+    desc, frame, note = short(12, 0)
+    result = harq_job(stim, store, desc, frame, note=note + ", after the halt")
+    assert not result.completion.harq_reset
+    done = [item for item in stim.results if item.completion.tag not in (trigger.tag, held.tag)]
+    check_halt_end(stim, done, 3 << 4 | 3 << 1 | 1)
+    harq_status(stim, store)
+
+
+# =============================================================================
+# Two jobs of one process queued back to back, encode jobs on slots 8 to 11
+# =============================================================================
+
+def test_harq_queued_pairs(stim):
+    if only(stim, "default"):
+        return
+    codes = {0: load_code("gf4_z16_mb2"), 1: random_staircase(4, 8, 12, 3, 0x3903),
+             2: random_staircase(32, 16, 6, 2, 0x3901)}
+    stim.setup(codes)
+    wide = codes[2]
+    store = HarqStore()
+    rng = random.Random(0x3700)
+    maker = JobMaker(stim, rng, 0x37000000)
+
+    # Processes 0 to 3 hold noiseless words of entry 0
+    for slot in range(4):
+        desc, frame = maker(slot, 1)
+        harq_job(stim, store, desc, frame, note="fills the process")
+    stim.cmd("wait_cpl", stim.jobs)
+    harq_status(stim, store)
+
+    def encoder(slot, note, beats=None):
+        desc = Descriptor(tag=maker.next_tag(), slot=slot, seq=1, code=2, e=0, encode=True)
+        info = [rng.randrange(wide.q) for _ in range(wide.km)]
+        result = run_encode_job(desc, wide, True, info, beats, stim.build)
+        describe(stim, desc, result, note)
+        return desc, info, result, beats
+
+    def encode_sent(job):
+        desc, info, result, beats = job
+        encode_frame(stim, desc, info, wide.q, beats)
+        expect(stim, result)
+
+    # Slot 11 holds an encode job while bit 3 is cleared
+    live = encoder(11, "GF(32), slot 11 live while process 3 is cleared")
+    stim.post(live[0], NORMAL)
+    stim.cmd("wait", 100)
+    stim.wr(REG_HARQ_CLEAR, 1 << 3)
+    store.clear(1 << 3)
+    harq_status(stim, store)
+
+    # The first job of each pair on the normal ring, the second on the
+    # background ring, where it waits for the first to complete
+    plan = [
+        (dict(entry=0, e=10), dict(entry=0, e=10)),
+        (dict(entry=0, e=32), dict(entry=0, e=10)),
+        (dict(entry=1, e=10, nc=3), dict(entry=0, e=10)),
+        (dict(entry=0, e=10), dict(entry=0, e=10)),
+    ]
+    pairs = []
+    for slot, (first, second) in enumerate(plan):
+        pair = []
+        for number, fields in enumerate([first, second]):
+            fields = dict(fields)
+            entry, e = fields.pop("entry"), fields.pop("e")
+            desc, frame, _ = short_job(stim, store, rng, maker.next_tag(), slot, 2 + number,
+                                       entry, e, **fields)
+            pair.append((desc, frame))
+        pairs.append(pair)
+    start = encoder(8, "GF(32) on slot 8, runs while the decode frames come")
+    cut = encoder(10, "GF(32) on slot 10, one beat too many", beats=2)
+    stim.post(start[0], NORMAL)
+    for pair in pairs:
+        stim.post(pair[0][0], NORMAL)
+    stim.post(cut[0], NORMAL)
+    for pair in pairs:
+        stim.post(pair[1][0], BACKGROUND)
+    stim.cmd("sink", 30)
+
+    def decode_sent(job, frame=None, note=""):
+        desc, whole = job
+        frame = whole if frame is None else frame
+        code = codes[desc.code]
+        stim.frame(desc, frame, code.q)
+        text = process_note(store, desc.slot, code, desc.harq_combine)
+        return harq_job(stim, store, desc, frame, note=text + note, send_frame=False)
+
+    # Frames in stream order, the second of each pair last
+    encode_sent(start)
+    decode_sent(pairs[0][0])
+    result = decode_sent(pairs[1][0], pairs[1][0][1][:16], ", one beat short")
+    assert result.completion.status == FRAME_LENGTH
+    result = decode_sent(pairs[2][0], note=", nc 3")
+    assert result.completion.status == DESC_INVALID
+    encode_sent(cut)
+    decode_sent(pairs[3][0])
+    encode_sent(live)
+    for slot, pair in enumerate(pairs):
+        result = decode_sent(pair[1], note=", queued behind the first")
+        assert result.completion.harq_reset == (slot == 1)
+    stim.cmd("wait_cpl", stim.jobs)
+    stim.cmd("sink", 100)
+    harq_end(stim, store)
+
+
+# =============================================================================
+# Eight processes of mixed codes, ready jobs and a reset
+# =============================================================================
+
+# Entry of each slot in the first and in the combining round
+EIGHT_FIRST = [0, 1, 2, 3, 4, 5, 1, 3]
+EIGHT_COMBINE = [0, 1, 2, 2, 5, 5, 0, 3]
+
+
+def test_harq_eight_mixed(stim):
+    if only(stim, "default"):
+        return
+    codes = equal_n_codes()
+    stim.setup(codes)
+    store = HarqStore()
+    rng = random.Random(0x3600)
+    tag = 0x36000000
+    snr = {4: 5.0, 32: 10.0}
+    busy_cap = 31
+
+    def job(slot, seq, entry, e, combine, cap, **fields):
+        nonlocal tag
+        tag += 1
+        code = codes[entry]
+        desc = Descriptor(tag=tag, slot=slot, seq=seq, code=entry, e=e,
+                          k0=rng.randrange(code.n), nc=2, cap=cap, harq_combine=combine,
+                          **fields)
+        frame = noisy_frame(code, codeword(code, rng), snr[code.q], tag & 0xFFFF, e, desc.k0)
+        return desc, frame, process_note(store, slot, code, combine)
+
+    # Partial first transmissions on every process, back to back
+    for slot, entry in enumerate(EIGHT_FIRST):
+        desc, frame, note = job(slot, 1, entry, 2 * codes[entry].n // 3, False, 1)
+        harq_job(stim, store, desc, frame, note=note)
+    stim.cmd("wait_cpl", stim.jobs)
+    harq_status(stim, store)
+
+    # Descriptors first, then the frames, so that the status is read a fixed
+    # time after the last beat. The fill of a frame's unsent positions holds
+    # the stream for a time that the specification does not bound.
+    def queue(jobs, ready, urgent=()):
+        for desc, frame, _ in jobs:
+            stim.post(desc, URGENT if desc.slot in urgent else NORMAL)
+        for desc, frame, _ in jobs:
+            stim.frame(desc, frame, codes[desc.code].q)
+        stim.cmd("wait_input", sum(len(frame_beats(codes[desc.code].q, frame))
+                                   for desc, frame, _ in jobs))
+        stim.cmd("wait", 40)
+        harq_status(stim, store, ready=ready)
+
+    # Slot 0 decodes and slot 1 is loaded. Slots 2 to 6 wait in their
+    # processes, and the urgent job of slot 7 preempts slot 1 at its frame's
+    # end, which sends the GF(32) job back to its process.
+    stim.comment(f"cap {busy_cap} decode bound {decode_time(codes[0], busy_cap)}")
+    jobs = []
+    for slot, entry in enumerate(EIGHT_COMBINE):
+        if slot == 0:
+            fields = dict(e=codes[entry].n, cap=busy_cap, et_disable=True)
+        else:
+            fields = dict(e=24 if slot > 1 else 40, cap=2 if slot > 1 else 4)
+        jobs.append(job(slot, 2, entry, combine=True, **fields))
+    for desc, frame, note in jobs:
+        harq_job(stim, store, desc, frame, note=note, send_frame=False)
+    queue(jobs, 0x7E, urgent=(7,))
+    stim.cmd("wait_cpl", stim.jobs)
+    harq_status(stim, store)
+
+    # A reset while slots 2 and 3 wait in their processes, with no records
+    stim.comment("jobs cut by the reset, no records")
+    jobs = []
+    for slot in range(4):
+        entry = EIGHT_COMBINE[slot]
+        cap = busy_cap if slot == 0 else 2
+        jobs.append(job(slot, 3, entry, codes[entry].n if slot == 0 else 24, True, cap,
+                        et_disable=slot == 0))
+    queue(jobs, 0x0C)
+    kept = {entry: codes[entry] for entry in (0, 2)}
+    resetup(stim, kept, 4)
+    store.reset()
+
+    # Combining frames of both q after the reset start afresh
+    for slot, entry in [(0, 0), (2, 2), (3, 2)]:
+        desc, frame, note = short_job(stim, store, rng, tag + 1 + slot, slot, 4, entry, 6)
+        assert harq_job(stim, store, desc, frame, note=note).completion.harq_reset
+    harq_end(stim, store)
+
+
+# =============================================================================
 # Encoder shapes
 # =============================================================================
 
@@ -491,6 +877,10 @@ SOAK3_TESTS = {
     "harq_same_n": test_harq_same_n,
     "harq_untouched": test_harq_untouched,
     "harq_all_ready": test_harq_all_ready,
+    "harq_q_same_n": test_harq_q_same_n,
+    "harq_error_ends": test_harq_error_ends,
+    "harq_queued_pairs": test_harq_queued_pairs,
+    "harq_eight_mixed": test_harq_eight_mixed,
     "enc_shapes_gf4": test_enc_shapes_gf4,
     "enc_shapes_gf32": test_enc_shapes_gf32,
     "enc_dec_order": test_enc_dec_order,
