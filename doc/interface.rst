@@ -744,7 +744,9 @@ vectors of the previous frame, not with the decoder's result.
 A frame that ends without error makes its process valid and records its q, Z
 and N. The process keeps its vectors in the order of the code's circulants, so
 two codes of the same length but another Z do not share a process. A frame
-that ends with a length error makes its process invalid. A write of 1 to a bit
+that ends with a length error makes its process invalid, and its
+``FRAME_LENGTH`` record carries the ``harq_reset`` bit that the table above
+gives for the frame. A write of 1 to a bit
 of ``HARQ_CLEAR`` (section 10) makes that process invalid. A frame that is
 dropped (invalid descriptor, older sequence number, timeout) does not touch
 the process. The ``harq_reset`` bit is 0 in every record of a job whose frame
@@ -1011,7 +1013,8 @@ section 5 are unmapped.
 
 A ``HARQ_CLEAR`` write that sets the bit of a slot whose job is in the job
 table (from the fetch of its descriptor to the write or discard of its
-record) gets SLVERR and has no effect on any process. ``HARQ_STATUS`` changes
+record) gets SLVERR and has no effect on any process. Bit s names process s
+and decode slot s only, so a job of encode slot 8 + s never refuses it. ``HARQ_STATUS`` changes
 at the rising edge after the event that changes it. In a build without HARQ,
 ``HARQ_STATUS`` reads 0 and a ``HARQ_CLEAR`` write has no effect and gets
 OKAY.
