@@ -132,6 +132,16 @@ def test_cpl_ring_shrink(stim):
     check_ring(stim, ring)
     stim.cmd("irq", 0)
 
+    # Size 1 still holds them after a write of its only head value
+    stim.wr(ring_reg(CPL_RING, RING_SIZE), 0x0001_0001)
+    ring.resize(0x0001_0001)
+    stim.rd(ring_reg(CPL_RING, RING_SIZE), 1)
+    write_head(stim, ring, 1)
+    write_head(stim, ring, 0)
+    stim.cmd("wait", 500)
+    check_ring(stim, ring)
+    stim.cmd("irq", 0)
+
     # Size 3 below the seven unread records empties the ring
     stim.wr(ring_reg(CPL_RING, RING_SIZE), 3)
     ring.resize(3)
