@@ -312,6 +312,27 @@ def test_desc_size_read_open(stim):
         stim.cmd("wait_cpl", stim.jobs)
     stim.cmd("wait", SLOW_MEMORY + RESPONSE_WAIT)
     stim.rd(ring_reg(NORMAL, RING_HEAD), 0)
+
+    # A new descriptor is posted at the entry of the open read before its
+    # data comes, so the data must not be taken for the new descriptor
+    lost, lost_frame = job(1, 9)
+    stim.comment(f"descriptor {lost.tag:08X}: read open at entry 0, never run")
+    stim.post(lost)
+    stim.cmd("wait", 20)
+    stim.wr(REG_CTRL, 0)
+    resize_ring(stim, NORMAL, 2)
+    desc, frame = job(4, 9)
+    stim.post(desc)
+    stim.wr(REG_CTRL, 1)
+    stim.send(desc, frame)
+    stim.expect_job(desc, frame, note="posted at entry 0 under the open read")
+    stim.cmd("wait_cpl", stim.jobs)
+    stim.wr(REG_FRAME_TIMEOUT, 600)
+    stim.send(lost, lost_frame)
+    drops += 1
+    stim.cmd("wait", 1200)
+    stim.rd(REG_CNT_DROPS, drops)
+    stim.rd(ring_reg(NORMAL, RING_HEAD), 1)
     stim.cmd("expect_drop", drops)
     stim.check_counters()
 
