@@ -856,7 +856,9 @@ event, and only the first AXI error sets ``FATAL_INFO``. Writing 1 to
 ``IRQ_STATUS.FATAL`` clears the halt. The rings then resume from
 their current heads, so a descriptor whose read failed is read again, and
 the record that failed is not written again. ``FATAL_INFO`` keeps its value
-after the clear until the next AXI error sets it again.
+after the clear until the next AXI error sets it again. A record write that
+is already open when a descriptor read error halts the rings completes, and
+when answered OKAY it moves the completion tail and counts as written.
 
 10. Registers
 =============
@@ -1002,7 +1004,11 @@ in the header).
 
 Ring index r is 0 urgent, 1 normal, 2 background and 3 completion. A write to
 ``RING_BASE`` or ``RING_SIZE`` while ``CTRL.ENABLE`` is set gets SLVERR and
-has no effect. A write to ``RING_SIZE`` resets that ring's head and tail to 0.
+has no effect. A write to ``RING_SIZE`` resets that ring's head and tail to 0,
+and bits [31:16] of the written value are ignored. A completion record whose
+write is open at that moment still counts as written when it is answered
+OKAY (counters, ``ERR_INFO`` and ``IRQ_STATUS.CPL``), but the completion
+tail stays at 0.
 A write of a ``RING_TAIL`` (or completion ``RING_HEAD``) value not below the
 ring's size gets SLVERR and has no effect, and the whole 32-bit value is
 compared. Sizes 0 and 1 are accepted and leave the ring unusable, so a
