@@ -7,6 +7,9 @@ module jobq_formal
 (
   input logic clk_i,
 
+  input logic [NUM_RINGS:0][1:0] size_sel_i,
+  input logic [        1:0]      timeout_sel_i,
+
   input logic                  m_axi_awready_i,
   input logic                  m_axi_wready_i,
   input logic                  m_axi_bvalid_i,
@@ -177,8 +180,25 @@ module jobq_formal
   // Environment
   // ===========================================================================
 
-  (* anyconst *)logic [NUM_RINGS:0][1:0] size_sel;
-  (* anyconst *)logic [        1:0]      timeout_sel;
+  // Ring sizes and timeout are held from the first cycle. They are inputs
+  // with a hold assumption, because the reader ties a variable marked
+  // anyconst to an undefined constant.
+  logic [NUM_RINGS:0][1:0] size_sel;
+  logic [        1:0]      timeout_sel;
+  logic [NUM_RINGS:0][1:0] size_sel_q;
+  logic [        1:0]      timeout_sel_q;
+
+  assign size_sel    = size_sel_i;
+  assign timeout_sel = timeout_sel_i;
+
+  always_ff @(posedge clk_i) begin
+    size_sel_q    <= size_sel_i;
+    timeout_sel_q <= timeout_sel_i;
+  end
+
+  always_comb begin
+    if (!init_q) assume (size_sel_i == size_sel_q && timeout_sel_i == timeout_sel_q);
+  end
 
   // Small rings in separate windows, short frame timeout
   always_comb begin
