@@ -1,13 +1,21 @@
 [tasks]
 account
 urgent
+cpl
+combine
 cover
 
+# The combine task does not close by induction yet and is not part of the
+# proof list
 [options]
 account: mode prove
 account: depth 2
 urgent: mode prove
 urgent: depth 2
+cpl: mode prove
+cpl: depth 2
+combine: mode prove
+combine: depth 2
 cover: mode cover
 cover: depth 17
 timeout 1200
@@ -15,10 +23,14 @@ timeout 1200
 [engines]
 account: smtbmc bitwuzla
 urgent: smtbmc bitwuzla
+cpl: smtbmc bitwuzla
+combine: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
 account: read_slang -DJOBQ_ACCOUNT -DJOBQ_TAG -I. erw_pkg.sv erw_jobq_fetch.sv erw_jobq_ready.sv erw_jobq_ctx.sv erw_jobq_enc.sv erw_jobq_table.sv erw_jobq_cpl.sv erw_jobq.sv jobq_formal.sv --top jobq_formal
+cpl: read_slang -DJOBQ_ACCOUNT -DJOBQ_CPL -I. erw_pkg.sv erw_jobq_fetch.sv erw_jobq_ready.sv erw_jobq_ctx.sv erw_jobq_enc.sv erw_jobq_table.sv erw_jobq_cpl.sv erw_jobq.sv jobq_formal.sv --top jobq_formal
+combine: read_slang -DJOBQ_ACCOUNT -DJOBQ_URGENT -DJOBQ_COMBINE -I. erw_pkg.sv erw_jobq_fetch.sv erw_jobq_ready.sv erw_jobq_ctx.sv erw_jobq_enc.sv erw_jobq_table.sv erw_jobq_cpl.sv erw_jobq.sv jobq_formal.sv --top jobq_formal
 cover: read_slang -DJOBQ_COVER -I. erw_pkg.sv erw_jobq_fetch.sv erw_jobq_ready.sv erw_jobq_ctx.sv erw_jobq_enc.sv erw_jobq_table.sv erw_jobq_cpl.sv erw_jobq.sv jobq_formal.sv --top jobq_formal
 urgent: read_slang -DJOBQ_ACCOUNT -DJOBQ_URGENT -I. erw_pkg.sv erw_jobq_fetch.sv erw_jobq_ready.sv erw_jobq_ctx.sv erw_jobq_enc.sv erw_jobq_table.sv erw_jobq_cpl.sv erw_jobq.sv jobq_formal.sv --top jobq_formal
 prep -flatten -top jobq_formal

@@ -42,6 +42,7 @@ module jobq_formal
   input logic                     out_done_valid_i,
   input out_done_t                out_done_i,
   input logic      [NUM_PROC-1:0] harq_valid_i,
+  input logic      [NUM_PROC-1:0] harq_clear_i,
   input logic                     hl_done_i
 );
 
@@ -95,6 +96,17 @@ module jobq_formal
   logic                        hl_start;
   logic       [    PROC_W-1:0] hl_proc;
   logic                        hl_ctx;
+  logic                        harq_end;
+  logic       [    PROC_W-1:0] harq_end_proc;
+  logic                        harq_end_ok;
+  logic                        harq_end_q32;
+  logic       [       Z_W-1:0] harq_end_z;
+  logic       [     POS_W-1:0] harq_end_n;
+  logic       [  NUM_PROC-1:0] proc_valid;
+  logic       [  NUM_PROC-1:0] proc_q32;
+  logic       [  NUM_PROC-1:0] harq_clear;
+  logic [NUM_PROC-1:0][  Z_W-1:0] proc_z;
+  logic [NUM_PROC-1:0][POS_W-1:0] proc_n;
 
   erw_jobq u_dut (
     .clk_i           (clk_i),
@@ -157,22 +169,22 @@ module jobq_formal
     .out_cmd_o       (out_cmd),
     .out_done_valid_i(out_done_valid_i),
     .out_done_i      (out_done_i),
-    .harq_valid_i    (harq_valid_i),
-    .harq_q32_i      ('0),
-    .harq_z_i        ('0),
-    .harq_n_i        ('0),
+    .harq_valid_i    (proc_valid),
+    .harq_q32_i      (proc_q32),
+    .harq_z_i        (proc_z),
+    .harq_n_i        (proc_n),
     .hl_start_o      (hl_start),
     .hl_proc_o       (hl_proc),
     .hl_rows_o       (),
     .hl_ctx_o        (hl_ctx),
     .hl_q32_o        (),
     .hl_done_i       (hl_done_i),
-    .harq_end_o      (),
-    .harq_end_proc_o (),
-    .harq_end_ok_o   (),
-    .harq_end_q32_o  (),
-    .harq_end_z_o    (),
-    .harq_end_n_o    (),
+    .harq_end_o      (harq_end),
+    .harq_end_proc_o (harq_end_proc),
+    .harq_end_ok_o   (harq_end_ok),
+    .harq_end_q32_o  (harq_end_q32),
+    .harq_end_z_o    (harq_end_z),
+    .harq_end_n_o    (harq_end_n),
     .enc_ready_i     (enc_ready_i)
   );
 
@@ -210,19 +222,25 @@ module jobq_formal
       cfg.ring_base[r] = AXI_ADDR_W'(32'h100 * (r + 1));
       cfg.ring_size[r] = RING_PTR_W'(2 + size_sel[r]);
     end
+`ifdef JOBQ_CPL
+    cfg.ring_size[NUM_RINGS] = RING_PTR_W'(size_sel[NUM_RINGS]);
+`endif
     cfg.desc_tail   = desc_tail_i;
     cfg.cpl_head    = cpl_head_i;
     cfg.ring_reset  = ring_reset_i;
     cfg.fatal_clear = fatal_clear_i;
+    cfg.harq_clear  = harq_clear;
   end
 
   always_comb begin
-    assume (size_sel[0] != 2'd3 && size_sel[1] != 2'd3 && size_sel[2] != 2'd3 &&
-            size_sel[3] != 2'd3);
+    assume (size_sel[0] != 2'd3 && size_sel[1] != 2'd3 && size_sel[2] != 2'd3);
     assume (desc_tail_i[0] < cfg.ring_size[0]);
     assume (desc_tail_i[1] < cfg.ring_size[1]);
     assume (desc_tail_i[2] < cfg.ring_size[2]);
+`ifndef JOBQ_CPL
+    assume (size_sel[3] != 2'd3);
     assume (cpl_head_i < cfg.ring_size[3]);
+`endif
   end
 
   // Responses only to requests; one request of each kind is open at a time
@@ -346,6 +364,325 @@ module jobq_formal
       wr_rec_q <= cpl_t'(wdata);
     end
   end
+
+  // ===========================================================================
+  // Completion ring
+  // ===========================================================================
+
+  // Software consumes records only, so its head moves forward and never
+  // passes the tail. A ring below two entries keeps its head at 0, because a
+  // head write not below the size is refused.
+  logic [RING_PTR_W-1:0] cpl_size;
+  logic [RING_PTR_W-1:0] cpl_tail_q;
+  logic [RING_PTR_W-1:0] cpl_head_q;
+  logic [RING_PTR_W-1:0] cpl_tail_next;
+  logic                  cpl_full;
+
+  function automatic logic [RING_PTR_W-1:0] ring_distance(input logic [RING_PTR_W-1:0] from,
+                                                        input logic [RING_PTR_W-1:0] to,
+                                                        input logic [RING_PTR_W-1:0] size);
+    return to >= from ? to - from : to + size - from;
+  endfunction
+
+  assign cpl_size      = cfg.ring_size[NUM_RINGS];
+  assign cpl_tail_next = cpl_tail_q + 1'b1 == cpl_size ? '0 : cpl_tail_q + 1'b1;
+  assign cpl_full      = cpl_size < 2 || cpl_tail_next == cpl_head_i;
+
+  always_ff @(posedge clk_i) begin
+    if (init_q) begin
+      cpl_tail_q <= '0;
+      cpl_head_q <= '0;
+    end else begin
+      cpl_head_q <= cpl_head_i;
+      if (record) cpl_tail_q <= cpl_tail_next;
+    end
+  end
+
+`ifdef JOBQ_CPL
+  always_comb begin
+    assume (!ring_reset_i[NUM_RINGS]);
+    if (init_q || cpl_size < 2) begin
+      assume (cpl_head_i == '0);
+    end else begin
+      assume (cpl_head_i < cpl_size);
+      assume (ring_distance(cpl_head_q, cpl_head_i, cpl_size) <=
+              ring_distance(cpl_head_q, cpl_tail_q, cpl_size));
+    end
+  end
+
+  // The tail of the ring writer is the entry of the next record, a record
+  // in flight was taken while the ring had room, and the writer offers each
+  // channel of its record until the channel is taken. No ring reset meets a
+  // record write, because the completion ring is never reset here.
+  logic inv_ring;
+
+  always_comb begin
+    inv_ring = u_dut.u_cpl.tail_o == cpl_tail_q && !u_dut.u_cpl.wr_reset_q;
+    inv_ring &= !(awvalid && aw_done_q) && !(wvalid && w_done_q);
+    case (u_dut.u_cpl.wr_state_q)
+      2'd0:    inv_ring &= !awvalid && !wvalid && !aw_done_q && !w_done_q;
+      2'd1:    inv_ring &= (awvalid || aw_done_q) && (wvalid || w_done_q);
+      default: inv_ring &= !awvalid && !wvalid && aw_done_q && w_done_q;
+    endcase
+    if (cpl_size < 2) begin
+      inv_ring &= cpl_tail_q == '0 && cpl_head_q == '0 && u_dut.u_cpl.wr_state_q == 2'd0;
+    end else begin
+      inv_ring &= cpl_tail_q < cpl_size && cpl_head_q < cpl_size;
+      if (u_dut.u_cpl.wr_state_q != 2'd0) inv_ring &= cpl_tail_next != cpl_head_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!init_q) begin
+      assert (inv_ring);
+
+      // No record is written into a ring of size 0 or 1 or into a full ring,
+      // and a record goes to the entry at the tail
+      if (awvalid || wvalid) begin
+        assert (!cpl_full);
+      end
+      if (awvalid) begin
+        assert (awaddr == cfg.ring_base[NUM_RINGS] + AXI_ADDR_W'({cpl_tail_q, 4'h0}));
+      end
+    end
+  end
+`endif
+
+  // ===========================================================================
+  // HARQ start vectors
+  // ===========================================================================
+
+  // The processes record what the job queue reports at each frame end, as
+  // the HARQ store does, and a clear is passed on only for a slot without a
+  // job. The harness keeps the code and combine bit of each job from its
+  // entry. The code table is held from the first cycle, which the lock of an
+  // entry in use allows, because the descriptor check reads the header after
+  // the entry.
+  localparam int MaxN4  = 3888;
+  localparam int MaxN32 = 1024;
+
+  code_hdr_t [NUM_SLOTS-1:0]           job_hdr_q;
+  logic      [NUM_SLOTS-1:0]           job_combine_q;
+  logic      [NUM_SLOTS-1:0]           job_reset_q;
+  logic      [NUM_SLOTS-1:0]           job_taken_q;
+  logic [NUM_SLOTS-1:0][CODE_W-1:0]    job_code_q;
+  code_hdr_t [NUM_CODES-1:0]           code_hdr_q;
+  logic      [ NUM_PROC-1:0]           store_valid_q;
+  logic      [ NUM_PROC-1:0]           store_q32_q;
+  logic      [ NUM_PROC-1:0][  Z_W-1:0] store_z_q;
+  logic      [ NUM_PROC-1:0][POS_W-1:0] store_n_q;
+  logic                                frame_accept;
+  code_hdr_t                           frame_hdr;
+  logic      [         13:0]           frame_n;
+  logic                                frame_match;
+  logic                                frame_combine;
+  logic      [   PROC_W-1:0]           frame_proc;
+
+  function automatic logic [13:0] code_length(input code_hdr_t hdr);
+    return 14'(hdr.nb) * 14'(hdr.z);
+  endfunction
+
+`ifdef JOBQ_COMBINE
+  assign harq_clear = harq_clear_i & ~open_q[NUM_PROC-1:0];
+  assign proc_valid = store_valid_q;
+  assign proc_q32   = store_q32_q;
+  assign proc_z     = store_z_q;
+  assign proc_n     = store_n_q;
+`else
+  assign harq_clear = '0;
+  assign proc_valid = harq_valid_i;
+  assign proc_q32   = '0;
+  assign proc_z     = '0;
+  assign proc_n     = '0;
+`endif
+
+  assign frame_accept  = frm_act_valid && frm_act.act == FRM_ACCEPT && !frm_act.enc;
+  assign frame_proc    = frm_slot_i[PROC_W-1:0];
+  assign frame_hdr     = job_hdr_q[frm_slot_i];
+  assign frame_n       = code_length(frame_hdr);
+  assign frame_match   = store_valid_q[frame_proc] && store_q32_q[frame_proc] == frame_hdr.q32 &&
+                         store_z_q[frame_proc] == frame_hdr.z &&
+                         14'(store_n_q[frame_proc]) == frame_n;
+  assign frame_combine = job_combine_q[frm_slot_i] && frame_match;
+
+  always_ff @(posedge clk_i) begin
+    code_hdr_q <= code_hdr_i;
+    if (init_q) begin
+      store_valid_q <= '0;
+    end else begin
+      store_valid_q <= store_valid_q & ~harq_clear;
+      if (harq_end) begin
+        store_valid_q[harq_end_proc] <= harq_end_ok;
+        if (harq_end_ok) begin
+          store_q32_q[harq_end_proc] <= harq_end_q32;
+          store_z_q[harq_end_proc]   <= harq_end_z;
+          store_n_q[harq_end_proc]   <= harq_end_n;
+        end
+      end
+    end
+    if (entry) begin
+      job_hdr_q[entry_desc.slot]     <= code_hdr_i[entry_desc.code];
+      job_code_q[entry_desc.slot]    <= entry_desc.code;
+      job_combine_q[entry_desc.slot] <= entry_desc.harq_combine;
+      job_reset_q[entry_desc.slot]   <= 1'b0;
+      job_taken_q[entry_desc.slot]   <= 1'b0;
+    end
+    if (frame_accept) begin
+      job_reset_q[frm_slot_i] <= job_combine_q[frm_slot_i] && !frame_match;
+      job_taken_q[frm_slot_i] <= 1'b1;
+    end
+  end
+
+  // Every open job holds the header, combine bit and harq_reset bit the
+  // harness keeps for it, and so does every record on its way out. A frame
+  // end is reported to the store one cycle after the intake reports it.
+  logic              inv_start;
+  logic              inv_report;
+  logic              inv_frame;
+  logic              inv_check;
+  logic              inv_job;
+  logic              inv_record;
+  logic [SLOT_W-1:0] frame_slot_q;
+  logic              end_q;
+  logic [SLOT_W-1:0] end_slot_q;
+  logic              end_ok_q;
+
+  always_ff @(posedge clk_i) begin
+    if (frm_act_valid && frm_act.act == FRM_ACCEPT) frame_slot_q <= frm_slot_i;
+    end_q      <= !init_q && frm_done_valid_i && !frm_done_i.enc;
+    end_slot_q <= frame_slot_q;
+    end_ok_q   <= !frm_done_i.len_err;
+  end
+
+  always_comb begin
+    logic taken;
+    inv_report = harq_end == end_q;
+    inv_frame  = 1'b1;
+    inv_check  = 1'b1;
+    inv_job    = 1'b1;
+    inv_record = 1'b1;
+    if (end_q) begin
+      inv_report &= harq_end_proc == end_slot_q[PROC_W-1:0] && harq_end_ok == end_ok_q &&
+                    open_q[end_slot_q] && job_taken_q[end_slot_q] && !end_slot_q[SLOT_W-1];
+    end
+    if (u_dut.u_table.accept && !u_dut.u_table.head_enc) begin
+      inv_frame &= open_q[frm_slot_i] && !job_taken_q[frm_slot_i];
+    end
+    if (frame_accept) begin
+      inv_frame &= open_q[frm_slot_i] && !frm_slot_i[SLOT_W-1] && !job_taken_q[frm_slot_i];
+      if (frm_act.ctx_off) begin
+        inv_frame &= u_dut.u_table.u_ctx.recv_slot_q == frm_slot_i;
+      end else begin
+        inv_frame &= u_dut.u_table.u_ctx.ctx_slot_q[frm_act.ctx] == frm_slot_i;
+      end
+    end
+    if (open_frame_q && !open_enc_q) begin
+      inv_frame &= open_q[frame_slot_q] && !frame_slot_q[SLOT_W-1] && job_taken_q[frame_slot_q];
+      if (open_proc_q) begin
+        inv_frame &= u_dut.u_table.u_ctx.recv_slot_q == frame_slot_q;
+      end else begin
+        inv_frame &= u_dut.u_table.u_ctx.ctx_slot_q[open_ctx_q] == frame_slot_q;
+      end
+    end
+
+    // The descriptor check reads the header and length of a job after its
+    // entry
+    if (u_dut.u_fetch.s1_valid_q) begin
+      inv_check &= u_dut.u_fetch.s1_hdr_q == job_hdr_q[u_dut.u_fetch.s1_slot_q];
+    end
+    if (u_dut.u_fetch.s2_valid_q) begin
+      inv_check &= u_dut.u_fetch.s2_n_q == code_length(job_hdr_q[u_dut.u_fetch.s2_slot_q]);
+    end
+    if (u_dut.u_table.u_enc.enc_state_q != 3'd0) begin
+      inv_job &= !job_taken_q[u_dut.u_table.u_enc.enc_slot_q] &&
+                 !job_reset_q[u_dut.u_table.u_enc.enc_slot_q];
+    end
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      if (s >= NUM_PROC) inv_job &= !u_dut.u_table.job_harq_reset_q[s];
+      if (open_q[s]) begin
+        inv_job &= u_dut.u_table.job_code_q[s] == job_code_q[s] &&
+                   job_hdr_q[s] == code_hdr_i[job_code_q[s]] &&
+                   u_dut.u_table.job_hdr_q[s] == job_hdr_q[s] &&
+                   u_dut.u_table.job_combine_q[s] == job_combine_q[s];
+        if (u_dut.u_table.job_state_q[s] != 3'd1) begin
+          inv_job &= 14'(u_dut.u_table.job_n_q[s]) == code_length(job_hdr_q[s]);
+        end
+
+        // A job whose frame was taken waits for no frame, and a job held in
+        // a context or its process took its frame
+        taken = job_taken_q[s] || (frame_accept && frm_slot_i == 4'(s));
+        if (taken) begin
+          inv_job &= s < NUM_PROC && !(u_dut.u_table.job_state_q[s] inside {3'd1, 3'd2, 3'd7});
+        end
+        if (s < NUM_PROC && u_dut.u_table.job_state_q[s] inside {3'd3, 3'd5, 3'd6}) begin
+          inv_job &= taken;
+        end
+        // The job table takes the bit of an accepted frame one cycle ahead
+        if (frame_accept && frm_slot_i == 4'(s)) begin
+          inv_job &= u_dut.u_table.job_harq_reset_q[s] == (job_combine_q[s] && !frame_match);
+        end else if (job_taken_q[s]) begin
+          inv_job &= u_dut.u_table.job_harq_reset_q[s] == job_reset_q[s];
+        end else begin
+          inv_job &= !job_reset_q[s] && !u_dut.u_table.job_harq_reset_q[s];
+        end
+      end
+    end
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (u_dut.u_table.u_ctx.ctx_state_q[c] != 4'd0) begin
+        inv_record &= u_dut.u_table.u_ctx.ctx_status_q[c] inside
+                      {ST_OK, ST_DECODE_FAIL, ST_FRAME_LENGTH, ST_FRAME_MISSING};
+      end
+    end
+    for (int i = 0; i < 4; i++) begin
+      if (2'(i - u_dut.u_cpl.fifo_rd_q) < u_dut.u_cpl.fifo_count_q) begin
+        inv_record &= u_dut.u_cpl.fifo_q[i].harq_reset == job_reset_q[u_dut.u_cpl.fifo_q[i].slot];
+      end
+    end
+    if (u_dut.u_cpl.wr_state_q != 2'd0) begin
+      inv_record &= u_dut.u_cpl.rec_q.harq_reset == job_reset_q[u_dut.u_cpl.rec_q.slot];
+    end
+    if (u_dut.u_cpl.wr_state_q == 2'd2 ||
+        (u_dut.u_cpl.wr_state_q == 2'd1 && !u_dut.u_cpl.w_valid_q)) begin
+      inv_record &= wr_rec_q.harq_reset == u_dut.u_cpl.rec_q.harq_reset;
+    end
+    inv_start = inv_report && inv_frame && inv_check && inv_job && inv_record;
+  end
+
+`ifdef JOBQ_COMBINE
+  always_comb begin
+    for (int c = 0; c < NUM_CODES; c++) begin
+      assume (code_hdr_i[c].q32 ? code_length(code_hdr_i[c]) <= 14'(MaxN32) :
+                                  code_length(code_hdr_i[c]) <= 14'(MaxN4));
+      if (!init_q) assume (code_hdr_i[c] == code_hdr_q[c]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!init_q) begin
+      assert (inv_start);
+
+      // A frame combines exactly when its descriptor asks for it and the
+      // process is valid with the q, Z and N of the frame's code
+      if (frame_accept) begin
+        assert (frm_act.combine == frame_combine);
+      end
+
+      // A frame end records the q, Z and N of the frame's code
+      if (harq_end && harq_end_ok) begin
+        assert (open_q[{1'b0, harq_end_proc}]);
+        assert (harq_end_q32 == job_hdr_q[{1'b0, harq_end_proc}].q32);
+        assert (harq_end_z == job_hdr_q[{1'b0, harq_end_proc}].z);
+        assert (14'(harq_end_n) == code_length(job_hdr_q[{1'b0, harq_end_proc}]));
+      end
+
+      // harq_reset is set exactly for an accepted combining frame that
+      // found no matching process
+      if (record) begin
+        assert (wr_rec_q.harq_reset == job_reset_q[wr_rec_q.slot]);
+      end
+    end
+  end
+`endif
 
   // ===========================================================================
   // Inductive strengthening

@@ -102,7 +102,7 @@ jobq-planted:
 # The proof file names its sources relative to its own folder. Each task has
 # the time limit of the proof file, and a task passes only when its status
 # file says PASS, so a time-out or an undecided proof fails the target.
-JOBQ_PROOFS = account urgent cover
+JOBQ_PROOFS = account urgent cpl cover
 
 formal-jobq:
 	@mkdir -p $(JOBQ_OUT)
