@@ -468,7 +468,9 @@ module tb_cpl
               "record write at %08h answered %0d, the rings halt", effect.record.addr, m_axi_bresp
               ));
             record_failed(effect.record.addr);
-            allow_repeat_read();
+
+            // A read taken on this edge, address or data, counts as open
+            if (fetches_open > 0 || (m_axi_arvalid && m_axi_arready)) allow_repeat_read();
             cpl_halted = 1'b1;
             idle_lost  = 1'b1;
             if (records_pending.size() > 0 && !records_lost) begin
@@ -498,7 +500,7 @@ module tb_cpl
           info($sformatf(
                "descriptor read at %08h answered %0d, the rings halt", read_failed_addr, m_axi_rresp
                ));
-          allow_repeat_read();
+          if (fetches_open > 0) allow_repeat_read();
           cpl_halted = 1'b1;
           idle_lost  = 1'b1;
         end else begin

@@ -198,9 +198,9 @@ package tb_pkg;
     fail($sformatf("read at %08h is not the head descriptor of a non-empty ring", addr));
   endfunction
 
-  // The block may drop a descriptor whose data comes while the rings are
-  // halted and read it again after the clear, so the last read before a
-  // halt may be repeated once.
+  // Called where a read is open at a halt or while fetching is turned off.
+  // The block drops that read's data and reads it again later, so the last
+  // read may be repeated once.
   function automatic void allow_repeat_read();
     repeat_read_addr = last_read_addr;
   endfunction
