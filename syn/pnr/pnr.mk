@@ -20,8 +20,8 @@ PNR_DENSITY     ?= 0.60
 
 # Units with macros get room for the halos and the channels between them. The
 # HARQ store (256 small macros, about 21,000 um2 of cells) missed setup by
-# 289 ps at 30% across its 620 um die, and by 438 ps at 50%, where global
-# routing was congested, so it stays at 30%.
+# 289 ps and 320 ps at 30%, and by 438 ps at 50%, where global routing was
+# congested, so it stays at 30%.
 PNR_UTILIZATION_erw_c2v     = 30
 PNR_UTILIZATION_erw_harq    = 30
 PNR_UTILIZATION_erw_enc     = 35
