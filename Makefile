@@ -110,9 +110,9 @@ TOP_TESTS  = $(foreach b,$(BUILDS),test-top-$(b) test-top-sim-ci-$(b))
 TOP_COV_default = cov
 TOP_COV_min     = cov_min
 
-# The simulator runs every third case of each list in CI, starting with the
+# The simulator runs every sixth case of each list in CI, starting with the
 # first, and the whole list at signoff
-TOP_SIM_CI_STEP ?= 3
+TOP_SIM_CI_STEP ?= 6
 TOP_SIM_CI      = $(shell echo dv/tests/cases/stim/*.stim $(STIM_DIR)/$(1)/*.stim | \
                     tr " " "\n" | awk 'NR % $(TOP_SIM_CI_STEP) == 1')
 
