@@ -68,6 +68,15 @@ class CompletionRing:
             self.release()
 
 
+def ring_case(stim, size, seed, tag):
+    """Program the small code with a completion ring of the given size and
+    its interrupt enabled, and return a job maker and the ring's count."""
+    stim.cpl_size = size
+    stim.setup({0: load_code("gf4_z8_mb1")})
+    stim.wr(REG_IRQ_ENABLE, IRQ_CPL)
+    return JobMaker(stim, random.Random(seed), tag), CompletionRing(size)
+
+
 def check_ring(stim, ring):
     """Records written so far, none beyond, and the completion pointers."""
     stim.cmd("wait_cpl", ring.written)
@@ -99,12 +108,7 @@ def post_jobs(stim, job, slots, seq, note):
 # =============================================================================
 
 def test_cpl_ring_shrink(stim):
-    tiny = load_code("gf4_z8_mb1")
-    stim.cpl_size = 8
-    stim.setup({0: tiny})
-    stim.wr(REG_IRQ_ENABLE, IRQ_CPL)
-    job = JobMaker(stim, random.Random(0x5A1), 0x5A100000)
-    ring = CompletionRing(8)
+    job, ring = ring_case(stim, 8, 0x5A1, 0x5A100000)
 
     # Seven records fill the ring, the eighth is held
     post_jobs(stim, job, range(8), 1, "ring of 8 entries")
@@ -174,12 +178,7 @@ def test_cpl_ring_shrink(stim):
 # =============================================================================
 
 def test_cpl_head_wrap(stim):
-    tiny = load_code("gf4_z8_mb1")
-    stim.cpl_size = 4
-    stim.setup({0: tiny})
-    stim.wr(REG_IRQ_ENABLE, IRQ_CPL)
-    job = JobMaker(stim, random.Random(0x4E4), 0x4E400000)
-    ring = CompletionRing(4)
+    job, ring = ring_case(stim, 4, 0x4E4, 0x4E400000)
 
     # Full at tail 3 with head 0
     post_jobs(stim, job, range(8), 1, "ring of 4 entries")
@@ -342,12 +341,7 @@ def test_desc_size_read_open(stim):
 # =============================================================================
 
 def test_cpl_write_open(stim):
-    tiny = load_code("gf4_z8_mb1")
-    stim.cpl_size = 3
-    stim.setup({0: tiny})
-    stim.wr(REG_IRQ_ENABLE, IRQ_CPL)
-    job = JobMaker(stim, random.Random(0xC0E), 0xC0E00000)
-    ring = CompletionRing(3)
+    job, ring = ring_case(stim, 3, 0xC0E, 0xC0E00000)
 
     desc, frame = job(0, 1)
     stim.job(desc, frame, note="record at entry 0")

@@ -411,12 +411,18 @@ def test_harq_q_same_n(stim):
 # Combining after jobs that fail, are refused, time out or end in a halt
 # =============================================================================
 
-def test_harq_error_ends(stim):
-    if only(stim, "default"):
-        return
+def setup_three_codes(stim):
+    """Program the small GF(4) code, a GF(4) staircase and a GF(32) one."""
     codes = {0: load_code("gf4_z16_mb2"), 1: random_staircase(4, 8, 12, 3, 0x3903),
              2: random_staircase(32, 16, 6, 2, 0x3901)}
     stim.setup(codes)
+    return codes
+
+
+def test_harq_error_ends(stim):
+    if only(stim, "default"):
+        return
+    codes = setup_three_codes(stim)
     small = codes[0]
     store = HarqStore()
     rng = random.Random(0x3800)
@@ -530,9 +536,7 @@ def test_harq_error_ends(stim):
 def test_harq_queued_pairs(stim):
     if only(stim, "default"):
         return
-    codes = {0: load_code("gf4_z16_mb2"), 1: random_staircase(4, 8, 12, 3, 0x3903),
-             2: random_staircase(32, 16, 6, 2, 0x3901)}
-    stim.setup(codes)
+    codes = setup_three_codes(stim)
     wide = codes[2]
     store = HarqStore()
     rng = random.Random(0x3700)
