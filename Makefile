@@ -110,8 +110,10 @@ TOP_TESTS  = $(foreach b,$(BUILDS),test-top-$(b) test-top-sim-ci-$(b))
 TOP_COV_default = cov
 TOP_COV_min     = cov_min
 
-# The simulator runs every sixth case of each list in CI, starting with the
-# first, and the whole list at signoff
+# make test runs every sixth case of each list on the simulator as well,
+# starting with the first, and signoff the whole list. CI leaves the
+# simulator's top-level runs to signoff, because on 2 cores they would take
+# it near its time limit.
 TOP_SIM_CI_STEP ?= 6
 TOP_SIM_CI      = $(shell echo dv/tests/cases/stim/*.stim $(STIM_DIR)/$(1)/*.stim | \
                     tr " " "\n" | awk 'NR % $(TOP_SIM_CI_STEP) == 1')
@@ -169,10 +171,10 @@ SUITE_TB_JOBS = $(shell echo $$(( ($(JOBS) + 1) / 2 )))
 
 # Longest first, so the short targets fill the gaps at the end. The coverage
 # report reads the data of the top-level lists and runs after them.
-CI_TARGETS      = mutants $(TOP_TESTS) formal $(UNIT_TESTS) \
+CI_TARGETS      = mutants $(foreach b,$(BUILDS),test-top-$(b)) formal $(UNIT_TESTS) \
                   lint-default lint-min elab-default elab-min
 SIGNOFF_TARGETS = mutants $(foreach b,$(BUILDS),test-top-sim-$(b)) \
-                  $(filter-out mutants test-top-sim-ci-%,$(CI_TARGETS)) \
+                  $(filter-out mutants,$(CI_TARGETS)) \
                   mutant-proofs
 
 test: venv stim
