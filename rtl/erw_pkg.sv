@@ -158,6 +158,11 @@ package erw_pkg;
   localparam int DEC4_DEPTH = DEC4_WB + 1;
   localparam int CT_RD_LAT = 1;
 
+  // Word reads of the intake and hard-decision reads of the output unit
+  // return their data this many cycles after the request
+  localparam int LR_RD_LAT = 1;
+  localparam int DR_RD_LAT = 1;
+
   // ===========================================================================
   // Decode pipeline timing (GF(32))
   // ===========================================================================
