@@ -1009,6 +1009,13 @@ and bits [31:16] of the written value are ignored. A completion record whose
 write is open at that moment still counts as written when it is answered
 OKAY (counters, ``ERR_INFO`` and ``IRQ_STATUS.CPL``), but the completion
 tail stays at 0.
+
+The record writer takes the completion ring's ``RING_SIZE`` and ``RING_HEAD``
+one cycle after the register. Let W be the rising edge that raises ``BVALID``
+for a write of either register. A record write whose ``AWVALID`` rises at
+W + 1 or earlier is started on the values before the write, so room that a
+new ``RING_HEAD`` gives is used from W + 2 on. After a ``RING_SIZE`` write of
+the completion ring, no record write starts at W + 1 or W + 2.
 A write of a ``RING_TAIL`` (or completion ``RING_HEAD``) value not below the
 ring's size gets SLVERR and has no effect, and the whole 32-bit value is
 compared. Sizes 0 and 1 are accepted and leave the ring unusable, so a
@@ -1048,7 +1055,8 @@ The table gives the outcome wherever two requests can meet on one resource.
    * - OFFSET write during a decode
      - takes effect from the next dispatched job
    * - completion ring HEAD write and a record write
-     - the record write uses the head value before the write
+     - the record write uses the head value before the write, up to the edge
+       that section 10 gives
    * - IRQ_STATUS write-one-to-clear and a new event of the same cause in one cycle
      - the cause stays set
    * - counter write and an increment in one cycle

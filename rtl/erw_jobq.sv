@@ -127,9 +127,10 @@ module erw_jobq
   logic                                       rd_err;
   logic      [           1:0]                 rd_err_ring;
   logic      [           1:0]                 rd_err_resp;
-  logic      [ NUM_CODES-1:0]                 entry_lock;
-  logic      [ NUM_CODES-1:0]                 table_lock;
+  logic      [ NUM_CODES-1:0]                 entry_lock_next;
+  logic      [ NUM_CODES-1:0]                 table_lock_next;
   logic      [ NUM_SLOTS-1:0]                 slot_free;
+  logic      [  NUM_PROC-1:0]                 slot_live;
   logic                                       new_valid;
   desc_t                                      new_desc;
   class_e                                     new_class;
@@ -153,34 +154,34 @@ module erw_jobq
   cpl_t                                       written_rec;
 
   erw_jobq_fetch u_fetch (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .ar_valid_o   (m_axi_arvalid_o),
-    .ar_ready_i   (m_axi_arready_i),
-    .ar_addr_o    (m_axi_araddr_o),
-    .r_valid_i    (m_axi_rvalid_i),
-    .r_ready_o    (m_axi_rready_o),
-    .r_data_i     (m_axi_rdata_i),
-    .r_resp_i     (m_axi_rresp_i),
-    .cfg_i        (cfg_i),
-    .halted_i     (halted_q),
-    .head_o       (desc_head),
-    .rd_err_o     (rd_err),
-    .rd_err_ring_o(rd_err_ring),
-    .rd_err_resp_o(rd_err_resp),
-    .code_valid_i (code_valid_i),
-    .code_hdr_i   (code_hdr_i),
-    .code_enc_ok_i(code_enc_ok_i),
-    .code_lock_o  (entry_lock),
-    .slot_free_i  (slot_free),
-    .new_valid_o  (new_valid),
-    .new_desc_o   (new_desc),
-    .new_class_o  (new_class),
-    .new_hdr_o    (new_hdr),
-    .chk_valid_o  (chk_valid),
-    .chk_slot_o   (chk_slot),
-    .chk_bad_o    (chk_bad),
-    .chk_n_o      (chk_n)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .ar_valid_o      (m_axi_arvalid_o),
+    .ar_ready_i      (m_axi_arready_i),
+    .ar_addr_o       (m_axi_araddr_o),
+    .r_valid_i       (m_axi_rvalid_i),
+    .r_ready_o       (m_axi_rready_o),
+    .r_data_i        (m_axi_rdata_i),
+    .r_resp_i        (m_axi_rresp_i),
+    .cfg_i           (cfg_i),
+    .halted_i        (halted_q),
+    .head_o          (desc_head),
+    .rd_err_o        (rd_err),
+    .rd_err_ring_o   (rd_err_ring),
+    .rd_err_resp_o   (rd_err_resp),
+    .code_valid_i    (code_valid_i),
+    .code_hdr_i      (code_hdr_i),
+    .code_enc_ok_i   (code_enc_ok_i),
+    .code_lock_next_o(entry_lock_next),
+    .slot_free_i     (slot_free),
+    .new_valid_o     (new_valid),
+    .new_desc_o      (new_desc),
+    .new_class_o     (new_class),
+    .new_hdr_o       (new_hdr),
+    .chk_valid_o     (chk_valid),
+    .chk_slot_o      (chk_slot),
+    .chk_bad_o       (chk_bad),
+    .chk_n_o         (chk_n)
   );
 
   logic [NUM_PROC-1:0] harq_ready;
@@ -198,7 +199,8 @@ module erw_jobq
     .chk_bad_i       (chk_bad),
     .chk_n_i         (chk_n),
     .slot_free_o     (slot_free),
-    .code_lock_o     (table_lock),
+    .slot_live_o     (slot_live),
+    .code_lock_next_o(table_lock_next),
     .idle_o          (idle),
     .ctx_busy_o      (ctx_busy),
     .drop_o          (drop),
@@ -245,6 +247,38 @@ module erw_jobq
     .harq_end_n_o    (harq_end_n_o)
   );
 
+  // ===========================================================================
+  // Completion ring settings
+  // ===========================================================================
+
+  // The record writer takes the size, head and ring reset from registers, so
+  // its full test starts at a flop. The reset is also used as it arrives, to
+  // hold back a record write in the cycle when the registered size and head
+  // are still those of the old ring.
+  csr_cfg_t                  cpl_cfg;
+  logic     [RING_PTR_W-1:0] cpl_size_q;
+  logic     [RING_PTR_W-1:0] cpl_head_q;
+  logic                      cpl_reset_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cpl_size_q  <= '0;
+      cpl_head_q  <= '0;
+      cpl_reset_q <= 1'b0;
+    end else begin
+      cpl_size_q  <= cfg_i.ring_size[NUM_RINGS];
+      cpl_head_q  <= cfg_i.cpl_head;
+      cpl_reset_q <= cfg_i.ring_reset[NUM_RINGS];
+    end
+  end
+
+  always_comb begin
+    cpl_cfg                       = cfg_i;
+    cpl_cfg.ring_size[NUM_RINGS]  = cpl_size_q;
+    cpl_cfg.cpl_head              = cpl_head_q;
+    cpl_cfg.ring_reset[NUM_RINGS] = cpl_reset_q;
+  end
+
   erw_jobq_cpl u_cpl (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
@@ -260,7 +294,8 @@ module erw_jobq
     .b_valid_i    (m_axi_bvalid_i),
     .b_ready_o    (m_axi_bready_o),
     .b_resp_i     (m_axi_bresp_i),
-    .cfg_i        (cfg_i),
+    .cfg_i        (cpl_cfg),
+    .ring_reset_i (cfg_i.ring_reset[NUM_RINGS]),
     .halted_i     (halted_q),
     .tail_o       (cpl_tail),
     .wr_err_o     (wr_err),
@@ -271,7 +306,17 @@ module erw_jobq
     .written_rec_o(written_rec)
   );
 
-  assign code_lock_o = entry_lock | table_lock;
+  logic [NUM_CODES-1:0] code_lock_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      code_lock_q <= '0;
+    end else begin
+      code_lock_q <= entry_lock_next | table_lock_next;
+    end
+  end
+
+  assign code_lock_o = code_lock_q;
 
   // ===========================================================================
   // Halt on AXI error
@@ -302,6 +347,7 @@ module erw_jobq
 
   // The rings stop at once, but software sees the halt two edges after the
   // error response, with IRQ_STATUS.FATAL. A clear shows at once.
+  logic            halted_shown_q;
   logic [1:0]      halted_late_q;
   logic [1:0]      fatal_late_q;
   logic [1:0][7:0] fatal_info_late_q;
@@ -309,13 +355,15 @@ module erw_jobq
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      halted_shown_q    <= 1'b0;
       halted_late_q     <= '0;
       fatal_late_q      <= '0;
       fatal_info_late_q <= '0;
       fatal_info_q      <= '0;
     end else begin
-      halted_late_q     <= {halted_late_q[0] && halted_q, halted_q};
-      fatal_late_q      <= {fatal_late_q[0], fatal};
+      halted_shown_q <= (fatal || (halted_q && !cfg_i.fatal_clear)) && halted_late_q[0] && halted_q;
+      halted_late_q <= {halted_late_q[0] && halted_q, halted_q};
+      fatal_late_q <= {fatal_late_q[0], fatal};
       fatal_info_late_q <= {fatal_info_late_q[0], fatal_info};
       if (fatal_late_q[1]) begin
         fatal_info_q <= fatal_info_late_q[1];
@@ -385,13 +433,14 @@ module erw_jobq
     stat_o            = '0;
     stat_o.desc_head  = desc_head;
     stat_o.cpl_tail   = cpl_tail_q[1];
-    stat_o.halted     = halted_q && halted_late_q[1];
+    stat_o.halted     = halted_shown_q;
     stat_o.idle       = idle_q[1];
     stat_o.ctx_busy   = ctx_busy;
     stat_o.err_info   = err_info_late_q[1];
     stat_o.fatal_info = fatal_info_q;
-    stat_o.slot_live  = ~slot_free[NUM_PROC-1:0];
-    stat_o.harq_valid = HAS_HARQ ? harq_valid_i : '0;
+    stat_o.slot_live  = slot_live;
+    // The HARQ_STATUS valid bits reach the registers from the HARQ unit itself
+    stat_o.harq_valid = '0;
     stat_o.harq_ready = HAS_HARQ ? harq_ready : '0;
   end
 
@@ -404,6 +453,7 @@ module erw_jobq
   `ERW_ASSERT_HANDSHAKE(a_araddr_stable, m_axi_arvalid_o, m_axi_arready_i, m_axi_araddr_o)
   `ERW_ASSERT(a_no_record_halted, $rose(m_axi_awvalid_o) |-> !halted_q)
   `ERW_ASSERT(a_lock_live, !idle |-> |code_lock_o)
+  `ERW_ASSERT(a_halt_shown_state, stat_o.halted == (halted_q && halted_late_q[1]))
   `ERW_ASSERT(a_halt_shown, fatal_late_q[1] && halted_q && !cfg_i.fatal_clear |=> stat_o.halted)
   `ERW_ASSERT(a_halt_late, $rose(stat_o.halted) |-> $past(fatal_late_q[1]))
   `ERW_ASSERT(a_fatal_resp, fatal |-> (rd_err ? rd_err_resp : wr_err_resp) != RespOkay)

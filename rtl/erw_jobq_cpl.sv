@@ -27,6 +27,7 @@ module erw_jobq_cpl
   input  logic [           1:0] b_resp_i,
 
   input  csr_cfg_t                  cfg_i,
+  input  logic                      ring_reset_i,
   input  logic                      halted_i,
   output logic     [RING_PTR_W-1:0] tail_o,
   output logic                      wr_err_o,
@@ -102,6 +103,11 @@ module erw_jobq_cpl
   logic                       discard;
   logic                       b_fire;
   logic                       b_okay;
+  logic                       ring_reset;
+
+  // The ring settings arrive one cycle late, so a ring reset counts in the
+  // cycle it is written and in the cycle after
+  assign ring_reset = ring_reset_i || cfg_i.ring_reset[CplRing];
 
   assign tail_next = (tail_q + 1'b1 == cfg_i.ring_size[CplRing]) ? '0 : tail_q + 1'b1;
   // A ring of size 0 counts as full, because its tail never wraps
@@ -109,8 +115,7 @@ module erw_jobq_cpl
 
   // While halted the queue drains without writes, so jobs in progress finish
   assign discard = wr_state_q == WR_IDLE && !fifo_empty && halted_i;
-  assign wr_start = wr_state_q == WR_IDLE && !fifo_empty && !halted_i && !ring_full &&
-                    !cfg_i.ring_reset[CplRing];
+  assign wr_start = wr_state_q == WR_IDLE && !fifo_empty && !halted_i && !ring_full && !ring_reset;
   assign fifo_pop = discard || wr_start;
   assign b_fire = b_valid_i && b_ready_o;
   assign b_okay = b_resp_i == RespOkay;
@@ -155,7 +160,7 @@ module erw_jobq_cpl
         end
         default: wr_state_q <= WR_IDLE;
       endcase
-      if (wr_state_q != WR_IDLE && cfg_i.ring_reset[CplRing]) begin
+      if (wr_state_q != WR_IDLE && ring_reset) begin
         wr_reset_q <= 1'b1;
       end
     end
@@ -165,7 +170,7 @@ module erw_jobq_cpl
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tail_q <= '0;
-    end else if (cfg_i.ring_reset[CplRing]) begin
+    end else if (ring_reset) begin
       tail_q <= '0;
     end else if (b_fire && b_okay && !wr_reset_q) begin
       tail_q <= tail_next;

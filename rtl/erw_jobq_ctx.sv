@@ -104,6 +104,7 @@ module erw_jobq_ctx
   // ===========================================================================
 
   ctx_state_e [ NUM_CTX-1:0]             ctx_state_q;
+  ctx_state_e [ NUM_CTX-1:0]             ctx_state_d;
   logic       [ NUM_CTX-1:0][SLOT_W-1:0] ctx_slot_q;
   class_e     [ NUM_CTX-1:0]             ctx_class_q;
   status_e    [ NUM_CTX-1:0]             ctx_status_q;
@@ -278,6 +279,57 @@ module erw_jobq_ctx
     assign ctx_lat_wait_max[c] = ctx_lat_wait_q[c][LAT_W-1:1] == '0;
   end
 
+  // Context states, in the order of their updates within a cycle
+  always_comb begin
+    ctx_state_d = ctx_state_q;
+
+    if (claim_resv) begin
+      ctx_state_d[claim_ctx] = CTX_RESERVE;
+    end
+
+    if (claim_ready || claim_preempt) begin
+      ctx_state_d[claim_ctx] = CTX_FILL;
+    end
+
+    if (proc_end && recv_resv_q) begin
+      ctx_state_d[resv_ctx] = frm_done_i.len_err ? CTX_FREE : CTX_FILL;
+    end
+
+    if (accept_i && !head_proc_only_i && !head_enc_i) begin
+      ctx_state_d[head_ctx_i] = CTX_LOAD;
+    end
+
+    if (frm_done_valid_i && !frm_done_i.dropped && !recv_proc_q && !frm_done_i.enc &&
+        ctx_state_q[frm_done_i.ctx] == CTX_LOAD) begin
+      ctx_state_d[frm_done_i.ctx] = frm_done_i.len_err ? CTX_FINISH : CTX_READY;
+    end
+
+    if (hl_done_i) begin
+      ctx_state_d[load_ctx_q] = CTX_READY;
+    end
+
+    if (dec_offer) begin
+      ctx_state_d[dec_ctx] = CTX_DECODE;
+    end
+
+    if (dec_done_valid_i && ctx_state_q[dec_done_i.ctx] == CTX_DECODE) begin
+      ctx_state_d[dec_done_i.ctx] = CTX_DECODED;
+    end
+
+    if (out_fire_i && !out_cmd_enc_i) begin
+      ctx_state_d[out_cmd_ctx_i] = CTX_OUTPUT;
+    end
+
+    if (out_done_valid_i && !out_done_i.slot[SLOT_W-1] &&
+        ctx_state_q[out_done_i.ctx] == CTX_OUTPUT) begin
+      ctx_state_d[out_done_i.ctx] = CTX_FINISH;
+    end
+
+    if (push_ctx_i) begin
+      ctx_state_d[push_ctx_sel_i] = CTX_FREE;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ctx_state_q         <= {NUM_CTX{CTX_FREE}};
@@ -301,6 +353,8 @@ module erw_jobq_ctx
       now_prev_q          <= '1;
       now_low_full_q      <= 1'b0;
     end else begin
+      ctx_state_q        <= ctx_state_d;
+
       // Cycle count
       now_prev_q         <= now_q;
       now_q[LatHalf-1:0] <= now_q[LatHalf-1:0] + 1'b1;
@@ -344,7 +398,6 @@ module erw_jobq_ctx
 
       // Claims come first in the bind order of the cycle
       if (claim_resv) begin
-        ctx_state_q[claim_ctx] <= CTX_RESERVE;
         ctx_slot_q[claim_ctx]  <= recv_slot_q;
         ctx_class_q[claim_ctx] <= CLASS_URGENT;
         recv_resv_q            <= 1'b1;
@@ -352,7 +405,6 @@ module erw_jobq_ctx
       end
 
       if (claim_ready || claim_preempt) begin
-        ctx_state_q[claim_ctx]     <= CTX_FILL;
         ctx_slot_q[claim_ctx]      <= {1'b0, sel_proc_i};
         ctx_class_q[claim_ctx]     <= sel_class_i;
         ctx_iters_q[claim_ctx]     <= '0;
@@ -366,7 +418,6 @@ module erw_jobq_ctx
         recv_proc_q <= 1'b0;
         recv_resv_q <= 1'b0;
         if (recv_resv_q) begin
-          ctx_state_q[resv_ctx] <= frm_done_i.len_err ? CTX_FREE : CTX_FILL;
           if (!frm_done_i.len_err) begin
             ctx_iters_q[resv_ctx]     <= '0;
             ctx_lat_wait_q[resv_ctx]  <= job_last_q[recv_slot_q[PROC_W-1:0]];
@@ -383,7 +434,6 @@ module erw_jobq_ctx
       end
 
       if (accept_i && !head_proc_only_i && !head_enc_i) begin
-        ctx_state_q[head_ctx_i]         <= CTX_LOAD;
         ctx_slot_q[head_ctx_i]          <= head_slot_i;
         ctx_class_q[head_ctx_i]         <= head_class_i;
         ctx_iters_q[head_ctx_i]         <= '0;
@@ -401,7 +451,6 @@ module erw_jobq_ctx
       if (frm_done_valid_i && !frm_done_i.dropped && !recv_proc_q && !frm_done_i.enc &&
           ctx_state_q[frm_done_i.ctx] == CTX_LOAD) begin
         if (frm_done_i.len_err) begin
-          ctx_state_q[frm_done_i.ctx]         <= CTX_FINISH;
           ctx_status_q[frm_done_i.ctx]        <= ST_FRAME_LENGTH;
           ctx_lat_q[frm_done_i.ctx]           <= '0;
           ctx_lat_low_full_q[frm_done_i.ctx]  <= 1'b0;
@@ -409,37 +458,17 @@ module erw_jobq_ctx
           ctx_lat_fetch_q[frm_done_i.ctx]     <= 1'b0;
           ctx_lat_load_q[frm_done_i.ctx]      <= 1'b0;
           ctx_lat_run_q[frm_done_i.ctx]       <= 1'b0;
-        end else begin
-          ctx_state_q[frm_done_i.ctx] <= CTX_READY;
         end
       end
 
-      if (hl_done_i) begin
-        ctx_state_q[load_ctx_q] <= CTX_READY;
-      end
-
-      if (dec_offer) begin
-        ctx_state_q[dec_ctx] <= CTX_DECODE;
-      end
-
       if (dec_done_valid_i && ctx_state_q[dec_done_i.ctx] == CTX_DECODE) begin
-        ctx_state_q[dec_done_i.ctx]  <= CTX_DECODED;
         ctx_iters_q[dec_done_i.ctx]  <= dec_done_i.iters;
         ctx_status_q[dec_done_i.ctx] <= dec_done_i.ok ? ST_OK : ST_DECODE_FAIL;
       end
 
-      if (out_fire_i && !out_cmd_enc_i) begin
-        ctx_state_q[out_cmd_ctx_i] <= CTX_OUTPUT;
-      end
-
       if (out_done_valid_i && !out_done_i.slot[SLOT_W-1] &&
           ctx_state_q[out_done_i.ctx] == CTX_OUTPUT) begin
-        ctx_state_q[out_done_i.ctx]   <= CTX_FINISH;
         ctx_lat_run_q[out_done_i.ctx] <= 1'b0;
-      end
-
-      if (push_ctx_i) begin
-        ctx_state_q[push_ctx_sel_i] <= CTX_FREE;
       end
     end
   end
@@ -459,8 +488,21 @@ module erw_jobq_ctx
   assign recv_slot_o = recv_slot_q;
   assign proc_end_o  = proc_end;
 
+  // Busy flags also reach the register block, so they leave from a register
+  logic [NUM_CTX-1:0] ctx_busy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctx_busy_q <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        ctx_busy_q[c] <= ctx_state_d[c] != CTX_FREE;
+      end
+    end
+  end
+
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_flags
-    assign ctx_busy_o[c]   = ctx_state_q[c] != CTX_FREE;
+    assign ctx_busy_o[c]   = ctx_busy_q[c];
     assign ctx_finish_o[c] = ctx_state_q[c] == CTX_FINISH;
   end
 
@@ -600,6 +642,7 @@ module erw_jobq_ctx
     `ERW_ASSERT(a_lat_high_full, ctx_lat_high_full_q[c] == &ctx_lat_q[c][LAT_W-1:LatHalf])
     `ERW_ASSERT(a_lat_fetch_fill, ctx_lat_fetch_q[c] |-> ctx_state_q[c] == CTX_FILL)
     `ERW_ASSERT(a_lat_load_fill, ctx_lat_load_q[c] |-> ctx_state_q[c] == CTX_FILL)
+    `ERW_ASSERT(a_busy_state, ctx_busy_o[c] == (ctx_state_q[c] != CTX_FREE))
   end
   `ERW_ASSERT(a_now_low_full, now_low_full_q == &now_q[LatHalf-1:0])
   `ERW_ASSERT(a_one_reserve, !(ctx_state_q[0] == CTX_RESERVE && ctx_state_q[1] == CTX_RESERVE))

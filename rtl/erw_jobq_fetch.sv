@@ -28,7 +28,7 @@ module erw_jobq_fetch
   input  logic      [NUM_CODES-1:0] code_valid_i,
   input  code_hdr_t [NUM_CODES-1:0] code_hdr_i,
   input  logic      [NUM_CODES-1:0] code_enc_ok_i,
-  output logic      [NUM_CODES-1:0] code_lock_o,
+  output logic      [NUM_CODES-1:0] code_lock_next_o,
 
   input  logic      [NUM_SLOTS-1:0] slot_free_i,
   output logic                      new_valid_o,
@@ -117,10 +117,15 @@ module erw_jobq_fetch
   assign new_hdr_o   = code_hdr_i[new_desc_o.code];
 
   // The entry of a descriptor under check is locked in the cycle its code is
-  // sampled, so a code table write in that cycle gets SLVERR.
+  // sampled, so a code table write in that cycle gets SLVERR. The lock is
+  // given for the next cycle, because the unit registers it at its border.
   always_comb begin
-    code_lock_o                  = '0;
-    code_lock_o[new_desc_o.code] = new_valid_o;
+    code_lock_next_o = '0;
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      if (enter[r]) begin
+        code_lock_next_o[buf_q[r].code] = 1'b1;
+      end
+    end
   end
 
   // ===========================================================================

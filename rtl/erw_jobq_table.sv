@@ -21,7 +21,8 @@ module erw_jobq_table
   input  logic                      chk_bad_i,
   input  logic      [    POS_W-1:0] chk_n_i,
   output logic      [NUM_SLOTS-1:0] slot_free_o,
-  output logic      [NUM_CODES-1:0] code_lock_o,
+  output logic      [ NUM_PROC-1:0] slot_live_o,
+  output logic      [NUM_CODES-1:0] code_lock_next_o,
   output logic                      idle_o,
   output logic      [  NUM_CTX-1:0] ctx_busy_o,
   output logic                      drop_o,
@@ -100,6 +101,7 @@ module erw_jobq_table
   // ===========================================================================
 
   job_state_e [NUM_SLOTS-1:0]                job_state_q;
+  job_state_e [NUM_SLOTS-1:0]                job_state_d;
   logic       [NUM_SLOTS-1:0]                job_bad_q;
   class_e     [NUM_SLOTS-1:0]                job_class_q;
   logic       [NUM_SLOTS-1:0][         31:0] job_tag_q;
@@ -502,13 +504,57 @@ module erw_jobq_table
     assign unused_ready = ^{ready_set, ready_class};
   end
 
-  assign harq_ready_o = ready_now;
 
   // Frame-missing timers run only while the head frame is not held back for
   // a context, because only then could the block accept the missing frame.
   logic wait_run;
 
   assign wait_run = !ctx_wait && !enc_wait && !choice_wait;
+
+  // Job states, in the order of their updates within a cycle
+  always_comb begin
+    job_state_d = job_state_q;
+
+    if (new_valid_i) begin
+      job_state_d[new_desc_i.slot] = JOB_CHECK;
+    end
+
+    if (chk_valid_i) begin
+      job_state_d[chk_slot_i] = JOB_WAIT;
+    end
+
+    if (accept) begin
+      job_state_d[frm_slot_i] = head_proc_only ? JOB_PROC : JOB_BOUND;
+    end
+
+    if (proc_end) begin
+      if (frm_done_i.len_err) begin
+        job_state_d[recv_slot] = JOB_FAILED;
+      end else begin
+        job_state_d[recv_slot] = recv_resv ? JOB_BOUND : JOB_READY;
+      end
+    end
+
+    if (HAS_HARQ && decide && head_preempt) begin
+      job_state_d[head_victim_slot] = JOB_READY;
+    end
+
+    if (claim_preempt) begin
+      job_state_d[claim_victim_slot] = JOB_READY;
+    end
+
+    if (claim_ready || claim_preempt) begin
+      job_state_d[{1'b0, sel_proc}] = JOB_BOUND;
+    end
+
+    if (push_valid_o) begin
+      job_state_d[push_slot] = JOB_DONE;
+    end
+
+    if (free_valid_i) begin
+      job_state_d[free_slot_i] = JOB_FREE;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -533,6 +579,8 @@ module erw_jobq_table
       job_n_q              <= '0;
       job_harq_reset_q     <= '0;
     end else begin
+      job_state_q <= job_state_d;
+
       // Frame-missing timers, split like the head timer
       for (int s = 0; s < NUM_SLOTS; s++) begin
         if (job_state_q[s] == JOB_WAIT && wait_run &&
@@ -547,7 +595,6 @@ module erw_jobq_table
       end
 
       if (new_valid_i) begin
-        job_state_q[new_desc_i.slot]      <= JOB_CHECK;
         job_class_q[new_desc_i.slot]      <= new_class_i;
         job_tag_q[new_desc_i.slot]        <= new_desc_i.tag;
         job_seq_q[new_desc_i.slot]        <= new_desc_i.seq;
@@ -565,7 +612,6 @@ module erw_jobq_table
 
       // N comes from the check pipeline, which has already multiplied it out
       if (chk_valid_i) begin
-        job_state_q[chk_slot_i]          <= JOB_WAIT;
         job_bad_q[chk_slot_i]            <= chk_bad_i;
         job_wait_q[chk_slot_i]           <= '0;
         job_wait_low_full_q[chk_slot_i]  <= 1'b0;
@@ -574,36 +620,7 @@ module erw_jobq_table
       end
 
       if (accept) begin
-        job_state_q[frm_slot_i]      <= head_proc_only ? JOB_PROC : JOB_BOUND;
         job_harq_reset_q[frm_slot_i] <= head_harq_reset;
-      end
-
-      if (proc_end) begin
-        if (frm_done_i.len_err) begin
-          job_state_q[recv_slot] <= JOB_FAILED;
-        end else begin
-          job_state_q[recv_slot] <= recv_resv ? JOB_BOUND : JOB_READY;
-        end
-      end
-
-      if (HAS_HARQ && decide && head_preempt) begin
-        job_state_q[head_victim_slot] <= JOB_READY;
-      end
-
-      if (claim_preempt) begin
-        job_state_q[claim_victim_slot] <= JOB_READY;
-      end
-
-      if (claim_ready || claim_preempt) begin
-        job_state_q[{1'b0, sel_proc}] <= JOB_BOUND;
-      end
-
-      if (push_valid_o) begin
-        job_state_q[push_slot] <= JOB_DONE;
-      end
-
-      if (free_valid_i) begin
-        job_state_q[free_slot_i] <= JOB_FREE;
       end
     end
   end
@@ -721,19 +738,47 @@ module erw_jobq_table
   // Status
   // ===========================================================================
 
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot_free
+    assign slot_free_o[s] = job_state_q[s] == JOB_FREE;
+  end
+
+  // The entries of the jobs in the table next cycle, for the border register
+  // of the unit
   always_comb begin
-    code_lock_o = '0;
+    code_lock_next_o = '0;
     for (int s = 0; s < NUM_SLOTS; s++) begin
-      slot_free_o[s] = job_state_q[s] == JOB_FREE;
-      if (job_state_q[s] != JOB_FREE) begin
-        code_lock_o[job_code_q[s]] = 1'b1;
+      if (job_state_d[s] != JOB_FREE) begin
+        if (new_valid_i && new_desc_i.slot == SLOT_W'(s)) begin
+          code_lock_next_o[new_desc_i.code] = 1'b1;
+        end else begin
+          code_lock_next_o[job_code_q[s]] = 1'b1;
+        end
       end
     end
   end
 
-  assign idle_o     = &slot_free_o;
+  // Status bits leave from registers loaded with the next job states
+  logic [NUM_PROC-1:0] slot_live_q;
+  logic [NUM_PROC-1:0] harq_ready_q;
 
-  assign ctx_busy_o = ctx_busy;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_live_q  <= '0;
+      harq_ready_q <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PROC; p++) begin
+        slot_live_q[p]  <= job_state_d[p] != JOB_FREE;
+        harq_ready_q[p] <= job_state_d[p] == JOB_READY;
+      end
+    end
+  end
+
+  assign slot_live_o  = slot_live_q;
+  assign harq_ready_o = harq_ready_q;
+
+  assign idle_o       = &slot_free_o;
+
+  assign ctx_busy_o   = ctx_busy;
 
   // Settings of the other units and descriptor fields without a use here
   logic unused_table;
@@ -776,6 +821,8 @@ module erw_jobq_table
   `ERW_ASSERT(a_head_wait_low_full, head_wait_low_full_q == &head_wait_q[WaitHalf-1:0])
   `ERW_ASSERT(a_head_wait_high_full, head_wait_high_full_q == &head_wait_q[TIMEOUT_W-1:WaitHalf])
   `ERW_ASSERT(a_job_state_known, !$isunknown(job_state_q))
+  `ERW_ASSERT(a_slot_live_state, slot_live_o == ~slot_free_o[NUM_PROC-1:0])
+  `ERW_ASSERT(a_harq_ready_state, harq_ready_o == ready_now)
   `ERW_ASSERT(a_new_slot_free, new_valid_i |-> job_state_q[new_desc_i.slot] == JOB_FREE)
   `ERW_ASSERT(a_chk_in_check, chk_valid_i |-> job_state_q[chk_slot_i] == JOB_CHECK)
   `ERW_ASSERT(a_free_done, free_valid_i |-> job_state_q[free_slot_i] == JOB_DONE)

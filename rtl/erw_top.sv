@@ -112,6 +112,7 @@ module erw_top
 
   csr_cfg_t                                                 csr_cfg;
   jobq_stat_t                                               jobq_stat;
+  jobq_stat_t                                               csr_stat;
   jobq_evt_t                                                jobq_evt;
 
   logic                                                     ct_req_valid;
@@ -247,6 +248,13 @@ module erw_top
   // Registers and code table
   // ===========================================================================
 
+  // The process valid bits go to the registers from the HARQ unit, which
+  // keeps the job queue free of a path from input to output
+  always_comb begin
+    csr_stat            = jobq_stat;
+    csr_stat.harq_valid = harq_valid;
+  end
+
   erw_csr u_csr (
     .clk_i           (clk_i),
     .rst_ni          (rst_n),
@@ -270,7 +278,7 @@ module erw_top
     .s_axil_rdata_o  (s_axil_rdata_o),
     .s_axil_rresp_o  (s_axil_rresp_o),
     .cfg_o           (csr_cfg),
-    .stat_i          (jobq_stat),
+    .stat_i          (csr_stat),
     .evt_i           (jobq_evt),
     .ct_refused_i    (ct_refused),
     .ct_req_valid_o  (ct_req_valid),

@@ -1635,7 +1635,7 @@ module tb;
     wait_cpl(6);
     i = find_cpl(11);
     if (i >= 0) check(!cpl_log[i].harq_reset, "combine on a valid process of the same size");
-    check(stat.harq_valid[1] && stat.harq_valid[3], "processes valid after their frames");
+    check(proc_valid[1] && proc_valid[3], "processes valid after their frames");
 
     // A length error leaves the process invalid and completes without a context
     set_dec(1'b0);
@@ -1652,7 +1652,7 @@ module tb;
     i = find_cpl(14);
     if (i >= 0) check(!cpl_log[i].harq_reset && cpl_log[i].latency == 0, "length error record");
     cycles(4);
-    check(!stat.harq_valid[1], "process invalid after a length error");
+    check(!proc_valid[1], "process invalid after a length error");
     set_dec(1'b1);
     wait_idle();
     end_test();
@@ -1758,7 +1758,7 @@ module tb;
       send_frame(1, k);
       wait_cpl(k + 1);
       cycles(4);
-      check(stat.harq_valid[1], $sformatf("process valid after frame %0d", k));
+      check(proc_valid[1], $sformatf("process valid after frame %0d", k));
       if (act_log.size() == k + 1) begin
         check(act_log[k].combine == (combine[k] && !restart[k]), $sformatf(
               "frame %0d combine %b", k, act_log[k].combine));
