@@ -83,13 +83,6 @@ if {$unit eq "erw_enc"} {
     [get_ports {in_valid_i in_data_i in_last_i}]
 }
 
-# The HARQ valid bits cross the job queue as wires into its status output,
-# because HARQ_STATUS must change at the edge after its event. The path is
-# timed by the output half of the store and the input half of the registers.
-if {$unit eq "erw_jobq"} {
-  set_false_path -from [get_ports harq_valid_i] -to [get_ports stat_o]
-}
-
 # The encoder's done_o is read by an assertion of the top alone
 if {$unit eq "erw_enc"} {
   set_false_path -to [get_ports done_o]
