@@ -456,11 +456,33 @@ non-empty ring whose head descriptor can enter the job table. A descriptor
 whose slot is still held by a live job waits at its ring head, and the lower
 rings may be served meanwhile.
 
-A descriptor read that is open when the rings halt or ``CTRL.ENABLE`` is
-cleared completes on the bus, but its data is dropped and ``RING_HEAD`` stays
-on that descriptor, so it is read again once fetching resumes. A write to
-``RING_SIZE`` while such a read is open empties the ring (section 10), and
-the descriptor is then never run.
+A descriptor is taken into the job table at the rising edge at which
+``RING_HEAD`` moves past it, and only a taken descriptor is run. A descriptor
+read is open from the rising edge that raises ``ARVALID`` up to and including
+the edge at which its data beat is accepted. A descriptor read that is open
+when the rings halt or ``CTRL.ENABLE`` is cleared completes on the bus, but
+its data is dropped and ``RING_HEAD`` stays on that descriptor, so it is read
+again once fetching resumes. A write to ``RING_SIZE`` while such a read is
+open empties the ring (section 10), and the descriptor is then never run.
+
+When the rings halt at edge T (section 8.5), every descriptor that is not
+taken at T is read again after the clear. This includes a descriptor whose
+data beat is accepted at T. No descriptor read starts after T, but a read
+whose ``ARVALID`` rises at T is open at T, so it completes on the bus and its
+data is dropped.
+
+Software can withdraw descriptors that are not taken by writing
+``RING_TAIL`` back toward ``RING_HEAD``. Let W be the rising edge that raises
+``BVALID`` for that write. A descriptor that is not taken at W and lies at or
+after the new tail is not run, and it is read again, with the contents that
+memory then holds, once the tail is moved past it again. This includes the
+descriptor at ``RING_HEAD`` when the tail is written equal to the head. Its
+read, if open, completes on the bus and its data is dropped, and
+``RING_HEAD`` stays. A tail value that ``RING_HEAD`` has already passed at W
+is taken as any other tail value, so the ring then holds the entries from
+``RING_HEAD`` around to the new tail. Software that moves a tail back while
+fetching runs should therefore clear ``CTRL.ENABLE`` first, read
+``RING_HEAD``, and move the tail no further back than that head.
 
 8.2 Descriptor
 --------------
@@ -1048,6 +1070,12 @@ The table gives the outcome wherever two requests can meet on one resource.
      - the validation goes first
    * - doorbell write and a fetch of the same ring
      - the fetch uses the tail value before the write, so the new descriptor is fetched later
+   * - ``RING_TAIL`` written back to ``RING_HEAD`` while the head descriptor is read
+     - the read completes on the bus and its data is dropped, ``RING_HEAD`` stays, and the
+       descriptor is read again once the tail is moved past it (section 8.1)
+   * - descriptor read data accepted at the edge at which the rings halt
+     - the data is dropped, ``RING_HEAD`` stays, and the descriptor is read again after the
+       clear (section 8.1)
    * - two descriptors for one live slot
      - the second waits at its ring head until the first completes
    * - two frames for one slot
