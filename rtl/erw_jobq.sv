@@ -8,7 +8,7 @@ module erw_jobq
   import erw_pkg::*;
 (
   input logic clk_i,
-  input logic rst_ni,
+  input logic arst_ni,
 
   output logic                  m_axi_awvalid_o,
   input  logic                  m_axi_awready_i,
@@ -94,6 +94,20 @@ module erw_jobq
 );
 
   localparam logic [1:0] RespOkay = 2'b00;
+
+  // ===========================================================================
+  // Reset release
+  // ===========================================================================
+
+  logic rst_ni;
+
+  erw_rst_sync #(
+    .STAGES(1)
+  ) u_rst (
+    .clk_i (clk_i),
+    .rst_ni(arst_ni),
+    .rst_no(rst_ni)
+  );
 
   // ===========================================================================
   // Fixed AXI attributes

@@ -321,7 +321,7 @@ module erw_top
 
   erw_jobq u_jobq (
     .clk_i           (clk_i),
-    .rst_ni          (rst_n),
+    .arst_ni         (rst_n),
     .m_axi_awvalid_o (m_axi_awvalid_o),
     .m_axi_awready_i (m_axi_awready_i),
     .m_axi_awid_o    (m_axi_awid_o),

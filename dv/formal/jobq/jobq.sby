@@ -17,7 +17,7 @@ cpl: depth 2
 combine: mode prove
 combine: depth 2
 cover: mode cover
-cover: depth 17
+cover: depth 18
 timeout 1200
 
 [engines]
@@ -28,11 +28,11 @@ combine: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-account: read_slang -DJOBQ_ACCOUNT -DJOBQ_TAG -I. erw_pkg.sv erw_jobq_fetch.sv erw_jobq_ready.sv erw_jobq_ctx.sv erw_jobq_enc.sv erw_jobq_table.sv erw_jobq_cpl.sv erw_jobq.sv jobq_formal.sv --top jobq_formal
-cpl: read_slang -DJOBQ_ACCOUNT -DJOBQ_CPL -I. erw_pkg.sv erw_jobq_fetch.sv erw_jobq_ready.sv erw_jobq_ctx.sv erw_jobq_enc.sv erw_jobq_table.sv erw_jobq_cpl.sv erw_jobq.sv jobq_formal.sv --top jobq_formal
-combine: read_slang -DJOBQ_ACCOUNT -DJOBQ_URGENT -DJOBQ_COMBINE -I. erw_pkg.sv erw_jobq_fetch.sv erw_jobq_ready.sv erw_jobq_ctx.sv erw_jobq_enc.sv erw_jobq_table.sv erw_jobq_cpl.sv erw_jobq.sv jobq_formal.sv --top jobq_formal
-cover: read_slang -DJOBQ_COVER -I. erw_pkg.sv erw_jobq_fetch.sv erw_jobq_ready.sv erw_jobq_ctx.sv erw_jobq_enc.sv erw_jobq_table.sv erw_jobq_cpl.sv erw_jobq.sv jobq_formal.sv --top jobq_formal
-urgent: read_slang -DJOBQ_ACCOUNT -DJOBQ_URGENT -I. erw_pkg.sv erw_jobq_fetch.sv erw_jobq_ready.sv erw_jobq_ctx.sv erw_jobq_enc.sv erw_jobq_table.sv erw_jobq_cpl.sv erw_jobq.sv jobq_formal.sv --top jobq_formal
+account: read_slang -DJOBQ_ACCOUNT -DJOBQ_TAG -I. erw_pkg.sv erw_rst_sync.sv erw_jobq_fetch.sv erw_jobq_ready.sv erw_jobq_ctx.sv erw_jobq_enc.sv erw_jobq_table.sv erw_jobq_cpl.sv erw_jobq.sv jobq_formal.sv --top jobq_formal
+cpl: read_slang -DJOBQ_ACCOUNT -DJOBQ_CPL -I. erw_pkg.sv erw_rst_sync.sv erw_jobq_fetch.sv erw_jobq_ready.sv erw_jobq_ctx.sv erw_jobq_enc.sv erw_jobq_table.sv erw_jobq_cpl.sv erw_jobq.sv jobq_formal.sv --top jobq_formal
+combine: read_slang -DJOBQ_ACCOUNT -DJOBQ_URGENT -DJOBQ_COMBINE -I. erw_pkg.sv erw_rst_sync.sv erw_jobq_fetch.sv erw_jobq_ready.sv erw_jobq_ctx.sv erw_jobq_enc.sv erw_jobq_table.sv erw_jobq_cpl.sv erw_jobq.sv jobq_formal.sv --top jobq_formal
+cover: read_slang -DJOBQ_COVER -I. erw_pkg.sv erw_rst_sync.sv erw_jobq_fetch.sv erw_jobq_ready.sv erw_jobq_ctx.sv erw_jobq_enc.sv erw_jobq_table.sv erw_jobq_cpl.sv erw_jobq.sv jobq_formal.sv --top jobq_formal
+urgent: read_slang -DJOBQ_ACCOUNT -DJOBQ_URGENT -I. erw_pkg.sv erw_rst_sync.sv erw_jobq_fetch.sv erw_jobq_ready.sv erw_jobq_ctx.sv erw_jobq_enc.sv erw_jobq_table.sv erw_jobq_cpl.sv erw_jobq.sv jobq_formal.sv --top jobq_formal
 prep -flatten -top jobq_formal
 # Timer values, latency stamps, the ready age order and the descriptor check
 # result are left free, which only adds behaviour, so a proof with them free
@@ -44,6 +44,7 @@ opt_clean
 [files]
 ../../../rtl/erw_assert.svh
 ../../../rtl/erw_pkg.sv
+../../../rtl/erw_rst_sync.sv
 ../../../rtl/erw_jobq_fetch.sv
 ../../../rtl/erw_jobq_ready.sv
 ../../../rtl/erw_jobq_ctx.sv

@@ -50,12 +50,23 @@ module jobq_formal
   // Reset in the first cycle only
   // ===========================================================================
 
+  // The unit releases its reset one cycle after its port, so the harness
+  // starts its own records one cycle later too
+  logic reset_q = 1'b1;
   logic init_q = 1'b1;
   logic rst_n;
 
-  always_ff @(posedge clk_i) init_q <= 1'b0;
+  always_ff @(posedge clk_i) begin
+    reset_q <= 1'b0;
+    init_q  <= reset_q;
+  end
 
-  assign rst_n = !init_q;
+  assign rst_n = !reset_q;
+
+  always_comb begin
+    assert (init_q == !u_dut.rst_ni);
+    assert (!reset_q || init_q);
+  end
 
   // ===========================================================================
   // Design under proof
@@ -110,7 +121,7 @@ module jobq_formal
 
   erw_jobq u_dut (
     .clk_i           (clk_i),
-    .rst_ni          (rst_n),
+    .arst_ni         (rst_n),
     .m_axi_awvalid_o (awvalid),
     .m_axi_awready_i (m_axi_awready_i),
     .m_axi_awid_o    (awid),
@@ -410,14 +421,19 @@ module jobq_formal
     end
   end
 
-  // The tail of the ring writer is the entry of the next record, a record
-  // in flight was taken while the ring had room, and the writer offers each
+  // The tail of the ring writer is the entry of the next record, its size and
+  // head registers follow the settings one cycle late (the size is 0 only
+  // before the first write), a record in flight was taken while the ring had
+  // room, and the writer offers each
   // channel of its record until the channel is taken. No ring reset meets a
   // record write, because the completion ring is never reset here.
   logic inv_ring;
 
   always_comb begin
     inv_ring = u_dut.u_cpl.tail_o == cpl_tail_q && !u_dut.u_cpl.wr_reset_q;
+    inv_ring &= u_dut.cpl_head_q == cpl_head_q && !u_dut.cpl_reset_q;
+    inv_ring &= u_dut.cpl_size_q == cpl_size ||
+                (u_dut.cpl_size_q == '0 && cpl_tail_q == '0 && u_dut.u_cpl.wr_state_q == 2'd0);
     inv_ring &= !(awvalid && aw_done_q) && !(wvalid && w_done_q);
     case (u_dut.u_cpl.wr_state_q)
       2'd0:    inv_ring &= !awvalid && !wvalid && !aw_done_q && !w_done_q;

@@ -86,7 +86,7 @@ module tb;
 
   erw_jobq u_dut (
     .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
+    .arst_ni         (rst_ni),
     .m_axi_awvalid_o (m_axi_awvalid),
     .m_axi_awready_i (m_axi_awready),
     .m_axi_awid_o    (m_axi_awid),
@@ -2996,8 +2996,11 @@ module tb;
     end_test();
   endtask
 
+  // The reset falls after time 0 so that the unit's release register sees an
+  // edge, whatever value it starts with
   initial begin
-    rst_ni        = 1'b0;
+    rst_ni = 1'b1;
+    #0.5 rst_ni = 1'b0;
     cfg           = '0;
     code_valid    = '0;
     code_hdr      = '0;
