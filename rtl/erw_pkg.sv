@@ -168,14 +168,16 @@ package erw_pkg;
   // ===========================================================================
 
   // A GF(32) group issues as four beats in consecutive cycles, beat b
-  // carrying block columns 8b to 8b+7. Beat b of the permuted APP and of the
-  // regenerated old C2V reaches the CNU APP_RD_LAT32 cycles after its issue,
-  // and leaves the CNU CNU32_LAT cycles later as the APP write of beat b.
+  // carrying block columns 8b to 8b+7. Beat b of the permuted APP reaches the
+  // CNU APP_RD_LAT32 cycles after its issue and its regenerated old C2V
+  // C2V_RD_LAT32 cycles after the issue. The beat leaves the CNU CNU32_LAT
+  // cycles after its APP as the APP write of beat b.
   localparam int BEATS32 = 4;
   localparam int BEAT_W = 2;
   localparam int COLS_PER_BEAT = MAX_COLS / BEATS32;
   localparam int ROWS32 = Q32 - 1;
   localparam int APP_RD_LAT32 = 4;
+  localparam int C2V_RD_LAT32 = 4;
   localparam int CNU32_LAT = 17;
   localparam int DEC32_WB = APP_RD_LAT32 + CNU32_LAT;
   localparam int DEC32_DEPTH = DEC32_WB + 1;

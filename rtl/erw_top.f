@@ -24,6 +24,7 @@ rtl/erw_harq_comb.sv
 rtl/erw_harq.sv
 rtl/erw_qmem_gf32.sv
 rtl/erw_qmem.sv
+rtl/erw_c2v_lane.sv
 rtl/erw_c2v.sv
 rtl/erw_cnu.sv
 rtl/erw_cnu32_v2c.sv

@@ -579,7 +579,7 @@ module erw_top
 
   erw_c2v u_c2v (
     .clk_i     (clk_i),
-    .rst_ni    (rst_n),
+    .arst_ni   (rst_n),
     .iss_i     (iss),
     .rd_c2v_o  (c2v_rd),
     .rd_c2v32_o(c2v32_rd),

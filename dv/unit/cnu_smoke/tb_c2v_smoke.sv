@@ -26,7 +26,7 @@ module tb_c2v_smoke;
 
   erw_c2v u_dut (
     .clk_i     (clk),
-    .rst_ni    (rst_n),
+    .arst_ni   (rst_n),
     .iss_i     (iss),
     .rd_c2v_o  (rd_c2v),
     .rd_c2v32_o(),
