@@ -315,7 +315,7 @@ synth-report:
 	@cat $(SYNTH_DIR)/$(SYNTH_BUILD)/erw_top.report
 
 synth-unit:
-	$(call synth_run,$(UNIT),$(SYNTH_DIR)/$(UNIT),rtl/erw_pkg.sv $(SYNTH_EXTRA_$(UNIT)) $(wildcard rtl/$(UNIT)*.sv))
+	$(call synth_run,$(UNIT),$(SYNTH_DIR)/$(UNIT),rtl/erw_pkg.sv rtl/erw_rst_sync.sv $(SYNTH_EXTRA_$(UNIT)) $(wildcard rtl/$(UNIT)*.sv))
 	$(call synth_figures,$(UNIT),$(SYNTH_DIR)/$(UNIT))
 	$(call synth_check_met,$(UNIT),$(SYNTH_DIR)/$(UNIT))
 

@@ -8,7 +8,7 @@ module erw_codetab
   import erw_pkg::*;
 (
   input logic clk_i,
-  input logic rst_ni,
+  input logic arst_ni,
 
   input  logic    ct_req_valid_i,
   output logic    ct_req_ready_o,
@@ -28,6 +28,20 @@ module erw_codetab
   input  logic      [ ROW_W-1:0] row_rd_row_i,
   output code_row_t              row_rd_data_o
 );
+
+  // ===========================================================================
+  // Reset release
+  // ===========================================================================
+
+  logic rst_ni;
+
+  erw_rst_sync #(
+    .STAGES(1)
+  ) u_rst (
+    .clk_i (clk_i),
+    .rst_ni(arst_ni),
+    .rst_no(rst_ni)
+  );
 
   // ===========================================================================
   // Constants

@@ -8,7 +8,7 @@ module erw_csr
   import erw_pkg::*;
 (
   input logic clk_i,
-  input logic rst_ni,
+  input logic arst_ni,
 
   input  logic                   s_axil_awvalid_i,
   output logic                   s_axil_awready_o,
@@ -43,6 +43,20 @@ module erw_csr
 
   output logic irq_o
 );
+
+  // ===========================================================================
+  // Reset release
+  // ===========================================================================
+
+  logic rst_ni;
+
+  erw_rst_sync #(
+    .STAGES(1)
+  ) u_rst (
+    .clk_i (clk_i),
+    .rst_ni(arst_ni),
+    .rst_no(rst_ni)
+  );
 
   // ===========================================================================
   // Constants

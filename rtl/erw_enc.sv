@@ -8,7 +8,7 @@ module erw_enc
   import erw_pkg::*;
 (
   input logic clk_i,
-  input logic rst_ni,
+  input logic arst_ni,
 
   input  logic                   start_valid_i,
   input  logic      [CODE_W-1:0] start_code_i,
@@ -36,6 +36,20 @@ module erw_enc
   output logic                  out_last_o,
   output logic                  done_o
 );
+
+  // ===========================================================================
+  // Reset release
+  // ===========================================================================
+
+  logic rst_ni;
+
+  erw_rst_sync #(
+    .STAGES(1)
+  ) u_rst (
+    .clk_i (clk_i),
+    .rst_ni(arst_ni),
+    .rst_no(rst_ni)
+  );
 
   // ===========================================================================
   // Constants and helpers

@@ -8,7 +8,7 @@ module erw_harq
   import erw_pkg::*;
 (
   input logic clk_i,
-  input logic rst_ni,
+  input logic arst_ni,
 
   input  logic [       1:0]                  w_valid_i,
   output logic [       1:0]                  w_ready_o,
@@ -46,6 +46,20 @@ module erw_harq
   output logic [NUM_PROC-1:0][  Z_W-1:0] z_o,
   output logic [NUM_PROC-1:0][POS_W-1:0] n_o
 );
+
+  // ===========================================================================
+  // Reset release
+  // ===========================================================================
+
+  logic rst_ni;
+
+  erw_rst_sync #(
+    .STAGES(1)
+  ) u_rst (
+    .clk_i (clk_i),
+    .rst_ni(arst_ni),
+    .rst_no(rst_ni)
+  );
 
   // Read in cycle 0, stored row back in cycle 1, four combine stages, write
   // in cycle WR_LAT. A row in flight is read again only for other lanes, and

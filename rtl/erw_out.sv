@@ -8,7 +8,7 @@ module erw_out
   import erw_pkg::*;
 (
   input logic clk_i,
-  input logic rst_ni,
+  input logic arst_ni,
 
   input  logic      out_cmd_valid_i,
   output logic      out_cmd_ready_o,
@@ -32,6 +32,20 @@ module erw_out
   input  logic [OUT_DATA_W-1:0] enc_data_i,
   input  logic                  enc_last_i
 );
+
+  // ===========================================================================
+  // Reset release
+  // ===========================================================================
+
+  logic rst_ni;
+
+  erw_rst_sync #(
+    .STAGES(1)
+  ) u_rst (
+    .clk_i (clk_i),
+    .rst_ni(arst_ni),
+    .rst_no(rst_ni)
+  );
 
   // The accumulator counts bits, because a GF(32) beat ends inside a symbol
   localparam int BANK_W = MAX_Z * GF4_W;

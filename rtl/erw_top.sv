@@ -249,7 +249,7 @@ module erw_top
 
   erw_csr u_csr (
     .clk_i           (clk_i),
-    .rst_ni          (rst_n),
+    .arst_ni         (rst_n),
     .s_axil_awvalid_i(s_axil_awvalid_i),
     .s_axil_awready_o(s_axil_awready_o),
     .s_axil_awaddr_i (s_axil_awaddr_i),
@@ -283,7 +283,7 @@ module erw_top
 
   erw_codetab u_codetab (
     .clk_i         (clk_i),
-    .rst_ni        (rst_n),
+    .arst_ni       (rst_n),
     .ct_req_valid_i(ct_req_valid),
     .ct_req_ready_o(ct_req_ready),
     .ct_req_i      (ct_req),
@@ -457,7 +457,7 @@ module erw_top
 
     erw_harq u_harq (
       .clk_i      (clk_i),
-      .rst_ni     (rst_n),
+      .arst_ni    (rst_n),
       .w_valid_i  (hw_valid),
       .w_ready_o  (hw_ready),
       .w_proc_i   (hw_proc),
@@ -658,7 +658,7 @@ module erw_top
 
   erw_out u_out (
     .clk_i           (clk_i),
-    .rst_ni          (rst_n),
+    .arst_ni         (rst_n),
     .out_cmd_valid_i (out_cmd_valid),
     .out_cmd_ready_o (out_cmd_ready),
     .out_cmd_i       (out_cmd),
@@ -689,7 +689,7 @@ module erw_top
 
     erw_enc u_enc (
       .clk_i          (clk_i),
-      .rst_ni         (rst_n),
+      .arst_ni        (rst_n),
       .start_valid_i  (enc_start),
       .start_code_i   (frm_act.code),
       .start_hdr_i    (frm_act.hdr),

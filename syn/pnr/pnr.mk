@@ -50,7 +50,7 @@ pnr_settings = PNR_DIR=$(abspath $(PNR_DIR)) \
                PNR_PINS="$(PNR_PINS_$(1))" \
                PNR_MACRO_FENCE="$(PNR_MACRO_FENCE_$(1))"
 
-pnr_sources = rtl/erw_pkg.sv $(SYNTH_EXTRA_$(1)) $(wildcard rtl/$(1)*.sv)
+pnr_sources = rtl/erw_pkg.sv rtl/erw_rst_sync.sv $(SYNTH_EXTRA_$(1)) $(wildcard rtl/$(1)*.sv)
 
 # =============================================================================
 # Targets

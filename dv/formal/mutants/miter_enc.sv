@@ -38,7 +38,7 @@ module miter_enc
 
   erw_enc gold (
     .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
+    .arst_ni        (rst_ni),
     .start_valid_i  (start_valid_i),
     .start_code_i   (start_code_i),
     .start_hdr_i    (start_hdr_i),
@@ -65,7 +65,7 @@ module miter_enc
 
   erw_enc_mutant mutant (
     .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
+    .arst_ni        (rst_ni),
     .start_valid_i  (start_valid_i),
     .start_code_i   (start_code_i),
     .start_hdr_i    (start_hdr_i),

@@ -34,7 +34,7 @@ module miter_out
 
   erw_out gold (
     .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
+    .arst_ni         (rst_ni),
     .out_cmd_valid_i (out_cmd_valid_i),
     .out_cmd_ready_o (cmd_ready[0]),
     .out_cmd_i       (out_cmd_i),
@@ -57,7 +57,7 @@ module miter_out
 
   erw_out_mutant mutant (
     .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
+    .arst_ni         (rst_ni),
     .out_cmd_valid_i (out_cmd_valid_i),
     .out_cmd_ready_o (cmd_ready[1]),
     .out_cmd_i       (out_cmd_i),

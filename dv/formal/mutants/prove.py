@@ -22,12 +22,12 @@ import mutants  # noqa: E402
 # Row, miter, RTL files in read order, registers that may differ (the miter
 # holds their lemmas), induction depth and cover depth
 ROWS = {
-    "27": ("miter_out", ["erw_pkg.sv", "erw_out.sv"], ["ctx_q"], 1, 12),
+    "27": ("miter_out", ["erw_pkg.sv", "erw_rst_sync.sv", "erw_out.sv"], ["ctx_q"], 1, 12),
     "32": ("miter_cnu32_cfg", ["erw_pkg.sv", "erw_cnu32_cfg.sv"],
            ["level_c1_q[7]", "row_c1_q[7]", "clamp_c1_q[7]", "we_c1_q"], 1, 12),
     "40": ("miter_harq_comb", ["erw_pkg.sv", "erw_harq_comb.sv"], ["s3_z4_q"], 1, 8),
-    "43": ("miter_enc", ["erw_pkg.sv", "erw_sram_sp_model.sv", "erw_ram_sp.sv", "erw_enc_pack.sv",
-                         "erw_enc.sv"],
+    "43": ("miter_enc", ["erw_pkg.sv", "erw_rst_sync.sv", "erw_sram_sp_model.sv", "erw_ram_sp.sv",
+                         "erw_enc_pack.sv", "erw_enc.sv"],
            ["read_pend_q"], 1, 24),
     "46": ("miter_sched", ["erw_pkg.sv", "erw_sched.sv"], [], 1, 24),
 }

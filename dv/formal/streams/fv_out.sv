@@ -26,7 +26,7 @@ module fv_out
 
   erw_out u_out (
     .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
+    .arst_ni         (rst_ni),
     .out_cmd_valid_i (out_cmd_valid_i),
     .out_cmd_ready_o (out_cmd_ready),
     .out_cmd_i       (out_cmd_i),

@@ -21,7 +21,7 @@ module tb;
   localparam logic [2:0] CT_FINISH = 3'd6;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
 
   always #1 clk = ~clk;
 
@@ -69,7 +69,7 @@ module tb;
 
   erw_csr u_csr (
     .clk_i           (clk),
-    .rst_ni          (rst_n),
+    .arst_ni         (rst_n),
     .s_axil_awvalid_i(awvalid),
     .s_axil_awready_o(awready),
     .s_axil_awaddr_i (awaddr),
@@ -103,7 +103,7 @@ module tb;
 
   erw_codetab u_codetab (
     .clk_i         (clk),
-    .rst_ni        (rst_n),
+    .arst_ni       (rst_n),
     .ct_req_valid_i(ct_req_valid),
     .ct_req_ready_o(ct_req_ready),
     .ct_req_i      (ct_req),
@@ -1316,6 +1316,8 @@ module tb;
       end
     end
 
+    // Reset falls before the first rising edge, so the reset registers see it
+    #0.5 rst_n = 1'b0;
     repeat (3) @(posedge clk);
     check(quiet(), "valid and ready low in reset");
     rst_n <= 1'b1;

@@ -9,6 +9,7 @@ module tb_enc;
   localparam int MaxIn = 16;
   localparam int MaxOut = 64;
   localparam int Watchdog = 200000;
+  localparam int ResetStages = 1;
 
   // Case kinds and output readiness, as written by gen_vectors.py
   localparam int KindEncode = 0;
@@ -77,7 +78,7 @@ module tb_enc;
 
   erw_codetab u_codetab (
     .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
+    .arst_ni       (rst_ni),
     .ct_req_valid_i(ct_req_valid),
     .ct_req_ready_o(ct_req_ready),
     .ct_req_i      (ct_req),
@@ -103,7 +104,7 @@ module tb_enc;
 
   erw_enc dut (
     .clk_i          (clk_i),
-    .rst_ni         (enc_rst_n),
+    .arst_ni        (enc_rst_n),
     .start_valid_i  (start_valid),
     .start_code_i   (start_code),
     .start_hdr_i    (start_hdr),
@@ -284,14 +285,15 @@ module tb_enc;
   // Case runner
   // ===========================================================================
 
-  // One start, taken at the next edge. From reset the start goes with the
-  // release of the encoder reset, so the first edge that sees the reset high
-  // also takes the start.
+  // One start, taken at the next edge. From reset the start goes in the
+  // first cycle after the encoder's own reset register has let go, one edge
+  // after enc_rst_n rises.
   task automatic offer_start(input int entry, input bit from_reset);
     if (from_reset) begin
       enc_reset <= 1'b1;
       repeat (3) @(posedge clk_i);
       enc_reset <= 1'b0;
+      repeat (ResetStages) @(posedge clk_i);
     end else begin
       while (!enc_idle) @(posedge clk_i);
     end

@@ -16,9 +16,9 @@ test-harq: lint-harq test-harq-verilator test-harq-sim
 # Standing alone, its reset port feeds both the flops and the assertions'
 # disable, which the top avoids through the reset synchronizer.
 lint-harq:
-	$(VERILATOR) --lint-only -Wall -Wno-SYNCASYNCNET -Irtl rtl/erw_pkg.sv rtl/erw_sram_sp_model.sv rtl/erw_ram_sp.sv rtl/erw_harq_comb.sv \
+	$(VERILATOR) --lint-only -Wall -Wno-SYNCASYNCNET -Irtl rtl/erw_pkg.sv rtl/erw_rst_sync.sv rtl/erw_sram_sp_model.sv rtl/erw_ram_sp.sv rtl/erw_harq_comb.sv \
 	  rtl/erw_harq.sv --top-module erw_harq
-	$(SLANG) -q -Irtl rtl/erw_pkg.sv rtl/erw_sram_sp_model.sv rtl/erw_ram_sp.sv rtl/erw_harq_comb.sv rtl/erw_harq.sv \
+	$(SLANG) -q -Irtl rtl/erw_pkg.sv rtl/erw_rst_sync.sv rtl/erw_sram_sp_model.sv rtl/erw_ram_sp.sv rtl/erw_harq_comb.sv rtl/erw_harq.sv \
 	  --top erw_harq
 
 test-harq-verilator:

@@ -8,7 +8,7 @@ module tb;
   import erw_pkg::*;
 
   logic clk_i = 1'b0;
-  logic rst_ni = 1'b0;
+  logic rst_ni = 1'b1;
 
   always #1 clk_i = !clk_i;
 
@@ -51,7 +51,7 @@ module tb;
 
   erw_harq u_dut (
     .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
+    .arst_ni    (rst_ni),
     .w_valid_i  (w_valid),
     .w_ready_o  (w_ready),
     .w_proc_i   (w_proc),
@@ -494,6 +494,9 @@ module tb;
     frm_z     = '0;
     frm_n     = '0;
     clear     = '0;
+
+    // Reset falls before the first rising edge, so the reset registers see it
+    #0.5 rst_ni = 1'b0;
     repeat (3) @(posedge clk_i);
     rst_ni = 1'b1;
     repeat (2) @(posedge clk_i);

@@ -1,5 +1,6 @@
 +incdir+rtl
 rtl/erw_pkg.sv
+rtl/erw_rst_sync.sv
 rtl/erw_jobq_fetch.sv
 rtl/erw_jobq_ready.sv
 rtl/erw_jobq_ctx.sv

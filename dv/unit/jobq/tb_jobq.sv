@@ -705,7 +705,7 @@ module tb;
   // The job queue runs from cfg, the register block only watches its status
   erw_csr u_csr (
     .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
+    .arst_ni         (rst_ni),
     .s_axil_awvalid_i(s_axil_awvalid),
     .s_axil_awready_o(s_axil_awready),
     .s_axil_awaddr_i (s_axil_awaddr),
@@ -749,7 +749,7 @@ module tb;
 
   erw_codetab u_codetab (
     .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
+    .arst_ni       (rst_ni),
     .ct_req_valid_i(ct_req_valid),
     .ct_req_ready_o(ct_req_ready),
     .ct_req_i      (ct_req),

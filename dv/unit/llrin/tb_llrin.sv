@@ -154,7 +154,7 @@ module tb;
   if (HAS_HARQ) begin : g_harq
     erw_harq u_harq (
       .clk_i      (clk),
-      .rst_ni     (rst_n),
+      .arst_ni    (rst_n),
       .w_valid_i  (hw_valid),
       .w_ready_o  (hw_ready),
       .w_proc_i   (hw_proc),
@@ -197,7 +197,7 @@ module tb;
 
   erw_out u_out (
     .clk_i           (clk),
-    .rst_ni          (rst_n),
+    .arst_ni         (rst_n),
     .out_cmd_valid_i (cmd_valid),
     .out_cmd_ready_o (cmd_ready),
     .out_cmd_i       (cmd),
