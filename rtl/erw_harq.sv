@@ -61,11 +61,13 @@ module erw_harq
     .rst_no(rst_ni)
   );
 
-  // Read in cycle 0, stored row back in cycle 1, four combine stages, write
-  // in cycle WR_LAT. A row in flight is read again only for other lanes, and
-  // its later write takes those lanes from the newest write of the row. Port 1
-  // never passes port 0, so rows are written in port order.
-  localparam int WR_LAT = 5;
+  // Taken in cycle 0, read in cycle 1 from the address register of the macro
+  // group, stored row back in cycle 2, four combine stages, write in cycle
+  // WR_LAT. A row in flight is read again only for other lanes, and its later
+  // write takes those lanes from the newest write of the row. Port 1 never
+  // passes port 0, so rows are written in port order.
+  localparam int WR_LAT = HARQ_CTX_LAT - 1;
+  localparam int RD_STAGE = 2;
   localparam int MSEL_W = $clog2(HARQ_MACROS);
 
   typedef struct packed {
@@ -81,13 +83,13 @@ module erw_harq
   // Write pipelines
   // ===========================================================================
 
-  wr_op_t [1:0][      WR_LAT:1] op_q;
-  logic   [1:0][HARQ_ROW_W-1:0] recv_q;
-  logic   [1:0]                 accept;
-  logic   [1:0]                 row_busy;
-  logic   [1:0]                 macro_busy;
-  wr_op_t [1:0]                 wr_op;
-  logic                         pair_clash;
+  wr_op_t [1:0][  WR_LAT:1]                 op_q;
+  logic   [1:0][RD_STAGE:1][HARQ_ROW_W-1:0] recv_q;
+  logic   [1:0]                             accept;
+  logic   [1:0]                             row_busy;
+  logic   [1:0]                             macro_busy;
+  wr_op_t [1:0]                             wr_op;
+  logic                                     pair_clash;
 
   assign wr_op[0] = op_q[0][WR_LAT];
   assign wr_op[1] = op_q[1][WR_LAT];
@@ -107,7 +109,8 @@ module erw_harq
             row_busy[k] = 1'b1;
           end
         end
-        if (wr_op[j].valid && wr_op[j].row[MSEL_W-1:0] == w_row_i[k][MSEL_W-1:0]) begin
+        if (op_q[j][WR_LAT-1].valid &&
+            op_q[j][WR_LAT-1].row[MSEL_W-1:0] == w_row_i[k][MSEL_W-1:0]) begin
           macro_busy[k] = 1'b1;
         end
       end
@@ -141,7 +144,10 @@ module erw_harq
   always_ff @(posedge clk_i) begin
     for (int k = 0; k < 2; k++) begin
       if (accept[k]) begin
-        recv_q[k] <= w_data_i[k];
+        recv_q[k][1] <= w_data_i[k];
+      end
+      if (op_q[k][1].valid) begin
+        recv_q[k][2] <= recv_q[k][1];
       end
     end
   end
@@ -223,9 +229,18 @@ module erw_harq
   // Process macros
   // ===========================================================================
 
+  // Every group of macros (one process, one row select) takes its enable,
+  // write select and address from registers of its own, so that no input
+  // and no single register fans out to all macros. The requests are formed
+  // a cycle ahead: a taken write is read in the next cycle, and the write
+  // and load of the next cycle come from the stage before and from the next
+  // load state.
   logic                                                      ld_read;
+  logic                                                      ld_busy_d;
   logic [HARQ_MACRO_AW-1:0]                                  ld_group_q;
+  logic [HARQ_MACRO_AW-1:0]                                  ld_group_d;
   logic [       PROC_W-1:0]                                  ld_proc_q;
+  logic [       PROC_W-1:0]                                  ld_proc_d;
   logic [     NUM_PROC-1:0][HARQ_MACROS-1:0][HARQ_ROW_W-1:0] rdata;
 
   for (genvar p = 0; p < NUM_PROC; p++) begin : g_proc
@@ -233,48 +248,71 @@ module erw_harq
       logic [              1:0] wr_hit;
       logic [              1:0] rd_hit;
       logic                     ld_hit;
-      logic                     en;
-      logic [HARQ_MACRO_AW-1:0] addr;
+      logic                     en_q;
+      logic                     we_q;
+      logic                     wsel_q;
+      logic [HARQ_MACRO_AW-1:0] addr_q;
+      logic [HARQ_MACRO_AW-1:0] addr_d;
       logic [   HARQ_ROW_W-1:0] wdata;
 
       for (genvar k = 0; k < 2; k++) begin : g_port
-        assign wr_hit[k] = comb_valid[k] && wr_op[k].proc == PROC_W'(p) &&
-                           wr_op[k].row[MSEL_W-1:0] == MSEL_W'(m);
+        assign wr_hit[k] = op_q[k][WR_LAT-1].valid && op_q[k][WR_LAT-1].proc == PROC_W'(p) &&
+                           op_q[k][WR_LAT-1].row[MSEL_W-1:0] == MSEL_W'(m);
         assign rd_hit[k] = accept[k] && w_proc_i == PROC_W'(p) &&
                            w_row_i[k][MSEL_W-1:0] == MSEL_W'(m);
       end
 
-      assign ld_hit = ld_read && ld_proc_q == PROC_W'(p);
-      assign en     = |wr_hit || |rd_hit || ld_hit;
-      assign wdata  = wr_hit[1] ? wr_data[1] : wr_data[0];
+      assign ld_hit = ld_busy_d && ld_proc_d == PROC_W'(p);
 
       always_comb begin
         if (wr_hit[0]) begin
-          addr = wr_op[0].row[HARQ_ROW_AW-1:MSEL_W];
+          addr_d = op_q[0][WR_LAT-1].row[HARQ_ROW_AW-1:MSEL_W];
         end else if (wr_hit[1]) begin
-          addr = wr_op[1].row[HARQ_ROW_AW-1:MSEL_W];
+          addr_d = op_q[1][WR_LAT-1].row[HARQ_ROW_AW-1:MSEL_W];
         end else if (rd_hit[0]) begin
-          addr = w_row_i[0][HARQ_ROW_AW-1:MSEL_W];
+          addr_d = w_row_i[0][HARQ_ROW_AW-1:MSEL_W];
         end else if (rd_hit[1]) begin
-          addr = w_row_i[1][HARQ_ROW_AW-1:MSEL_W];
+          addr_d = w_row_i[1][HARQ_ROW_AW-1:MSEL_W];
         end else begin
-          addr = ld_group_q;
+          addr_d = ld_group_d;
         end
       end
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          en_q <= 1'b0;
+          we_q <= 1'b0;
+        end else begin
+          en_q <= |wr_hit || |rd_hit || ld_hit;
+          we_q <= |wr_hit;
+        end
+      end
+
+      always_ff @(posedge clk_i) begin
+        wsel_q <= wr_hit[1];
+        addr_q <= addr_d;
+      end
+
+      assign wdata = wsel_q ? wr_data[1] : wr_data[0];
 
       erw_ram_sp #(
         .DEPTH(HARQ_ROWS / HARQ_MACROS),
         .WIDTH(HARQ_ROW_W)
       ) u_ram (
         .clk_i  (clk_i),
-        .en_i   (en),
-        .we_i   (|wr_hit),
-        .addr_i (addr),
+        .en_i   (en_q),
+        .we_i   (we_q),
+        .addr_i (addr_q),
         .wdata_i(wdata),
         .rdata_o(rdata[p][m])
       );
 
       `ERW_ASSERT(a_one_access, $onehot0({wr_hit, rd_hit, ld_hit}))
+      `ERW_ASSERT(a_write_in_step,
+                  we_q == (comb_valid[0] && wr_op[0].proc == PROC_W'(p) &&
+                                            wr_op[0].row[MSEL_W-1:0] == MSEL_W'(m) ||
+                                            comb_valid[1] && wr_op[1].proc == PROC_W'(p) &&
+                                            wr_op[1].row[MSEL_W-1:0] == MSEL_W'(m)))
     end
   end
 
@@ -288,12 +326,12 @@ module erw_harq
     logic   [     LANES-1:0] add_merged;
     wr_op_t                  op;
 
-    assign op     = op_q[k][1];
+    assign op     = op_q[k][RD_STAGE];
     assign stored = rdata[op.proc][op.row[MSEL_W-1:0]];
 
     // Lanes outside the write keep the stored symbol
     always_comb begin
-      recv_merged = recv_q[k];
+      recv_merged = recv_q[k][RD_STAGE];
       add_merged  = op.add & op.lane_en;
       if (op.q32) begin
         if (!op.lane_en[0]) recv_merged = stored;
@@ -317,11 +355,36 @@ module erw_harq
       .row_o   (comb_row[k])
     );
 
-    assign c_valid_o[k]   = comb_valid[k];
-    assign c_row_o[k]     = wr_op[k].row;
-    assign c_lane_en_o[k] = wr_op[k].lane_en;
-    assign c_data_o[k]    = wr_data[k];
   end
+
+  // Combined rows leave through a register toward the intake
+  logic [1:0]                  c_valid_q;
+  logic [1:0][HARQ_ROW_AW-1:0] c_row_q;
+  logic [1:0][      LANES-1:0] c_lane_en_q;
+  logic [1:0][ HARQ_ROW_W-1:0] c_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c_valid_q <= '0;
+    end else begin
+      c_valid_q <= comb_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < 2; k++) begin
+      if (comb_valid[k]) begin
+        c_row_q[k]     <= wr_op[k].row;
+        c_lane_en_q[k] <= wr_op[k].lane_en;
+        c_data_q[k]    <= wr_data[k];
+      end
+    end
+  end
+
+  assign c_valid_o   = c_valid_q;
+  assign c_row_o     = c_row_q;
+  assign c_lane_en_o = c_lane_en_q;
+  assign c_data_o    = c_data_q;
 
   // ===========================================================================
   // Context load
@@ -362,15 +425,27 @@ module erw_harq
           hl_row_en_q[m] <= (HARQ_ROW_AW + 1)'({ld_group_q, MSEL_W'(m)}) < ld_rows_q;
         end
       end
+      ld_busy_q  <= ld_busy_d;
+      ld_group_q <= ld_group_d;
+      ld_proc_q  <= ld_proc_d;
       if (ld_start_i && !ld_busy_q) begin
-        ld_busy_q  <= ld_rows_i != '0;
-        ld_group_q <= '0;
-        ld_proc_q  <= ld_proc_i;
-        ld_rows_q  <= ld_rows_i;
-      end else if (ld_read) begin
-        ld_busy_q  <= !ld_last;
-        ld_group_q <= ld_group_q + 1'b1;
+        ld_rows_q <= ld_rows_i;
       end
+    end
+  end
+
+  // The macro groups take the next load state into their own registers
+  always_comb begin
+    ld_busy_d  = ld_busy_q;
+    ld_group_d = ld_group_q;
+    ld_proc_d  = ld_proc_q;
+    if (ld_start_i && !ld_busy_q) begin
+      ld_busy_d  = ld_rows_i != '0;
+      ld_group_d = '0;
+      ld_proc_d  = ld_proc_i;
+    end else if (ld_read) begin
+      ld_busy_d  = !ld_last;
+      ld_group_d = ld_group_q + 1'b1;
     end
   end
 
@@ -452,7 +527,7 @@ module erw_harq
 
   for (genvar k = 0; k < 2; k++) begin : g_port_assert
     `ERW_ASSERT(a_write_lanes, accept[k] && w_q32_i |-> w_lane_en_i[k][LANES-1:1] == '0)
-    `ERW_ASSERT(a_load_other_proc, ld_read && accept[k] |-> w_proc_i != ld_proc_q)
+    `ERW_ASSERT(a_load_other_proc, ld_busy_d && accept[k] |-> w_proc_i != ld_proc_d)
     `ERW_ASSERT(a_comb_in_order, comb_valid[k] == wr_op[k].valid)
     `ERW_ASSERT(a_pick_one, $onehot0(pick_q[k]))
     `ERW_ASSERT_HANDSHAKE(a_w_hold, w_valid_i[k], w_ready_o[k], {

@@ -53,7 +53,7 @@ module erw_llrin_harq
   localparam int PTR_W = $clog2(DEPTH);
   localparam int CNT_W = PTR_W + 1;
   localparam int FLIGHT = 5;
-  localparam int WR_LAT = 5;
+  localparam int WR_LAT = HARQ_CTX_LAT;
 
   typedef struct packed {
     logic                        add;

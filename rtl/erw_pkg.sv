@@ -100,6 +100,9 @@ package erw_pkg;
   localparam int HARQ_MACRO_AW = 7;
   localparam int HARQ_GROUP_W = HARQ_ROW_AW - 3;
 
+  // A taken HARQ write comes back on the combine output this many cycles later
+  localparam int HARQ_CTX_LAT = 7;
+
   // Process rows follow the APP banks at a fixed stride, so a load group of
   // eight rows lands on cells known at elaboration: a GF(4) word takes row
   // bank * BANK_WORDS + word, a GF(32) symbol row bank * MAX_Z32 + word * 8 + lane
