@@ -18,6 +18,7 @@ module erw_out
 
   output logic                       dr_valid_o,
   output logic                       dr_ctx_o,
+  output logic                       dr_q32_o,
   output logic [COL_W-1:0]           dr_bank_o,
   input  logic [MAX_Z-1:0][GF_W-1:0] dr_hd_i,
 
@@ -47,9 +48,12 @@ module erw_out
     .rst_no(rst_ni)
   );
 
-  // The accumulator counts bits, because a GF(32) beat ends inside a symbol
+  // The accumulator counts bits, because a GF(32) beat ends inside a symbol.
+  // It holds the reads in flight besides one beat, so that a bank can be
+  // requested in every cycle that the stream takes a beat.
   localparam int BANK_W = MAX_Z * GF4_W;
-  localparam int ACC_W = OUT_DATA_W + BANK_W;
+  localparam int RD_STAGES = DR_RD_LAT + 1;
+  localparam int ACC_W = OUT_DATA_W * (RD_STAGES + 1) + BANK_W;
   localparam int ACNT_W = $clog2(ACC_W + 1);
   localparam int K_W = POS_W + 1;
   localparam int FIFO_D = 4;
@@ -145,53 +149,81 @@ module erw_out
   // Bank reads
   // ===========================================================================
 
-  logic [ACNT_W-1:0] acc_cnt_q;
-  logic [ACNT_W-1:0] acc_cnt_d;
-  logic [ACNT_W-1:0] acc_base;
-  logic [ ACC_W-1:0] acc_q;
-  logic              rd_pend_q;
-  logic [ACNT_W-1:0] rd_bits_q;
-  logic [   Z_W-1:0] rd_len;
-  logic [ MAX_Z-1:0] rd_mask_q;
-  logic              all_read;
-  logic              emit;
-  logic              emit_last;
-  logic              rd_issue;
+  // A read is decided one cycle before it leaves on dr_*, and the first one
+  // in the setup cycle, so the request register adds no latency. Bits in
+  // flight count against the accumulator, which never takes more than it
+  // can hold.
+  logic [   ACNT_W-1:0]             acc_cnt_q;
+  logic [   ACNT_W-1:0]             acc_cnt_d;
+  logic [   ACNT_W-1:0]             acc_base;
+  logic [    ACC_W-1:0]             acc_q;
+  logic [   ACNT_W-1:0]             flight_q;
+  logic [   ACNT_W-1:0]             flight_d;
+  logic [      K_W-1:0]             k_total;
+  logic [      K_W-1:0]             k_left;
+  logic [    COL_W-1:0]             bank_next;
+  logic [      Z_W-1:0]             rd_len;
+  logic [   ACNT_W-1:0]             rd_bits;
+  logic                             reading;
+  logic                             all_read;
+  logic                             emit;
+  logic                             emit_last;
+  logic                             rd_issue;
 
-  assign all_read = (k_read_q == '0) && !rd_pend_q;
-  assign rd_len = (k_read_q < K_W'(z_q)) ? Z_W'(k_read_q) : z_q;
+  logic [RD_STAGES-1:0]             rd_valid_q;
+  logic [RD_STAGES-1:0][ACNT_W-1:0] rd_bits_q;
+  logic [RD_STAGES-1:0][ MAX_Z-1:0] rd_mask_q;
+  logic                             land;
+  logic [   ACNT_W-1:0]             land_bits;
+  logic [    COL_W-1:0]             dr_bank_q;
 
-  // A read lands next cycle; keep room for a whole bank behind at most one beat
-  assign rd_issue = (state_q == OS_RUN) && (k_read_q != '0) &&
-                    ((acc_cnt_d <= ACNT_W'(OUT_DATA_W)) ||
-                     ((acc_cnt_d <= ACNT_W'(2 * OUT_DATA_W)) &&
-                      (FCNT_W'(fifo_cnt_q) + FCNT_W'(emit) < FCNT_W'(FIFO_D))));
+  assign k_total   = K_W'(info_cols_q) * K_W'(z_q) - s_q;
+  assign reading   = (state_q == OS_SETUP) || (state_q == OS_RUN);
+  assign k_left    = (state_q == OS_SETUP) ? k_total : k_read_q;
+  assign bank_next = (state_q == OS_SETUP) ? '0 : bank_q;
+  assign rd_len    = (k_left < K_W'(z_q)) ? Z_W'(k_left) : z_q;
+  assign rd_bits   = q32_q ? ACNT_W'(rd_len) * ACNT_W'(GF32_W) : ACNT_W'(rd_len) * ACNT_W'(GF4_W);
+  assign land      = rd_valid_q[RD_STAGES-1];
+  assign land_bits = rd_bits_q[RD_STAGES-1];
+  assign all_read  = (k_read_q == '0) && (flight_q == '0);
+
+  // A whole bank is reserved, which keeps the bank length off the room check
+  assign rd_issue  = reading && (k_left != '0) && (acc_base + flight_q <= ACNT_W'(ACC_W - BANK_W));
+
+  assign flight_d  = flight_q - (land ? land_bits : '0) + (rd_issue ? rd_bits : '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_pend_q <= 1'b0;
+      rd_valid_q <= '0;
+      flight_q   <= '0;
     end else begin
-      rd_pend_q <= rd_issue;
+      rd_valid_q <= RD_STAGES'({rd_valid_q, rd_issue});
+      flight_q   <= flight_d;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (state_q == OS_SETUP) begin
-      k_read_q <= K_W'(info_cols_q) * K_W'(z_q) - s_q;
-      bank_q   <= '0;
-    end else if (rd_issue) begin
-      k_read_q  <= k_read_q - K_W'(rd_len);
-      bank_q    <= bank_q + COL_W'(1);
-      rd_bits_q <= q32_q ? ACNT_W'(rd_len) * ACNT_W'(GF32_W) : ACNT_W'(rd_len) * ACNT_W'(GF4_W);
+    if (reading) begin
+      k_read_q <= k_left - (rd_issue ? K_W'(rd_len) : '0);
+      bank_q   <= bank_next + COL_W'(rd_issue);
+    end
+    if (rd_issue) begin
+      dr_bank_q    <= bank_next;
+      rd_bits_q[0] <= rd_bits;
       for (int i = 0; i < MAX_Z; i++) begin
-        rd_mask_q[i] <= Z_W'(i) < rd_len;
+        rd_mask_q[0][i] <= Z_W'(i) < rd_len;
       end
+    end
+    for (int d = 1; d < RD_STAGES; d++) begin
+      rd_bits_q[d] <= rd_bits_q[d-1];
+      rd_mask_q[d] <= rd_mask_q[d-1];
     end
   end
 
-  assign dr_valid_o = rd_issue;
+  assign dr_valid_o = rd_valid_q[0];
   assign dr_ctx_o   = ctx_q;
-  assign dr_bank_o  = bank_q;
+  assign dr_q32_o   = q32_q;
+  assign dr_bank_o  = dr_bank_q;
 
   // ===========================================================================
   // Symbol accumulator
@@ -204,19 +236,19 @@ module erw_out
   if (HAS_GF32) begin : g_pack32
     always_comb begin
       for (int i = 0; i < MAX_Z; i++) begin
-        bank_bits[i*GF4_W+:GF4_W] = rd_mask_q[i] ? dr_hd_i[i][GF4_W-1:0] : '0;
+        bank_bits[i*GF4_W+:GF4_W] = rd_mask_q[RD_STAGES-1][i] ? dr_hd_i[i][GF4_W-1:0] : '0;
       end
       if (q32_q) begin
         bank_bits = '0;
         for (int i = 0; i < MAX_Z32; i++) begin
-          bank_bits[i*GF32_W+:GF32_W] = rd_mask_q[i] ? dr_hd_i[i] : '0;
+          bank_bits[i*GF32_W+:GF32_W] = rd_mask_q[RD_STAGES-1][i] ? dr_hd_i[i] : '0;
         end
       end
     end
   end else begin : g_pack4
     always_comb begin
       for (int i = 0; i < MAX_Z; i++) begin
-        bank_bits[i*GF4_W+:GF4_W] = rd_mask_q[i] ? dr_hd_i[i][GF4_W-1:0] : '0;
+        bank_bits[i*GF4_W+:GF4_W] = rd_mask_q[RD_STAGES-1][i] ? dr_hd_i[i][GF4_W-1:0] : '0;
       end
     end
 
@@ -240,7 +272,7 @@ module erw_out
       acc_shifted = acc_q >> OUT_DATA_W;
       acc_base    = emit_last ? '0 : acc_cnt_q - ACNT_W'(OUT_DATA_W);
     end
-    acc_cnt_d = acc_base + (rd_pend_q ? rd_bits_q : '0);
+    acc_cnt_d = acc_base + (land ? land_bits : '0);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -257,7 +289,7 @@ module erw_out
   always_ff @(posedge clk_i) begin
     if (state_q == OS_SETUP) begin
       acc_q <= '0;
-    end else if (rd_pend_q) begin
+    end else if (land) begin
       acc_q <= acc_shifted | (ACC_W'(bank_bits) << acc_base);
     end else begin
       acc_q <= acc_shifted;
@@ -313,6 +345,9 @@ module erw_out
                         m_axis_tdata_o, m_axis_tuser_o, m_axis_tlast_o})
   `ERW_ASSERT_FIFO(a_out_fifo, emit, pop, fifo_cnt_q == FCNT_W'(FIFO_D), fifo_cnt_q == '0)
   `ERW_ASSERT(a_out_acc_room, acc_cnt_d <= ACNT_W'(ACC_W))
+  `ERW_ASSERT(a_out_flight_room,
+              (ACNT_W + 1)'(acc_cnt_q) + (ACNT_W + 1)'(flight_q) <= (ACNT_W + 1)'(ACC_W))
+  `ERW_ASSERT(a_out_flight_clear, state_q == OS_SETUP |-> flight_q == '0 && rd_valid_q == '0)
   `ERW_ASSERT(a_out_z32, state_q == OS_RUN && q32_q |-> z_q <= Z_W'(MAX_Z32))
   `ERW_ASSERT(a_out_cmd_idle, out_done_valid_o |-> state_q == OS_IDLE)
   `ERW_ASSERT(a_out_enc_alone, state_q == OS_ENC |-> fifo_cnt_q == '0)

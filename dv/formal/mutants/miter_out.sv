@@ -25,6 +25,7 @@ module miter_out
   out_done_t [1:0]                 done;
   logic      [1:0]                 dr_valid;
   logic      [1:0]                 dr_ctx;
+  logic      [1:0]                 dr_q32;
   logic      [1:0][     COL_W-1:0] dr_bank;
   logic      [1:0]                 tvalid;
   logic      [1:0][OUT_DATA_W-1:0] tdata;
@@ -42,6 +43,7 @@ module miter_out
     .out_done_o      (done[0]),
     .dr_valid_o      (dr_valid[0]),
     .dr_ctx_o        (dr_ctx[0]),
+    .dr_q32_o        (dr_q32[0]),
     .dr_bank_o       (dr_bank[0]),
     .dr_hd_i         (dr_hd_i),
     .m_axis_tvalid_o (tvalid[0]),
@@ -65,6 +67,7 @@ module miter_out
     .out_done_o      (done[1]),
     .dr_valid_o      (dr_valid[1]),
     .dr_ctx_o        (dr_ctx[1]),
+    .dr_q32_o        (dr_q32[1]),
     .dr_bank_o       (dr_bank[1]),
     .dr_hd_i         (dr_hd_i),
     .m_axis_tvalid_o (tvalid[1]),
@@ -107,7 +110,8 @@ module miter_out
     assert (tvalid[0] == tvalid[1]);
     assert (enc_ready[0] == enc_ready[1]);
     assert (!done_valid[0] || done[0] == done[1]);
-    assert (!dr_valid[0] || (dr_ctx[0] == dr_ctx[1] && dr_bank[0] == dr_bank[1]));
+    assert (!dr_valid[0] || (dr_ctx[0] == dr_ctx[1] && dr_q32[0] == dr_q32[1] &&
+                            dr_bank[0] == dr_bank[1]));
     assert (!tvalid[0] || (tdata[0] == tdata[1] && tuser[0] == tuser[1] && tlast[0] == tlast[1]));
   end
 

@@ -18,6 +18,7 @@ module fv_out
   out_done_t                  out_done;
   logic                       dr_valid;
   logic                       dr_ctx;
+  logic                       dr_q32;
   logic      [     COL_W-1:0] dr_bank;
   logic                       tvalid;
   logic      [OUT_DATA_W-1:0] tdata;
@@ -34,6 +35,7 @@ module fv_out
     .out_done_o      (out_done),
     .dr_valid_o      (dr_valid),
     .dr_ctx_o        (dr_ctx),
+    .dr_q32_o        (dr_q32),
     .dr_bank_o       (dr_bank),
     .dr_hd_i         (dr_hd_i),
     .m_axis_tvalid_o (tvalid),

@@ -81,6 +81,7 @@ module tb;
   out_done_t                                         odone;
   logic                                              dr_valid;
   logic                                              dr_ctx;
+  logic                                              dr_q32;
   logic      [     COL_W-1:0]                        dr_bank;
   logic      [     MAX_Z-1:0][  GF_W-1:0]            dr_hd;
   logic                                              m_tvalid;
@@ -205,6 +206,7 @@ module tb;
     .out_done_o      (odone),
     .dr_valid_o      (dr_valid),
     .dr_ctx_o        (dr_ctx),
+    .dr_q32_o        (dr_q32),
     .dr_bank_o       (dr_bank),
     .dr_hd_i         (dr_hd),
     .m_axis_tvalid_o (m_tvalid),
