@@ -16,7 +16,7 @@ module tb;
   // ===========================================================================
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
 
   always #1 clk = ~clk;
 
@@ -879,6 +879,9 @@ module tb;
     void'($urandom(seed));
     cycle = 0;
     mem_fill(SENTINEL);
+
+    // Reset falls before the first rising edge, so the reset registers see it
+    #0.5 rst_n = 1'b0;
     repeat (4) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
