@@ -88,15 +88,47 @@ module erw_out
   logic   [   K_W-1:0] k_read_q;
   logic   [ COL_W-1:0] bank_q;
   logic                last_sent;
-  logic                enc_sent;
   logic                done_valid_q;
   logic   [FCNT_W-1:0] fifo_cnt_q;
-
+  logic   [FCNT_W-1:0] fifo_cnt_d;
+  logic                cmd_ready_q;
+  logic                enc_open_q;
+  logic                enc_open_d;
+  logic                enc_ready_q;
+  logic                enc_push;
+  logic                idle_next;
   logic                cmd_take;
+  logic                cmd_enc;
 
   // TUSER comes from the command, so a new one waits until the stream is empty
-  assign out_cmd_ready_o = (state_q == OS_IDLE) && (fifo_cnt_q == '0);
-  assign cmd_take        = out_cmd_valid_i && out_cmd_ready_o;
+  assign cmd_take = out_cmd_valid_i && cmd_ready_q;
+  assign cmd_enc = HAS_ENC && out_cmd_i.enc;
+  assign idle_next = (state_q == OS_INIT) || (state_q == OS_IDLE && !cmd_take) ||
+                     ((state_q == OS_RUN || state_q == OS_ENC) && last_sent);
+
+  // An encode job takes beats until its last, and ends when that one is sent
+  always_comb begin
+    enc_open_d = enc_open_q;
+    if (cmd_take) begin
+      enc_open_d = cmd_enc;
+    end else if (enc_push && enc_last_i) begin
+      enc_open_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_ready_q <= 1'b0;
+      enc_open_q  <= 1'b0;
+      enc_ready_q <= 1'b0;
+    end else begin
+      cmd_ready_q <= idle_next && (fifo_cnt_d == '0);
+      enc_open_q  <= enc_open_d;
+      enc_ready_q <= enc_open_d && (fifo_cnt_d < FCNT_W'(FIFO_D));
+    end
+  end
+
+  assign out_cmd_ready_o = cmd_ready_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -106,11 +138,11 @@ module erw_out
       slot_q       <= '0;
       seq_q        <= '0;
     end else begin
-      done_valid_q <= last_sent || enc_sent;
+      done_valid_q <= last_sent;
       unique case (state_q)
         OS_IDLE: begin
           if (cmd_take) begin
-            state_q <= (HAS_ENC && out_cmd_i.enc) ? OS_ENC : OS_SETUP;
+            state_q <= cmd_enc ? OS_ENC : OS_SETUP;
             ctx_q   <= out_cmd_i.ctx;
             slot_q  <= out_cmd_i.slot;
             seq_q   <= out_cmd_i.seq;
@@ -118,11 +150,6 @@ module erw_out
         end
         OS_INIT:  state_q <= OS_IDLE;
         OS_SETUP: state_q <= OS_RUN;
-        OS_ENC: begin
-          if (enc_sent) begin
-            state_q <= OS_IDLE;
-          end
-        end
         default: begin
           if (last_sent) begin
             state_q <= OS_IDLE;
@@ -303,11 +330,28 @@ module erw_out
   beat_t [FIFO_D-1:0] fifo_q;
   logic  [FPTR_W-1:0] fifo_rd_q;
   logic  [FPTR_W-1:0] fifo_wr_q;
+  logic               push;
   logic               pop;
   beat_t              head;
+  beat_t              tail;
 
-  assign pop  = fifo_cnt_q != '0 && m_axis_tready_i;
-  assign head = fifo_q[fifo_rd_q];
+  // An encode job streams its own packed codeword through the FIFO
+  assign enc_ready_o = enc_ready_q;
+  assign enc_push    = enc_valid_i && enc_ready_q;
+  assign push        = emit || enc_push;
+  assign pop         = fifo_cnt_q != '0 && m_axis_tready_i;
+  assign head        = fifo_q[fifo_rd_q];
+  assign fifo_cnt_d  = fifo_cnt_q + FCNT_W'(push) - FCNT_W'(pop);
+
+  always_comb begin
+    if (state_q == OS_ENC) begin
+      tail.data = enc_data_i;
+      tail.last = enc_last_i;
+    end else begin
+      tail.data = acc_q[OUT_DATA_W-1:0];
+      tail.last = emit_last;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -316,25 +360,21 @@ module erw_out
       fifo_cnt_q <= '0;
     end else begin
       fifo_rd_q  <= fifo_rd_q + FPTR_W'(pop);
-      fifo_wr_q  <= fifo_wr_q + FPTR_W'(emit);
-      fifo_cnt_q <= fifo_cnt_q + FCNT_W'(emit) - FCNT_W'(pop);
+      fifo_wr_q  <= fifo_wr_q + FPTR_W'(push);
+      fifo_cnt_q <= fifo_cnt_d;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (emit) begin
-      fifo_q[fifo_wr_q].data <= acc_q[OUT_DATA_W-1:0];
-      fifo_q[fifo_wr_q].last <= emit_last;
+    if (push) begin
+      fifo_q[fifo_wr_q] <= tail;
     end
   end
 
-  // An encode job streams its own packed codeword while the FIFO is empty
   assign last_sent       = pop && head.last;
-  assign enc_sent        = state_q == OS_ENC && enc_valid_i && m_axis_tready_i && enc_last_i;
-  assign enc_ready_o     = state_q == OS_ENC && m_axis_tready_i;
-  assign m_axis_tvalid_o = state_q == OS_ENC ? enc_valid_i : fifo_cnt_q != '0;
-  assign m_axis_tdata_o  = state_q == OS_ENC ? enc_data_i : head.data;
-  assign m_axis_tlast_o  = state_q == OS_ENC ? enc_last_i : head.last;
+  assign m_axis_tvalid_o = fifo_cnt_q != '0;
+  assign m_axis_tdata_o  = head.data;
+  assign m_axis_tlast_o  = head.last;
   assign m_axis_tuser_o  = {seq_q, slot_q};
 
   // ===========================================================================
@@ -343,13 +383,13 @@ module erw_out
 
   `ERW_ASSERT_HANDSHAKE(a_out_hold, m_axis_tvalid_o, m_axis_tready_i, {
                         m_axis_tdata_o, m_axis_tuser_o, m_axis_tlast_o})
-  `ERW_ASSERT_FIFO(a_out_fifo, emit, pop, fifo_cnt_q == FCNT_W'(FIFO_D), fifo_cnt_q == '0)
+  `ERW_ASSERT_FIFO(a_out_fifo, push, pop, fifo_cnt_q == FCNT_W'(FIFO_D), fifo_cnt_q == '0)
   `ERW_ASSERT(a_out_acc_room, acc_cnt_d <= ACNT_W'(ACC_W))
   `ERW_ASSERT(a_out_flight_room,
               (ACNT_W + 1)'(acc_cnt_q) + (ACNT_W + 1)'(flight_q) <= (ACNT_W + 1)'(ACC_W))
   `ERW_ASSERT(a_out_flight_clear, state_q == OS_SETUP |-> flight_q == '0 && rd_valid_q == '0)
   `ERW_ASSERT(a_out_z32, state_q == OS_RUN && q32_q |-> z_q <= Z_W'(MAX_Z32))
   `ERW_ASSERT(a_out_cmd_idle, out_done_valid_o |-> state_q == OS_IDLE)
-  `ERW_ASSERT(a_out_enc_alone, state_q == OS_ENC |-> fifo_cnt_q == '0)
+  `ERW_ASSERT(a_out_enc_alone, enc_push |-> state_q == OS_ENC && !emit)
 
 endmodule
