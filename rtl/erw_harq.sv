@@ -453,6 +453,7 @@ module erw_harq
   // output and the process select take most of the period before the APP
   // memory's own half
   logic                                   hl_out_valid_q;
+  logic                                   hl_busy_q;
   logic                                   hl_out_last_q;
   logic [HARQ_ROW_AW-1:0]                 hl_out_row_q;
   logic [HARQ_MACROS-1:0]                 hl_out_row_en_q;
@@ -461,11 +462,13 @@ module erw_harq
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hl_out_valid_q  <= 1'b0;
+      hl_busy_q       <= 1'b0;
       hl_out_last_q   <= 1'b0;
       hl_out_row_q    <= '0;
       hl_out_row_en_q <= '0;
     end else begin
       hl_out_valid_q  <= hl_valid_q;
+      hl_busy_q       <= ld_busy_d || ld_busy_q || hl_valid_q;
       hl_out_last_q   <= hl_last_q;
       hl_out_row_q    <= hl_row_q;
       hl_out_row_en_q <= hl_row_en_q;
@@ -478,7 +481,7 @@ module erw_harq
     end
   end
 
-  assign ld_busy_o   = ld_busy_q || hl_valid_q || hl_out_valid_q;
+  assign ld_busy_o   = hl_busy_q;
   assign ld_done_o   = hl_out_last_q;
   assign hl_valid_o  = hl_out_valid_q;
   assign hl_row_o    = hl_out_row_q;
@@ -535,6 +538,7 @@ module erw_harq
   end
 
   `ERW_ASSERT(a_start_idle, ld_start_i |-> !ld_busy_q)
+  `ERW_ASSERT(a_busy_in_step, hl_busy_q == (ld_busy_q || hl_valid_q || hl_out_valid_q))
   `ERW_ASSERT(a_ports_apart, &accept |-> w_row_i[0][MSEL_W-1:0] != w_row_i[1][MSEL_W-1:0])
 
 endmodule
