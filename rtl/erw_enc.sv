@@ -171,41 +171,55 @@ module erw_enc
 
   assign kbits = q32_q ? (KBITS_W'(k_q) << 2) + KBITS_W'(k_q) : KBITS_W'(k_q) << 1;
 
+  state_e state_d;
+  logic   idle_q;
+  logic   ready_q;
+
+  always_comb begin
+    state_d = state_q;
+    unique case (state_q)
+      ST_IDLE: begin
+        if (start_valid_i) begin
+          state_d = ST_SETUP;
+        end
+      end
+      ST_SETUP: state_d = ST_SIZE;
+      ST_SIZE:  state_d = ST_RUN;
+      ST_RUN: begin
+        if (len_err) begin
+          state_d = in_valid_i && in_last_i ? ST_IDLE : ST_DRAIN;
+        end else if (run_done) begin
+          state_d = ST_SOLVE;
+        end
+      end
+      ST_SOLVE: begin
+        if (solve_done) begin
+          state_d = ST_OUT;
+        end
+      end
+      ST_OUT: begin
+        if (out_end) begin
+          state_d = ST_IDLE;
+        end
+      end
+      default: begin
+        if (drain_end) begin
+          state_d = ST_IDLE;
+        end
+      end
+    endcase
+  end
+
+  // The idle and output flags leave from registers of their own
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= ST_IDLE;
+      idle_q  <= 1'b1;
+      ready_q <= 1'b0;
     end else begin
-      unique case (state_q)
-        ST_IDLE: begin
-          if (start_valid_i) begin
-            state_q <= ST_SETUP;
-          end
-        end
-        ST_SETUP: state_q <= ST_SIZE;
-        ST_SIZE:  state_q <= ST_RUN;
-        ST_RUN: begin
-          if (len_err) begin
-            state_q <= in_valid_i && in_last_i ? ST_IDLE : ST_DRAIN;
-          end else if (run_done) begin
-            state_q <= ST_SOLVE;
-          end
-        end
-        ST_SOLVE: begin
-          if (solve_done) begin
-            state_q <= ST_OUT;
-          end
-        end
-        ST_OUT: begin
-          if (out_end) begin
-            state_q <= ST_IDLE;
-          end
-        end
-        default: begin
-          if (drain_end) begin
-            state_q <= ST_IDLE;
-          end
-        end
-      endcase
+      state_q <= state_d;
+      idle_q  <= state_d == ST_IDLE;
+      ready_q <= state_d == ST_OUT;
     end
   end
 
@@ -235,7 +249,7 @@ module erw_enc
     end
   end
 
-  assign idle_o = state_q == ST_IDLE;
+  assign idle_o = idle_q;
 
   // ===========================================================================
   // Information intake
@@ -739,7 +753,7 @@ module erw_enc
   );
 
   assign out_end = state_q == ST_OUT && out_valid_o && out_ready_i && out_last_o;
-  assign ready_o = state_q == ST_OUT;
+  assign ready_o = ready_q;
   assign done_o  = out_end;
 
   // ===========================================================================
@@ -751,6 +765,7 @@ module erw_enc
   `ERW_ASSERT(a_enc_row, row_rd_valid_o && !row_rd_ready_i && !len_err |=> row_rd_valid_o && $stable
                          ({row_rd_code_o, row_rd_row_o}))
   `ERW_ASSERT(a_enc_start_idle, start_valid_i |-> state_q == ST_IDLE)
+  `ERW_ASSERT(a_enc_flags, idle_q == (state_q == ST_IDLE) && ready_q == (state_q == ST_OUT))
   `ERW_ASSERT(a_enc_out_in_job, out_valid_o |-> state_q == ST_OUT)
   `ERW_ASSERT(a_enc_slot_room, beat |-> !(&slot_valid_q) || state_q == ST_DRAIN)
   `ERW_ASSERT(a_enc_store_room, store_we |-> beat_count_q < IBEAT_W'(INFO_BEATS))
