@@ -189,6 +189,7 @@ module erw_top
 
   logic                                                     dr_valid;
   logic                                                     dr_ctx;
+  logic                                                     dr_q32;
   logic       [      COL_W-1:0]                             dr_bank;
   logic       [      MAX_Z-1:0][       GF_W-1:0]            dr_hd;
 
@@ -257,7 +258,7 @@ module erw_top
 
   erw_csr u_csr (
     .clk_i           (clk_i),
-    .rst_ni          (rst_n),
+    .arst_ni         (rst_n),
     .s_axil_awvalid_i(s_axil_awvalid_i),
     .s_axil_awready_o(s_axil_awready_o),
     .s_axil_awaddr_i (s_axil_awaddr_i),
@@ -291,7 +292,7 @@ module erw_top
 
   erw_codetab u_codetab (
     .clk_i         (clk_i),
-    .rst_ni        (rst_n),
+    .arst_ni       (rst_n),
     .ct_req_valid_i(ct_req_valid),
     .ct_req_ready_o(ct_req_ready),
     .ct_req_i      (ct_req),
@@ -465,7 +466,7 @@ module erw_top
 
     erw_harq u_harq (
       .clk_i      (clk_i),
-      .rst_ni     (rst_n),
+      .arst_ni    (rst_n),
       .w_valid_i  (hw_valid),
       .w_ready_o  (hw_ready),
       .w_proc_i   (hw_proc),
@@ -585,6 +586,10 @@ module erw_top
     .dr_hd_o     (dr_hd)
   );
 
+  // The APP memory of this release reads the hard decisions without the code
+  logic unused_dr_q32;
+  assign unused_dr_q32 = dr_q32;
+
   erw_c2v u_c2v (
     .clk_i     (clk_i),
     .arst_ni   (rst_n),
@@ -666,7 +671,7 @@ module erw_top
 
   erw_out u_out (
     .clk_i           (clk_i),
-    .rst_ni          (rst_n),
+    .arst_ni         (rst_n),
     .out_cmd_valid_i (out_cmd_valid),
     .out_cmd_ready_o (out_cmd_ready),
     .out_cmd_i       (out_cmd),
@@ -674,6 +679,7 @@ module erw_top
     .out_done_o      (out_done),
     .dr_valid_o      (dr_valid),
     .dr_ctx_o        (dr_ctx),
+    .dr_q32_o        (dr_q32),
     .dr_bank_o       (dr_bank),
     .dr_hd_i         (dr_hd),
     .m_axis_tvalid_o (m_axis_tvalid_o),
@@ -697,7 +703,7 @@ module erw_top
 
     erw_enc u_enc (
       .clk_i          (clk_i),
-      .rst_ni         (rst_n),
+      .arst_ni        (rst_n),
       .start_valid_i  (enc_start),
       .start_code_i   (frm_act.code),
       .start_hdr_i    (frm_act.hdr),

@@ -16,7 +16,7 @@ module tb;
   // ===========================================================================
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
 
   always #1 clk = ~clk;
 
@@ -81,6 +81,7 @@ module tb;
   out_done_t                                         odone;
   logic                                              dr_valid;
   logic                                              dr_ctx;
+  logic                                              dr_q32;
   logic      [     COL_W-1:0]                        dr_bank;
   logic      [     MAX_Z-1:0][  GF_W-1:0]            dr_hd;
   logic                                              m_tvalid;
@@ -154,7 +155,7 @@ module tb;
   if (HAS_HARQ) begin : g_harq
     erw_harq u_harq (
       .clk_i      (clk),
-      .rst_ni     (rst_n),
+      .arst_ni    (rst_n),
       .w_valid_i  (hw_valid),
       .w_ready_o  (hw_ready),
       .w_proc_i   (hw_proc),
@@ -197,7 +198,7 @@ module tb;
 
   erw_out u_out (
     .clk_i           (clk),
-    .rst_ni          (rst_n),
+    .arst_ni         (rst_n),
     .out_cmd_valid_i (cmd_valid),
     .out_cmd_ready_o (cmd_ready),
     .out_cmd_i       (cmd),
@@ -205,6 +206,7 @@ module tb;
     .out_done_o      (odone),
     .dr_valid_o      (dr_valid),
     .dr_ctx_o        (dr_ctx),
+    .dr_q32_o        (dr_q32),
     .dr_bank_o       (dr_bank),
     .dr_hd_i         (dr_hd),
     .m_axis_tvalid_o (m_tvalid),
@@ -877,6 +879,9 @@ module tb;
     void'($urandom(seed));
     cycle = 0;
     mem_fill(SENTINEL);
+
+    // Reset falls before the first rising edge, so the reset registers see it
+    #0.5 rst_n = 1'b0;
     repeat (4) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
