@@ -291,6 +291,7 @@ SYNTH_EXTRA_erw_codetab = rtl/erw_ram_sp.sv
 SYNTH_EXTRA_erw_cnu32   = rtl/erw_rf_1r1w.sv
 SYNTH_EXTRA_erw_enc     = rtl/erw_ram_sp.sv
 SYNTH_EXTRA_erw_harq    = rtl/erw_ram_sp.sv
+SYNTH_EXTRA_erw_llrin   = rtl/erw_rst_sync.sv
 
 # Every unit of the top under the port budgets of syn/erw_ports.sdc. The APP
 # memory takes about 11 GB, so it runs last.

@@ -8,7 +8,7 @@ module erw_llrin
   import erw_pkg::*;
 (
   input logic clk_i,
-  input logic rst_ni,
+  input logic arst_ni,
 
   input  logic                  s_axis_tvalid_i,
   output logic                  s_axis_tready_o,
@@ -68,6 +68,16 @@ module erw_llrin
   // At q = 32 the same ring flops hold four 256-bit symbols
   localparam int RING32_DEPTH = RING_DEPTH * SYM4_W / SYM32_W;
   localparam int RING32_W = $clog2(RING32_DEPTH);
+
+  logic rst_ni;
+
+  erw_rst_sync #(
+    .STAGES(1)
+  ) u_rst (
+    .clk_i (clk_i),
+    .rst_ni(arst_ni),
+    .rst_no(rst_ni)
+  );
 
   typedef enum logic [2:0] {
     ST_HEAD,

@@ -397,7 +397,7 @@ module erw_top
 
   erw_llrin u_llrin (
     .clk_i           (clk_i),
-    .rst_ni          (rst_n),
+    .arst_ni         (rst_n),
     .s_axis_tvalid_i (s_axis_tvalid_i),
     .s_axis_tready_o (s_axis_tready_o),
     .s_axis_tdata_i  (s_axis_tdata_i),

@@ -41,7 +41,7 @@ module fv_llrin
 
   erw_llrin u_llrin (
     .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
+    .arst_ni         (rst_ni),
     .s_axis_tvalid_i (s_axis_tvalid_i),
     .s_axis_tready_o (tready),
     .s_axis_tdata_i  (s_axis_tdata_i),

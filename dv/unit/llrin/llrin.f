@@ -1,5 +1,6 @@
 +incdir+rtl
 rtl/erw_pkg.sv
+rtl/erw_rst_sync.sv
 rtl/erw_llrin_walk.sv
 rtl/erw_llrin_upd.sv
 rtl/erw_llrin_upd32.sv

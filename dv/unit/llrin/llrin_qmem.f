@@ -1,6 +1,7 @@
 +define+TB_QMEM
 +incdir+rtl
 rtl/erw_pkg.sv
+rtl/erw_rst_sync.sv
 rtl/erw_app_array.sv
 rtl/erw_qmem_gf32.sv
 rtl/erw_qmem.sv

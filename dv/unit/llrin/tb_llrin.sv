@@ -91,7 +91,7 @@ module tb;
 
   erw_llrin u_llrin (
     .clk_i           (clk),
-    .rst_ni          (rst_n),
+    .arst_ni         (rst_n),
     .s_axis_tvalid_i (s_tvalid),
     .s_axis_tready_o (s_tready),
     .s_axis_tdata_i  (s_tdata),
