@@ -30,14 +30,15 @@ module erw_llrin_walk
 
   localparam int PW = POS_W + 1;
   localparam int LEN_W = 5;
+  localparam int SLOTS = 2 * LANES;
   localparam int BEAT_SYMS = SYMS_PER_BEAT4;
   localparam int SUM_W = E_W + 2;
-  // GF(4) writes land three cycles after the context read and GF(32) writes
-  // four. The read is registered after issue, which delays reads and writes
-  // alike, so the history is counted from issue. The APP memory registers a
-  // load write once more before its cells, and one more cycle covers a
-  // memory that shows a write to reads only a cycle later.
-  localparam int HIST = 6;
+  // A GF(4) chunk leaves the load port LR_RD_LAT + 5 cycles after its issue
+  // and a GF(32) chunk one cycle later. The APP memory registers a load write
+  // once more before its cells, and one more cycle covers a memory that shows
+  // a write to reads only a cycle later. Reads are issued one cycle after
+  // the chunk, so the history is counted from issue.
+  localparam int HIST = LR_RD_LAT + 7;
 
   typedef enum logic [1:0] {
     RG_PUNCT,
@@ -118,10 +119,11 @@ module erw_llrin_walk
   logic    [LANE_W-1:0]                         chunk_lane_q;
   logic    [ LEN_W-1:0]                         chunk_len_q;
   logic    [       1:0]                         chunk_word_en_q;
+  logic    [ SLOTS-1:0]                         chunk_mask_q;
   logic    [       1:0][ COL_W-1:0]             chunk_bank_q;
   logic    [       1:0][WORD_W-1:0]             chunk_word_q;
 
-  logic    [  HIST-1:0][       1:0]             hist_en_q;
+  logic    [  HIST-1:0][       1:0][ LANES-1:0] hist_mask_q;
   logic    [  HIST-1:0][       1:0][ COL_W-1:0] hist_bank_q;
   logic    [  HIST-1:0][       1:0][WORD_W-1:0] hist_word_q;
 
@@ -184,6 +186,30 @@ module erw_llrin_walk
   assign word_en[0] = 1'b1;
   assign word_en[1] = end_lane > LEN_W'(LANES);
 
+  // Bound that ends a region, the wrap or the frame's data, compared side by
+  // side instead of after the length, which keeps lane_q off a subtract and a
+  // zero test on the way to circle_q
+  logic [E_W-1:0] bound_base;
+  logic [E_W-1:0] bound_region;
+  logic [E_W-1:0] bound_circle;
+  logic [E_W-1:0] bound_extra;
+  logic           region_end;
+  logic           circle_end;
+  logic           data_end;
+
+  assign bound_base = q32_q ? E_W'(SYMS_PER_BEAT32) : E_W'(BEAT_SYMS) - E_W'(lane_q);
+  assign bound_region = E_W'(region_left_q);
+  assign bound_circle = (circle_q && !fill_regions_q) ? E_W'(circle_left_q) : '1;
+  assign bound_extra = filling ? E_W'(fill_left_q) : take_new ? data_left_q : '1;
+
+  assign region_end   = bound_region <= bound_base && bound_region <= bound_circle &&
+                        bound_region <= bound_extra;
+  assign circle_end   = bound_circle <= bound_base && bound_circle <= bound_region &&
+                        bound_circle <= bound_extra;
+  assign data_end     = take_new ? bound_extra <= bound_base && bound_extra <= bound_region &&
+                                   bound_extra <= bound_circle
+                                 : data_left_q == '0;
+
   // ===========================================================================
   // Chunk register and issue
   // ===========================================================================
@@ -191,7 +217,7 @@ module erw_llrin_walk
   // Each chunk is registered before its issue, so that its length, words and
   // history compare leave flops and stay off the ring count. The walk runs
   // one chunk ahead and keeps the same rate.
-  assign advance    = (state_q == WK_RUN) && !abort_i && (!chunk_valid_q || issue);
+  assign advance = (state_q == WK_RUN) && !abort_i && (!chunk_valid_q || issue);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -213,19 +239,21 @@ module erw_llrin_walk
       chunk_lane_q    <= lane_q;
       chunk_len_q     <= len;
       chunk_word_en_q <= word_en;
+      chunk_mask_q    <= chunk_mask(lane_q, len);
       chunk_bank_q    <= {addr1.bank, addr0.bank};
       chunk_word_q    <= {addr1.word, addr0.word};
     end
   end
 
-  // Stored words still in the update pipeline, which is one stage longer at
-  // q = 32
+  // Lanes still in the update pipeline, which is one stage longer at q = 32.
+  // Lanes are compared as well as words, because at q = 32 the next chunk
+  // usually continues in the same word.
   always_comb begin
     hazard = 1'b0;
     for (int k = 0; k < HIST; k++) begin
       for (int i = 0; i < 2; i++) begin
         for (int j = 0; j < 2; j++) begin
-          if ((k < HIST - 1 || q32_q) && hist_en_q[k][j] && chunk_word_en_q[i] &&
+          if ((k < HIST - 1 || q32_q) && (hist_mask_q[k][j] & chunk_mask_q[i*LANES+:LANES]) != '0 &&
               hist_bank_q[k][j] == chunk_bank_q[i] &&
               hist_word_q[k][j] == chunk_word_q[i]) begin
             hazard = 1'b1;
@@ -269,7 +297,7 @@ module erw_llrin_walk
     circle_left_d  = (circle_q && !fill_regions_q) ? circle_left_q - PW'(len) : circle_left_q;
     data_left_d    = take_new ? data_left_q - E_W'(len) : data_left_q;
     fill_left_d    = filling ? fill_left_q - PW'(len) : fill_left_q;
-    circle_d       = circle_q && (fill_regions_q || circle_left_d != '0);
+    circle_d       = circle_q && (fill_regions_q || !circle_end);
     fill_regions_d = fill_regions_q;
     region_d       = region_q;
     region_left_d  = region_rest;
@@ -287,7 +315,7 @@ module erw_llrin_walk
 
     // Region change: the punctured region, the shortened region, then the
     // data regions in buffer order from the first data position
-    if (region_rest == '0) begin
+    if (region_end) begin
       if (fill_regions_q && region_q == RG_PUNCT && s_q != '0) begin
         region_d      = RG_SHORT;
         region_left_d = s_q;
@@ -371,7 +399,7 @@ module erw_llrin_walk
       if (step_q == 3'd7) begin
         state_q <= WK_RUN;
       end
-    end else if (advance && !circle_d && data_left_d == '0) begin
+    end else if (advance && !circle_d && data_end) begin
       state_q <= WK_IDLE;
     end
   end
@@ -478,12 +506,12 @@ module erw_llrin_walk
     end
   end
 
-  // Issued words, one entry per cycle until the write has landed
+  // Issued lanes, one entry per cycle until the write has landed
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hist_en_q <= '0;
+      hist_mask_q <= '0;
     end else begin
-      hist_en_q <= {hist_en_q[HIST-2:0], issue ? chunk_word_en_q : 2'b00};
+      hist_mask_q <= {hist_mask_q[HIST-2:0], issue ? chunk_mask_q : '0};
     end
   end
 
@@ -497,6 +525,10 @@ module erw_llrin_walk
   // ===========================================================================
 
   `ERW_ASSERT(a_walk_len_nonzero, advance |-> len != '0)
+  `ERW_ASSERT(a_walk_region_end, advance |-> region_end == (region_rest == '0))
+  `ERW_ASSERT(a_walk_circle_end,
+              advance && circle_q && !fill_regions_q |-> circle_end == (circle_left_d == '0))
+  `ERW_ASSERT(a_walk_data_end, advance |-> data_end == (data_left_d == '0))
   `ERW_ASSERT(a_walk_two_words, advance |-> end_lane <= LEN_W'(BEAT_SYMS))
   `ERW_ASSERT(a_walk_in_code, issue |-> (6'(bank_o[0]) < nb_q))
   `ERW_ASSERT(a_walk_issue_chunk, issue |-> chunk_valid_q)
