@@ -167,6 +167,12 @@ module erw_llrin
   logic                      drop_done;
   logic                      enc_frame;
 
+  logic                      enc_open_q;
+  logic                      enc_valid_q;
+  logic                      enc_beat;
+  logic                      last_q;
+  logic                      enc_start_q;
+
   logic                      hold_valid_q;
   logic      [    LEN_W-1:0] hold_cnt_q;
   sym4_t     [BEAT_SYMS-1:0] hold_sym_q;
@@ -191,7 +197,7 @@ module erw_llrin
       ST_RUN:   in_ready = in_open_q && (!hold_valid_q || hold_push);
       ST_DRAIN: in_ready = 1'b1;
       ST_DROP:  in_ready = 1'b1;
-      ST_ENC:   in_ready = enc_ready_i;
+      ST_ENC:   in_ready = enc_open_q && (!enc_valid_q || enc_ready_i);
       default:  in_ready = 1'b0;
     endcase
   end
@@ -285,13 +291,23 @@ module erw_llrin
     end
   end
 
+  // The last beat is reported the cycle after the port takes it, so that
+  // neither the stream valid nor the encoder ready runs through to the job
+  // queue. The job queue counts the frame latency from one cycle earlier.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_q <= 1'b0;
+    end else begin
+      last_q <= beat && in_last && (state_q inside {ST_RUN, ST_DRAIN, ST_ENC});
+    end
+  end
+
   assign frm_head_valid_o = head_valid_q;
-  assign frm_slot_o = slot_q;
-  assign frm_seq_o = seq_q;
-  assign frm_last_o       = beat && in_last &&
-                            (state_q == ST_RUN || state_q == ST_DRAIN || state_q == ST_ENC);
+  assign frm_slot_o       = slot_q;
+  assign frm_seq_o        = seq_q;
+  assign frm_last_o       = last_q;
   assign frm_done_valid_o = done_valid_q;
-  assign frm_done_o = done_q;
+  assign frm_done_o       = done_q;
 
   // ===========================================================================
   // Held beat
@@ -487,6 +503,60 @@ module erw_llrin
     end
   end
 
+  // ===========================================================================
+  // Read data wait
+  // ===========================================================================
+
+  // Each chunk waits LR_RD_LAT cycles for its context words, which are then
+  // registered before any arithmetic, so that lr_data_i has the border's
+  // half period to itself.
+  typedef struct packed {
+    logic                   new_sym;
+    logic                   add;
+    logic                   sure;
+    logic [LANE_W-1:0]      lane;
+    logic [LEN_W-1:0]       len;
+    logic [1:0][COL_W-1:0]  bank;
+    logic [1:0][WORD_W-1:0] word;
+    logic [LLR_DATA_W-1:0]  sym;
+  } chunk_t;
+
+  logic   [LR_RD_LAT-1:0]                       wait_issue_q;
+  chunk_t [LR_RD_LAT-1:0]                       wait_chunk_q;
+  chunk_t                                       up_chunk;
+  logic                                         up_issue;
+  logic   [          1:0][LANES-1:0][SYM_W-1:0] lr_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_issue_q <= '0;
+    end else begin
+      wait_issue_q[0] <= rd_issue_q;
+      for (int d = 1; d < LR_RD_LAT; d++) begin
+        wait_issue_q[d] <= wait_issue_q[d-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rd_issue_q) begin
+      wait_chunk_q[0] <= {
+        rd_new_q, rd_add_q, rd_sure_q, rd_lane_q, rd_len_q, rd_bank_q, rd_word_q, rd_sym_q
+      };
+    end
+    for (int d = 1; d < LR_RD_LAT; d++) begin
+      if (wait_issue_q[d-1]) begin
+        wait_chunk_q[d] <= wait_chunk_q[d-1];
+      end
+    end
+    if (wait_issue_q[LR_RD_LAT-1]) begin
+      lr_data_q <= lr_data_i;
+    end
+  end
+
+  assign up_issue = wait_issue_q[LR_RD_LAT-1];
+  assign up_chunk = wait_chunk_q[LR_RD_LAT-1];
+
   logic                              upd4_empty;
   logic [1:0]                        upd4_valid;
   logic [1:0][ COL_W-1:0]            upd4_bank;
@@ -503,16 +573,16 @@ module erw_llrin
   erw_llrin_upd u_upd (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
-    .issue_i     (rd_issue_q && !q32_q),
-    .new_i       (rd_new_q),
-    .add_i       (rd_add_q),
-    .sure_i      (rd_sure_q),
-    .lane_i      (rd_lane_q),
-    .len_i       (rd_len_q),
-    .bank_i      (rd_bank_q),
-    .word_i      (rd_word_q),
-    .sym_i       (rd_sym_q),
-    .lr_data_i   (lr_data_i),
+    .issue_i     (up_issue && !q32_q),
+    .new_i       (up_chunk.new_sym),
+    .add_i       (up_chunk.add),
+    .sure_i      (up_chunk.sure),
+    .lane_i      (up_chunk.lane),
+    .len_i       (up_chunk.len),
+    .bank_i      (up_chunk.bank),
+    .word_i      (up_chunk.word),
+    .sym_i       (up_chunk.sym),
+    .lr_data_i   (lr_data_q),
     .empty_o     (upd4_empty),
     .ld_valid_o  (upd4_valid),
     .ld_bank_o   (upd4_bank),
@@ -525,16 +595,16 @@ module erw_llrin
     erw_llrin_upd32 u_upd32 (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .issue_i     (rd_issue_q && q32_q),
-      .new_i       (rd_new_q),
-      .add_i       (rd_add_q),
-      .sure_i      (rd_sure_q),
-      .lane_i      (rd_lane_q),
-      .len_i       (rd_len_q),
-      .bank_i      (rd_bank_q),
-      .word_i      (rd_word_q),
-      .sym_i       (rd_sym_q),
-      .lr_data_i   (lr_data_i),
+      .issue_i     (up_issue && q32_q),
+      .new_i       (up_chunk.new_sym),
+      .add_i       (up_chunk.add),
+      .sure_i      (up_chunk.sure),
+      .lane_i      (up_chunk.lane),
+      .len_i       (up_chunk.len),
+      .bank_i      (up_chunk.bank),
+      .word_i      (up_chunk.word),
+      .sym_i       (up_chunk.sym),
+      .lr_data_i   (lr_data_q),
       .empty_o     (upd32_empty),
       .ld_valid_o  (upd32_valid),
       .ld_bank_o   (upd32_bank),
@@ -559,14 +629,25 @@ module erw_llrin
   logic [1:0][ LANES-1:0]            up_lane_en;
   logic [1:0][ LANES-1:0][SYM_W-1:0] up_data;
   logic                              harq_empty;
+  logic [1:0]                        ld_valid_d;
+  logic [1:0][ COL_W-1:0]            ld_bank_d;
+  logic [1:0][WORD_W-1:0]            ld_word_d;
+  logic [1:0][ LANES-1:0]            ld_lane_en_d;
+  logic [1:0][ LANES-1:0][SYM_W-1:0] ld_data_d;
+  logic [1:0]                        ld_valid_q;
+  logic [1:0][ COL_W-1:0]            ld_bank_q;
+  logic [1:0][WORD_W-1:0]            ld_word_q;
+  logic [1:0][ LANES-1:0]            ld_lane_en_q;
+  logic [1:0][ LANES-1:0][SYM_W-1:0] ld_data_q;
 
-  assign up_valid   = upd4_valid | upd32_valid;
-  assign up_bank    = q32_q ? upd32_bank : upd4_bank;
-  assign up_word    = q32_q ? upd32_word : upd4_word;
+  assign up_valid = upd4_valid | upd32_valid;
+  assign up_bank = q32_q ? upd32_bank : upd4_bank;
+  assign up_word = q32_q ? upd32_word : upd4_word;
   assign up_lane_en = q32_q ? upd32_lane_en : upd4_lane_en;
-  assign up_data    = q32_q ? upd32_data : upd4_data;
-  assign pipe_empty = !rd_issue_q && upd4_empty && upd32_empty && harq_empty;
-  assign ld_q32_o   = q32_q;
+  assign up_data = q32_q ? upd32_data : upd4_data;
+  assign pipe_empty = !rd_issue_q && wait_issue_q == '0 && upd4_empty && upd32_empty &&
+                      harq_empty && ld_valid_q == '0;
+  assign ld_q32_o = q32_q;
 
   // ===========================================================================
   // HARQ process tap
@@ -594,11 +675,11 @@ module erw_llrin
       .up_word_i   (up_word),
       .up_lane_en_i(up_lane_en),
       .up_data_i   (up_data),
-      .ld_valid_o  (ld_valid_o),
-      .ld_bank_o   (ld_bank_o),
-      .ld_word_o   (ld_word_o),
-      .ld_lane_en_o(ld_lane_en_o),
-      .ld_data_o   (ld_data_o),
+      .ld_valid_o  (ld_valid_d),
+      .ld_bank_o   (ld_bank_d),
+      .ld_word_o   (ld_word_d),
+      .ld_lane_en_o(ld_lane_en_d),
+      .ld_data_o   (ld_data_d),
       .w_valid_o   (hw_valid_o),
       .w_ready_i   (hw_ready_i),
       .w_proc_o    (hw_proc_o),
@@ -618,11 +699,11 @@ module erw_llrin
     assign harq_empty   = 1'b1;
     assign harq_bypass  = 1'b1;
     assign walk_stall   = 1'b0;
-    assign ld_valid_o   = up_valid;
-    assign ld_bank_o    = up_bank;
-    assign ld_word_o    = up_word;
-    assign ld_lane_en_o = up_lane_en;
-    assign ld_data_o    = up_data;
+    assign ld_valid_d   = up_valid;
+    assign ld_bank_d    = up_bank;
+    assign ld_word_d    = up_word;
+    assign ld_lane_en_d = up_lane_en;
+    assign ld_data_d    = up_data;
     assign hw_valid_o   = '0;
     assign hw_proc_o    = '0;
     assign hw_q32_o     = 1'b0;
@@ -635,20 +716,84 @@ module erw_llrin
     assign unused_harq = ^{hw_ready_i, hc_valid_i, hc_lane_en_i, hc_data_i, combine_q, ctx_off_q};
   end
 
-  assign ld_ctx_o    = ctx_q;
-  assign lr_ctx_o    = ctx_q;
-  assign lr_valid_o  = rd_read_q;
-  assign lr_bank_o   = rd_bank_q;
-  assign lr_word_o   = rd_word_q;
+  // ===========================================================================
+  // Load write port
+  // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ld_valid_q <= '0;
+    end else begin
+      ld_valid_q <= ld_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int w = 0; w < 2; w++) begin
+      if (ld_valid_d[w]) begin
+        ld_bank_q[w]    <= ld_bank_d[w];
+        ld_word_q[w]    <= ld_word_d[w];
+        ld_lane_en_q[w] <= ld_lane_en_d[w];
+        ld_data_q[w]    <= ld_data_d[w];
+      end
+    end
+  end
+
+  assign ld_valid_o   = ld_valid_q;
+  assign ld_bank_o    = ld_bank_q;
+  assign ld_word_o    = ld_word_q;
+  assign ld_lane_en_o = ld_lane_en_q;
+  assign ld_data_o    = ld_data_q;
+  assign ld_ctx_o     = ctx_q;
+  assign lr_ctx_o     = ctx_q;
+  assign lr_valid_o   = rd_read_q;
+  assign lr_bank_o    = rd_bank_q;
+  assign lr_word_o    = rd_word_q;
 
   // ===========================================================================
   // Encoder frames
   // ===========================================================================
 
-  assign enc_start_o = act_take && frm_act_i.act == FRM_ACCEPT && enc_frame;
-  assign enc_valid_o = in_valid && state_q == ST_ENC;
-  assign enc_data_o  = in_data;
-  assign enc_last_o  = in_last;
+  // The start leaves a cycle after the answer. The job queue holds frm_act
+  // until the next frame head, so the encoder still reads this frame's code.
+  // Beats pass through one register on their way to the encoder, and the
+  // frame closes at its last beat so that the next head is not taken early.
+  logic [LLR_DATA_W-1:0] enc_data_q;
+  logic                  enc_last_q;
+
+  assign enc_beat = (state_q == ST_ENC) && in_valid && in_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enc_start_q <= 1'b0;
+      enc_open_q  <= 1'b0;
+      enc_valid_q <= 1'b0;
+    end else begin
+      enc_start_q <= act_take && frm_act_i.act == FRM_ACCEPT && enc_frame;
+      if (act_take) begin
+        enc_open_q <= frm_act_i.act == FRM_ACCEPT && enc_frame;
+      end else if (enc_beat && in_last) begin
+        enc_open_q <= 1'b0;
+      end
+      if (enc_beat) begin
+        enc_valid_q <= 1'b1;
+      end else if (enc_ready_i) begin
+        enc_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (enc_beat) begin
+      enc_data_q <= in_data;
+      enc_last_q <= in_last;
+    end
+  end
+
+  assign enc_start_o = enc_start_q;
+  assign enc_valid_o = enc_valid_q;
+  assign enc_data_o  = enc_data_q;
+  assign enc_last_o  = enc_last_q;
 
   // ===========================================================================
   // Assertions

@@ -46,13 +46,16 @@ module erw_llrin_harq
   input logic [1:0][HARQ_ROW_W-1:0] c_data_i
 );
 
-  // Issue to write port is four cycles at q = 4 and five at q = 32. The
-  // walker is held while the queue could not take every issue in flight.
-  // The depth is a power of two so that the head read stays in range.
+  // A chunk reaches the queue LR_RD_LAT + 3 cycles after its issue at
+  // q = 4 and one cycle later at q = 32. The walker is held while the queue
+  // could not take every issue in flight. The queue holds its head in the
+  // write port registers and DEPTH entries behind it, and DEPTH is a power of
+  // two so that the entry read stays in range.
   localparam int DEPTH = 8;
   localparam int PTR_W = $clog2(DEPTH);
   localparam int CNT_W = PTR_W + 1;
-  localparam int FLIGHT = 5;
+  localparam int UP_LAT4 = LR_RD_LAT + 3;
+  localparam int FLIGHT = UP_LAT4 + 2;
   localparam int WR_LAT = 5;
 
   typedef struct packed {
@@ -91,7 +94,7 @@ module erw_llrin_harq
     end
   end
 
-  assign up_add = q32_i ? add_q[4] : add_q[3];
+  assign up_add = q32_i ? add_q[UP_LAT4+1] : add_q[UP_LAT4];
 
   always_comb begin
     flight = '0;
@@ -164,6 +167,8 @@ module erw_llrin_harq
   // Write queue
   // ===========================================================================
 
+  // count_q counts the head as well. A push goes straight to the head when
+  // the head is free or leaves in the same cycle.
   entry_t [DEPTH-1:0]      queue_q;
   logic   [DEPTH-1:0][1:0] queue_valid_q;
   logic   [PTR_W-1:0]      head_q;
@@ -171,15 +176,24 @@ module erw_llrin_harq
   logic   [CNT_W-1:0]      count_q;
   logic                    push;
   logic                    pop;
+  logic                    push_head;
+  logic                    push_queue;
+  logic                    pop_queue;
   logic   [      1:0]      accept;
+  entry_t                  head_entry_q;
+  logic   [      1:0]      head_valid_q;
   entry_t                  head;
   logic   [      1:0]      head_valid;
 
-  assign head       = queue_q[head_q];
-  assign head_valid = queue_valid_q[head_q];
+  assign head       = head_entry_q;
+  assign head_valid = head_valid_q;
+
   assign push       = !bypass_i && |up_valid_i;
-  assign accept     = w_valid_o & w_ready_i;
+  assign accept     = head_valid & w_ready_i;
   assign pop        = count_q != '0 && (head_valid & ~accept) == '0;
+  assign push_head  = push && (count_q == '0 || (count_q == CNT_W'(1) && pop));
+  assign push_queue = push && !push_head;
+  assign pop_queue  = pop && count_q > CNT_W'(1);
 
   function automatic logic [PTR_W-1:0] ptr_next(input logic [PTR_W-1:0] ptr);
     return (ptr == PTR_W'(DEPTH - 1)) ? '0 : ptr + 1'b1;
@@ -190,30 +204,32 @@ module erw_llrin_harq
       head_q        <= '0;
       tail_q        <= '0;
       count_q       <= '0;
+      head_valid_q  <= '0;
       queue_valid_q <= '0;
     end else begin
-      if (push) begin
-        tail_q <= ptr_next(tail_q);
+      if (push_queue) begin
+        tail_q                <= ptr_next(tail_q);
+        queue_valid_q[tail_q] <= push_valid;
       end
-      if (pop) begin
+      if (pop_queue) begin
         head_q <= ptr_next(head_q);
       end
       count_q <= count_q + CNT_W'(push) - CNT_W'(pop);
-      for (int i = 0; i < DEPTH; i++) begin
-        if (push && tail_q == PTR_W'(i)) begin
-          queue_valid_q[i] <= push_valid;
-        end else if (pop && head_q == PTR_W'(i)) begin
-          queue_valid_q[i] <= '0;
-        end else if (count_q != '0 && head_q == PTR_W'(i)) begin
-          queue_valid_q[i] <= queue_valid_q[i] & ~accept;
-        end
+      if (push_head) begin
+        head_valid_q <= push_valid;
+      end else if (pop_queue) begin
+        head_valid_q <= queue_valid_q[head_q];
+      end else if (pop) begin
+        head_valid_q <= '0;
+      end else begin
+        head_valid_q <= head_valid_q & ~accept;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < DEPTH; i++) begin
-      if (push && tail_q == PTR_W'(i)) begin
+      if (push_queue && tail_q == PTR_W'(i)) begin
         queue_q[i].add     <= push_entry.add;
         queue_q[i].row     <= push_entry.row;
         queue_q[i].lane_en <= push_entry.lane_en;
@@ -223,16 +239,26 @@ module erw_llrin_harq
         queue_q[i].data    <= push_entry.data;
       end
     end
+    if (push_head) begin
+      head_entry_q <= push_entry;
+    end else if (pop_queue) begin
+      head_entry_q <= queue_q[head_q];
+    end
   end
 
-  assign full_o      = (CNT_W + 1)'(count_q) + flight + 1'b1 > (CNT_W + 1)'(DEPTH);
+  assign full_o = (CNT_W + 1)'(count_q) + flight + 1'b1 > (CNT_W + 1)'(DEPTH + 1);
 
-  assign w_valid_o   = count_q != '0 ? head_valid : 2'b00;
+  // The write port leaves straight from the head registers
+  logic [1:0][LANES-1:0] head_add;
+
+  assign head_add    = {{LANES{head.add}}, {LANES{head.add}}};
+
+  assign w_valid_o   = head_valid_q;
   assign w_proc_o    = proc_i;
   assign w_q32_o     = q32_i;
   assign w_row_o     = head.row;
   assign w_lane_en_o = head.lane_en;
-  assign w_add_o     = {{LANES{head.add}}, {LANES{head.add}}};
+  assign w_add_o     = head_add;
   assign w_data_o    = head.data;
 
   // ===========================================================================
@@ -261,41 +287,37 @@ module erw_llrin_harq
   // Context writes
   // ===========================================================================
 
-  logic [1:0]                        ctx_valid_q;
-  logic [1:0][ COL_W-1:0]            ctx_bank_q;
-  logic [1:0][WORD_W-1:0]            ctx_word_q;
-  logic [1:0][ LANES-1:0]            ctx_en_q;
-  logic [1:0][ LANES-1:0][SYM_W-1:0] ctx_data_q;
+  // The intake registers the load port after this selection
+  logic [1:0][LANES-1:0][SYM_W-1:0] ctx_data;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ctx_valid_q <= '0;
-    end else begin
-      ctx_valid_q <= c_valid_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
+  always_comb begin
     for (int k = 0; k < 2; k++) begin
-      if (c_valid_i[k]) begin
-        ctx_bank_q[k] <= side_q[k][WR_LAT].bank;
-        ctx_word_q[k] <= side_q[k][WR_LAT].word;
-        ctx_en_q[k]   <= side_q[k][WR_LAT].ctx_en;
-        for (int l = 0; l < LANES; l++) begin
-          ctx_data_q[k][l] <= q32_i ? SYM_W'(c_data_i[k]) : SYM_W'(c_data_i[k][l*SYM4_W+:SYM4_W]);
-        end
+      for (int l = 0; l < LANES; l++) begin
+        ctx_data[k][l] = q32_i ? SYM_W'(c_data_i[k]) : SYM_W'(c_data_i[k][l*SYM4_W+:SYM4_W]);
       end
     end
   end
 
-  assign ld_valid_o   = bypass_i ? up_valid_i : ctx_off_i ? 2'b00 : ctx_valid_q;
-  assign ld_bank_o    = bypass_i ? up_bank_i : ctx_bank_q;
-  assign ld_word_o    = bypass_i ? up_word_i : ctx_word_q;
-  assign ld_lane_en_o = bypass_i ? up_lane_en_i : ctx_en_q;
-  assign ld_data_o    = bypass_i ? up_data_i : ctx_data_q;
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      if (bypass_i) begin
+        ld_valid_o[k]   = up_valid_i[k];
+        ld_bank_o[k]    = up_bank_i[k];
+        ld_word_o[k]    = up_word_i[k];
+        ld_lane_en_o[k] = up_lane_en_i[k];
+        ld_data_o[k]    = up_data_i[k];
+      end else begin
+        ld_valid_o[k]   = c_valid_i[k] && !ctx_off_i;
+        ld_bank_o[k]    = side_q[k][WR_LAT].bank;
+        ld_word_o[k]    = side_q[k][WR_LAT].word;
+        ld_lane_en_o[k] = side_q[k][WR_LAT].ctx_en;
+        ld_data_o[k]    = ctx_data[k];
+      end
+    end
+  end
 
   always_comb begin
-    empty_o = count_q == '0 && ctx_valid_q == '0;
+    empty_o = count_q == '0;
     for (int k = 0; k < 2; k++) begin
       for (int d = 1; d <= WR_LAT; d++) begin
         if (side_q[k][d].valid) empty_o = 1'b0;
@@ -310,7 +332,8 @@ module erw_llrin_harq
   // Assertions
   // ===========================================================================
 
-  `ERW_ASSERT(a_harq_no_overflow, push |-> count_q < CNT_W'(DEPTH) || pop)
+  `ERW_ASSERT(a_harq_no_overflow, push |-> count_q <= CNT_W'(DEPTH) || pop)
+  `ERW_ASSERT(a_harq_head_held, count_q != '0 |-> head_valid != '0)
   `ERW_ASSERT(a_harq_first_port, push |-> up_valid_i[0])
   `ERW_ASSERT(a_harq_side_order, c_valid_i[0] == side_q[0][WR_LAT].valid)
   `ERW_ASSERT(a_harq_side_order1, c_valid_i[1] == side_q[1][WR_LAT].valid)

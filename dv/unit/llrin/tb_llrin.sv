@@ -252,7 +252,6 @@ module tb;
   cnu_app4_t  [LANES-1:0] wb_app = '0;
   cnu_app32_t [LANES-1:0] app_rd32;
   cnu_app32_t [LANES-1:0] wb_app32 = '0;
-  logic       [      1:0] lr_valid_q;
   logic                   dr_valid_q;
 
   erw_qmem u_qmem (
@@ -288,9 +287,14 @@ module tb;
     .dr_hd_o     (dr_hd)
   );
 
+  logic [LR_RD_LAT-1:0][1:0] lr_valid_pipe = '0;
+  logic [          1:0]      lr_valid_q;
+
+  assign lr_valid_q = lr_valid_pipe[LR_RD_LAT-1];
+
   always @(posedge clk) begin
-    lr_valid_q <= lr_valid;
-    dr_valid_q <= dr_valid;
+    lr_valid_pipe <= {lr_valid_pipe, lr_valid};
+    dr_valid_q    <= dr_valid;
     for (int p = 0; p < 2; p++) begin
       if (rst_n && lr_valid_q[p] && !lr_match(lr_data[p], model_lr_data[p])) begin
         $display("ERROR: memory read port %0d returned other data than the model", p);
@@ -313,10 +317,10 @@ module tb;
   endfunction
 
   // Load writes reach the model one edge after the port, as in the memory, and
-  // reads return the word one cycle later
+  // reads return the word LR_RD_LAT cycles later
   localparam int NWORD32 = MAX_Z32 / LANES;
-  logic [ SYM4_W-1:0]                        mem             [NUM_CTX][NBANK][  NWORD][LANES];
-  logic [SYM32_W-1:0]                        mem32           [NUM_CTX][NBANK][NWORD32][LANES];
+  logic [ SYM4_W-1:0]                        mem             [  NUM_CTX] [NBANK][  NWORD][LANES];
+  logic [SYM32_W-1:0]                        mem32           [  NUM_CTX] [NBANK][NWORD32][LANES];
   int                                        writes_seen;
   bit                                        no_write_window;
 
@@ -328,16 +332,24 @@ module tb;
   logic [        1:0][ LANES-1:0]            ldq_lane_en;
   logic [        1:0][ LANES-1:0][SYM_W-1:0] ldq_data;
 
+  // Read words on their way to the port
+  logic [        1:0][ LANES-1:0][SYM_W-1:0] lr_pipe         [LR_RD_LAT];
+
+  assign model_lr_data = lr_pipe[LR_RD_LAT-1];
+
   always @(posedge clk) begin
     for (int p = 0; p < 2; p++) begin
       for (int l = 0; l < LANES; l++) begin
-        model_lr_data[p][l] <= '0;
+        lr_pipe[0][p][l] <= '0;
         if (lr_valid[p] && q32_p) begin
-          model_lr_data[p][l] <= SYM_W'(mem32[lr_ctx][lr_bank[p]][lr_word[p]%NWORD32][l]);
+          lr_pipe[0][p][l] <= SYM_W'(mem32[lr_ctx][lr_bank[p]][lr_word[p]%NWORD32][l]);
         end else if (lr_valid[p]) begin
-          model_lr_data[p][l] <= SYM_W'(mem[lr_ctx][lr_bank[p]][lr_word[p]][l]);
+          lr_pipe[0][p][l] <= SYM_W'(mem[lr_ctx][lr_bank[p]][lr_word[p]][l]);
         end
       end
+    end
+    for (int d = 1; d < LR_RD_LAT; d++) begin
+      lr_pipe[d] <= lr_pipe[d-1];
     end
     for (int i = 0; i < MAX_Z; i++) begin
       model_dr_hd[i] <= q32_p ? mem32[dr_ctx][dr_bank][(i/LANES)%NWORD32][i%LANES][GF_W-1:0]
