@@ -122,6 +122,7 @@ module erw_jobq_ctx
   logic                                  recv_resv_q;
   logic       [   LAT_W-1:0]             now_q;
   logic       [   LAT_W-1:0]             now_prev_q;
+  logic       [   LAT_W-1:0]             now_prev2_q;
   logic                                  now_low_full_q;
   logic                                  load_busy_q;
   logic                                  load_ctx_q;
@@ -299,10 +300,12 @@ module erw_jobq_ctx
       recv_resv_q         <= 1'b0;
       now_q               <= '0;
       now_prev_q          <= '1;
+      now_prev2_q         <= {{(LAT_W - 1) {1'b1}}, 1'b0};
       now_low_full_q      <= 1'b0;
     end else begin
       // Cycle count
       now_prev_q         <= now_q;
+      now_prev2_q        <= now_prev_q;
       now_q[LatHalf-1:0] <= now_q[LatHalf-1:0] + 1'b1;
       now_low_full_q     <= now_q[LatHalf-1:0] == HalfNearFull;
       if (now_low_full_q) begin
@@ -333,8 +336,9 @@ module erw_jobq_ctx
         end
       end
 
+      // frm_last_i comes one cycle after the edge that took the last beat
       if (frm_last_i && !recv_proc_q && !recv_enc_i) begin
-        ctx_lat_q[recv_ctx_q]           <= '0;
+        ctx_lat_q[recv_ctx_q]           <= LAT_W'(1);
         ctx_lat_low_full_q[recv_ctx_q]  <= 1'b0;
         ctx_lat_high_full_q[recv_ctx_q] <= 1'b0;
         ctx_lat_fetch_q[recv_ctx_q]     <= 1'b0;
@@ -450,7 +454,7 @@ module erw_jobq_ctx
     if (!rst_ni) begin
       job_last_q <= '1;
     end else if (frm_last_i && !recv_slot_q[SLOT_W-1]) begin
-      job_last_q[recv_slot_q[PROC_W-1:0]] <= now_prev_q;
+      job_last_q[recv_slot_q[PROC_W-1:0]] <= now_prev2_q;
     end
   end
 

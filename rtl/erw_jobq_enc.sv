@@ -193,8 +193,9 @@ module erw_jobq_enc
         end
       end
 
+      // frm_last_i comes one cycle after the edge that took the last beat
       if (frm_last_i && recv_enc_q) begin
-        enc_lat_q           <= '0;
+        enc_lat_q           <= LAT_W'(1);
         enc_lat_low_full_q  <= 1'b0;
         enc_lat_high_full_q <= 1'b0;
         enc_lat_run_q       <= 1'b1;
