@@ -27,15 +27,17 @@ module erw_cnu32
   // ===========================================================================
 
   localparam int COLS = COLS_PER_BEAT;
-  localparam int STAGES = 17;
+  localparam int STAGES = 18;
 
-  // Pipeline stage of a beat at each step. V8 is written in stage V8_WR,
-  // the row minima enter the configuration at CFG, and the output update
-  // starts at UPD, when the last row group of its check has been written.
-  localparam int V8_WR = 3;
-  localparam int CFG = 4;
-  localparam int ZP = 5;
-  localparam int UPD = 14;
+  // Pipeline stage of a beat at each step. The APP is permuted into PERM and
+  // meets its old C2V there. V8 is written in stage V8_WR, the row minima
+  // enter the configuration at CFG, and the output update starts at UPD,
+  // when the last row group of its check has been written.
+  localparam int PERM = 2;
+  localparam int V8_WR = 4;
+  localparam int CFG = 5;
+  localparam int ZP = 6;
+  localparam int UPD = 15;
   localparam int REC = STAGES - 1;
 
   localparam int V8_DEPTH = 16;
@@ -44,6 +46,7 @@ module erw_cnu32
   localparam int V8_W = COLS * (Q32 * COST_W + GF32_W);
 
   typedef logic [COLS-1:0][GF32_W-1:0] zcol_t;
+  typedef logic [COLS-1:0][GF32_W-1:0] coef_t;
   typedef logic [COLS-1:0][Q32-1:0][COST_W-1:0] v8_beat_t;
 
   typedef struct packed {
@@ -76,6 +79,7 @@ module erw_cnu32
   beat_ctl_t            ctl_synd;
   logic      [STAGES:1] valid_q;
   beat_ctl_t            ctl_q     [1:STAGES];
+  coef_t                coef_q    [   1:UPD];
   zcol_t                zin_q     [ 2:V8_WR];
 
   always_comb begin
@@ -100,35 +104,47 @@ module erw_cnu32
   end
 
   // ===========================================================================
-  // Input register
+  // Input register and h permutation
   // ===========================================================================
 
-  // The APP and old C2V are registered on entry, so that no logic of this
-  // unit shares a cycle with the APP read of the memory.
+  // The APP and its control are registered on entry, so that no logic of
+  // this unit shares a cycle with the APP read of the memory. The old C2V
+  // comes a cycle later and is registered beside the permuted APP.
+  cnu_app32_t app_in_q;
   cnu_app32_t app_q;
   cnu_c2v32_t c2v_q;
 
   always_ff @(posedge clk_i) begin
-    app_q <= app_i;
-    c2v_q <= c2v_i;
+    app_in_q <= app_i;
+    c2v_q    <= c2v_i;
+    for (int k = 0; k < COLS; k++) begin
+      app_q[k] <= permute32(app_in_q[k], coef_q[1][k]);
+    end
   end
 
+  // The syndrome takes the permuted hard decisions. The changed flag compares
+  // stored ones, which gives the same answer because h is never zero.
   always_comb begin
-    ctl_synd      = ctl_q[1];
+    ctl_synd      = ctl_q[PERM];
     ctl_synd.synd = '0;
     for (int k = 0; k < COLS; k++) begin
-      if (ctl_q[1].col_en[k]) ctl_synd.synd ^= app_q[k][GF32_W-1:0];
+      if (ctl_q[PERM].col_en[k]) ctl_synd.synd ^= app_q[k][GF32_W-1:0];
     end
   end
 
   always_ff @(posedge clk_i) begin
-    ctl_q[1] <= ctl_in;
-    ctl_q[2] <= ctl_synd;
-    for (int s = 3; s <= STAGES; s++) begin
+    ctl_q[1]      <= ctl_in;
+    ctl_q[PERM]   <= ctl_q[1];
+    ctl_q[PERM+1] <= ctl_synd;
+    for (int s = PERM + 2; s <= STAGES; s++) begin
       ctl_q[s] <= ctl_q[s-1];
     end
+    coef_q[1] <= ctl_i.coef;
+    for (int s = 2; s <= UPD; s++) begin
+      coef_q[s] <= coef_q[s-1];
+    end
     for (int k = 0; k < COLS; k++) begin
-      zin_q[2][k] <= app_q[k][GF32_W-1:0];
+      zin_q[2][k] <= app_in_q[k][GF32_W-1:0];
     end
     for (int s = 3; s <= V8_WR; s++) begin
       zin_q[s] <= zin_q[s-1];
@@ -146,8 +162,8 @@ module erw_cnu32
   erw_cnu32_v2c u_v2c (
     .clk_i   (clk_i),
     .rst_ni  (rst_ni),
-    .valid_i (valid_q[1]),
-    .col_en_i(ctl_q[1].col_en),
+    .valid_i (valid_q[PERM]),
+    .col_en_i(ctl_q[PERM].col_en),
     .app_i   (app_q),
     .c2v_i   (c2v_q),
     .v8_o    (v8),
@@ -286,6 +302,7 @@ module erw_cnu32
     .valid_i  (valid_q[UPD]),
     .beat_i   (ctl_q[UPD].beat),
     .col_en_i (ctl_q[UPD].col_en),
+    .coef_i   (coef_q[UPD]),
     .zin_i    (zin_delayed),
     .v8_i     (v8_delayed),
     .row_i    (bank_q[ctl_q[UPD].bank].rec.row),

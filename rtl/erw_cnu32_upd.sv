@@ -13,6 +13,7 @@ module erw_cnu32_upd
   input logic                                             valid_i,
   input logic [       BEAT_W-1:0]                         beat_i,
   input logic [COLS_PER_BEAT-1:0]                         col_en_i,
+  input logic [COLS_PER_BEAT-1:0][GF32_W-1:0]             coef_i,
   input logic [COLS_PER_BEAT-1:0][GF32_W-1:0]             zin_i,
   input logic [COLS_PER_BEAT-1:0][   Q32-1:0][COST_W-1:0] v8_i,
 
@@ -58,6 +59,10 @@ module erw_cnu32_upd
   // Stage 1: output select, normal domain, APP sum, first minimum level
   // ===========================================================================
 
+  // The sums are in permuted order and the tree compares them in that order,
+  // but each leaf carries its element in stored order (h^-1 * a). The tree
+  // then ends on the stored hard decision with the ties of the permuted
+  // domain, and the write needs no inverse permutation after the minimum.
   norm_t    [COLS-1:0][  Q32-1:0] app_sum;
   arg_min_t [COLS-1:0][Q32/2-1:0] level1;
 
@@ -67,6 +72,7 @@ module erw_cnu32_upd
       logic  [COL_W-1:0]            col;
       logic                         deviates;
       elem_t                        base;
+      elem_t [  Q32-1:0]            stored;
       col   = {beat_i, LANE_W'(k)};
       dv[0] = '0;
       for (int e = 1; e < Q32; e++) begin
@@ -84,9 +90,10 @@ module erw_cnu32_upd
       for (int a = 0; a < Q32; a++) begin
         app_sum[k][a] = norm_t'(v8_i[k][a]) + norm_t'(dv[elem_t'(a)^base]);
       end
+      stored = GF32_PRODUCT[GF32_INVERSE[coef_i[k]]];
       for (int i = 0; i < Q32 / 2; i++) begin
         level1[k][i] =
-          arg_min('{app_sum[k][2*i], elem_t'(2 * i)}, '{app_sum[k][2*i+1], elem_t'(2 * i + 1)});
+          arg_min('{app_sum[k][2*i], stored[2*i]}, '{app_sum[k][2*i+1], stored[2*i+1]});
       end
     end
   end
@@ -94,6 +101,7 @@ module erw_cnu32_upd
   norm_t    [  COLS-1:0][   Q32-1:0] app_sum1_q;
   arg_min_t [  COLS-1:0][ Q32/2-1:0] level1_q;
   logic     [  COLS-1:0]             col_en1_q;
+  logic     [  COLS-1:0][GF32_W-1:0] coef1_q;
   logic     [  COLS-1:0][GF32_W-1:0] zin1_q;
   logic     [BEAT_W-1:0]             beat1_q;
   logic                              valid1_q;
@@ -102,15 +110,18 @@ module erw_cnu32_upd
     app_sum1_q <= app_sum;
     level1_q   <= level1;
     col_en1_q  <= col_en_i;
+    coef1_q    <= coef_i;
     zin1_q     <= zin_i;
     beat1_q    <= beat_i;
   end
 
   // ===========================================================================
-  // Stage 2: minimum levels two to four
+  // Stage 2: minimum levels two to four, sums to stored order
   // ===========================================================================
 
-  arg_min_t [COLS-1:0][1:0] level4;
+  // Stored element y takes the sum of permuted element h * y, beside the tree
+  arg_min_t [COLS-1:0][    1:0] level4;
+  norm_t    [COLS-1:0][Q32-1:0] app_stored;
 
   always_comb begin
     for (int k = 0; k < COLS; k++) begin
@@ -119,6 +130,9 @@ module erw_cnu32_upd
       for (int i = 0; i < 8; i++) level2[i] = arg_min(level1_q[k][2*i], level1_q[k][2*i+1]);
       for (int i = 0; i < 4; i++) level3[i] = arg_min(level2[2*i], level2[2*i+1]);
       for (int i = 0; i < 2; i++) level4[k][i] = arg_min(level3[2*i], level3[2*i+1]);
+      for (int y = 0; y < Q32; y++) begin
+        app_stored[k][y] = app_sum1_q[k][GF32_PRODUCT[coef1_q[k]][y]];
+      end
     end
   end
 
@@ -130,7 +144,7 @@ module erw_cnu32_upd
   logic                              valid2_q;
 
   always_ff @(posedge clk_i) begin
-    app_sum2_q <= app_sum1_q;
+    app_sum2_q <= app_stored;
     level4_q   <= level4;
     col_en2_q  <= col_en1_q;
     zin2_q     <= zin1_q;
@@ -148,7 +162,7 @@ module erw_cnu32_upd
   end
 
   // ===========================================================================
-  // Stage 3: hard decision, APP deltas, changed flag
+  // Stage 3: hard decision, APP deltas, changed flag, all in stored order
   // ===========================================================================
 
   cnu_app32_t            app_new;
@@ -201,7 +215,8 @@ module erw_cnu32_upd
 
   // V8 and new APP normalized, saturation limits
   for (genvar k = 0; k < COLS; k++) begin : g_col_check
-    `ERW_ASSERT_KNOWN(a_in_known, valid_i && col_en_i[k], {zin_i[k], v8_i[k], zp_i[k]})
+    `ERW_ASSERT_KNOWN(a_in_known, valid_i && col_en_i[k], {zin_i[k], v8_i[k], zp_i[k], coef_i[k]})
+    `ERW_ASSERT(a_coef_nonzero, valid_i && col_en_i[k] |-> coef_i[k] != '0)
     `ERW_ASSERT(a_v8_zero, valid_i && col_en_i[k] |-> v8_i[k][zp_i[k]] == '0)
     `ERW_ASSERT(a_min_zero,
                 valid2_q && col_en2_q[k] |-> app_sum2_q[k][best[k].arg] == best[k].value)

@@ -168,15 +168,17 @@ package erw_pkg;
   // ===========================================================================
 
   // A GF(32) group issues as four beats in consecutive cycles, beat b
-  // carrying block columns 8b to 8b+7. Beat b of the permuted APP and of the
-  // regenerated old C2V reaches the CNU APP_RD_LAT32 cycles after its issue,
-  // and leaves the CNU CNU32_LAT cycles later as the APP write of beat b.
+  // carrying block columns 8b to 8b+7. Beat b of the stored APP reaches the
+  // CNU APP_RD_LAT32 cycles after its issue and the regenerated old C2V one
+  // cycle later. The CNU permutes the APP itself, and beat b leaves it
+  // CNU32_LAT cycles after its APP as the write of beat b in stored order.
   localparam int BEATS32 = 4;
   localparam int BEAT_W = 2;
   localparam int COLS_PER_BEAT = MAX_COLS / BEATS32;
   localparam int ROWS32 = Q32 - 1;
-  localparam int APP_RD_LAT32 = 4;
-  localparam int CNU32_LAT = 17;
+  localparam int APP_RD_LAT32 = 3;
+  localparam int C2V_RD_LAT32 = 4;
+  localparam int CNU32_LAT = 18;
   localparam int DEC32_WB = APP_RD_LAT32 + CNU32_LAT;
   localparam int DEC32_DEPTH = DEC32_WB + 1;
 
@@ -289,6 +291,90 @@ package erw_pkg;
   function automatic logic [GF32_W-1:0] gf32_inv(input logic [GF32_W-1:0] a);
     if (a == '0) return '0;
     return GF32_EXP[5'd31-GF32_LOG[a]];
+  endfunction
+
+  // ===========================================================================
+  // GF(32) h permutation
+  // ===========================================================================
+
+  typedef logic [Q32-1:0][COST_W-1:0] sym32_t;
+  typedef logic [ROWS32-1:0][COST_W-1:0] ring32_t;
+
+  function automatic logic [Q32-1:0][Q32-1:0][GF32_W-1:0] gf32_products();
+    logic [Q32-1:0][Q32-1:0][GF32_W-1:0] products;
+    for (int a = 0; a < Q32; a++) begin
+      for (int b = 0; b < Q32; b++) begin
+        products[a][b] = gf32_mul(GF32_W'(a), GF32_W'(b));
+      end
+    end
+    return products;
+  endfunction
+
+  function automatic logic [Q32-1:0][GF32_W-1:0] gf32_inverses();
+    logic [Q32-1:0][GF32_W-1:0] inverses;
+    for (int a = 0; a < Q32; a++) begin
+      inverses[a] = gf32_inv(GF32_W'(a));
+    end
+    return inverses;
+  endfunction
+
+  // Tables of 32 entries, so that a coefficient read never passes their end
+  localparam logic [Q32-1:0][Q32-1:0][GF32_W-1:0] GF32_PRODUCT = gf32_products();
+  localparam logic [Q32-1:0][GF32_W-1:0] GF32_INVERSE = gf32_inverses();
+
+  // Rotation of the power-order deltas by k places toward higher powers,
+  // five fixed steps of a barrel
+  function automatic ring32_t rotate_up(input ring32_t ring, input logic [GF32_W-1:0] k);
+    ring32_t r;
+    ring32_t t;
+    r = ring;
+    for (int bit_index = 0; bit_index < GF32_W; bit_index++) begin
+      t = r;
+      if (k[bit_index]) begin
+        for (int i = 0; i < ROWS32; i++) begin
+          r[i] = t[(i+ROWS32-((1<<bit_index)%ROWS32))%ROWS32];
+        end
+      end
+    end
+    return r;
+  endfunction
+
+  // Deltas by power, P[i] = D[alpha^i]
+  function automatic ring32_t to_power(input sym32_t sym);
+    ring32_t ring;
+    for (int i = 0; i < ROWS32; i++) begin
+      ring[i] = sym[GF32_EXP[i]];
+    end
+    return ring;
+  endfunction
+
+  function automatic sym32_t from_power(input ring32_t ring, input logic [GF32_W-1:0] z);
+    sym32_t sym;
+    sym                = '0;
+    sym[0][GF32_W-1:0] = z;
+    for (int e = 1; e < Q32; e++) begin
+      sym[e] = ring[GF32_LOG[e]];
+    end
+    return sym;
+  endfunction
+
+  // z' = h*z, D'[e] = D[h^-1 * e], so P'[i] = P[i - log h]
+  function automatic sym32_t permute32(input sym32_t sym, input logic [GF32_W-1:0] h);
+    return from_power(rotate_up(to_power(sym), GF32_LOG[h]), GF32_PRODUCT[h][sym[0][GF32_W-1:0]]);
+  endfunction
+
+  // Rotation that undoes the one of permute32 by h. Up by 31 - log h is the
+  // same as down by log h.
+  function automatic logic [GF32_W-1:0] gf32_back(input logic [GF32_W-1:0] h);
+    logic [GF32_W-1:0] back;
+    back = (GF32_LOG[h] == '0) ? '0 : GF32_W'(ROWS32) - GF32_LOG[h];
+    return back;
+  endfunction
+
+  // z = h^-1 * z', D[c] = D'[h * c], so P[i] = P'[i + log h]
+  function automatic sym32_t unpermute32(input sym32_t perm, input logic [GF32_W-1:0] h);
+    return from_power(rotate_up(to_power(perm), gf32_back(h)),
+                      GF32_PRODUCT[GF32_INVERSE[h]][perm[0][GF32_W-1:0]]);
   endfunction
 
   // ===========================================================================
@@ -558,18 +644,20 @@ package erw_pkg;
   typedef logic [MAX_COLS-1:0][SYM4_W-1:0] cnu_app4_t;
   typedef logic [MAX_COLS-1:0][Q4*C2V_W-1:0] cnu_c2v4_t;
 
-  // GF(32) CNU beat: column k of beat b is block column 8b + k. APP slots are
-  // permuted symbols (byte 0 holds z, byte e the delta of z xor e), old C2V
-  // vectors are 6-bit costs in the normal domain, element a at bits 6a.
+  // GF(32) CNU beat: column k of beat b is block column 8b + k. APP slots
+  // are symbols in stored order (byte 0 holds z, byte e the delta of z xor
+  // e), old C2V vectors are 6-bit costs of the permuted symbol in the normal
+  // domain, element a at bits 6a. coef holds the h of each column.
   typedef logic [COLS_PER_BEAT-1:0][SYM32_W-1:0] cnu_app32_t;
   typedef logic [COLS_PER_BEAT-1:0][Q32*C2V_W-1:0] cnu_c2v32_t;
 
   typedef struct packed {
-    logic                     valid;
-    logic [BEAT_W-1:0]        beat;
-    logic [COLS_PER_BEAT-1:0] col_en;
-    logic                     nc2;
-    logic [OFFSET_W-1:0]      offset;
+    logic                                 valid;
+    logic [BEAT_W-1:0]                    beat;
+    logic [COLS_PER_BEAT-1:0]             col_en;
+    logic [COLS_PER_BEAT-1:0][GF32_W-1:0] coef;
+    logic                                 nc2;
+    logic [OFFSET_W-1:0]                  offset;
   } cnu32_ctl_t;
 
   // ===========================================================================

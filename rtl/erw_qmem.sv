@@ -106,8 +106,9 @@ module erw_qmem
   // ===========================================================================
 
   // A GF(32) beat reads the same per-bank addresses, so stage 0 and the
-  // array are shared and only the beat and the wider coefficient are added
-  localparam int COEF_W = HAS_GF32 ? GF_W : GF4_W;
+  // array are shared and only the beat is added. The GF(32) coefficients are
+  // applied in the check-node units.
+  localparam int COEF_W = GF4_W;
 
   logic                                                     iss_q32;
   logic                                                     wb_q32;
@@ -341,7 +342,6 @@ module erw_qmem
       .rd_valid_i(iss_rd32_q),
       .rd_beat_i (iss_beat_q),
       .rd_rot_i  (iss_rot_q),
-      .rd_coef_i (iss_coef_q),
       .rd_data_i (rd_sel),
       .rd_app32_o(rd_app32_o),
       .wb_i      (wb_i),
@@ -562,5 +562,15 @@ module erw_qmem
   // Group and job fields belong to other units
   logic unused_fields;
   assign unused_fields = ^{iss_i.q32, iss_i.beat, iss_i.group, iss_i.first_iter, iss_i.offset, wb_i.q32, wb_i.beat, wb_i.group};
+
+  // The upper coefficient bits are GF(32) only
+  logic unused_coef32;
+
+  always_comb begin
+    unused_coef32 = 1'b0;
+    for (int col = 0; col < MAX_COLS; col++) begin
+      unused_coef32 ^= ^iss_i.addr.coef[col][GF_W-1:GF4_W];
+    end
+  end
 
 endmodule

@@ -145,7 +145,7 @@ module tb_c2v32;
       iss.group      = GROUP_W'(read_group);
       iss.first_iter = read_first;
       iss.offset     = offset;
-      item.due       = cycle + APP_RD_LAT32;
+      item.due       = cycle + C2V_RD_LAT32;
       item.group     = read_group;
       item.beat      = read_beat;
       item.first     = read_first;
@@ -237,7 +237,7 @@ module tb_c2v32;
     @(negedge clk);
     iss = '0;
     wb  = '0;
-    repeat (APP_RD_LAT32 + 2) @(negedge clk);
+    repeat (C2V_RD_LAT32 + 2) @(negedge clk);
 
     check(read_q.size() == 0, $sformatf("%0d reads never checked", read_q.size()));
     check(tight_reads > 0, "no read right after its write");

@@ -14,7 +14,8 @@ sys.path.insert(0, os.path.join(HERE, "..", ".."))
 from model.channel import make_frame  # noqa: E402
 from model.checknode import Stats, check_node, regen  # noqa: E402
 from model.code import Code  # noqa: E402
-from model.decoder import decode  # noqa: E402
+from model.decoder import decode, permute, unpermute  # noqa: E402
+from model.gf import field  # noqa: E402
 from model.ratematch import recover  # noqa: E402
 
 CODE = os.path.join(HERE, "..", "..", "tests", "cases", "codes", "gf32_n928.txt")
@@ -28,11 +29,13 @@ C2V_W = 6
 COL_W = 5
 GF_W = 5
 ROW_W = 35
-CTL_W = 18
+CTL_W = 18 + LANES * GF_W
 BEAT_IN_W = CTL_W + LANES * Q * COST_W + LANES * Q * C2V_W
 REC_W = COLS * GF_W + GF_W + (Q - 1) * ROW_W
 EXP_W = 2 + REC_W + COLS * Q * COST_W
+PERM_W = 2 * COLS * Q * COST_W
 C2V_MAX_VALUE = (1 << C2V_W) - 1
+GF = field(Q)
 
 # =============================================================================
 # Random inputs
@@ -81,16 +84,32 @@ def to_deltas(z, u):
     return [u[z ^ e] for e in range(1, Q)]
 
 
-class Check:
-    """One check as the unit sees it: every column slot filled."""
+def random_coefs(rng, columns):
+    """h of every column slot, never zero where the column is present."""
+    return {p: rng.randrange(1, Q) if p in columns else rng.randrange(Q) for p in range(COLS)}
 
-    def __init__(self, columns, nc, offset, app, c2v, kind):
+
+class Check:
+    """One check as the unit sees it: every column slot filled. The APP is
+    kept permuted, as the model takes it, and stored through the inverse
+    permutation by each column's h."""
+
+    def __init__(self, columns, nc, offset, app, c2v, kind, coef=None, rng=None):
         self.columns = columns
         self.nc = nc
         self.offset = offset
         self.app = app
         self.c2v = c2v
         self.kind = kind
+        self.coef = coef if coef is not None else random_coefs(rng, columns)
+
+    def stored(self, p):
+        """Stored symbol of column p as (z, deltas); junk slots stay raw."""
+        z, deltas = self.app[p]
+        if p not in self.columns:
+            return z, deltas
+        zs, u = unpermute(GF, self.coef[p], (z, cost_vector(z, deltas)))
+        return zs, to_deltas(zs, u)
 
     def model(self):
         perm = [(self.app[p][0], cost_vector(*self.app[p])) for p in self.columns]
@@ -121,7 +140,8 @@ def first_visit(rng, app_mode=None, c2v_mode="zero", columns=None):
         app[p] = (rng.randrange(Q), random_deltas(rng, cmode))
         c2v[p] = random_c2v(rng, c2v_mode)
     fill_junk(rng, app, c2v)
-    return Check(columns, nc, offset, app, c2v, "first" if c2v_mode == "zero" else c2v_mode)
+    return Check(columns, nc, offset, app, c2v, "first" if c2v_mode == "zero" else c2v_mode,
+                 rng=rng)
 
 
 def later_visit(rng):
@@ -139,7 +159,7 @@ def later_visit(rng):
         app[p] = (z, deltas)
         c2v[p] = regen(result.record, p, first.offset)
     fill_junk(rng, app, c2v)
-    return Check(first.columns, first.nc, first.offset, app, c2v, "later")
+    return Check(first.columns, first.nc, first.offset, app, c2v, "later", rng=rng)
 
 
 # =============================================================================
@@ -157,7 +177,7 @@ def directed(rng):
             check = first_visit(rng, "allsat", c2v_mode, cols)
             for nc in (1, 2):
                 checks.append(Check(check.columns, nc, check.offset, check.app, check.c2v,
-                                    "saturated"))
+                                    "saturated", check.coef))
 
     # A single deviation at idx1 gives entry zero; its row output is m2.
     # One small delta per row in one column, the rest large.
@@ -172,7 +192,7 @@ def directed(rng):
             app[p] = (rng.randrange(Q), deltas)
             c2v[p] = [0] * Q
         fill_junk(rng, app, c2v)
-        checks.append(Check(cols, nc, 0, app, c2v, "second_minimum"))
+        checks.append(Check(cols, nc, 0, app, c2v, "second_minimum", rng=rng))
 
     # Pairs win over singles when rows are cheap in different columns, so two
     # configurations write one output state of a column
@@ -187,7 +207,7 @@ def directed(rng):
             app[p] = (rng.randrange(Q), deltas)
             c2v[p] = [0] * Q
         fill_junk(rng, app, c2v)
-        checks.append(Check(cols, 2, rng.choice([0, 1, 2]), app, c2v, "shared_state"))
+        checks.append(Check(cols, 2, rng.choice([0, 1, 2]), app, c2v, "shared_state", rng=rng))
     return checks
 
 
@@ -219,7 +239,7 @@ def decode_checks(rng, count):
                 c2v[p] = vec
             fill_junk(rng, app, c2v)
             kind = "decoded_later" if any(any(vec) for vec in old) else "decoded_first"
-            found.append(Check(columns, nc, offset, app, c2v, kind))
+            found.append(Check(columns, nc, offset, app, c2v, kind, rng=rng))
 
         decode(code, recover(code, frame, 0, 0, 0), nc, 2, True, offset, trace=keep)
     return found[:count]
@@ -230,16 +250,20 @@ def decode_checks(rng, count):
 # =============================================================================
 
 
+def pack_sym(z, deltas):
+    return z | sum(d << (COST_W * (e + 1)) for e, d in enumerate(deltas))
+
+
 def pack_beat(check, beat):
     cols = range(LANES * beat, LANES * beat + LANES)
     col_en = sum(1 << k for k, p in enumerate(cols) if p in check.columns)
-    ctl = 1 << 17 | beat << 15 | col_en << 7 | (check.nc == 2) << 6 | check.offset
+    coef = sum(check.coef[p] << (GF_W * k) for k, p in enumerate(cols))
+    ctl = (1 << (CTL_W - 1) | beat << (CTL_W - 3) | col_en << (CTL_W - 11) | coef << 7
+           | (check.nc == 2) << 6 | check.offset)
     app_word = 0
     c2v_word = 0
     for k, p in enumerate(cols):
-        z, deltas = check.app[p]
-        sym = z | sum(d << (COST_W * (e + 1)) for e, d in enumerate(deltas))
-        app_word |= sym << (Q * COST_W * k)
+        app_word |= pack_sym(*check.stored(p)) << (Q * COST_W * k)
         c2v_word |= sum(c << (C2V_W * a) for a, c in enumerate(check.c2v[p])) << (Q * C2V_W * k)
     return ctl << (BEAT_IN_W - CTL_W) | app_word << (LANES * Q * C2V_W) | c2v_word
 
@@ -258,11 +282,37 @@ def pack_expected(check, result):
     rec_word = zp << (GF_W + (Q - 1) * ROW_W) | rec.beta << ((Q - 1) * ROW_W) | rows
     app_word = 0
     for p, (z, u) in zip(check.columns, result.app):
-        sym = z | sum(d << (COST_W * (e + 1)) for e, d in enumerate(to_deltas(z, u)))
-        app_word |= sym << (Q * COST_W * p)
+        zs, us = unpermute(GF, check.coef[p], (z, u))
+        app_word |= pack_sym(zs, to_deltas(zs, us)) << (Q * COST_W * p)
     return (int(result.sat) << (1 + REC_W + COLS * Q * COST_W)
             | int(result.changed) << (REC_W + COLS * Q * COST_W)
             | rec_word << (COLS * Q * COST_W) | app_word)
+
+
+def pack_permuted(check, result):
+    """Permuted APP in and out of every present column, for the testbench's
+    check of the package permutation functions."""
+    app_in = 0
+    app_out = 0
+    for p, (z, u) in zip(check.columns, result.app):
+        app_in |= pack_sym(*check.app[p]) << (Q * COST_W * p)
+        app_out |= pack_sym(z, to_deltas(z, u)) << (Q * COST_W * p)
+    return app_in << (COLS * Q * COST_W) | app_out
+
+
+def self_check(rng):
+    """The model's permutation against the field's definition, and its
+    inverse, on random symbols."""
+    for _ in range(200):
+        h = rng.randrange(1, Q)
+        z = rng.randrange(Q)
+        u = [rng.randrange(256) for _ in range(Q)]
+        u[z] = 0
+        zp, up = permute(GF, h, (z, u))
+        if zp != GF.mul(h, z) or any(up[GF.mul(h, a)] != u[a] for a in range(Q)):
+            sys.exit("permutation does not map element a to h * a")
+        if unpermute(GF, h, (zp, up)) != (z, u):
+            sys.exit("inverse permutation does not undo the permutation")
 
 
 # =============================================================================
@@ -280,6 +330,7 @@ def main():
     args = parser.parse_args()
     rng = random.Random(args.seed)
     os.makedirs(args.out, exist_ok=True)
+    self_check(rng)
 
     checks = directed(rng) + decode_checks(rng, args.decoded)
     while len(checks) < args.count:
@@ -290,7 +341,8 @@ def main():
     kinds = {}
     nc2_count = sat_count = changed_count = 0
     with open(os.path.join(args.out, "cnu32_in.hex"), "w") as fin, \
-            open(os.path.join(args.out, "cnu32_exp.hex"), "w") as fexp:
+            open(os.path.join(args.out, "cnu32_exp.hex"), "w") as fexp, \
+            open(os.path.join(args.out, "cnu32_perm.hex"), "w") as fperm:
         for check in checks:
             result = check.model()
             stats.add(result.stats)
@@ -301,6 +353,7 @@ def main():
             for beat in range(BEATS):
                 fin.write(f"{pack_beat(check, beat):0{(BEAT_IN_W + 3) // 4}x}\n")
             fexp.write(f"{pack_expected(check, result):0{(EXP_W + 3) // 4}x}\n")
+            fperm.write(f"{pack_permuted(check, result):0{PERM_W // 4}x}\n")
     with open(os.path.join(args.out, "cnu32_count.hex"), "w") as handle:
         handle.write(f"{len(checks):08x}\n")
 

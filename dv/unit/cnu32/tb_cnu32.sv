@@ -11,6 +11,7 @@ module tb_cnu32;
   localparam int BeatInW = CtlW + AppW + C2vW;
   localparam int AllAppW = MAX_COLS * SYM32_W;
   localparam int ExpW = 2 + C2V_REC32_W + AllAppW;
+  localparam int PermW = 2 * AllAppW;
   localparam int MaxCheck = 4096;
   localparam int MaxShown = 12;
 
@@ -31,6 +32,7 @@ module tb_cnu32;
 
   cnu32_ctl_t              ctl;
   cnu_app32_t              app_in;
+  cnu_c2v32_t              c2v_next;
   cnu_c2v32_t              c2v_in;
   logic                    out_valid;
   logic       [BEAT_W-1:0] out_beat;
@@ -53,12 +55,18 @@ module tb_cnu32;
     .changed_o  (changed_out)
   );
 
+  // The old C2V of a beat follows its APP by one cycle
+  always_ff @(posedge clk_i) begin
+    c2v_in <= c2v_next;
+  end
+
   // ===========================================================================
   // Vectors and scoreboard
   // ===========================================================================
 
   logic  [BeatInW-1:0] in_mem       [BEATS32*MaxCheck];
   logic  [   ExpW-1:0] exp_mem      [        MaxCheck];
+  logic  [  PermW-1:0] perm_mem     [        MaxCheck];
   logic  [       31:0] count_mem    [               1];
   int                  count;
   int                  cycle = 0;
@@ -74,6 +82,7 @@ module tb_cnu32;
   int                  back_to_back;
   int                  dropped;
   int                  reset_at;
+  int                  perm_errors;
   int                  issue_cycle  [BEATS32*MaxCheck];
 
   initial begin
@@ -198,6 +207,49 @@ module tb_cnu32;
   endtask
 
   // ===========================================================================
+  // Package permutation functions against the model
+  // ===========================================================================
+
+  // The stored input of every present column must permute to the model's
+  // input, and the model's permuted output must return to the expected write.
+  task automatic check_permutation(input int index, output int errors);
+    logic       [AllAppW-1:0] perm_in;
+    logic       [AllAppW-1:0] perm_out;
+    logic       [AllAppW-1:0] app_all;
+    logic       [   ExpW-1:0] expected;
+    logic       [BeatInW-1:0] beat_in;
+    cnu32_ctl_t               beat_ctl;
+    cnu_app32_t               beat_app;
+    sym32_t                   stored;
+    logic       [ GF32_W-1:0] h;
+    int                       p;
+
+    errors              = 0;
+    {perm_in, perm_out} = perm_mem[index];
+    expected            = exp_mem[index];
+    app_all             = expected[AllAppW-1:0];
+    for (int b = 0; b < BEATS32; b++) begin
+      beat_in  = in_mem[BEATS32*index+b];
+      beat_ctl = cnu32_ctl_t'(beat_in[BeatInW-1-:CtlW]);
+      beat_app = cnu_app32_t'(beat_in[BeatInW-CtlW-1-:AppW]);
+      for (int k = 0; k < COLS_PER_BEAT; k++) begin
+        if (!beat_ctl.col_en[k]) continue;
+        p      = COLS_PER_BEAT * b + k;
+        h      = beat_ctl.coef[k];
+        stored = beat_app[k];
+        if (permute32(stored, h) !== perm_in[SYM32_W*p+:SYM32_W]) begin
+          report(index, $sformatf("column %0d permute32 by %0d differs from the model", p, h));
+          errors++;
+        end
+        if (unpermute32(perm_out[SYM32_W*p+:SYM32_W], h) !== app_all[SYM32_W*p+:SYM32_W]) begin
+          report(index, $sformatf("column %0d unpermute32 by %0d differs from the model", p, h));
+          errors++;
+        end
+      end
+    end
+  endtask
+
+  // ===========================================================================
   // Output monitor
   // ===========================================================================
 
@@ -243,7 +295,7 @@ module tb_cnu32;
     ctl.valid = 1'b0;
     for (int k = 0; k < COLS_PER_BEAT; k++) begin
       for (int i = 0; i < SYM32_W / 32; i++) app_in[k][32*i+:32] = $urandom;
-      for (int i = 0; i < Q32 * C2V_W / 32; i++) c2v_in[k][32*i+:32] = $urandom;
+      for (int i = 0; i < Q32 * C2V_W / 32; i++) c2v_next[k][32*i+:32] = $urandom;
     end
   endtask
 
@@ -255,6 +307,7 @@ module tb_cnu32;
     if (count <= 0 || count > MaxCheck) $fatal(1, "bad check count %0d", count);
     $readmemh({vec_dir, "/cnu32_in.hex"}, in_mem, 0, BEATS32 * count - 1);
     $readmemh({vec_dir, "/cnu32_exp.hex"}, exp_mem, 0, count - 1);
+    $readmemh({vec_dir, "/cnu32_perm.hex"}, perm_mem, 0, count - 1);
 
     issued       = 0;
     out_check    = 0;
@@ -265,7 +318,13 @@ module tb_cnu32;
     back_to_back = 0;
     dropped      = 0;
     reset_at     = count / 2;
-    rst_ni       = 1'b0;
+    perm_errors  = 0;
+    for (int index = 0; index < count; index++) begin
+      int errors;
+      check_permutation(index, errors);
+      perm_errors += errors;
+    end
+    rst_ni = 1'b0;
     drive_idle();
     repeat (4) @(negedge clk_i);
     rst_ni = 1'b1;
@@ -284,7 +343,7 @@ module tb_cnu32;
         back_to_back++;
       end
       for (int b = 0; b < BEATS32; b++) begin
-        {ctl, app_in, c2v_in}         = in_mem[BEATS32*issued+b];
+        {ctl, app_in, c2v_next}       = in_mem[BEATS32*issued+b];
         issue_cycle[BEATS32*issued+b] = cycle;
         @(negedge clk_i);
         if (issued == reset_at && b == 1) break;
@@ -312,6 +371,8 @@ module tb_cnu32;
     end
     $display("%0d checks passed, %0d failed, %0d back to back, %0d dropped by a reset", passed,
              failed, back_to_back, dropped);
+    $display("%0d permutation function mismatches", perm_errors);
+    if (perm_errors != 0) $fatal(1, "package permutation functions differ from the model");
     if (back_to_back == 0) $fatal(1, "no back-to-back checks");
     if (passed + dropped != count)
       $fatal(1, "%0d checks not accounted for", count - passed - dropped);

@@ -150,51 +150,6 @@ module tb;
     return stored;
   endfunction
 
-  // GF(32) views through the cost vector, with the package field functions
-  function automatic logic [SYM32_W-1:0] ref_view32(input sym_slot_t stored,
-                                                    input logic [GF32_W-1:0] h);
-    logic [31:0][7:0] cost;
-    logic [31:0][7:0] perm;
-    logic [ 4:0]      z;
-    logic [ 4:0]      z_perm;
-    logic [31:0][7:0] view;
-    z       = stored[4:0];
-    cost[z] = 8'd0;
-    for (int e = 1; e < 32; e++) begin
-      cost[z^5'(e)] = stored[8*e+:8];
-    end
-    for (int a = 0; a < 32; a++) begin
-      perm[a] = cost[gf32_mul(gf32_inv(h), 5'(a))];
-    end
-    z_perm  = gf32_mul(h, z);
-    view    = '0;
-    view[0] = {3'd0, z_perm};
-    for (int e = 1; e < 32; e++) begin
-      view[e] = perm[z_perm^5'(e)];
-    end
-    return view;
-  endfunction
-
-  function automatic sym_slot_t ref_store32(input logic [SYM32_W-1:0] view,
-                                            input logic [GF32_W-1:0] h);
-    logic [31:0][7:0] perm;
-    logic [ 4:0]      z;
-    logic [ 4:0]      z_perm;
-    logic [31:0][7:0] stored;
-    z_perm       = view[4:0];
-    perm[z_perm] = 8'd0;
-    for (int e = 1; e < 32; e++) begin
-      perm[z_perm^5'(e)] = view[8*e+:8];
-    end
-    z         = gf32_mul(gf32_inv(h), z_perm);
-    stored    = '0;
-    stored[0] = {3'd0, z};
-    for (int e = 1; e < 32; e++) begin
-      stored[e] = perm[gf32_mul(h, z^5'(e))];
-    end
-    return SYM_W'(stored);
-  endfunction
-
   function automatic int sym_pos(input int z, input int r0, input int lane, input int shift);
     return (r0 + lane + shift) % z;
   endfunction
@@ -525,8 +480,8 @@ module tb;
           end
         end
         for (int lane = 0; lane < LANES; lane++) begin
-          rd32_pend_exp[0][lane][k] = ref_view32(
-            ref_mem[rd_ctx][col][sym_pos(rd_z, rd_r0, lane, rd_shift[col])], rd_coef32[col]);
+          rd32_pend_exp[0][lane][k] =
+            ref_mem[rd_ctx][col][sym_pos(rd_z, rd_r0, lane, rd_shift[col])][SYM32_W-1:0];
         end
       end
       rd32_pend_tag[0] = $sformatf(
@@ -641,7 +596,7 @@ module tb;
         if (wb_col_en[col]) begin
           for (int lane = 0; lane < LANES; lane++) begin
             ref_mem[wb_ctx][col][sym_pos(wb_z, wb_r0, lane, wb_shift[col])] =
-              ref_store32(wb32_vals[lane][k], wb_coef32[col]);
+              SYM_W'(wb32_vals[lane][k]);
           end
         end
       end

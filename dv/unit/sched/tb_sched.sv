@@ -575,6 +575,12 @@ module tb;
             || cnu32_ctl.col_en != h.iss.addr.col_en[COLS_PER_BEAT*h.beat+:COLS_PER_BEAT]) begin
           fail("GF(32) CNU control fields");
         end
+        for (int k = 0; k < COLS_PER_BEAT; k++) begin
+          if (h.iss.addr.col_en[COLS_PER_BEAT*h.beat+k]
+              && cnu32_ctl.coef[k] != h.iss.addr.coef[COLS_PER_BEAT*h.beat+k]) begin
+            fail("GF(32) CNU coefficient");
+          end
+        end
       end
 
       // completion
