@@ -93,9 +93,9 @@ module erw_cnu
 
   logic  [    STAGES:1] valid_q;
   logic  [MAX_COLS-1:0] col_en_q    [  1:STAGES];
-  logic  [  STAGES-1:1] synd_zero_q;
-  logic  [         5:1] nc2_q;
-  logic  [OFFSET_W-1:0] offset_q    [       1:5];
+  logic  [  STAGES-1:2] synd_zero_q;
+  logic  [         6:1] nc2_q;
+  logic  [OFFSET_W-1:0] offset_q    [       1:6];
   zcol_t                zin_q       [1:STAGES-1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -106,24 +106,10 @@ module erw_cnu
     end
   end
 
-  logic synd_zero;
-
-  always_comb begin
-    logic [GF4_W-1:0] synd;
-    synd = '0;
-    for (int p = 0; p < MAX_COLS; p++) begin
-      if (ctl_i.col_en[p]) begin
-        synd ^= app_i[p][GF4_W-1:0];
-      end
-    end
-    synd_zero = (synd == '0);
-  end
-
   always_ff @(posedge clk_i) begin
-    col_en_q[1]    <= ctl_i.col_en;
-    synd_zero_q[1] <= synd_zero;
-    nc2_q[1]       <= ctl_i.nc2;
-    offset_q[1]    <= ctl_i.offset;
+    col_en_q[1] <= ctl_i.col_en;
+    nc2_q[1]    <= ctl_i.nc2;
+    offset_q[1] <= ctl_i.offset;
     for (int p = 0; p < MAX_COLS; p++) begin
       zin_q[1][p] <= app_i[p][GF4_W-1:0];
     end
@@ -133,15 +119,47 @@ module erw_cnu
     for (int s = 2; s < STAGES; s++) begin
       zin_q[s] <= zin_q[s-1];
     end
-    synd_zero_q[STAGES-1:2] <= synd_zero_q[STAGES-2:1];
-    nc2_q[5:2]              <= nc2_q[4:1];
-    for (int s = 2; s <= 5; s++) begin
+    synd_zero_q[STAGES-1:3] <= synd_zero_q[STAGES-2:2];
+    nc2_q[6:2]              <= nc2_q[5:1];
+    for (int s = 2; s <= 6; s++) begin
       offset_q[s] <= offset_q[s-1];
     end
   end
 
   // ===========================================================================
-  // Stage 1: V2C and the minimum of each half
+  // Stage 1: input register
+  // ===========================================================================
+
+  // The APP and old C2V are registered on entry, so that no logic of this
+  // unit shares a cycle with the long wires from the APP memory. The merge
+  // of the last two stages pays for the extra register.
+  cnu_app4_t app_q;
+  cnu_c2v4_t c2v_q;
+
+  always_ff @(posedge clk_i) begin
+    app_q <= app_i;
+    c2v_q <= c2v_i;
+  end
+
+  logic synd_zero;
+
+  always_comb begin
+    logic [GF4_W-1:0] synd;
+    synd = '0;
+    for (int p = 0; p < MAX_COLS; p++) begin
+      if (col_en_q[1][p]) begin
+        synd ^= zin_q[1][p];
+      end
+    end
+    synd_zero = (synd == '0);
+  end
+
+  always_ff @(posedge clk_i) begin
+    synd_zero_q[2] <= synd_zero;
+  end
+
+  // ===========================================================================
+  // Stage 2: V2C and the minimum of each half
   // ===========================================================================
 
   // V2C is kept with a bias of C2V_MAX so that it never goes negative, and
@@ -158,11 +176,11 @@ module erw_cnu
       logic  [GF4_W-1:0] z;
       cost_t             cost;
       c2v_t              old_inv;
-      sym = app_i[p];
+      sym = app_q[p];
       z   = sym[0][GF4_W-1:0];
       for (int a = 0; a < Q4; a++) begin
         cost      = (GF4_W'(a) == z) ? '0 : sym[GF4_W'(a)^z];
-        old_inv   = ~c2v_i[p][C2V_W*a+:C2V_W];
+        old_inv   = ~c2v_q[p][C2V_W*a+:C2V_W];
         v2c[p][a] = norm_t'(cost) + norm_t'(old_inv);
       end
       lo_arg[p] = v2c[p][1] < v2c[p][0];
@@ -187,10 +205,10 @@ module erw_cnu
   end
 
   // ===========================================================================
-  // Stage 2: V2C minimum and normalization
+  // Stage 3: V2C minimum and normalization
   // ===========================================================================
 
-  // The copy saturated to C2V_MAX feeds the minimum trees, so stage 3 starts
+  // The copy saturated to C2V_MAX feeds the minimum trees, so stage 4 starts
   // with its leaves
   cost_t [MAX_COLS-1:0][Q4-1:0] v2c8;
   c2v_t  [MAX_COLS-1:0][Q4-1:0] v2c6;
@@ -217,19 +235,19 @@ module erw_cnu
 
   cost_t [MAX_COLS-1:0][Q4-1:0] v2c8_q;
   c2v_t  [MAX_COLS-1:0][Q4-1:0] v2c6_q;
-  zcol_t                        zp2_q;
+  zcol_t                        zp3_q;
 
   always_ff @(posedge clk_i) begin
     v2c8_q <= v2c8;
     v2c6_q <= v2c6;
-    zp2_q  <= zp1;
+    zp3_q  <= zp1;
   end
 
   // ===========================================================================
-  // Stage 3: delta domain, merge level one, beta
+  // Stage 4: delta domain, merge level one, beta
   // ===========================================================================
 
-  // The five merge levels of the row minima are spread over stages 3 to 5,
+  // The five merge levels of the row minima are spread over stages 4 to 6,
   // because three levels and the delta select in one stage missed the clock.
   delta_t [MAX_COLS-1:0]            v2c_delta;
   min2_t  [    ROWS-1:0][PAIRS-1:0] level1;
@@ -240,16 +258,16 @@ module erw_cnu
     min2_t [ROWS-1:0][MAX_COLS-1:0] leaf;
     for (int p = 0; p < MAX_COLS; p++) begin
       logic present;
-      present         = col_en_q[2][p];
+      present         = col_en_q[3][p];
       v2c_delta[p][0] = '0;
       for (int e = 1; e < Q4; e++) begin
-        v2c_delta[p][e]   = v2c8_q[p][zp2_q[p]^GF4_W'(e)];
-        leaf[e-1][p].m1   = present ? cnu_sum_t'(v2c6_q[p][zp2_q[p]^GF4_W'(e)]) : TREE_ABSENT;
+        v2c_delta[p][e]   = v2c8_q[p][zp3_q[p]^GF4_W'(e)];
+        leaf[e-1][p].m1   = present ? cnu_sum_t'(v2c6_q[p][zp3_q[p]^GF4_W'(e)]) : TREE_ABSENT;
         leaf[e-1][p].idx1 = COL_W'(p);
         leaf[e-1][p].m2   = TREE_ABSENT;
         leaf[e-1][p].idx2 = COL_W'(p);
       end
-      zp_masked[p] = present ? zp2_q[p] : '0;
+      zp_masked[p] = present ? zp3_q[p] : '0;
     end
     for (int r = 0; r < ROWS; r++) begin
       for (int k = 0; k < PAIRS; k++) begin
@@ -262,20 +280,20 @@ module erw_cnu
     end
   end
 
-  delta_t [MAX_COLS-1:0]            delta3_q;
+  delta_t [MAX_COLS-1:0]            delta4_q;
   min2_t  [    ROWS-1:0][PAIRS-1:0] level1_q;
-  zcol_t                            zp3_q;
-  logic   [   GF4_W-1:0]            beta3_q;
+  zcol_t                            zp4_q;
+  logic   [   GF4_W-1:0]            beta4_q;
 
   always_ff @(posedge clk_i) begin
-    delta3_q <= v2c_delta;
+    delta4_q <= v2c_delta;
     level1_q <= level1;
-    zp3_q    <= zp_masked;
-    beta3_q  <= beta;
+    zp4_q    <= zp_masked;
+    beta4_q  <= beta;
   end
 
   // ===========================================================================
-  // Stage 4: merge levels two and three
+  // Stage 5: merge levels two and three
   // ===========================================================================
 
   min2_t [ROWS-1:0][PAIRS/4-1:0] level3;
@@ -292,20 +310,20 @@ module erw_cnu
     end
   end
 
-  delta_t [MAX_COLS-1:0]              delta4_q;
+  delta_t [MAX_COLS-1:0]              delta5_q;
   min2_t  [    ROWS-1:0][PAIRS/4-1:0] level3_q;
-  zcol_t                              zp4_q;
-  logic   [   GF4_W-1:0]              beta4_q;
+  zcol_t                              zp5_q;
+  logic   [   GF4_W-1:0]              beta5_q;
 
   always_ff @(posedge clk_i) begin
-    delta4_q <= delta3_q;
+    delta5_q <= delta4_q;
     level3_q <= level3;
-    zp4_q    <= zp3_q;
-    beta4_q  <= beta3_q;
+    zp5_q    <= zp4_q;
+    beta5_q  <= beta4_q;
   end
 
   // ===========================================================================
-  // Stage 5: merge levels four and five
+  // Stage 6: merge levels four and five
   // ===========================================================================
 
   min2_t [ROWS-1:0] row_min;
@@ -320,30 +338,30 @@ module erw_cnu
     end
   end
 
-  delta_t [MAX_COLS-1:0] delta5_q;
+  delta_t [MAX_COLS-1:0] delta6_q;
   min2_t  [    ROWS-1:0] row_min_q;
-  zcol_t                 zp5_q;
-  logic   [   GF4_W-1:0] beta5_q;
+  zcol_t                 zp6_q;
+  logic   [   GF4_W-1:0] beta6_q;
 
   always_ff @(posedge clk_i) begin
-    delta5_q  <= delta4_q;
+    delta6_q  <= delta5_q;
     row_min_q <= row_min;
-    zp5_q     <= zp4_q;
-    beta5_q   <= beta4_q;
+    zp6_q     <= zp5_q;
+    beta6_q   <= beta5_q;
   end
 
   // ===========================================================================
-  // Stage 6: extra column and record
+  // Stage 7: extra column and record
   // ===========================================================================
 
   c2v_rec4_t rec;
 
   always_comb begin
-    rec.zp   = zp5_q;
-    rec.beta = beta5_q;
+    rec.zp   = zp6_q;
+    rec.beta = beta6_q;
     for (int e = 1; e < Q4; e++) begin
       config_t best;
-      best                    = extra_config(row_min_q, e, nc2_q[5]);
+      best                    = extra_config(row_min_q, e, nc2_q[6]);
 
       rec.row[e-1].w          = (best.total > sum_t'(C2V_MAX)) ? C2V_MAX : best.total[C2V_W-1:0];
       rec.row[e-1].dev0_valid = 1'b1;
@@ -357,30 +375,30 @@ module erw_cnu
   end
 
   // The offset is applied per row here, ahead of the per-column select of
-  // stage 7, which then runs with a zero offset. Select and clamp commute.
+  // stage 8, which then runs with a zero offset. Select and clamp commute.
   c2v_rec4_t rec_clamped;
 
   always_comb begin
     rec_clamped = rec;
     for (int r = 0; r < ROWS; r++) begin
-      rec_clamped.row[r].w  = offset_clamp(rec.row[r].w, offset_q[5]);
-      rec_clamped.row[r].m1 = offset_clamp(rec.row[r].m1, offset_q[5]);
-      rec_clamped.row[r].m2 = offset_clamp(rec.row[r].m2, offset_q[5]);
+      rec_clamped.row[r].w  = offset_clamp(rec.row[r].w, offset_q[6]);
+      rec_clamped.row[r].m1 = offset_clamp(rec.row[r].m1, offset_q[6]);
+      rec_clamped.row[r].m2 = offset_clamp(rec.row[r].m2, offset_q[6]);
     end
   end
 
-  delta_t    [MAX_COLS-1:0] delta6_q;
-  c2v_rec4_t                rec6_q;
-  c2v_rec4_t                clamped6_q;
+  delta_t    [MAX_COLS-1:0] delta7_q;
+  c2v_rec4_t                rec7_q;
+  c2v_rec4_t                clamped7_q;
 
   always_ff @(posedge clk_i) begin
-    delta6_q   <= delta5_q;
-    rec6_q     <= rec;
-    clamped6_q <= rec_clamped;
+    delta7_q   <= delta6_q;
+    rec7_q     <= rec;
+    clamped7_q <= rec_clamped;
   end
 
   // ===========================================================================
-  // Stage 7: output select, offset, normal domain, APP sum
+  // Stage 8: output select, offset, normal domain, APP sum
   // ===========================================================================
 
   norm_t [MAX_COLS-1:0][Q4-1:0] app_sum;
@@ -390,72 +408,73 @@ module erw_cnu
       c2v4_t             c2v_new;
       cost_t             v2c8_out;
       logic  [GF4_W-1:0] zp;
-      zp      = clamped6_q.zp[p];
-      c2v_new = c2v_regen4(clamped6_q, COL_W'(p), '0);
+      zp      = clamped7_q.zp[p];
+      c2v_new = c2v_regen4(clamped7_q, COL_W'(p), '0);
       for (int a = 0; a < Q4; a++) begin
-        v2c8_out      = delta6_q[p][GF4_W'(a)^zp];
+        v2c8_out      = delta7_q[p][GF4_W'(a)^zp];
         app_sum[p][a] = norm_t'(v2c8_out) + norm_t'(c2v_new[a]);
       end
     end
   end
 
   norm_t     [MAX_COLS-1:0][Q4-1:0] app_sum_q;
-  c2v_rec4_t                        rec7_q;
-
-  always_ff @(posedge clk_i) begin
-    app_sum_q <= app_sum;
-    rec7_q    <= rec6_q;
-  end
-
-  // ===========================================================================
-  // Stage 8: APP minimum and hard decision
-  // ===========================================================================
-
-  norm_t [MAX_COLS-1:0] app_min;
-  zcol_t                app_arg;
-
-  always_comb begin
-    for (int p = 0; p < MAX_COLS; p++) begin
-      logic [GF4_W-1:0] arg_lo;
-      logic [GF4_W-1:0] arg_hi;
-      arg_lo     = (app_sum_q[p][1] < app_sum_q[p][0]) ? 2'd1 : 2'd0;
-      arg_hi     = (app_sum_q[p][3] < app_sum_q[p][2]) ? 2'd3 : 2'd2;
-      app_arg[p] = (app_sum_q[p][arg_hi] < app_sum_q[p][arg_lo]) ? arg_hi : arg_lo;
-      app_min[p] = app_sum_q[p][app_arg[p]];
-    end
-  end
-
-  norm_t     [MAX_COLS-1:0][Q4-1:0] app_sum8_q;
-  norm_t     [MAX_COLS-1:0]         app_min_q;
-  zcol_t                            app_arg_q;
   c2v_rec4_t                        rec8_q;
 
   always_ff @(posedge clk_i) begin
-    app_sum8_q <= app_sum_q;
-    app_min_q  <= app_min;
-    app_arg_q  <= app_arg;
-    rec8_q     <= rec7_q;
+    app_sum_q <= app_sum;
+    rec8_q    <= rec7_q;
   end
 
   // ===========================================================================
-  // Stage 9: APP deltas and changed flag
+  // Stage 9: APP minimum, deltas and changed flag
   // ===========================================================================
 
+  // Every difference of two sums is formed at once. Their signs give the
+  // minimum, lowest element on ties, and the deltas are selected from the
+  // differences, so no subtract waits for the compare.
   cnu_app4_t app_new;
   logic      changed;
 
   always_comb begin
     changed = 1'b0;
     for (int p = 0; p < MAX_COLS; p++) begin
-      sym4_t sym;
-      norm_t diff;
-      sym[0] = cost_t'(app_arg_q[p]);
-      for (int e = 1; e < Q4; e++) begin
-        diff   = app_sum8_q[p][app_arg_q[p]^GF4_W'(e)] - app_min_q[p];
-        sym[e] = (diff > norm_t'(COST_MAX)) ? COST_MAX : diff[COST_W-1:0];
+      norm_t [   Q4-1:0][Q4-1:0] diff;
+      cost_t [   Q4-1:0][Q4-1:0] delta_sat;
+      logic  [   Q4-1:0]         is_min;
+      logic  [GF4_W-1:0]         arg;
+      sym4_t                     sym;
+      for (int a = 0; a < Q4; a++) begin
+        for (int b = 0; b < Q4; b++) begin
+          diff[a][b]      = app_sum_q[p][a] - app_sum_q[p][b];
+          delta_sat[a][b] = (diff[a][b] > norm_t'(COST_MAX)) ? COST_MAX : diff[a][b][COST_W-1:0];
+        end
+      end
+
+      // Element a is the minimum when every lower element is strictly
+      // larger and no higher element is smaller
+      for (int a = 0; a < Q4; a++) begin
+        is_min[a] = 1'b1;
+        for (int b = 0; b < Q4; b++) begin
+          if (b < a && app_sum_q[p][b] <= app_sum_q[p][a]) is_min[a] = 1'b0;
+          if (b > a && app_sum_q[p][b] < app_sum_q[p][a]) is_min[a] = 1'b0;
+        end
+      end
+      arg = '0;
+      for (int a = Q4 - 1; a >= 0; a--) begin
+        if (is_min[a]) arg = GF4_W'(a);
+      end
+
+      sym = '0;
+      for (int a = 0; a < Q4; a++) begin
+        if (is_min[a]) begin
+          sym[0] = cost_t'(a);
+          for (int e = 1; e < Q4; e++) begin
+            sym[e] = delta_sat[a^e][a];
+          end
+        end
       end
       app_new[p] = sym;
-      if (col_en_q[STAGES-1][p] && app_arg_q[p] != zin_q[STAGES-1][p]) begin
+      if (col_en_q[STAGES-1][p] && arg != zin_q[STAGES-1][p]) begin
         changed = 1'b1;
       end
     end
@@ -476,7 +495,7 @@ module erw_cnu
   always_comb begin
     unused_app_hi = 1'b0;
     for (int p = 0; p < MAX_COLS; p++) begin
-      unused_app_hi ^= ^app_i[p][COST_W-1:GF4_W];
+      unused_app_hi ^= ^app_q[p][COST_W-1:GF4_W];
     end
   end
 
@@ -493,17 +512,17 @@ module erw_cnu
 
   // The minimum trees start from the absent marker, which must never survive
   for (genvar r = 0; r < ROWS; r++) begin : g_row_check
-    `ERW_ASSERT(a_m1_filled, valid_q[5] |-> !row_min_q[r].m1[C2V_W])
-    `ERW_ASSERT(a_m2_filled, valid_q[5] |-> !row_min_q[r].m2[C2V_W])
-    `ERW_ASSERT(a_idx1_present, valid_q[5] |-> col_en_q[5][row_min_q[r].idx1])
-    `ERW_ASSERT(a_idx2_present, valid_q[5] |-> col_en_q[5][row_min_q[r].idx2])
-    `ERW_ASSERT(a_idx_distinct, valid_q[5] |-> row_min_q[r].idx1 != row_min_q[r].idx2)
+    `ERW_ASSERT(a_m1_filled, valid_q[6] |-> !row_min_q[r].m1[C2V_W])
+    `ERW_ASSERT(a_m2_filled, valid_q[6] |-> !row_min_q[r].m2[C2V_W])
+    `ERW_ASSERT(a_idx1_present, valid_q[6] |-> col_en_q[6][row_min_q[r].idx1])
+    `ERW_ASSERT(a_idx2_present, valid_q[6] |-> col_en_q[6][row_min_q[r].idx2])
+    `ERW_ASSERT(a_idx_distinct, valid_q[6] |-> row_min_q[r].idx1 != row_min_q[r].idx2)
     `ERW_ASSERT(a_dev0_present,
-                valid_q[5] |-> rec.row[r].dev0_valid && col_en_q[5][rec.row[r].dev0_col])
+                valid_q[6] |-> rec.row[r].dev0_valid && col_en_q[6][rec.row[r].dev0_col])
     `ERW_ASSERT(a_dev1_present,
-                (valid_q[5] && rec.row[r].dev1_valid) |->
-                col_en_q[5][rec.row[r].dev1_col] && rec.row[r].dev1_col != rec.row[r].dev0_col)
-    `ERW_ASSERT(a_dev1_nc2, (valid_q[5] && rec.row[r].dev1_valid) |-> nc2_q[5])
+                (valid_q[6] && rec.row[r].dev1_valid) |->
+                col_en_q[6][rec.row[r].dev1_col] && rec.row[r].dev1_col != rec.row[r].dev0_col)
+    `ERW_ASSERT(a_dev1_nc2, (valid_q[6] && rec.row[r].dev1_valid) |-> nc2_q[6])
   end
 
   for (genvar p = 0; p < MAX_COLS; p++) begin : g_col_check
