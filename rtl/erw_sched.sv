@@ -52,6 +52,11 @@ module erw_sched
   localparam int PipeLast = Wb32;
   localparam int AddrLast = DEC4_WB;
 
+  // Cycles from the write stage of a group until its flags reach the write
+  // squash: one for the flag registers, which feed the stop of the next
+  // write select.
+  localparam int FlagLag = 1;
+
   typedef logic [NumWords-1:0] word_oh_t;
   typedef logic [LANES-1:0] lane_mask_t;
   typedef lane_mask_t [NumWords-1:0] col_mask_t;
@@ -108,7 +113,11 @@ module erw_sched
   // ===========================================================================
 
   front_e                                front_q;
-  logic                                  ready_en_q;
+  logic                                  ready_q;
+  logic                                  ready_d;
+  logic                                  front_idle_d;
+  logic                                  row_rd_valid_q;
+  logic                                  row_rd_valid_d;
   logic                                  cmd_fire;
 
   logic                                  job_tag_q;
@@ -236,19 +245,25 @@ module erw_sched
   // Job intake
   // ===========================================================================
 
-  // Ready rises one cycle after reset and only while the tag that the next
-  // job will use has reported its previous job.
-  assign dec_cmd_ready_o = ready_en_q && (front_q == FRONT_IDLE) && !acct_busy_q[!job_tag_q];
-  assign cmd_fire        = dec_cmd_valid_i && dec_cmd_ready_o;
+  // Ready rises one cycle after reset and only while the front is idle and
+  // the tag that the next job will use has reported its previous job. It is
+  // formed from the next state of both and leaves from a flop.
+  assign front_idle_d = (front_q == FRONT_IDLE && !cmd_fire)
+                     || (front_q == FRONT_RUN && (front_stop || (fire && cand_final)));
+  assign ready_d = !cmd_fire && front_idle_d && !(acct_busy_q[!job_tag_q]
+                && !(done_ready[done_pick] && done_pick == !job_tag_q));
+
+  assign dec_cmd_ready_o = ready_q;
+  assign cmd_fire = dec_cmd_valid_i && dec_cmd_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ready_en_q  <= 1'b0;
+      ready_q     <= 1'b0;
       job_tag_q   <= 1'b0;
       job_qhold_q <= 1'b0;
       last_q32_q  <= 1'b0;
     end else begin
-      ready_en_q <= 1'b1;
+      ready_q <= ready_d;
       if (cmd_fire) begin
         job_tag_q   <= !job_tag_q;
         job_qhold_q <= (dec_cmd_i.hdr.q32 != last_q32_q);
@@ -280,7 +295,26 @@ module erw_sched
   // Row load
   // ===========================================================================
 
-  assign row_rd_valid_o = (front_q == FRONT_LOAD) && !req_done_q;
+  // The request is formed from the next front state and request count
+  always_comb begin
+    logic load_next;
+    logic done_next;
+    load_next = (front_q == FRONT_IDLE && cmd_fire) || (front_q == FRONT_LOAD
+              && !(rsp_valid_q && rsp_row_q == job_last_row_q));
+    done_next = req_done_q || (row_fire && req_row_q == job_last_row_q);
+    if (front_q == FRONT_IDLE && cmd_fire) done_next = 1'b0;
+    row_rd_valid_d = load_next && !done_next;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_rd_valid_q <= 1'b0;
+    end else begin
+      row_rd_valid_q <= row_rd_valid_d;
+    end
+  end
+
+  assign row_rd_valid_o = row_rd_valid_q;
   assign row_rd_code_o  = job_code_q;
   assign row_rd_row_o   = req_row_q;
   assign row_fire       = row_rd_valid_o && row_rd_ready_i;
@@ -538,18 +572,24 @@ module erw_sched
     follow_stage.beat = pipe_q[0].beat + BEAT_W'(1);
   end
 
-  // The iteration flags are counted a cycle after the write stage, so the
-  // first group of an iteration issues at least two cycles after the last
-  // group of the previous one. Its writes then always see the stop.
-  assign bubble = pipe_valid_q[0] && pipe_q[0].last_iter
-               && (!pipe_q32[0] || pipe_q[0].beat == BEAT_W'(BEATS32 - 1));
+  // The iteration flags are counted FlagLag cycles after the write stage,
+  // so the first group of an iteration issues at least FlagLag + 1 cycles
+  // after the last group of the previous one. Its writes then always see the
+  // stop.
+  always_comb begin
+    bubble = 1'b0;
+    for (int s = 0; s < FlagLag; s++) begin
+      bubble = bubble || (pipe_valid_q[s] && pipe_q[s].last_iter
+             && (!pipe_q32[s] || pipe_q[s].beat == BEAT_W'(BEATS32 - 1)));
+    end
+  end
 
   // A job whose q differs from the previous job's waits until every write of
   // that job has retired, because the datapaths differ in depth.
-  assign pipe_busy = |pipe_live;
-  assign qhold = job_qhold_q && pipe_busy;
-  assign front_stop = (front_q == FRONT_RUN) && acct_stop_q[job_tag_q];
-  assign fire = cand_valid_q && !front_stop && !qhold && !hazard && !follow && !bubble;
+  assign pipe_busy   = |pipe_live;
+  assign qhold       = job_qhold_q && pipe_busy;
+  assign front_stop  = (front_q == FRONT_RUN) && acct_stop_q[job_tag_q];
+  assign fire        = cand_valid_q && !front_stop && !qhold && !hazard && !follow && !bubble;
   assign issue_valid = fire || follow;
 
   always_comb begin
@@ -895,10 +935,49 @@ module erw_sched
   `ERW_ASSERT(a_follow_clean, follow |-> !fire)
   `ERW_ASSERT(a_flag_live, flag_valid_q |-> !acct_stop_q[flag_tag_q])
 
+  // When the last group of an iteration is in the write stage, no later
+  // group of the same job may be within FlagLag stages of the write select,
+  // or its write would pass before the stop. Every write after the stop is
+  // squashed.
+`ifndef SYNTHESIS
+  logic flag_ahead;
+
+  always_comb begin
+    flag_ahead = 1'b1;
+    for (int d = 1; d <= FlagLag; d++) begin
+      if (pipe_valid_q[DEC4_WB-d] && !pipe_q32[DEC4_WB-d] && pipe_q[DEC4_WB-d].tag == wb_tag) begin
+        flag_ahead = 1'b0;
+      end
+      if (pipe_valid_q[Wb32-d] && pipe_q32[Wb32-d] && pipe_q[Wb32-d].tag == wb_tag) begin
+        flag_ahead = 1'b0;
+      end
+    end
+  end
+`endif
+
+  `ERW_ASSERT(a_flag_before_write, wb_group_end && wb_last_iter |-> flag_ahead)
+  `ERW_ASSERT(a_stop_squash, wb_o.valid |-> !acct_stop_q[wb_tag])
+
   // Ready never waits for valid: it is raised whenever the front is idle and
-  // the next tag is free, and held until a command is taken
+  // the next tag is free, and held until a command is taken. The request to
+  // the code table is up exactly while rows are still to be asked for.
+`ifndef SYNTHESIS
+  logic ready_en_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_en_q <= 1'b0;
+    end else begin
+      ready_en_q <= 1'b1;
+    end
+  end
+`endif
+
   `ERW_ASSERT(a_ready_free,
               (ready_en_q && front_q == FRONT_IDLE && !acct_busy_q[!job_tag_q]) |-> dec_cmd_ready_o)
+  `ERW_ASSERT(a_ready_exact,
+              dec_cmd_ready_o |-> (front_q == FRONT_IDLE && !acct_busy_q[!job_tag_q]))
+  `ERW_ASSERT(a_row_rd_exact, row_rd_valid_o == (front_q == FRONT_LOAD && !req_done_q))
   `ERW_ASSERT(a_ready_held, (dec_cmd_ready_o && !dec_cmd_valid_i) |=> dec_cmd_ready_o)
   `ERW_ASSERT(a_done_retired, dec_done_valid_o |-> !wb_o.valid || wb_o.ctx != dec_done_o.ctx)
   `ERW_ASSERT_KNOWN(a_iss_known, iss_o.valid, iss_o)
