@@ -19,6 +19,7 @@ module erw_out
   output logic                       dr_valid_o,
   output logic                       dr_ctx_o,
   output logic [COL_W-1:0]           dr_bank_o,
+  output logic                       dr_q32_o,
   input  logic [MAX_Z-1:0][GF_W-1:0] dr_hd_i,
 
   output logic                  m_axis_tvalid_o,
@@ -178,6 +179,7 @@ module erw_out
   assign dr_valid_o = rd_issue;
   assign dr_ctx_o   = ctx_q;
   assign dr_bank_o  = bank_q;
+  assign dr_q32_o   = q32_q;
 
   // ===========================================================================
   // Symbol accumulator
