@@ -286,6 +286,7 @@ SYNTH_DIR                = $(BUILD)/synth
 SYNTH_BUILD             ?= default
 UNIT                    ?= erw_cnu
 SYNTH_EXTRA_erw_qmem     = rtl/erw_app_array.sv
+SYNTH_EXTRA_erw_qmem_bank = rtl/erw_app_array.sv
 SYNTH_EXTRA_erw_c2v      = rtl/erw_rf_1r1w.sv
 SYNTH_EXTRA_erw_c2v_lane = rtl/erw_rf_1r1w.sv
 SYNTH_EXTRA_erw_codetab  = rtl/erw_ram_sp.sv

@@ -555,7 +555,7 @@ module erw_top
 
   erw_qmem u_qmem (
     .clk_i       (clk_i),
-    .rst_ni      (rst_n),
+    .arst_ni     (rst_n),
     .iss_i       (iss),
     .rd_app_o    (app_rd),
     .wb_i        (wb),
@@ -582,13 +582,10 @@ module erw_top
     .lr_data_o   (lr_data),
     .dr_valid_i  (dr_valid),
     .dr_ctx_i    (dr_ctx),
+    .dr_q32_i    (dr_q32),
     .dr_bank_i   (dr_bank),
     .dr_hd_o     (dr_hd)
   );
-
-  // The APP memory of this release reads the hard decisions without the code
-  logic unused_dr_q32;
-  assign unused_dr_q32 = dr_q32;
 
   erw_c2v u_c2v (
     .clk_i     (clk_i),

@@ -83,6 +83,7 @@ module tb;
   logic                                              dr_ctx;
   logic                                              dr_q32;
   logic      [     COL_W-1:0]                        dr_bank;
+  logic                                              dr_q32;
   logic      [     MAX_Z-1:0][  GF_W-1:0]            dr_hd;
   logic                                              m_tvalid;
   logic                                              m_tready = 1'b0;
@@ -208,6 +209,7 @@ module tb;
     .dr_ctx_o        (dr_ctx),
     .dr_q32_o        (dr_q32),
     .dr_bank_o       (dr_bank),
+    .dr_q32_o        (dr_q32),
     .dr_hd_i         (dr_hd),
     .m_axis_tvalid_o (m_tvalid),
     .m_axis_tready_i (m_tready),
@@ -258,7 +260,7 @@ module tb;
 
   erw_qmem u_qmem (
     .clk_i       (clk),
-    .rst_ni      (rst_n),
+    .arst_ni     (rst_n),
     .iss_i       (iss),
     .rd_app_o    (app_rd),
     .wb_i        (wb),
@@ -285,6 +287,7 @@ module tb;
     .lr_data_o   (lr_data),
     .dr_valid_i  (dr_valid),
     .dr_ctx_i    (dr_ctx),
+    .dr_q32_i    (dr_q32),
     .dr_bank_i   (dr_bank),
     .dr_hd_o     (dr_hd)
   );
