@@ -118,6 +118,7 @@ module tb_cpl
     record_t         record;
     logic [1:0]      resp;
     logic [31:0]     fatal_info;
+    int              number;
   } effect_t;
 
   typedef struct {
@@ -125,10 +126,10 @@ module tb_cpl
     logic [31:0] data;
   } write_t;
 
-  logic            [31:0] value        [NREGS];
-  logic            [31:0] known        [NREGS];
-  logic            [31:0] window_bits  [NREGS];
-  bit                     window_dirty [NREGS];
+  logic            [31:0] value         [NREGS];
+  logic            [31:0] known         [NREGS];
+  logic            [31:0] window_bits   [NREGS];
+  bit                     window_dirty  [NREGS];
   logic            [ 5:0] irq_enable;
   bit                     enable_known;
   int                     live_jobs;
@@ -140,18 +141,26 @@ module tb_cpl
   bit                     idle_lost;
   bit                     records_lost;
 
-  effect_t                effects      [    $];
-  longint unsigned        shown        [    $];
-  logic            [15:0] aw_queue     [    $];
-  logic            [31:0] w_queue      [    $];
-  write_t                 writes_open  [    $];
-  logic            [15:0] ar_queue     [    $];
+  // Records whose write is open at a completion RING_SIZE write count as
+  // written but leave the tail at 0. Those answered before the size write
+  // closes are counted, so a refused write can still move the tail for them.
+  int                     size_first;
+  int                     size_last;
+  bit                     size_open;
+  int                     size_deferred;
+
+  effect_t                effects       [    $];
+  longint unsigned        shown         [    $];
+  logic            [15:0] aw_queue      [    $];
+  logic            [31:0] w_queue       [    $];
+  write_t                 writes_open   [    $];
+  logic            [15:0] ar_queue      [    $];
   bit                     r_open;
   bit                     aw_seen;
   bit                     w_seen;
 
   // Register values after one completion record
-  function automatic void apply_record(input logic [127:0] rec);
+  function automatic void apply_record(input logic [127:0] rec, input int number);
     logic [ 7:0] status;
     logic [ 4:0] iters;
     logic [31:0] latency;
@@ -161,9 +170,13 @@ module tb_cpl
     latency = rec[95:64];
     foreach (changed[i]) changed[i] = '0;
 
-    changed[TAIL] = '1;
-    value[TAIL]   = 32'(next_index(3, value[TAIL][15:0]));
-    changed[IRQ]  = 32'h1 | (status == 8'd1 ? 32'h4 : 0) | (status >= 8'd2 ? 32'h2 : 0);
+    if (number >= size_first && number <= size_last) begin
+      if (size_open) size_deferred++;
+    end else begin
+      changed[TAIL] = '1;
+      value[TAIL]   = 32'(next_index(3, value[TAIL][15:0]));
+    end
+    changed[IRQ] = 32'h1 | (status == 8'd1 ? 32'h4 : 0) | (status >= 8'd2 ? 32'h2 : 0);
     value[IRQ] |= changed[IRQ];
     if (window_bits[IRQ] == 0) known[IRQ] |= changed[IRQ];
     if (status <= 8'd1) begin
@@ -237,18 +250,22 @@ module tb_cpl
       window_bits[i]  = '0;
       window_dirty[i] = 1'b0;
     end
-    value[STAT]  = IDLE;
-    irq_enable   = '0;
-    enable_known = 1'b1;
-    live_jobs    = 0;
-    fetches_open = 0;
-    reads_issued = 0;
-    reads_before = 0;
-    idle_settled = 0;
-    halted       = 1'b0;
-    idle_lost    = 1'b0;
-    records_lost = 1'b0;
-    cpl_halted   = 1'b0;
+    value[STAT]   = IDLE;
+    irq_enable    = '0;
+    enable_known  = 1'b1;
+    live_jobs     = 0;
+    fetches_open  = 0;
+    reads_issued  = 0;
+    reads_before  = 0;
+    idle_settled  = 0;
+    halted        = 1'b0;
+    idle_lost     = 1'b0;
+    records_lost  = 1'b0;
+    cpl_halted    = 1'b0;
+    size_first    = 0;
+    size_last     = -1;
+    size_open     = 1'b0;
+    size_deferred = 0;
     effects.delete();
     shown.delete();
     aw_queue.delete();
@@ -274,7 +291,13 @@ module tb_cpl
     index = reg_index(write.addr);
     if (write.addr == REG_IRQ_ENABLE) enable_known = 1'b0;
     if ({write.addr[15:2], 2'b00} == REG_CTRL) reads_before = reads_issued - fetches_open;
-    if ({write.addr[15:2], 2'b00} == 16'h0074) index = TAIL;
+    if ({write.addr[15:2], 2'b00} == 16'h0074) begin
+      index         = TAIL;
+      size_first    = records_answered + 1;
+      size_last     = records_answered + records_pending.size();
+      size_open     = 1'b1;
+      size_deferred = 0;
+    end
     if (index < 0 || index == INFO || index == STAT || index == FATAL) return;
     if (index == TAIL && {write.addr[15:2], 2'b00} != 16'h0074) return;
     window_bits[index] = (index == IRQ) ? (write.data & REG_MASK[IRQ]) : '1;
@@ -301,7 +324,16 @@ module tb_cpl
       allow_repeat_read();
       idle_lost = 1'b1;
     end
-    if ({write.addr[15:2], 2'b00} == 16'h0074) index = TAIL;
+
+    // A refused size write leaves the tail to move for every open record
+    if ({write.addr[15:2], 2'b00} == 16'h0074) begin
+      index = TAIL;
+      if (resp != 2'b00) begin
+        repeat (size_deferred) value[TAIL] = 32'(next_index(3, value[TAIL][15:0]));
+        size_last = size_first - 1;
+      end
+      size_open = 1'b0;
+    end
     if (index < 0 || index == INFO || index == STAT || index == FATAL) return;
     if (index == TAIL && {write.addr[15:2], 2'b00} != 16'h0074) return;
     if (index == IRQ && window_bits[STAT] != 0) begin
@@ -436,7 +468,7 @@ module tb_cpl
       while (effects.size() > 0 && effects[0].edge_no + 1 == now) begin
         effect_t effect;
         effect = effects.pop_front();
-        if (effect.resp == 2'b00) apply_record(effect.record.data);
+        if (effect.resp == 2'b00) apply_record(effect.record.data, effect.number);
         else apply_halt(effect.fatal_info);
         shown.push_back(effect.edge_no);
         if (shown.size() > 4) void'(shown.pop_front());
@@ -460,6 +492,7 @@ module tb_cpl
           effect.resp       = m_axi_bresp;
           effect.fatal_info = record_fatal_info(m_axi_bresp);
           records_answered++;
+          effect.number    = records_answered;
           last_answer_edge = now;
           effects.push_back(effect);
           if (m_axi_bresp != 2'b00) begin
@@ -494,6 +527,7 @@ module tb_cpl
           effect.edge_no    = now + 2;
           effect.resp       = m_axi_rresp;
           effect.fatal_info = read_fatal_info(read_failed_addr, m_axi_rresp);
+          effect.number     = 0;
           effects.push_back(effect);
           read_errors_answered++;
           last_read_error_edge = now;
