@@ -876,6 +876,7 @@ module tb;
   logic  [31:0] diff_last      [$];
   int           diff_divisor   [$];
   string        diff_label     [$];
+  int           diff_bound     [$];
   logic  [31:0] bound_tag      [$];
   int           bound_cycles   [$];
   int           drops_expected;
@@ -1001,8 +1002,12 @@ module tb;
              diff_last[i]
              ));
       end else begin
-        $display("MEASURE %s %0.1f", diff_label[i],
-                 real'(exps[last].latency - exps[first].latency) / real'(diff_divisor[i]));
+        real difference;
+        difference = real'(exps[last].latency - exps[first].latency) / real'(diff_divisor[i]);
+        $display("MEASURE %s %0.1f", diff_label[i], difference);
+        if (diff_bound[i] > 0 && difference > real'(diff_bound[i])) begin
+          fail($sformatf("%s: %0.1f cycles, bound %0d", diff_label[i], difference, diff_bound[i]));
+        end
       end
     end
     foreach (bound_tag[i]) check_latency_bound(bound_tag[i], bound_cycles[i]);
@@ -1269,12 +1274,21 @@ module tb;
       end
 
       "measure_diff": begin
-        if ($sscanf(text, "%s %s %h %h %d", word, label, a, b, n) != 5 || n <= 0) bad_line(text);
+        // As for measure_tput, a line without the bound is read again
+        count = $sscanf(text, "%s %s %h %h %d %d", word, label, a, b, n, d);
+        if (count != 6) begin
+          d     = 0;
+          count = ($sscanf(text, "%s %s %h %h %d", word, label, a, b, n) == 5) ? 5 : 0;
+        end else if (int'(d) <= 0) begin
+          count = 0;
+        end
+        if (count == 0 || n <= 0) bad_line(text);
         else begin
           diff_label.push_back(label);
           diff_first.push_back(a);
           diff_last.push_back(b);
           diff_divisor.push_back(n);
+          diff_bound.push_back(int'(d));
         end
       end
 
