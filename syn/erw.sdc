@@ -21,7 +21,5 @@ source syn/erw_ports.sdc
 # =============================================================================
 
 # The reset network is unbuffered until placement, so only data pins are timed
-# here. The port feeds the synchronizer alone, and recovery at the flops'
-# asynchronous pins is timed after the reset tree is built.
-set_false_path -from [get_ports rst_ni]
+# here. Recovery and removal at the asynchronous pins are timed in layout.
 set_false_path -to [all_registers -async_pins]

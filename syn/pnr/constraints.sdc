@@ -22,11 +22,7 @@ source syn/erw_ports.sdc
 set_driving_cell -lib_cell BUFx4_ASAP7_75t_R -pin Y $data_in
 set_load 2.0 $data_out
 
-# =============================================================================
-# Reset
-# =============================================================================
-
-# The reset net stays unbuffered until placement, so only data pins are timed
-# up to then. The hook of the clock tree step lifts this exception, and
-# recovery and removal are timed from there on.
-set_false_path -to [all_registers -async_pins]
+# Unlike syn/erw.sdc, these constraints time recovery and removal at the
+# asynchronous pins from the start. Each unit releases its reset through a
+# register of its own, so the reset net is a one-cycle path that placement
+# buffers like any other.

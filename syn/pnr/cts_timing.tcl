@@ -1,13 +1,6 @@
 # =============================================================================
-# cts_timing.tcl : reset pins and port budgets from the clock tree on
+# cts_timing.tcl : port budgets from the clock tree on
 # =============================================================================
-
-# =============================================================================
-# Reset pins
-# =============================================================================
-
-unset_path_exceptions -to [all_registers -async_pins]
-puts "reset pins: recovery and removal timed from the clock tree on"
 
 # =============================================================================
 # Ports
