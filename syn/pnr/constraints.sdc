@@ -16,7 +16,7 @@ set_clock_uncertainty 20 [get_clocks clk]
 
 # The border budget is shared with the synthesis runs of each unit. Its path
 # counts from the top of the repository, where every run starts. The hook of
-# the clock tree step times the ports from the clock at a register.
+# the clock tree step times the ports from the clock at the median register.
 source syn/erw_ports.sdc
 
 set_driving_cell -lib_cell BUFx4_ASAP7_75t_R -pin Y $data_in
