@@ -18,6 +18,11 @@ PNR_UNITS = erw_csr erw_out erw_codetab erw_jobq erw_llrin erw_sched erw_harq \
 PNR_UTILIZATION ?= 45
 PNR_DENSITY     ?= 0.60
 
+# Skew limit of the clock tree (ps). Without a limit the tree is shaped by the
+# data paths and clocks the macros 140 to 290 ps ahead of the registers, which
+# every register-to-macro path loses.
+PNR_CLOCK_SKEW  ?= 50
+
 # Units with macros get room for the halos and the channels between them. The
 # HARQ store (256 small macros, about 21,000 um2 of cells) missed setup by
 # 289 ps and 320 ps at 30%, and by 438 ps at 50%, where global routing was
