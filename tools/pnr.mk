@@ -8,6 +8,10 @@ comma      := ,
 PNR_EXE    ?= $(shell command -v $(PNR))
 PNR_CORES  ?= 3
 
+# Clock tree options of laypnr. -max_skew bounds the skew that the tree may
+# build on purpose, which it otherwise spends on the slow macro read paths.
+PNR_CTS_ARGS = -sink_clustering_enable -repair_clock_nets -max_skew $(PNR_CLOCK_SKEW)
+
 # Cells that the flow's ASAP7 platform keeps out of repair
 PNR_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
@@ -41,7 +45,7 @@ define pnr_flow
 	@date +%s > $(2)/start
 	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(abspath $(4)) WORK_HOME=$(abspath $(2)) \
-	  OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
+	  OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) CTS_ARGS="$(PNR_CTS_ARGS)" \
 	  PNR_UNIT=$(1) PNR_NETLIST=$(abspath $(3)) $(5) \
 	  finish > $(2)/flow.log 2>&1 || { tail -30 $(2)/flow.log; exit 1; }
 	@echo "run_time_s $$(( $$(date +%s) - $$(cat $(2)/start) ))" > $(2)/run_time
