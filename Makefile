@@ -292,10 +292,11 @@ SYNTH_EXTRA_erw_cnu32   = rtl/erw_rf_1r1w.sv
 SYNTH_EXTRA_erw_enc     = rtl/erw_ram_sp.sv
 SYNTH_EXTRA_erw_harq    = rtl/erw_ram_sp.sv
 
-# Every unit of the top under the port budgets of syn/erw_ports.sdc. The APP
-# memory takes about 11 GB, so it runs last.
+# Every unit and tile of the top under the port budgets of syn/erw_ports.sdc.
+# The APP memory and the C2V store are run as their tiles and shells.
 BORDER_UNITS = erw_csr erw_codetab erw_jobq erw_llrin erw_harq erw_cnu erw_cnu32 \
-               erw_c2v erw_sched erw_enc erw_out erw_qmem
+               erw_c2v_lane erw_sched erw_enc erw_out erw_qmem_bank erw_qmem_rdsel \
+               erw_qmem_hdsel
 
 .PHONY: synth synth-build synth-report synth-unit synth-border synth-border-table
 
@@ -315,7 +316,7 @@ synth-report:
 	@cat $(SYNTH_DIR)/$(SYNTH_BUILD)/erw_top.report
 
 synth-unit:
-	$(call synth_run,$(UNIT),$(SYNTH_DIR)/$(UNIT),rtl/erw_pkg.sv $(SYNTH_EXTRA_$(UNIT)) $(wildcard rtl/$(UNIT)*.sv))
+	$(call synth_run,$(UNIT),$(SYNTH_DIR)/$(UNIT),rtl/erw_pkg.sv rtl/erw_rst_sync.sv $(SYNTH_EXTRA_$(UNIT)) $(wildcard rtl/$(UNIT)*.sv))
 	$(call synth_figures,$(UNIT),$(SYNTH_DIR)/$(UNIT))
 	$(call synth_check_met,$(UNIT),$(SYNTH_DIR)/$(UNIT))
 

@@ -7,9 +7,12 @@ PNR_BUILD  = $(BUILD)/pnr
 PNR_SDC    = $(PNR_DIR)/constraints.sdc
 PNR_CONFIG = $(PNR_DIR)/config.mk
 
-# Smallest first, so that a flow fault shows early
-PNR_UNITS = erw_csr erw_out erw_codetab erw_jobq erw_llrin erw_sched erw_harq \
-            erw_enc erw_cnu erw_cnu32 erw_c2v erw_qmem
+# Smallest first, so that a flow fault shows early. The APP memory and the
+# C2V store are laid out as their tiles and shells, one layout for every
+# instance of a tile, and their wrappers are not laid out.
+PNR_UNITS = erw_csr erw_out erw_codetab erw_jobq erw_qmem_hdsel erw_qmem_rdsel \
+            erw_c2v_lane erw_llrin erw_sched erw_harq erw_enc erw_cnu erw_qmem_bank \
+            erw_cnu32
 
 # =============================================================================
 # Floorplan settings per unit
@@ -27,7 +30,6 @@ PNR_CLOCK_SKEW  ?= 50
 # HARQ store (256 small macros, about 21,000 um2 of cells) missed setup by
 # 289 ps and 320 ps at 30%, and by 438 ps at 50%, where global routing was
 # congested, so it stays at 30%.
-PNR_UTILIZATION_erw_c2v     = 30
 PNR_UTILIZATION_erw_harq    = 30
 PNR_UTILIZATION_erw_enc     = 35
 PNR_UTILIZATION_erw_codetab = 35
@@ -37,25 +39,13 @@ PNR_UTILIZATION_erw_cnu32   = 35
 # every second track
 PNR_PINS_erw_llrin = -min_distance 1 -min_distance_in_tracks
 
-# The C2V store has 30,739 port bits, more than the 20,040 pin places of its
-# die at every second track, so its pins take every track
-PNR_PINS_erw_c2v = -min_distance 1 -min_distance_in_tracks
-
-# The APP memory is about four million cells at full size, far past one run,
-# so it is laid out at the reduced geometry of the package
-PNR_DEFINES_erw_qmem = ERW_REDUCED_SIZE
-
-# At that geometry the APP memory still has 23,203 port bits, against about
-# 18,000 pin places of its die at every second track
-PNR_PINS_erw_qmem = -min_distance 1 -min_distance_in_tracks
-
 pnr_settings = PNR_DIR=$(abspath $(PNR_DIR)) \
                PNR_UTILIZATION=$(or $(PNR_UTILIZATION_$(1)),$(PNR_UTILIZATION)) \
                PNR_DENSITY=$(or $(PNR_DENSITY_$(1)),$(PNR_DENSITY)) \
                PNR_PINS="$(PNR_PINS_$(1))" \
                PNR_MACRO_FENCE="$(PNR_MACRO_FENCE_$(1))"
 
-pnr_sources = rtl/erw_pkg.sv $(SYNTH_EXTRA_$(1)) $(wildcard rtl/$(1)*.sv)
+pnr_sources = rtl/erw_pkg.sv rtl/erw_rst_sync.sv $(SYNTH_EXTRA_$(1)) $(wildcard rtl/$(1)*.sv)
 
 # =============================================================================
 # Targets
