@@ -8,6 +8,10 @@ comma      := ,
 PNR_EXE    ?= $(shell command -v $(PNR))
 PNR_CORES  ?= 3
 
+# Clock tree options of laypnr. -max_skew bounds the skew that the tree may
+# build on purpose, which it otherwise spends on the slow macro read paths.
+PNR_CTS_ARGS = -sink_clustering_enable -repair_clock_nets -max_skew $(PNR_CLOCK_SKEW)
+
 # Cells that the flow's ASAP7 platform keeps out of repair
 PNR_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
@@ -41,7 +45,7 @@ define pnr_flow
 	@date +%s > $(2)/start
 	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(abspath $(4)) WORK_HOME=$(abspath $(2)) \
-	  OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
+	  OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) CTS_ARGS="$(PNR_CTS_ARGS)" \
 	  PNR_UNIT=$(1) PNR_NETLIST=$(abspath $(3)) $(5) \
 	  finish > $(2)/flow.log 2>&1 || { tail -30 $(2)/flow.log; exit 1; }
 	@echo "run_time_s $$(( $$(date +%s) - $$(cat $(2)/start) ))" > $(2)/run_time
@@ -52,7 +56,11 @@ endef
 # =============================================================================
 
 # eqcheck refuses linked paths and inputs in its own folder, so it runs in
-# the real folder with the netlists one folder below.
+# the real folder with the netlists one folder below. Its control rule finds
+# no partner for a register that drives clears while the registers are free,
+# which stops every unit with a reset release register at exit 2
+# (control-hazard). The rule is therefore off, and controls: plain requires
+# instead that clears come from one input or synchronizer through buffers.
 # $(1) unit, $(2) check folder, $(3) routed netlist, $(4) sources,
 # $(5) stages folder of the unit synthesis, $(6) defines
 define pnr_equiv
@@ -72,6 +80,8 @@ define pnr_equiv
 	   echo "mode: replace"; \
 	   echo "golden_x: free"; \
 	   echo "coarse_cells: true"; \
+	   echo "control_rule: off"; \
+	   echo "controls: plain"; \
 	   echo "clock: ['clk_i']"; \
 	   echo "hints: ['in/stages']"; \
 	   echo "budget_wall_s: 1500"; \

@@ -7,9 +7,12 @@ PNR_BUILD  = $(BUILD)/pnr
 PNR_SDC    = $(PNR_DIR)/constraints.sdc
 PNR_CONFIG = $(PNR_DIR)/config.mk
 
-# Smallest first, so that a flow fault shows early
-PNR_UNITS = erw_csr erw_out erw_codetab erw_jobq erw_llrin erw_sched erw_harq \
-            erw_enc erw_cnu erw_cnu32 erw_c2v erw_qmem
+# Smallest first, so that a flow fault shows early. The APP memory and the
+# C2V store are laid out as their tiles and shells, one layout for every
+# instance of a tile, and their wrappers are not laid out.
+PNR_UNITS = erw_csr erw_out erw_codetab erw_jobq erw_qmem_hdsel erw_qmem_rdsel \
+            erw_c2v_lane erw_llrin erw_sched erw_harq erw_enc erw_cnu erw_qmem_bank \
+            erw_cnu32
 
 # =============================================================================
 # Floorplan settings per unit
@@ -18,11 +21,15 @@ PNR_UNITS = erw_csr erw_out erw_codetab erw_jobq erw_llrin erw_sched erw_harq \
 PNR_UTILIZATION ?= 45
 PNR_DENSITY     ?= 0.60
 
+# Skew limit of the clock tree (ps). Without a limit the tree is shaped by the
+# data paths and clocks the macros 140 to 290 ps ahead of the registers, which
+# every register-to-macro path loses.
+PNR_CLOCK_SKEW  ?= 50
+
 # Units with macros get room for the halos and the channels between them. The
 # HARQ store (256 small macros, about 21,000 um2 of cells) missed setup by
 # 289 ps and 320 ps at 30%, and by 438 ps at 50%, where global routing was
 # congested, so it stays at 30%.
-PNR_UTILIZATION_erw_c2v     = 30
 PNR_UTILIZATION_erw_harq    = 30
 PNR_UTILIZATION_erw_enc     = 35
 PNR_UTILIZATION_erw_codetab = 35
@@ -31,18 +38,6 @@ PNR_UTILIZATION_erw_cnu32   = 35
 # The intake has 10,507 port bits, and its die at 45% has 7,008 pin places at
 # every second track
 PNR_PINS_erw_llrin = -min_distance 1 -min_distance_in_tracks
-
-# The C2V store has 30,739 port bits, more than the 20,040 pin places of its
-# die at every second track, so its pins take every track
-PNR_PINS_erw_c2v = -min_distance 1 -min_distance_in_tracks
-
-# The APP memory is about four million cells at full size, far past one run,
-# so it is laid out at the reduced geometry of the package
-PNR_DEFINES_erw_qmem = ERW_REDUCED_SIZE
-
-# At that geometry the APP memory still has 23,203 port bits, against about
-# 18,000 pin places of its die at every second track
-PNR_PINS_erw_qmem = -min_distance 1 -min_distance_in_tracks
 
 pnr_settings = PNR_DIR=$(abspath $(PNR_DIR)) \
                PNR_UTILIZATION=$(or $(PNR_UTILIZATION_$(1)),$(PNR_UTILIZATION)) \
