@@ -42,18 +42,9 @@ package erw_pkg;
   // Code and memory geometry
   // ===========================================================================
 
-  // A reduced geometry takes a unit through layout in one run where its full
-  // size cannot (the APP memory). It is for layout alone and is never built
-  // into the block.
-`ifdef ERW_REDUCED_SIZE
-  localparam int MAX_COLS = 8;
-  localparam int MAX_Z = 64;
-  localparam int MAX_Z32 = 16;
-`else
   localparam int MAX_COLS = 32;
   localparam int MAX_Z = 160;
   localparam int MAX_Z32 = 32;
-`endif
 
   localparam int NUM_CODES = 16;
   localparam int CODE_W = 4;
@@ -160,8 +151,8 @@ package erw_pkg;
 
   // Word reads of the intake and hard-decision reads of the output unit
   // return their data this many cycles after the request
-  localparam int LR_RD_LAT = 1;
-  localparam int DR_RD_LAT = 1;
+  localparam int LR_RD_LAT = 2;
+  localparam int DR_RD_LAT = 2;
 
   // ===========================================================================
   // Decode pipeline timing (GF(32))
@@ -175,10 +166,24 @@ package erw_pkg;
   localparam int BEAT_W = 2;
   localparam int COLS_PER_BEAT = MAX_COLS / BEATS32;
   localparam int ROWS32 = Q32 - 1;
-  localparam int APP_RD_LAT32 = 4;
+  localparam int APP_RD_LAT32 = 3;
   localparam int CNU32_LAT = 17;
   localparam int DEC32_WB = APP_RD_LAT32 + CNU32_LAT;
   localparam int DEC32_DEPTH = DEC32_WB + 1;
+
+  // ===========================================================================
+  // APP memory tiles
+  // ===========================================================================
+
+  // Bank tile t = COLS_PER_BEAT * k + p holds GF(4) block column t and
+  // bytes 8k to 8k+7 of every GF(32) symbol of the columns of beat slot p.
+  // A row is eight 32-bit cells, and a GF(32) word takes two rows.
+  localparam int APP_PART_W = SYM32_W / BEATS32;
+  localparam int APP_WORDS32 = MAX_Z32 / LANES;
+  localparam int APP_HALF_ROWS = BEATS32 * APP_WORDS32;
+  localparam int APP_ROWS = HAS_GF32 && 2 * APP_HALF_ROWS > BANK_WORDS ? 2 * APP_HALF_ROWS
+                                                                      : BANK_WORDS;
+  localparam int APP_ROW_W = $clog2(APP_ROWS);
 
   // ===========================================================================
   // Field tables

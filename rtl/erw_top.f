@@ -22,7 +22,9 @@ rtl/erw_llrin_harq.sv
 rtl/erw_llrin.sv
 rtl/erw_harq_comb.sv
 rtl/erw_harq.sv
-rtl/erw_qmem_gf32.sv
+rtl/erw_qmem_bank.sv
+rtl/erw_qmem_rdsel.sv
+rtl/erw_qmem_hdsel.sv
 rtl/erw_qmem.sv
 rtl/erw_c2v.sv
 rtl/erw_cnu.sv

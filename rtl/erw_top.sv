@@ -189,6 +189,7 @@ module erw_top
   logic                                                     dr_valid;
   logic                                                     dr_ctx;
   logic       [      COL_W-1:0]                             dr_bank;
+  logic                                                     dr_q32;
   logic       [      MAX_Z-1:0][       GF_W-1:0]            dr_hd;
 
   dec_issue_t                                               iss;
@@ -546,7 +547,7 @@ module erw_top
 
   erw_qmem u_qmem (
     .clk_i       (clk_i),
-    .rst_ni      (rst_n),
+    .arst_ni     (rst_n),
     .iss_i       (iss),
     .rd_app_o    (app_rd),
     .wb_i        (wb),
@@ -573,6 +574,7 @@ module erw_top
     .lr_data_o   (lr_data),
     .dr_valid_i  (dr_valid),
     .dr_ctx_i    (dr_ctx),
+    .dr_q32_i    (dr_q32),
     .dr_bank_i   (dr_bank),
     .dr_hd_o     (dr_hd)
   );
@@ -667,6 +669,7 @@ module erw_top
     .dr_valid_o      (dr_valid),
     .dr_ctx_o        (dr_ctx),
     .dr_bank_o       (dr_bank),
+    .dr_q32_o        (dr_q32),
     .dr_hd_i         (dr_hd),
     .m_axis_tvalid_o (m_axis_tvalid_o),
     .m_axis_tready_i (m_axis_tready_i),

@@ -1,8 +1,11 @@
 +define+TB_QMEM
 +incdir+rtl
 rtl/erw_pkg.sv
+rtl/erw_rst_sync.sv
 rtl/erw_app_array.sv
-rtl/erw_qmem_gf32.sv
+rtl/erw_qmem_bank.sv
+rtl/erw_qmem_rdsel.sv
+rtl/erw_qmem_hdsel.sv
 rtl/erw_qmem.sv
 rtl/erw_llrin_walk.sv
 rtl/erw_llrin_upd.sv

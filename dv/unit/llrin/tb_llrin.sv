@@ -82,6 +82,7 @@ module tb;
   logic                                              dr_valid;
   logic                                              dr_ctx;
   logic      [     COL_W-1:0]                        dr_bank;
+  logic                                              dr_q32;
   logic      [     MAX_Z-1:0][  GF_W-1:0]            dr_hd;
   logic                                              m_tvalid;
   logic                                              m_tready = 1'b0;
@@ -206,6 +207,7 @@ module tb;
     .dr_valid_o      (dr_valid),
     .dr_ctx_o        (dr_ctx),
     .dr_bank_o       (dr_bank),
+    .dr_q32_o        (dr_q32),
     .dr_hd_i         (dr_hd),
     .m_axis_tvalid_o (m_tvalid),
     .m_axis_tready_i (m_tready),
@@ -257,7 +259,7 @@ module tb;
 
   erw_qmem u_qmem (
     .clk_i       (clk),
-    .rst_ni      (rst_n),
+    .arst_ni     (rst_n),
     .iss_i       (iss),
     .rd_app_o    (app_rd),
     .wb_i        (wb),
@@ -284,6 +286,7 @@ module tb;
     .lr_data_o   (lr_data),
     .dr_valid_i  (dr_valid),
     .dr_ctx_i    (dr_ctx),
+    .dr_q32_i    (dr_q32),
     .dr_bank_i   (dr_bank),
     .dr_hd_o     (dr_hd)
   );

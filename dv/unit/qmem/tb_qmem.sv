@@ -33,7 +33,7 @@ module tb;
   // ===========================================================================
 
   logic                                          clk;
-  logic                                          rst_n;
+  logic                                          rst_n = 1'b1;
 
   dec_issue_t                                    iss;
   cnu_app4_t  [LANES-1:0]                        rd_app;
@@ -58,12 +58,13 @@ module tb;
 
   logic                                          dr_valid;
   logic                                          dr_ctx;
+  logic                                          dr_q32;
   logic       [COL_W-1:0]                        dr_bank;
   logic       [MAX_Z-1:0][  GF_W-1:0]            dr_hd;
 
   erw_qmem dut (
     .clk_i       (clk),
-    .rst_ni      (rst_n),
+    .arst_ni     (rst_n),
     .iss_i       (iss),
     .rd_app_o    (rd_app),
     .wb_i        (wb),
@@ -90,6 +91,7 @@ module tb;
     .lr_data_o   (lr_data),
     .dr_valid_i  (dr_valid),
     .dr_ctx_i    (dr_ctx),
+    .dr_q32_i    (dr_q32),
     .dr_bank_i   (dr_bank),
     .dr_hd_o     (dr_hd)
   );
@@ -150,51 +152,6 @@ module tb;
     return stored;
   endfunction
 
-  // GF(32) views through the cost vector, with the package field functions
-  function automatic logic [SYM32_W-1:0] ref_view32(input sym_slot_t stored,
-                                                    input logic [GF32_W-1:0] h);
-    logic [31:0][7:0] cost;
-    logic [31:0][7:0] perm;
-    logic [ 4:0]      z;
-    logic [ 4:0]      z_perm;
-    logic [31:0][7:0] view;
-    z       = stored[4:0];
-    cost[z] = 8'd0;
-    for (int e = 1; e < 32; e++) begin
-      cost[z^5'(e)] = stored[8*e+:8];
-    end
-    for (int a = 0; a < 32; a++) begin
-      perm[a] = cost[gf32_mul(gf32_inv(h), 5'(a))];
-    end
-    z_perm  = gf32_mul(h, z);
-    view    = '0;
-    view[0] = {3'd0, z_perm};
-    for (int e = 1; e < 32; e++) begin
-      view[e] = perm[z_perm^5'(e)];
-    end
-    return view;
-  endfunction
-
-  function automatic sym_slot_t ref_store32(input logic [SYM32_W-1:0] view,
-                                            input logic [GF32_W-1:0] h);
-    logic [31:0][7:0] perm;
-    logic [ 4:0]      z;
-    logic [ 4:0]      z_perm;
-    logic [31:0][7:0] stored;
-    z_perm       = view[4:0];
-    perm[z_perm] = 8'd0;
-    for (int e = 1; e < 32; e++) begin
-      perm[z_perm^5'(e)] = view[8*e+:8];
-    end
-    z         = gf32_mul(gf32_inv(h), z_perm);
-    stored    = '0;
-    stored[0] = {3'd0, z};
-    for (int e = 1; e < 32; e++) begin
-      stored[e] = perm[gf32_mul(h, z^5'(e))];
-    end
-    return SYM_W'(stored);
-  endfunction
-
   function automatic int sym_pos(input int z, input int r0, input int lane, input int shift);
     return (r0 + lane + shift) % z;
   endfunction
@@ -245,8 +202,6 @@ module tb;
   int wrap_writes;
   int wrap_reads32;
   int wrap_writes32;
-  bit coef_rd_cov   [32];
-  bit coef_wb_cov   [32];
 
   task automatic result(input bit ok, input string what);
     if (ok) begin
@@ -319,15 +274,16 @@ module tb;
   logic       [ SYM32_W-1:0]                       rd32_pend_exp  [APP_RD_LAT32] [LANES] [  COLS32];
   string                                           rd32_pend_tag  [APP_RD_LAT32];
 
-  logic       [         1:0]                       lr_pend;
-  logic       [         1:0][LANES-1:0][SYM_W-1:0] lr_pend_exp;
+  logic       [         1:0]                       lr_pend        [   LR_RD_LAT];
+  logic       [         1:0][LANES-1:0][SYM_W-1:0] lr_pend_exp    [   LR_RD_LAT];
 
-  bit                                              dr_pend;
-  logic       [   MAX_Z-1:0][ GF_W-1:0]            dr_pend_exp;
+  bit                                              dr_pend        [   DR_RD_LAT];
+  logic       [   MAX_Z-1:0][ GF_W-1:0]            dr_pend_exp    [   DR_RD_LAT];
 
   // The memory registers a word write once before its cells. A decode read
-  // already sees the write of the cycle before, while a word read or drain
-  // still gets the old symbols it replaced.
+  // already sees the write of the cycle before. A word read or drain with a
+  // latency of one still gets the old symbols it replaced, and one with a
+  // latency of two reads the cells a cycle later and sees the new ones.
   logic       [         1:0]                       ldq_valid = '0;
   logic                                            ldq_ctx;
   int                                              ldq_bank       [           2];
@@ -395,27 +351,28 @@ module tb;
     end
 
     for (int port = 0; port < 2; port++) begin
-      if (lr_pend[port]) begin
+      if (lr_pend[LR_RD_LAT-1][port]) begin
         ok = 1'b1;
         for (int slot = 0; slot < LANES; slot++) begin
-          ok &= slot_match(lr_data[port][slot], lr_pend_exp[port][slot]);
+          ok &= slot_match(lr_data[port][slot], lr_pend_exp[LR_RD_LAT-1][port][slot]);
         end
         result(ok, $sformatf("load read port %0d", port));
       end
     end
 
-    if (dr_pend) begin
+    if (dr_pend[DR_RD_LAT-1]) begin
       ok = 1'b1;
       for (int sym = 0; sym < drain_syms(); sym++) begin
-        ok &= dr_hd[sym] === dr_pend_exp[sym];
+        ok &= dr_hd[sym] === dr_pend_exp[DR_RD_LAT-1][sym];
       end
       result(ok, "drain");
     end
   endtask
 
   // Stored symbol as a word read or drain sees it in this cycle
-  function automatic sym_slot_t ref_word_view(input logic ctx, input int bank, input int sym);
-    for (int port = 0; port < 2; port++) begin
+  function automatic sym_slot_t ref_word_view(input logic ctx, input int bank, input int sym,
+                                              input int latency);
+    for (int port = 0; port < 2 && latency == 1; port++) begin
       if (ldq_valid[port] && ldq_ctx == ctx && ldq_bank[port] == bank &&
           ldq_word[port] == sym / LANES && ldq_en[port][sym%LANES]) begin
         return ldq_old[port][sym%LANES];
@@ -459,7 +416,15 @@ module tb;
       rd32_pend_exp[stage] = rd32_pend_exp[stage-1];
       rd32_pend_tag[stage] = rd32_pend_tag[stage-1];
     end
-    rd32_pend[0]   = rd32_req;
+    rd32_pend[0] = rd32_req;
+    for (int stage = LR_RD_LAT - 1; stage > 0; stage--) begin
+      lr_pend[stage]     = lr_pend[stage-1];
+      lr_pend_exp[stage] = lr_pend_exp[stage-1];
+    end
+    for (int stage = DR_RD_LAT - 1; stage > 0; stage--) begin
+      dr_pend[stage]     = dr_pend[stage-1];
+      dr_pend_exp[stage] = dr_pend_exp[stage-1];
+    end
 
     // Decode read
     iss            = '0;
@@ -519,14 +484,13 @@ module tb;
         pos0               = sym_pos(rd_z, rd_r0, 0, rd_shift[col]);
         rd32_pend_en[0][k] = rd_col_en[col];
         if (rd_col_en[col]) begin
-          coef_rd_cov[rd_coef32[col]] = 1'b1;
           if (pos0 % LANES != 0 && pos0 / LANES == rd_z / LANES - 1) begin
             wrap_reads32++;
           end
         end
         for (int lane = 0; lane < LANES; lane++) begin
-          rd32_pend_exp[0][lane][k] = ref_view32(
-            ref_mem[rd_ctx][col][sym_pos(rd_z, rd_r0, lane, rd_shift[col])], rd_coef32[col]);
+          rd32_pend_exp[0][lane][k] =
+            SYM32_W'(ref_mem[rd_ctx][col][sym_pos(rd_z, rd_r0, lane, rd_shift[col])]);
         end
       end
       rd32_pend_tag[0] = $sformatf(
@@ -561,11 +525,9 @@ module tb;
           wb.addr.word[col] = WORD_W'(pos0 / LANES);
           wb.addr.rot[col]  = LANE_W'(pos0 % LANES);
           wb.addr.coef[col] = wb_coef32[col];
-          if (col / COLS32 == wb32_beat) begin
-            coef_wb_cov[wb_coef32[col]] = 1'b1;
-            if (pos0 % LANES != 0 && pos0 / LANES == wb_z / LANES - 1) begin
-              wrap_writes32++;
-            end
+          if (col / COLS32 == wb32_beat && pos0 % LANES != 0 &&
+              pos0 / LANES == wb_z / LANES - 1) begin
+            wrap_writes32++;
           end
         end
       end
@@ -601,25 +563,26 @@ module tb;
       ld_data[port]    = ld_req_data[port];
       lr_bank[port]    = COL_W'(lr_req_bank[port]);
       lr_word[port]    = WORD_W'(lr_req_word[port]);
-      lr_pend[port]    = lr_req[port];
+      lr_pend[0][port] = lr_req[port];
       if (lr_req[port]) begin
         for (int slot = 0; slot < LANES; slot++) begin
-          lr_pend_exp[port][slot] =
-            ref_word_view(lr_req_ctx, lr_req_bank[port], lr_req_word[port] * LANES + slot);
+          lr_pend_exp[0][port][slot] = ref_word_view(lr_req_ctx, lr_req_bank[port],
+                                                     lr_req_word[port] * LANES + slot, LR_RD_LAT);
         end
       end
     end
 
     // Drain
-    dr_valid = dr_req;
-    dr_ctx   = dr_req_ctx;
-    dr_bank  = COL_W'(dr_req_bank);
-    dr_pend  = dr_req;
+    dr_valid   = dr_req;
+    dr_ctx     = dr_req_ctx;
+    dr_q32     = q32_mode;
+    dr_bank    = COL_W'(dr_req_bank);
+    dr_pend[0] = dr_req;
     if (dr_req) begin
       for (int sym = 0; sym < MAX_Z; sym++) begin
         sym_slot_t stored;
-        stored           = ref_word_view(dr_req_ctx, dr_req_bank, sym);
-        dr_pend_exp[sym] = stored[GF_W-1:0];
+        stored              = ref_word_view(dr_req_ctx, dr_req_bank, sym, DR_RD_LAT);
+        dr_pend_exp[0][sym] = stored[GF_W-1:0];
       end
     end
 
@@ -641,7 +604,7 @@ module tb;
         if (wb_col_en[col]) begin
           for (int lane = 0; lane < LANES; lane++) begin
             ref_mem[wb_ctx][col][sym_pos(wb_z, wb_r0, lane, wb_shift[col])] =
-              ref_store32(wb32_vals[lane][k], wb_coef32[col]);
+              SYM_W'(wb32_vals[lane][k]);
           end
         end
       end
@@ -1017,16 +980,14 @@ module tb;
       rand_side_traffic(~ctx);
       cycle();
 
-      // The reference must return an echoed beat unchanged but for the
-      // spare bits of byte 0
+      // GF(32) symbols are stored as written, so an echoed beat returns
+      // unchanged
       if (echo_check) begin
         bit ok;
         ok = 1'b1;
         for (int lane = 0; lane < LANES; lane++) begin
           for (int k = 0; k < COLS32; k++) begin
-            if (rd32_pend_en[0][k]
-                && rd32_pend_exp[0][lane][k] !== {echo_vals[lane][k][SYM32_W-1:8], 3'd0,
-                                                  echo_vals[lane][k][4:0]}) begin
+            if (rd32_pend_en[0][k] && rd32_pend_exp[0][lane][k] !== echo_vals[lane][k]) begin
               ok = 1'b0;
             end
           end
@@ -1068,15 +1029,15 @@ module tb;
     q32_mode      = 1'b0;
     wrap_reads32  = 0;
     wrap_writes32 = 0;
-    for (int h = 0; h < 32; h++) begin
-      coef_rd_cov[h] = 1'b0;
-      coef_wb_cov[h] = 1'b0;
+    wb32_vals     = '0;
+    rd32_beat     = 0;
+    wb32_beat     = 0;
+    for (int i = 0; i < LR_RD_LAT; i++) begin
+      lr_pend[i] = '0;
     end
-    wb32_vals = '0;
-    rd32_beat = 0;
-    wb32_beat = 0;
-    lr_pend   = '0;
-    dr_pend   = 1'b0;
+    for (int i = 0; i < DR_RD_LAT; i++) begin
+      dr_pend[i] = 1'b0;
+    end
     clear_req();
     ld_req_ctx  = 1'b0;
     lr_req_ctx  = 1'b0;
@@ -1092,7 +1053,8 @@ module tb;
     ld_req_data = '0;
     wb_vals     = '0;
 
-    rst_n       = 1'b0;
+    // Reset falls after time zero so that the tiles' reset registers see it
+    #0.5 rst_n = 1'b0;
     repeat (4) cycle();
     rst_n = 1'b1;
     repeat (2) cycle();
@@ -1125,12 +1087,6 @@ module tb;
           check_all(1'b0);
           check_all(1'b1);
           repeat (2) cycle();
-        end
-      end
-      for (int h = 1; h < 32; h++) begin
-        if (!coef_rd_cov[h] || !coef_wb_cov[h]) begin
-          failed++;
-          $display("FAIL: GF(32) coefficient %0d not covered", h);
         end
       end
       $display("GF(32) wrapping reads %0d, wrapping writes %0d", wrap_reads32, wrap_writes32);
