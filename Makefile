@@ -282,15 +282,16 @@ format-check:
 # Synthesis at the slow corner: both builds, or one unit (UNIT=erw_cnu)
 # =============================================================================
 
-SYNTH_DIR               = $(BUILD)/synth
-SYNTH_BUILD            ?= default
-UNIT                   ?= erw_cnu
-SYNTH_EXTRA_erw_qmem    = rtl/erw_app_array.sv
-SYNTH_EXTRA_erw_c2v     = rtl/erw_rf_1r1w.sv
-SYNTH_EXTRA_erw_codetab = rtl/erw_ram_sp.sv
-SYNTH_EXTRA_erw_cnu32   = rtl/erw_rf_1r1w.sv
-SYNTH_EXTRA_erw_enc     = rtl/erw_ram_sp.sv
-SYNTH_EXTRA_erw_harq    = rtl/erw_ram_sp.sv
+SYNTH_DIR                  = $(BUILD)/synth
+SYNTH_BUILD               ?= default
+UNIT                      ?= erw_cnu
+SYNTH_EXTRA_erw_qmem       = rtl/erw_app_array.sv
+SYNTH_EXTRA_erw_qmem_bank  = rtl/erw_app_array.sv
+SYNTH_EXTRA_erw_c2v        = rtl/erw_rf_1r1w.sv
+SYNTH_EXTRA_erw_codetab    = rtl/erw_ram_sp.sv
+SYNTH_EXTRA_erw_cnu32      = rtl/erw_rf_1r1w.sv
+SYNTH_EXTRA_erw_enc        = rtl/erw_ram_sp.sv
+SYNTH_EXTRA_erw_harq       = rtl/erw_ram_sp.sv
 
 # Every unit of the top under the port budgets of syn/erw_ports.sdc. The APP
 # memory takes about 11 GB, so it runs last.
