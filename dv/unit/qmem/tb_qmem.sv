@@ -32,35 +32,42 @@ module tb;
   // Device under test
   // ===========================================================================
 
-  logic                                          clk;
-  logic                                          rst_n = 1'b1;
+  logic                                                     clk;
+  logic                                                     rst_n = 1'b1;
 
-  dec_issue_t                                    iss;
-  cnu_app4_t  [LANES-1:0]                        rd_app;
-  dec_wb_t                                       wb;
-  cnu_app4_t  [LANES-1:0]                        wb_app;
-  cnu_app32_t [LANES-1:0]                        rd_app32;
-  cnu_app32_t [LANES-1:0]                        wb_app32;
+  dec_issue_t                                               iss;
+  cnu_app4_t  [       LANES-1:0]                            rd_app;
+  dec_wb_t                                                  wb;
+  cnu_app4_t  [       LANES-1:0]                            wb_app;
+  cnu_app32_t [       LANES-1:0]                            rd_app32;
+  cnu_app32_t [       LANES-1:0]                            wb_app32;
 
-  logic       [      1:0]                        ld_valid;
-  logic                                          ld_ctx;
-  logic                                          ld_q32;
-  logic       [      1:0][ COL_W-1:0]            ld_bank;
-  logic       [      1:0][WORD_W-1:0]            ld_word;
-  logic       [      1:0][ LANES-1:0]            ld_lane_en;
-  logic       [      1:0][ LANES-1:0][SYM_W-1:0] ld_data;
+  logic       [             1:0]                            ld_valid;
+  logic                                                     ld_ctx;
+  logic                                                     ld_q32;
+  logic       [             1:0][     COL_W-1:0]            ld_bank;
+  logic       [             1:0][    WORD_W-1:0]            ld_word;
+  logic       [             1:0][     LANES-1:0]            ld_lane_en;
+  logic       [             1:0][     LANES-1:0][SYM_W-1:0] ld_data;
 
-  logic       [      1:0]                        lr_valid;
-  logic                                          lr_ctx;
-  logic       [      1:0][ COL_W-1:0]            lr_bank;
-  logic       [      1:0][WORD_W-1:0]            lr_word;
-  logic       [      1:0][ LANES-1:0][SYM_W-1:0] lr_data;
+  logic       [             1:0]                            lr_valid;
+  logic                                                     lr_ctx;
+  logic       [             1:0][     COL_W-1:0]            lr_bank;
+  logic       [             1:0][    WORD_W-1:0]            lr_word;
+  logic       [             1:0][     LANES-1:0][SYM_W-1:0] lr_data;
 
-  logic                                          dr_valid;
-  logic                                          dr_ctx;
-  logic                                          dr_q32;
-  logic       [COL_W-1:0]                        dr_bank;
-  logic       [MAX_Z-1:0][  GF_W-1:0]            dr_hd;
+  logic                                                     hl_valid;
+  logic                                                     hl_ctx;
+  logic                                                     hl_q32;
+  logic       [HARQ_GROUP_W-1:0]                            hl_group;
+  logic       [ HARQ_MACROS-1:0]                            hl_row_en;
+  logic       [ HARQ_MACROS-1:0][HARQ_ROW_W-1:0]            hl_data;
+
+  logic                                                     dr_valid;
+  logic                                                     dr_ctx;
+  logic                                                     dr_q32;
+  logic       [       COL_W-1:0]                            dr_bank;
+  logic       [       MAX_Z-1:0][      GF_W-1:0]            dr_hd;
 
   erw_qmem dut (
     .clk_i       (clk),
@@ -78,12 +85,12 @@ module tb;
     .ld_word_i   (ld_word),
     .ld_lane_en_i(ld_lane_en),
     .ld_data_i   (ld_data),
-    .hl_valid_i  (1'b0),
-    .hl_ctx_i    (1'b0),
-    .hl_q32_i    (1'b0),
-    .hl_group_i  ('0),
-    .hl_row_en_i ('0),
-    .hl_data_i   ('0),
+    .hl_valid_i  (hl_valid),
+    .hl_ctx_i    (hl_ctx),
+    .hl_q32_i    (hl_q32),
+    .hl_group_i  (hl_group),
+    .hl_row_en_i (hl_row_en),
+    .hl_data_i   (hl_data),
     .lr_valid_i  (lr_valid),
     .lr_ctx_i    (lr_ctx),
     .lr_bank_i   (lr_bank),
@@ -182,13 +189,9 @@ module tb;
     return slot;
   endfunction
 
-  function automatic bit slot_match(input sym_slot_t got, input sym_slot_t exp);
-    if (q32_mode) return got === exp;
+  function automatic bit slot_match(input sym_slot_t got, input sym_slot_t exp, input bit q32);
+    if (q32) return got === exp;
     return got[APP_SLOT_W-1:0] === exp[APP_SLOT_W-1:0];
-  endfunction
-
-  function automatic int drain_syms();
-    return q32_mode ? MAX_Z32 : MAX_Z;
   endfunction
 
   // ===========================================================================
@@ -220,77 +223,94 @@ module tb;
   // ===========================================================================
 
   // Decode group layout
-  bit                                              rd_req;
-  int                                              rd_z;
-  int                                              rd_r0;
-  int                                              rd_shift       [    MAX_COLS];
-  logic       [         1:0]                       rd_coef        [    MAX_COLS];
-  logic       [MAX_COLS-1:0]                       rd_col_en;
-  logic                                            rd_ctx;
+  bit rd_req;
+  int rd_z;
+  int rd_r0;
+  int rd_shift[MAX_COLS];
+  logic [1:0] rd_coef[MAX_COLS];
+  logic [MAX_COLS-1:0] rd_col_en;
+  logic rd_ctx;
 
-  bit                                              wb_req;
-  int                                              wb_z;
-  int                                              wb_r0;
-  int                                              wb_shift       [    MAX_COLS];
-  logic       [         1:0]                       wb_coef        [    MAX_COLS];
-  logic       [  GF32_W-1:0]                       rd_coef32      [    MAX_COLS];
-  logic       [  GF32_W-1:0]                       wb_coef32      [    MAX_COLS];
-  logic       [MAX_COLS-1:0]                       wb_col_en;
-  logic                                            wb_ctx;
-  cnu_app4_t  [   LANES-1:0]                       wb_vals;
+  bit wb_req;
+  int wb_z;
+  int wb_r0;
+  int wb_shift[MAX_COLS];
+  logic [1:0] wb_coef[MAX_COLS];
+  logic [GF32_W-1:0] rd_coef32[MAX_COLS];
+  logic [GF32_W-1:0] wb_coef32[MAX_COLS];
+  logic [MAX_COLS-1:0] wb_col_en;
+  logic wb_ctx;
+  cnu_app4_t [LANES-1:0] wb_vals;
 
   // GF(32) beats
-  bit                                              rd32_req;
-  int                                              rd32_beat;
-  bit                                              wb32_req;
-  int                                              wb32_beat;
-  cnu_app32_t [   LANES-1:0]                       wb32_vals;
+  bit rd32_req;
+  int rd32_beat;
+  bit wb32_req;
+  int wb32_beat;
+  cnu_app32_t [LANES-1:0] wb32_vals;
 
   // Load, load read and drain
-  logic       [         1:0]                       ld_req;
-  logic                                            ld_req_ctx;
-  int                                              ld_req_bank    [           2];
-  int                                              ld_req_word    [           2];
-  logic       [         1:0][LANES-1:0]            ld_req_en;
-  logic       [         1:0][LANES-1:0][SYM_W-1:0] ld_req_data;
+  logic [1:0] ld_req;
+  logic ld_req_ctx;
+  int ld_req_bank[2];
+  int ld_req_word[2];
+  logic [1:0][LANES-1:0] ld_req_en;
+  logic [1:0][LANES-1:0][SYM_W-1:0] ld_req_data;
 
-  logic       [         1:0]                       lr_req;
-  logic                                            lr_req_ctx;
-  int                                              lr_req_bank    [           2];
-  int                                              lr_req_word    [           2];
+  logic [1:0] lr_req;
+  logic lr_req_ctx;
+  int lr_req_bank[2];
+  int lr_req_word[2];
 
-  bit                                              dr_req;
-  logic                                            dr_req_ctx;
-  int                                              dr_req_bank;
+  bit hl_req;
+  logic hl_req_ctx;
+  int hl_req_group;
+  logic [HARQ_MACROS-1:0] hl_req_en;
+  logic [HARQ_MACROS-1:0][HARQ_ROW_W-1:0] hl_req_data;
+
+  bit dr_req;
+  logic dr_req_ctx;
+  int dr_req_bank;
 
   // Expected values in flight
-  bit                                              rd_pend        [           3];
-  logic       [MAX_COLS-1:0]                       rd_pend_en     [           3];
-  sym4_t                                           rd_pend_exp    [           3] [LANES] [MAX_COLS];
-  string                                           rd_pend_tag    [           3];
+  bit rd_pend[3];
+  logic [MAX_COLS-1:0] rd_pend_en[3];
+  sym4_t rd_pend_exp[3][LANES][MAX_COLS];
+  string rd_pend_tag[3];
 
-  bit                                              rd32_pend      [APP_RD_LAT32];
-  logic       [  COLS32-1:0]                       rd32_pend_en   [APP_RD_LAT32];
-  logic       [ SYM32_W-1:0]                       rd32_pend_exp  [APP_RD_LAT32] [LANES] [  COLS32];
-  string                                           rd32_pend_tag  [APP_RD_LAT32];
+  bit rd32_pend[APP_RD_LAT32];
+  logic [COLS32-1:0] rd32_pend_en[APP_RD_LAT32];
+  logic [SYM32_W-1:0] rd32_pend_exp[APP_RD_LAT32][LANES][COLS32];
+  string rd32_pend_tag[APP_RD_LAT32];
 
-  logic       [         1:0]                       lr_pend        [   LR_RD_LAT];
-  logic       [         1:0][LANES-1:0][SYM_W-1:0] lr_pend_exp    [   LR_RD_LAT];
+  logic [1:0] lr_pend[LR_RD_LAT];
+  logic [1:0][LANES-1:0][SYM_W-1:0] lr_pend_exp[LR_RD_LAT];
 
-  bit                                              dr_pend        [   DR_RD_LAT];
-  logic       [   MAX_Z-1:0][ GF_W-1:0]            dr_pend_exp    [   DR_RD_LAT];
+  bit dr_pend[DR_RD_LAT];
+  logic [MAX_Z-1:0][GF_W-1:0] dr_pend_exp[DR_RD_LAT];
+  logic dr_tag_ctx[DR_RD_LAT];
+  int dr_tag_bank[DR_RD_LAT];
+  bit dr_tag_q32[DR_RD_LAT];
+  bit lr_tag_q32[LR_RD_LAT];
 
   // The memory registers a word write once before its cells. A decode read
   // already sees the write of the cycle before. A word read or drain with a
   // latency of one still gets the old symbols it replaced, and one with a
   // latency of two reads the cells a cycle later and sees the new ones.
-  logic       [         1:0]                       ldq_valid = '0;
-  logic                                            ldq_ctx;
-  int                                              ldq_bank       [           2];
-  int                                              ldq_word       [           2];
-  logic       [         1:0][LANES-1:0]            ldq_en;
-  logic       [         1:0][LANES-1:0][SYM_W-1:0] ldq_data;
-  sym_slot_t                                       ldq_old        [           2] [LANES];
+  logic [1:0] ldq_valid = '0;
+  logic ldq_ctx;
+  int ldq_bank[2];
+  int ldq_word[2];
+  logic [1:0][LANES-1:0] ldq_en;
+  logic [1:0][LANES-1:0][SYM_W-1:0] ldq_data;
+  sym_slot_t ldq_old[2][LANES];
+
+  // A process load is registered once before its cells, like a word write
+  bit hlq_valid = 1'b0;
+  logic hlq_ctx;
+  int hlq_group;
+  logic [HARQ_MACROS-1:0] hlq_en;
+  logic [HARQ_MACROS-1:0][HARQ_ROW_W-1:0] hlq_data;
 
   task automatic clear_req();
     rd_req   = 1'b0;
@@ -298,6 +318,7 @@ module tb;
     rd32_req = 1'b0;
     wb32_req = 1'b0;
     ld_req   = '0;
+    hl_req   = 1'b0;
     lr_req   = '0;
     dr_req   = 1'b0;
   endtask
@@ -354,7 +375,8 @@ module tb;
       if (lr_pend[LR_RD_LAT-1][port]) begin
         ok = 1'b1;
         for (int slot = 0; slot < LANES; slot++) begin
-          ok &= slot_match(lr_data[port][slot], lr_pend_exp[LR_RD_LAT-1][port][slot]);
+          ok &= slot_match(lr_data[port][slot], lr_pend_exp[LR_RD_LAT-1][port][slot],
+                           lr_tag_q32[LR_RD_LAT-1]);
         end
         result(ok, $sformatf("load read port %0d", port));
       end
@@ -362,10 +384,17 @@ module tb;
 
     if (dr_pend[DR_RD_LAT-1]) begin
       ok = 1'b1;
-      for (int sym = 0; sym < drain_syms(); sym++) begin
-        ok &= dr_hd[sym] === dr_pend_exp[DR_RD_LAT-1][sym];
+      for (int sym = 0; sym < (dr_tag_q32[DR_RD_LAT-1] ? MAX_Z32 : MAX_Z); sym++) begin
+        if (dr_hd[sym] !== dr_pend_exp[DR_RD_LAT-1][sym]) begin
+          ok = 1'b0;
+          if (prints < PRINT_LIMIT) begin
+            $display("  symbol %0d got %h expected %h", sym, dr_hd[sym],
+                     dr_pend_exp[DR_RD_LAT-1][sym]);
+          end
+        end
       end
-      result(ok, "drain");
+      result(ok, $sformatf(
+             "drain ctx %0d bank %0d", dr_tag_ctx[DR_RD_LAT-1], dr_tag_bank[DR_RD_LAT-1]));
     end
   endtask
 
@@ -400,6 +429,25 @@ module tb;
       end
     end
 
+    // Process load rows of the cycle before, as laid out in the HARQ store:
+    // GF(4) row bank * BANK_WORDS + word holds a word, GF(32) row
+    // bank * MAX_Z32 + word * 8 + lane one symbol, and macro m holds the rows
+    // 8g + m of group g
+    if (hlq_valid) begin
+      for (int m = 0; m < HARQ_MACROS; m++) begin
+        int row;
+        row = hlq_group * HARQ_MACROS + m;
+        if (hlq_en[m] && q32_mode) begin
+          ref_mem[hlq_ctx][row/MAX_Z32][row%MAX_Z32] = SYM_W'(hlq_data[m]);
+        end else if (hlq_en[m]) begin
+          for (int slot = 0; slot < LANES; slot++) begin
+            ref_mem[hlq_ctx][row/BANK_WORDS][(row%BANK_WORDS)*LANES+slot] =
+                SYM_W'(hlq_data[m][32*slot+:32]);
+          end
+        end
+      end
+    end
+
     // Read pipeline
     rd_pend[2]     = rd_pend[1];
     rd_pend_en[2]  = rd_pend_en[1];
@@ -420,10 +468,14 @@ module tb;
     for (int stage = LR_RD_LAT - 1; stage > 0; stage--) begin
       lr_pend[stage]     = lr_pend[stage-1];
       lr_pend_exp[stage] = lr_pend_exp[stage-1];
+      lr_tag_q32[stage]  = lr_tag_q32[stage-1];
     end
     for (int stage = DR_RD_LAT - 1; stage > 0; stage--) begin
       dr_pend[stage]     = dr_pend[stage-1];
       dr_pend_exp[stage] = dr_pend_exp[stage-1];
+      dr_tag_ctx[stage]  = dr_tag_ctx[stage-1];
+      dr_tag_bank[stage] = dr_tag_bank[stage-1];
+      dr_tag_q32[stage]  = dr_tag_q32[stage-1];
     end
 
     // Decode read
@@ -564,6 +616,7 @@ module tb;
       lr_bank[port]    = COL_W'(lr_req_bank[port]);
       lr_word[port]    = WORD_W'(lr_req_word[port]);
       lr_pend[0][port] = lr_req[port];
+      lr_tag_q32[0]    = q32_mode;
       if (lr_req[port]) begin
         for (int slot = 0; slot < LANES; slot++) begin
           lr_pend_exp[0][port][slot] = ref_word_view(lr_req_ctx, lr_req_bank[port],
@@ -572,12 +625,28 @@ module tb;
       end
     end
 
+    // Process load
+    hl_valid       = hl_req;
+    hl_ctx         = hl_req_ctx;
+    hl_q32         = q32_mode;
+    hl_group       = HARQ_GROUP_W'(hl_req_group);
+    hl_row_en      = hl_req_en;
+    hl_data        = hl_req_data;
+    hlq_valid      = hl_req;
+    hlq_ctx        = hl_req_ctx;
+    hlq_group      = hl_req_group;
+    hlq_en         = hl_req_en;
+    hlq_data       = hl_req_data;
+
     // Drain
-    dr_valid   = dr_req;
-    dr_ctx     = dr_req_ctx;
-    dr_q32     = q32_mode;
-    dr_bank    = COL_W'(dr_req_bank);
-    dr_pend[0] = dr_req;
+    dr_valid       = dr_req;
+    dr_ctx         = dr_req_ctx;
+    dr_q32         = q32_mode;
+    dr_bank        = COL_W'(dr_req_bank);
+    dr_pend[0]     = dr_req;
+    dr_tag_ctx[0]  = dr_req_ctx;
+    dr_tag_bank[0] = dr_req_bank;
+    dr_tag_q32[0]  = q32_mode;
     if (dr_req) begin
       for (int sym = 0; sym < MAX_Z; sym++) begin
         sym_slot_t stored;
@@ -726,6 +795,27 @@ module tb;
           cycle();
         end
       end
+    end
+  endtask
+
+  // Every group of one context through the process load, some rows
+  // disabled
+  task automatic hl_fill(input logic ctx);
+    int groups;
+    groups     = q32_mode ? MAX_COLS * MAX_Z32 / HARQ_MACROS : MAX_COLS * BANK_WORDS / HARQ_MACROS;
+    hl_req_ctx = ctx;
+    cycle();
+    for (int group = 0; group < groups; group++) begin
+      hl_req       = 1'b1;
+      hl_req_ctx   = ctx;
+      hl_req_group = group;
+      hl_req_en    = ($urandom_range(0, 3) == 0) ? HARQ_MACROS'($urandom()) : '1;
+      for (int m = 0; m < HARQ_MACROS; m++) begin
+        for (int i = 0; i < HARQ_ROW_W / 32; i++) begin
+          hl_req_data[m][32*i+:32] = $urandom();
+        end
+      end
+      cycle();
     end
   endtask
 
@@ -1039,10 +1129,14 @@ module tb;
       dr_pend[i] = 1'b0;
     end
     clear_req();
-    ld_req_ctx  = 1'b0;
-    lr_req_ctx  = 1'b0;
-    dr_req_ctx  = 1'b0;
-    dr_req_bank = 0;
+    ld_req_ctx   = 1'b0;
+    lr_req_ctx   = 1'b0;
+    dr_req_ctx   = 1'b0;
+    dr_req_bank  = 0;
+    hl_req_ctx   = 1'b0;
+    hl_req_group = 0;
+    hl_req_en    = '0;
+    hl_req_data  = '0;
     for (int port = 0; port < 2; port++) begin
       ld_req_bank[port] = 0;
       ld_req_word[port] = 0;
@@ -1095,12 +1189,32 @@ module tb;
         $display("FAIL: no GF(32) wrapping access");
       end
 
+      // Process loads, each context decoded from the cycle after its last
+      // load
+      if (HAS_HARQ) begin
+        hl_fill(1'b1);
+        hl_fill(1'b0);
+        sweep32(Z32_SET[NUM_Z32-1], 1'b0);
+        repeat (4) cycle();
+        check_all(1'b0);
+        check_all(1'b1);
+      end
+
       q32_mode = 1'b0;
       fill_all();
       sweep(Z_SET[0], 1'b1);
       repeat (3) cycle();
       check_all(1'b0);
       check_all(1'b1);
+
+      if (HAS_HARQ) begin
+        hl_fill(1'b0);
+        hl_fill(1'b1);
+        sweep(Z_SET[NUM_Z-1], 1'b1);
+        repeat (3) cycle();
+        check_all(1'b0);
+        check_all(1'b1);
+      end
     end
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
