@@ -390,6 +390,7 @@ module erw_out
   `ERW_ASSERT(a_out_flight_clear, state_q == OS_SETUP |-> flight_q == '0 && rd_valid_q == '0)
   `ERW_ASSERT(a_out_z32, state_q == OS_RUN && q32_q |-> z_q <= Z_W'(MAX_Z32))
   `ERW_ASSERT(a_out_cmd_idle, out_done_valid_o |-> state_q == OS_IDLE)
+  `ERW_ASSERT(a_out_ready_idle, cmd_ready_q |-> state_q == OS_IDLE && fifo_cnt_q == '0)
   `ERW_ASSERT(a_out_enc_alone, enc_push |-> state_q == OS_ENC && !emit)
 
 endmodule

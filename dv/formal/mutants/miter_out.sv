@@ -120,11 +120,14 @@ module miter_out
   // ===========================================================================
 
   // The context register differs only until the first command is taken.
-  // OS_INIT and OS_IDLE are the first two state codes.
+  // OS_INIT and OS_IDLE are the first two state codes, and until then no
+  // read and no encoded beat can be in flight.
   always_comb begin
     `include "match.svh"
     assert (gold.ctx_q == mutant.ctx_q ||
-            (3'(gold.state_q) <= 3'd1 && gold.fifo_cnt_q == '0 && !gold.done_valid_q));
+            (3'(gold.state_q) <= 3'd1 && gold.fifo_cnt_q == '0 && !gold.done_valid_q &&
+             gold.rd_valid_q == '0 && gold.flight_q == '0 && !gold.enc_open_q &&
+             !gold.enc_ready_q && (!gold.cmd_ready_q || 3'(gold.state_q) == 3'd1)));
   end
 
   // ===========================================================================
