@@ -156,8 +156,10 @@ module miter_enc
   end
 
   // Row table indices stay below the block row count of the job. The
-  // matched registers make these lemmas hold in the mutant as well.
+  // matched registers make these lemmas hold in the mutant as well. The
+  // idle flag follows the state, because the header assumption reads it.
   always_comb begin
+    assert (gold.idle_q == !job && gold.ready_q == (state == 3'd5));
     assert (!job || (gold.mb_q != '0 && gold.mb_q <= ROW_W'(MAX_ROWS)));
     assert (!run || gold.issue_row_q < gold.mb_q);
     assert (!job || gold.solve_q <= (ROW_W + 1)'(gold.mb_q) + 1'b1);
