@@ -8,7 +8,7 @@ module erw_out
   import erw_pkg::*;
 (
   input logic clk_i,
-  input logic rst_ni,
+  input logic arst_ni,
 
   input  logic      out_cmd_valid_i,
   output logic      out_cmd_ready_o,
@@ -18,6 +18,7 @@ module erw_out
 
   output logic                       dr_valid_o,
   output logic                       dr_ctx_o,
+  output logic                       dr_q32_o,
   output logic [COL_W-1:0]           dr_bank_o,
   input  logic [MAX_Z-1:0][GF_W-1:0] dr_hd_i,
 
@@ -33,9 +34,26 @@ module erw_out
   input  logic                  enc_last_i
 );
 
-  // The accumulator counts bits, because a GF(32) beat ends inside a symbol
+  // ===========================================================================
+  // Reset release
+  // ===========================================================================
+
+  logic rst_ni;
+
+  erw_rst_sync #(
+    .STAGES(1)
+  ) u_rst (
+    .clk_i (clk_i),
+    .rst_ni(arst_ni),
+    .rst_no(rst_ni)
+  );
+
+  // The accumulator counts bits, because a GF(32) beat ends inside a symbol.
+  // It holds the reads in flight besides one beat, so that a bank can be
+  // requested in every cycle that the stream takes a beat.
   localparam int BANK_W = MAX_Z * GF4_W;
-  localparam int ACC_W = OUT_DATA_W + BANK_W;
+  localparam int RD_STAGES = DR_RD_LAT + 1;
+  localparam int ACC_W = OUT_DATA_W * (RD_STAGES + 1) + BANK_W;
   localparam int ACNT_W = $clog2(ACC_W + 1);
   localparam int K_W = POS_W + 1;
   localparam int FIFO_D = 4;
@@ -70,15 +88,47 @@ module erw_out
   logic   [   K_W-1:0] k_read_q;
   logic   [ COL_W-1:0] bank_q;
   logic                last_sent;
-  logic                enc_sent;
   logic                done_valid_q;
   logic   [FCNT_W-1:0] fifo_cnt_q;
-
+  logic   [FCNT_W-1:0] fifo_cnt_d;
+  logic                cmd_ready_q;
+  logic                enc_open_q;
+  logic                enc_open_d;
+  logic                enc_ready_q;
+  logic                enc_push;
+  logic                idle_next;
   logic                cmd_take;
+  logic                cmd_enc;
 
   // TUSER comes from the command, so a new one waits until the stream is empty
-  assign out_cmd_ready_o = (state_q == OS_IDLE) && (fifo_cnt_q == '0);
-  assign cmd_take        = out_cmd_valid_i && out_cmd_ready_o;
+  assign cmd_take = out_cmd_valid_i && cmd_ready_q;
+  assign cmd_enc = HAS_ENC && out_cmd_i.enc;
+  assign idle_next = (state_q == OS_INIT) || (state_q == OS_IDLE && !cmd_take) ||
+                     ((state_q == OS_RUN || state_q == OS_ENC) && last_sent);
+
+  // An encode job takes beats until its last, and ends when that one is sent
+  always_comb begin
+    enc_open_d = enc_open_q;
+    if (cmd_take) begin
+      enc_open_d = cmd_enc;
+    end else if (enc_push && enc_last_i) begin
+      enc_open_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_ready_q <= 1'b0;
+      enc_open_q  <= 1'b0;
+      enc_ready_q <= 1'b0;
+    end else begin
+      cmd_ready_q <= idle_next && (fifo_cnt_d == '0);
+      enc_open_q  <= enc_open_d;
+      enc_ready_q <= enc_open_d && (fifo_cnt_d < FCNT_W'(FIFO_D));
+    end
+  end
+
+  assign out_cmd_ready_o = cmd_ready_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -88,11 +138,11 @@ module erw_out
       slot_q       <= '0;
       seq_q        <= '0;
     end else begin
-      done_valid_q <= last_sent || enc_sent;
+      done_valid_q <= last_sent;
       unique case (state_q)
         OS_IDLE: begin
           if (cmd_take) begin
-            state_q <= (HAS_ENC && out_cmd_i.enc) ? OS_ENC : OS_SETUP;
+            state_q <= cmd_enc ? OS_ENC : OS_SETUP;
             ctx_q   <= out_cmd_i.ctx;
             slot_q  <= out_cmd_i.slot;
             seq_q   <= out_cmd_i.seq;
@@ -100,11 +150,6 @@ module erw_out
         end
         OS_INIT:  state_q <= OS_IDLE;
         OS_SETUP: state_q <= OS_RUN;
-        OS_ENC: begin
-          if (enc_sent) begin
-            state_q <= OS_IDLE;
-          end
-        end
         default: begin
           if (last_sent) begin
             state_q <= OS_IDLE;
@@ -131,53 +176,81 @@ module erw_out
   // Bank reads
   // ===========================================================================
 
-  logic [ACNT_W-1:0] acc_cnt_q;
-  logic [ACNT_W-1:0] acc_cnt_d;
-  logic [ACNT_W-1:0] acc_base;
-  logic [ ACC_W-1:0] acc_q;
-  logic              rd_pend_q;
-  logic [ACNT_W-1:0] rd_bits_q;
-  logic [   Z_W-1:0] rd_len;
-  logic [ MAX_Z-1:0] rd_mask_q;
-  logic              all_read;
-  logic              emit;
-  logic              emit_last;
-  logic              rd_issue;
+  // A read is decided one cycle before it leaves on dr_*, and the first one
+  // in the setup cycle, so the request register adds no latency. Bits in
+  // flight count against the accumulator, which never takes more than it
+  // can hold.
+  logic [   ACNT_W-1:0]             acc_cnt_q;
+  logic [   ACNT_W-1:0]             acc_cnt_d;
+  logic [   ACNT_W-1:0]             acc_base;
+  logic [    ACC_W-1:0]             acc_q;
+  logic [   ACNT_W-1:0]             flight_q;
+  logic [   ACNT_W-1:0]             flight_d;
+  logic [      K_W-1:0]             k_total;
+  logic [      K_W-1:0]             k_left;
+  logic [    COL_W-1:0]             bank_next;
+  logic [      Z_W-1:0]             rd_len;
+  logic [   ACNT_W-1:0]             rd_bits;
+  logic                             reading;
+  logic                             all_read;
+  logic                             emit;
+  logic                             emit_last;
+  logic                             rd_issue;
 
-  assign all_read = (k_read_q == '0) && !rd_pend_q;
-  assign rd_len = (k_read_q < K_W'(z_q)) ? Z_W'(k_read_q) : z_q;
+  logic [RD_STAGES-1:0]             rd_valid_q;
+  logic [RD_STAGES-1:0][ACNT_W-1:0] rd_bits_q;
+  logic [RD_STAGES-1:0][ MAX_Z-1:0] rd_mask_q;
+  logic                             land;
+  logic [   ACNT_W-1:0]             land_bits;
+  logic [    COL_W-1:0]             dr_bank_q;
 
-  // A read lands next cycle; keep room for a whole bank behind at most one beat
-  assign rd_issue = (state_q == OS_RUN) && (k_read_q != '0) &&
-                    ((acc_cnt_d <= ACNT_W'(OUT_DATA_W)) ||
-                     ((acc_cnt_d <= ACNT_W'(2 * OUT_DATA_W)) &&
-                      (FCNT_W'(fifo_cnt_q) + FCNT_W'(emit) < FCNT_W'(FIFO_D))));
+  assign k_total   = K_W'(info_cols_q) * K_W'(z_q) - s_q;
+  assign reading   = (state_q == OS_SETUP) || (state_q == OS_RUN);
+  assign k_left    = (state_q == OS_SETUP) ? k_total : k_read_q;
+  assign bank_next = (state_q == OS_SETUP) ? '0 : bank_q;
+  assign rd_len    = (k_left < K_W'(z_q)) ? Z_W'(k_left) : z_q;
+  assign rd_bits   = q32_q ? ACNT_W'(rd_len) * ACNT_W'(GF32_W) : ACNT_W'(rd_len) * ACNT_W'(GF4_W);
+  assign land      = rd_valid_q[RD_STAGES-1];
+  assign land_bits = rd_bits_q[RD_STAGES-1];
+  assign all_read  = (k_read_q == '0) && (flight_q == '0);
+
+  // A whole bank is reserved, which keeps the bank length off the room check
+  assign rd_issue  = reading && (k_left != '0) && (acc_base + flight_q <= ACNT_W'(ACC_W - BANK_W));
+
+  assign flight_d  = flight_q - (land ? land_bits : '0) + (rd_issue ? rd_bits : '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_pend_q <= 1'b0;
+      rd_valid_q <= '0;
+      flight_q   <= '0;
     end else begin
-      rd_pend_q <= rd_issue;
+      rd_valid_q <= RD_STAGES'({rd_valid_q, rd_issue});
+      flight_q   <= flight_d;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (state_q == OS_SETUP) begin
-      k_read_q <= K_W'(info_cols_q) * K_W'(z_q) - s_q;
-      bank_q   <= '0;
-    end else if (rd_issue) begin
-      k_read_q  <= k_read_q - K_W'(rd_len);
-      bank_q    <= bank_q + COL_W'(1);
-      rd_bits_q <= q32_q ? ACNT_W'(rd_len) * ACNT_W'(GF32_W) : ACNT_W'(rd_len) * ACNT_W'(GF4_W);
+    if (reading) begin
+      k_read_q <= k_left - (rd_issue ? K_W'(rd_len) : '0);
+      bank_q   <= bank_next + COL_W'(rd_issue);
+    end
+    if (rd_issue) begin
+      dr_bank_q    <= bank_next;
+      rd_bits_q[0] <= rd_bits;
       for (int i = 0; i < MAX_Z; i++) begin
-        rd_mask_q[i] <= Z_W'(i) < rd_len;
+        rd_mask_q[0][i] <= Z_W'(i) < rd_len;
       end
+    end
+    for (int d = 1; d < RD_STAGES; d++) begin
+      rd_bits_q[d] <= rd_bits_q[d-1];
+      rd_mask_q[d] <= rd_mask_q[d-1];
     end
   end
 
-  assign dr_valid_o = rd_issue;
+  assign dr_valid_o = rd_valid_q[0];
   assign dr_ctx_o   = ctx_q;
-  assign dr_bank_o  = bank_q;
+  assign dr_q32_o   = q32_q;
+  assign dr_bank_o  = dr_bank_q;
 
   // ===========================================================================
   // Symbol accumulator
@@ -190,19 +263,19 @@ module erw_out
   if (HAS_GF32) begin : g_pack32
     always_comb begin
       for (int i = 0; i < MAX_Z; i++) begin
-        bank_bits[i*GF4_W+:GF4_W] = rd_mask_q[i] ? dr_hd_i[i][GF4_W-1:0] : '0;
+        bank_bits[i*GF4_W+:GF4_W] = rd_mask_q[RD_STAGES-1][i] ? dr_hd_i[i][GF4_W-1:0] : '0;
       end
       if (q32_q) begin
         bank_bits = '0;
         for (int i = 0; i < MAX_Z32; i++) begin
-          bank_bits[i*GF32_W+:GF32_W] = rd_mask_q[i] ? dr_hd_i[i] : '0;
+          bank_bits[i*GF32_W+:GF32_W] = rd_mask_q[RD_STAGES-1][i] ? dr_hd_i[i] : '0;
         end
       end
     end
   end else begin : g_pack4
     always_comb begin
       for (int i = 0; i < MAX_Z; i++) begin
-        bank_bits[i*GF4_W+:GF4_W] = rd_mask_q[i] ? dr_hd_i[i][GF4_W-1:0] : '0;
+        bank_bits[i*GF4_W+:GF4_W] = rd_mask_q[RD_STAGES-1][i] ? dr_hd_i[i][GF4_W-1:0] : '0;
       end
     end
 
@@ -226,7 +299,7 @@ module erw_out
       acc_shifted = acc_q >> OUT_DATA_W;
       acc_base    = emit_last ? '0 : acc_cnt_q - ACNT_W'(OUT_DATA_W);
     end
-    acc_cnt_d = acc_base + (rd_pend_q ? rd_bits_q : '0);
+    acc_cnt_d = acc_base + (land ? land_bits : '0);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -243,7 +316,7 @@ module erw_out
   always_ff @(posedge clk_i) begin
     if (state_q == OS_SETUP) begin
       acc_q <= '0;
-    end else if (rd_pend_q) begin
+    end else if (land) begin
       acc_q <= acc_shifted | (ACC_W'(bank_bits) << acc_base);
     end else begin
       acc_q <= acc_shifted;
@@ -257,11 +330,28 @@ module erw_out
   beat_t [FIFO_D-1:0] fifo_q;
   logic  [FPTR_W-1:0] fifo_rd_q;
   logic  [FPTR_W-1:0] fifo_wr_q;
+  logic               push;
   logic               pop;
   beat_t              head;
+  beat_t              tail;
 
-  assign pop  = fifo_cnt_q != '0 && m_axis_tready_i;
-  assign head = fifo_q[fifo_rd_q];
+  // An encode job streams its own packed codeword through the FIFO
+  assign enc_ready_o = enc_ready_q;
+  assign enc_push    = enc_valid_i && enc_ready_q;
+  assign push        = emit || enc_push;
+  assign pop         = fifo_cnt_q != '0 && m_axis_tready_i;
+  assign head        = fifo_q[fifo_rd_q];
+  assign fifo_cnt_d  = fifo_cnt_q + FCNT_W'(push) - FCNT_W'(pop);
+
+  always_comb begin
+    if (state_q == OS_ENC) begin
+      tail.data = enc_data_i;
+      tail.last = enc_last_i;
+    end else begin
+      tail.data = acc_q[OUT_DATA_W-1:0];
+      tail.last = emit_last;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -270,25 +360,21 @@ module erw_out
       fifo_cnt_q <= '0;
     end else begin
       fifo_rd_q  <= fifo_rd_q + FPTR_W'(pop);
-      fifo_wr_q  <= fifo_wr_q + FPTR_W'(emit);
-      fifo_cnt_q <= fifo_cnt_q + FCNT_W'(emit) - FCNT_W'(pop);
+      fifo_wr_q  <= fifo_wr_q + FPTR_W'(push);
+      fifo_cnt_q <= fifo_cnt_d;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (emit) begin
-      fifo_q[fifo_wr_q].data <= acc_q[OUT_DATA_W-1:0];
-      fifo_q[fifo_wr_q].last <= emit_last;
+    if (push) begin
+      fifo_q[fifo_wr_q] <= tail;
     end
   end
 
-  // An encode job streams its own packed codeword while the FIFO is empty
   assign last_sent       = pop && head.last;
-  assign enc_sent        = state_q == OS_ENC && enc_valid_i && m_axis_tready_i && enc_last_i;
-  assign enc_ready_o     = state_q == OS_ENC && m_axis_tready_i;
-  assign m_axis_tvalid_o = state_q == OS_ENC ? enc_valid_i : fifo_cnt_q != '0;
-  assign m_axis_tdata_o  = state_q == OS_ENC ? enc_data_i : head.data;
-  assign m_axis_tlast_o  = state_q == OS_ENC ? enc_last_i : head.last;
+  assign m_axis_tvalid_o = fifo_cnt_q != '0;
+  assign m_axis_tdata_o  = head.data;
+  assign m_axis_tlast_o  = head.last;
   assign m_axis_tuser_o  = {seq_q, slot_q};
 
   // ===========================================================================
@@ -297,10 +383,14 @@ module erw_out
 
   `ERW_ASSERT_HANDSHAKE(a_out_hold, m_axis_tvalid_o, m_axis_tready_i, {
                         m_axis_tdata_o, m_axis_tuser_o, m_axis_tlast_o})
-  `ERW_ASSERT_FIFO(a_out_fifo, emit, pop, fifo_cnt_q == FCNT_W'(FIFO_D), fifo_cnt_q == '0)
+  `ERW_ASSERT_FIFO(a_out_fifo, push, pop, fifo_cnt_q == FCNT_W'(FIFO_D), fifo_cnt_q == '0)
   `ERW_ASSERT(a_out_acc_room, acc_cnt_d <= ACNT_W'(ACC_W))
+  `ERW_ASSERT(a_out_flight_room,
+              (ACNT_W + 1)'(acc_cnt_q) + (ACNT_W + 1)'(flight_q) <= (ACNT_W + 1)'(ACC_W))
+  `ERW_ASSERT(a_out_flight_clear, state_q == OS_SETUP |-> flight_q == '0 && rd_valid_q == '0)
   `ERW_ASSERT(a_out_z32, state_q == OS_RUN && q32_q |-> z_q <= Z_W'(MAX_Z32))
   `ERW_ASSERT(a_out_cmd_idle, out_done_valid_o |-> state_q == OS_IDLE)
-  `ERW_ASSERT(a_out_enc_alone, state_q == OS_ENC |-> fifo_cnt_q == '0)
+  `ERW_ASSERT(a_out_ready_idle, cmd_ready_q |-> state_q == OS_IDLE && fifo_cnt_q == '0)
+  `ERW_ASSERT(a_out_enc_alone, enc_push |-> state_q == OS_ENC && !emit)
 
 endmodule

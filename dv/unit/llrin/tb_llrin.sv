@@ -16,7 +16,7 @@ module tb;
   // ===========================================================================
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
 
   always #1 clk = ~clk;
 
@@ -81,6 +81,7 @@ module tb;
   out_done_t                                         odone;
   logic                                              dr_valid;
   logic                                              dr_ctx;
+  logic                                              dr_q32;
   logic      [     COL_W-1:0]                        dr_bank;
   logic                                              dr_q32;
   logic      [     MAX_Z-1:0][  GF_W-1:0]            dr_hd;
@@ -155,7 +156,7 @@ module tb;
   if (HAS_HARQ) begin : g_harq
     erw_harq u_harq (
       .clk_i      (clk),
-      .rst_ni     (rst_n),
+      .arst_ni    (rst_n),
       .w_valid_i  (hw_valid),
       .w_ready_o  (hw_ready),
       .w_proc_i   (hw_proc),
@@ -198,7 +199,7 @@ module tb;
 
   erw_out u_out (
     .clk_i           (clk),
-    .rst_ni          (rst_n),
+    .arst_ni         (rst_n),
     .out_cmd_valid_i (cmd_valid),
     .out_cmd_ready_o (cmd_ready),
     .out_cmd_i       (cmd),
@@ -206,6 +207,7 @@ module tb;
     .out_done_o      (odone),
     .dr_valid_o      (dr_valid),
     .dr_ctx_o        (dr_ctx),
+    .dr_q32_o        (dr_q32),
     .dr_bank_o       (dr_bank),
     .dr_q32_o        (dr_q32),
     .dr_hd_i         (dr_hd),
@@ -880,6 +882,9 @@ module tb;
     void'($urandom(seed));
     cycle = 0;
     mem_fill(SENTINEL);
+
+    // Reset falls before the first rising edge, so the reset registers see it
+    #0.5 rst_n = 1'b0;
     repeat (4) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
