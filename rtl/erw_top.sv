@@ -190,7 +190,6 @@ module erw_top
   logic                                                     dr_ctx;
   logic                                                     dr_q32;
   logic       [      COL_W-1:0]                             dr_bank;
-  logic                                                     dr_q32;
   logic       [      MAX_Z-1:0][       GF_W-1:0]            dr_hd;
 
   dec_issue_t                                               iss;
@@ -580,10 +579,6 @@ module erw_top
     .dr_hd_o     (dr_hd)
   );
 
-  // The APP memory of this release reads the hard decisions without the code
-  logic unused_dr_q32;
-  assign unused_dr_q32 = dr_q32;
-
   erw_c2v u_c2v (
     .clk_i     (clk_i),
     .rst_ni    (rst_n),
@@ -675,7 +670,6 @@ module erw_top
     .dr_ctx_o        (dr_ctx),
     .dr_q32_o        (dr_q32),
     .dr_bank_o       (dr_bank),
-    .dr_q32_o        (dr_q32),
     .dr_hd_i         (dr_hd),
     .m_axis_tvalid_o (m_axis_tvalid_o),
     .m_axis_tready_i (m_axis_tready_i),
