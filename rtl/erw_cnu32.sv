@@ -43,7 +43,7 @@ module erw_cnu32
   localparam int V8_DEPTH = 16;
   localparam int V8_PTR_W = $clog2(V8_DEPTH);
   localparam int V8_DELAY = UPD - V8_WR - 1;
-  localparam int V8_W = COLS * (Q32 * COST_W + GF32_W);
+  localparam int V8_W = COLS * (Q32 * COST_W + 2 * GF32_W);
 
   typedef logic [COLS-1:0][GF32_W-1:0] zcol_t;
   typedef logic [COLS-1:0][GF32_W-1:0] coef_t;
@@ -79,7 +79,7 @@ module erw_cnu32
   beat_ctl_t            ctl_synd;
   logic      [STAGES:1] valid_q;
   beat_ctl_t            ctl_q     [1:STAGES];
-  coef_t                coef_q    [   1:UPD];
+  coef_t                coef_q    [ 1:V8_WR];
   zcol_t                zin_q     [ 2:V8_WR];
 
   always_comb begin
@@ -140,7 +140,7 @@ module erw_cnu32
       ctl_q[s] <= ctl_q[s-1];
     end
     coef_q[1] <= ctl_i.coef;
-    for (int s = 2; s <= UPD; s++) begin
+    for (int s = 2; s <= V8_WR; s++) begin
       coef_q[s] <= coef_q[s-1];
     end
     for (int k = 0; k < COLS; k++) begin
@@ -175,12 +175,14 @@ module erw_cnu32
   // V8 delay array
   // ===========================================================================
 
-  // V8 waits for the record of its check. A free-running pointer gives a
-  // fixed delay whatever the gaps between checks.
+  // V8, the stored hard decisions and the coefficients wait for the record of
+  // their check. A free-running pointer gives a fixed delay whatever the gaps
+  // between checks.
   logic     [V8_PTR_W-1:0] v8_ptr_q;
   logic     [    V8_W-1:0] v8_rdata;
   v8_beat_t                v8_delayed;
   zcol_t                   zin_delayed;
+  coef_t                   coef_delayed;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -200,10 +202,10 @@ module erw_cnu32
     .rdata_o(v8_rdata),
     .we_i   (valid_q[V8_WR]),
     .waddr_i(v8_ptr_q),
-    .wdata_i({zin_q[V8_WR], v8})
+    .wdata_i({coef_q[V8_WR], zin_q[V8_WR], v8})
   );
 
-  assign {zin_delayed, v8_delayed} = v8_rdata;
+  assign {coef_delayed, zin_delayed, v8_delayed} = v8_rdata;
 
   // ===========================================================================
   // Row minima and configuration
@@ -302,7 +304,7 @@ module erw_cnu32
     .valid_i  (valid_q[UPD]),
     .beat_i   (ctl_q[UPD].beat),
     .col_en_i (ctl_q[UPD].col_en),
-    .coef_i   (coef_q[UPD]),
+    .coef_i   (coef_delayed),
     .zin_i    (zin_delayed),
     .v8_i     (v8_delayed),
     .row_i    (bank_q[ctl_q[UPD].bank].rec.row),
