@@ -8,7 +8,7 @@ module erw_cnu32
   import erw_pkg::*;
 (
   input logic clk_i,
-  input logic rst_ni,
+  input logic arst_ni,
 
   input cnu32_ctl_t ctl_i,
   input cnu_app32_t app_i,
@@ -21,6 +21,16 @@ module erw_cnu32
   output logic                    sat_o,
   output logic                    changed_o
 );
+
+  logic rst_ni;
+
+  erw_rst_sync #(
+    .STAGES(1)
+  ) u_rst (
+    .clk_i (clk_i),
+    .rst_ni(arst_ni),
+    .rst_no(rst_ni)
+  );
 
   // ===========================================================================
   // Local formats

@@ -11,7 +11,7 @@ module erw_sched
   parameter int unsigned NumWords = BANK_WORDS
 ) (
   input logic clk_i,
-  input logic rst_ni,
+  input logic arst_ni,
 
   input  logic      dec_cmd_valid_i,
   output logic      dec_cmd_ready_o,
@@ -37,6 +37,16 @@ module erw_sched
   input logic [LANES-1:0] cnu32_sat_i,
   input logic [LANES-1:0] cnu32_changed_i
 );
+
+  logic rst_ni;
+
+  erw_rst_sync #(
+    .STAGES(1)
+  ) u_rst (
+    .clk_i (clk_i),
+    .rst_ni(arst_ni),
+    .rst_no(rst_ni)
+  );
 
   // ===========================================================================
   // Types

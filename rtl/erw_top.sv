@@ -521,7 +521,7 @@ module erw_top
 
   erw_sched u_sched (
     .clk_i           (clk_i),
-    .rst_ni          (rst_n),
+    .arst_ni         (rst_n),
     .dec_cmd_valid_i (dec_cmd_valid),
     .dec_cmd_ready_o (dec_cmd_ready),
     .dec_cmd_i       (dec_cmd),
@@ -591,7 +591,7 @@ module erw_top
   for (genvar lane = 0; lane < LANES; lane++) begin : g_cnu
     erw_cnu u_cnu (
       .clk_i      (clk_i),
-      .rst_ni     (rst_n),
+      .arst_ni    (rst_n),
       .ctl_i      (cnu_ctl),
       .app_i      (app_rd[lane]),
       .c2v_i      (c2v_rd[lane]),
@@ -613,7 +613,7 @@ module erw_top
     for (genvar lane = 0; lane < LANES; lane++) begin : g_cnu32
       erw_cnu32 u_cnu32 (
         .clk_i      (clk_i),
-        .rst_ni     (rst_n),
+        .arst_ni    (rst_n),
         .ctl_i      (cnu32_ctl),
         .app_i      (app_rd32[lane]),
         .c2v_i      (c2v32_rd[lane]),

@@ -52,7 +52,7 @@ module erw_sched_fv
     .NumWords(NumWords)
   ) u_dut (
     .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
+    .arst_ni         (rst_ni),
     .dec_cmd_valid_i (dec_cmd_valid_i),
     .dec_cmd_ready_o (dec_cmd_ready),
     .dec_cmd_i       (dec_cmd_i),

@@ -29,7 +29,7 @@ ROWS = {
     "43": ("miter_enc", ["erw_pkg.sv", "erw_sram_sp_model.sv", "erw_ram_sp.sv", "erw_enc_pack.sv",
                          "erw_enc.sv"],
            ["read_pend_q"], 1, 24),
-    "46": ("miter_sched", ["erw_pkg.sv", "erw_sched.sv"], [], 1, 24),
+    "46": ("miter_sched", ["erw_pkg.sv", "erw_rst_sync.sv", "erw_sched.sv"], [], 1, 24),
 }
 
 # Rows whose miter is written from the module's ports. An entry holds the
@@ -278,7 +278,9 @@ def port_miter(miter, module, ports, facts, src):
                if port["direction"] == "output"]
     if any(port["direction"] not in ("input", "output") for port in ports.values()):
         fail(f"{module} has a port that is neither input nor output")
-    if "clk_i" not in dict(inputs) or "rst_ni" not in dict(inputs):
+    # A unit laid out on its own takes its reset as arst_ni
+    reset = "arst_ni" if "arst_ni" in dict(inputs) else "rst_ni"
+    if "clk_i" not in dict(inputs) or reset not in dict(inputs):
         fail(f"{module} has no clk_i or rst_ni")
 
     params = facts["params"]
@@ -296,7 +298,7 @@ def port_miter(miter, module, ports, facts, src):
     lines += [
         "", "  logic init_q = 1'b1;", "",
         "  always_ff @(posedge clk_i) begin", "    init_q <= 1'b0;", "  end", "",
-        "  always_comb begin", "    if (init_q) begin", "      assume (!rst_ni);",
+        "  always_comb begin", "    if (init_q) begin", f"      assume (!{reset});",
         "      `include \"couple.svh\"", "    end", "  end", ""]
     lines += [f"  {line}" if line else "" for line in facts.get("logic", [])]
     lines += ["", "  always_comb begin"]

@@ -40,7 +40,7 @@ module tb_cnu;
 
   erw_cnu dut (
     .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
+    .arst_ni    (rst_ni),
     .ctl_i      (ctl),
     .app_i      (app_in),
     .c2v_i      (c2v_in),
@@ -244,7 +244,10 @@ module tb_cnu;
     passed  = 0;
     failed  = 0;
     shown   = 0;
-    rst_ni  = 1'b0;
+    // Reset falls at time zero, so the unit's own reset register is cleared
+    // before the first edge whatever its start value
+    rst_ni  = 1'b1;
+    #1 rst_ni = 1'b0;
     drive_idle();
     repeat (4) @(negedge clk_i);
     rst_ni = 1'b1;

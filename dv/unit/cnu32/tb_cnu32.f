@@ -1,5 +1,6 @@
 +incdir+rtl
 rtl/erw_pkg.sv
+rtl/erw_rst_sync.sv
 rtl/erw_regfile_model.sv
 rtl/erw_rf_1r1w.sv
 rtl/erw_cnu32_v2c.sv

@@ -43,7 +43,7 @@ module tb_cnu32;
 
   erw_cnu32 dut (
     .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
+    .arst_ni    (rst_ni),
     .ctl_i      (ctl),
     .app_i      (app_in),
     .c2v_i      (c2v_in),
@@ -324,7 +324,10 @@ module tb_cnu32;
       check_permutation(index, errors);
       perm_errors += errors;
     end
-    rst_ni = 1'b0;
+    // Reset falls at time zero, so the unit's own reset register is cleared
+    // before the first edge whatever its start value
+    rst_ni = 1'b1;
+    #1 rst_ni = 1'b0;
     drive_idle();
     repeat (4) @(negedge clk_i);
     rst_ni = 1'b1;
@@ -351,7 +354,8 @@ module tb_cnu32;
       issued++;
 
       // Reset in the middle of a check. Every check still in the pipeline is
-      // lost, and the next one starts in the first cycle after the reset.
+      // lost, and the next one starts in the first cycle after the unit's
+      // own release, which follows the port by one cycle.
       if (issued - 1 == reset_at) begin
         drive_idle();
         rst_ni = 1'b0;
@@ -360,6 +364,7 @@ module tb_cnu32;
         out_beats = BEATS32 * issued;
         repeat (3) @(negedge clk_i);
         rst_ni = 1'b1;
+        @(negedge clk_i);
       end
     end
     drive_idle();

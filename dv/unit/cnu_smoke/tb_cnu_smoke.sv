@@ -30,7 +30,7 @@ module tb_cnu_smoke;
 
   erw_cnu u_dut (
     .clk_i      (clk),
-    .rst_ni     (rst_n),
+    .arst_ni    (rst_n),
     .ctl_i      (ctl),
     .app_i      (app),
     .c2v_i      (c2v),

@@ -1,4 +1,5 @@
 +incdir+rtl
 rtl/erw_pkg.sv
+rtl/erw_rst_sync.sv
 rtl/erw_sched.sv
 dv/unit/sched/tb_sched.sv

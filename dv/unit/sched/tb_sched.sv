@@ -97,7 +97,7 @@ module tb;
 
   erw_sched u_dut (
     .clk_i           (clk),
-    .rst_ni          (rst_n),
+    .arst_ni         (rst_n),
     .dec_cmd_valid_i (dec_cmd_valid),
     .dec_cmd_ready_o (dec_cmd_ready),
     .dec_cmd_i       (dec_cmd),
@@ -728,7 +728,9 @@ module tb;
     front_job     = 0;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     verbose       = $test$plusargs("verbose");
-    rst_n         = 1'b0;
+    // Reset falls at time zero, so the unit's own reset register is cleared
+    // before the first edge whatever its start value
+    rst_n         = 1'b1;
     dec_cmd_valid = 1'b0;
     do_reset(4);
 
