@@ -102,7 +102,11 @@ PORT_MITERS = {
                    "&& gold.dec_cmd_i.hdr.mb <= ROW_W'(MAX_ROWS))"],
         "lemmas": ["2'(gold.front_q) == 2'd0 || gold.job_last_row_q < ROW_W'(MAX_ROWS)",
                    "!gold.cand_valid_q || (2'(gold.front_q) == 2'd3 "
-                   "&& gold.cand_layer_q <= gold.job_last_row_q)"],
+                   "&& gold.cand_layer_q <= gold.job_last_row_q)",
+                   # The ready and the row request are registers that follow
+                   # the front state, and a command is taken only when idle
+                   "!gold.ready_q || 2'(gold.front_q) == 2'd0",
+                   "gold.row_rd_valid_q == (2'(gold.front_q) == 2'd1 && !gold.req_done_q)"],
         "cover": ["gold.iss_o.valid", "gold.wb_o.valid", "gold.rows_legal != mutant.rows_legal"],
     },
 }
