@@ -645,6 +645,9 @@ module tb;
         for (int i = 0; i < SYM32_W / 32; i++) begin
           wb32_vals[lane][col][32*i+:32] = $urandom();
         end
+        // The memory stores the beat as written, and the check-node units
+        // write byte 0 with its spare bits clear
+        wb32_vals[lane][col][COST_W-1:GF32_W] = '0;
       end
     end
   endtask
