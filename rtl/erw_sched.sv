@@ -63,8 +63,8 @@ module erw_sched
   localparam int AddrLast = DEC4_WB;
 
   // Cycles from the write stage of a group until its flags reach the write
-  // squash: one for the flag registers, which feed the stop of the next
-  // write select.
+  // squash. The flag registers take one and feed the stop of the next write
+  // select.
   localparam int FlagLag = 1;
 
   typedef logic [NumWords-1:0] word_oh_t;
