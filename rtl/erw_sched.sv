@@ -11,7 +11,7 @@ module erw_sched
   parameter int unsigned NumWords = BANK_WORDS
 ) (
   input logic clk_i,
-  input logic rst_ni,
+  input logic arst_ni,
 
   input  logic      dec_cmd_valid_i,
   output logic      dec_cmd_ready_o,
@@ -38,6 +38,16 @@ module erw_sched
   input logic [LANES-1:0] cnu32_changed_i
 );
 
+  logic rst_ni;
+
+  erw_rst_sync #(
+    .STAGES(1)
+  ) u_rst (
+    .clk_i (clk_i),
+    .rst_ni(arst_ni),
+    .rst_no(rst_ni)
+  );
+
   // ===========================================================================
   // Types
   // ===========================================================================
@@ -53,8 +63,8 @@ module erw_sched
   localparam int AddrLast = DEC4_WB;
 
   // Cycles from the write stage of a group until its flags reach the write
-  // squash: one for the flag registers, which feed the stop of the next
-  // write select.
+  // squash. The flag registers take one and feed the stop of the next write
+  // select.
   localparam int FlagLag = 1;
 
   typedef logic [NumWords-1:0] word_oh_t;

@@ -29,7 +29,7 @@ ROWS = {
     "43": ("miter_enc", ["erw_pkg.sv", "erw_rst_sync.sv", "erw_sram_sp_model.sv", "erw_ram_sp.sv",
                          "erw_enc_pack.sv", "erw_enc.sv"],
            ["read_pend_q"], 1, 24),
-    "46": ("miter_sched", ["erw_pkg.sv", "erw_sched.sv"], [], 1, 24),
+    "46": ("miter_sched", ["erw_pkg.sv", "erw_rst_sync.sv", "erw_sched.sv"], [], 1, 24),
 }
 
 # Rows whose miter is written from the module's ports. An entry holds the
@@ -102,7 +102,11 @@ PORT_MITERS = {
                    "&& gold.dec_cmd_i.hdr.mb <= ROW_W'(MAX_ROWS))"],
         "lemmas": ["2'(gold.front_q) == 2'd0 || gold.job_last_row_q < ROW_W'(MAX_ROWS)",
                    "!gold.cand_valid_q || (2'(gold.front_q) == 2'd3 "
-                   "&& gold.cand_layer_q <= gold.job_last_row_q)"],
+                   "&& gold.cand_layer_q <= gold.job_last_row_q)",
+                   # The ready and the row request are registers that follow
+                   # the front state, and a command is taken only when idle
+                   "!gold.ready_q || 2'(gold.front_q) == 2'd0",
+                   "gold.row_rd_valid_q == (2'(gold.front_q) == 2'd1 && !gold.req_done_q)"],
         "cover": ["gold.iss_o.valid", "gold.wb_o.valid", "gold.rows_legal != mutant.rows_legal"],
     },
 }
@@ -278,7 +282,9 @@ def port_miter(miter, module, ports, facts, src):
                if port["direction"] == "output"]
     if any(port["direction"] not in ("input", "output") for port in ports.values()):
         fail(f"{module} has a port that is neither input nor output")
-    if "clk_i" not in dict(inputs) or "rst_ni" not in dict(inputs):
+    # A unit laid out on its own takes its reset as arst_ni
+    reset = "arst_ni" if "arst_ni" in dict(inputs) else "rst_ni"
+    if "clk_i" not in dict(inputs) or reset not in dict(inputs):
         fail(f"{module} has no clk_i or rst_ni")
 
     params = facts["params"]
@@ -296,7 +302,7 @@ def port_miter(miter, module, ports, facts, src):
     lines += [
         "", "  logic init_q = 1'b1;", "",
         "  always_ff @(posedge clk_i) begin", "    init_q <= 1'b0;", "  end", "",
-        "  always_comb begin", "    if (init_q) begin", "      assume (!rst_ni);",
+        "  always_comb begin", "    if (init_q) begin", f"      assume (!{reset});",
         "      `include \"couple.svh\"", "    end", "  end", ""]
     lines += [f"  {line}" if line else "" for line in facts.get("logic", [])]
     lines += ["", "  always_comb begin"]
