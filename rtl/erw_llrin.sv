@@ -822,5 +822,7 @@ module erw_llrin
   `ERW_ASSERT(a_llr_act_on_head, frm_act_valid_i |-> (state_q == ST_HEAD && head_valid_q))
   `ERW_ASSERT(a_llr_done_idle_walk, frm_done_valid_o |-> !walk_busy)
   `ERW_ASSERT(a_llr_enc_done, enc_done_i |-> state_q == ST_ENC)
+  `ERW_ASSERT_HANDSHAKE(a_llr_enc_hold, enc_valid_o, enc_ready_i, {enc_data_o, enc_last_o})
+  `ERW_ASSERT(a_llr_enc_start, enc_start_o |-> state_q == ST_ENC && !enc_valid_o)
 
 endmodule

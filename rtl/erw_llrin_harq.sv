@@ -334,6 +334,7 @@ module erw_llrin_harq
 
   `ERW_ASSERT(a_harq_no_overflow, push |-> count_q <= CNT_W'(DEPTH) || pop)
   `ERW_ASSERT(a_harq_head_held, count_q != '0 |-> head_valid != '0)
+  `ERW_ASSERT(a_harq_head_stable, count_q != '0 && !pop |=> $stable(head_entry_q))
   `ERW_ASSERT(a_harq_first_port, push |-> up_valid_i[0])
   `ERW_ASSERT(a_harq_side_order, c_valid_i[0] == side_q[0][WR_LAT].valid)
   `ERW_ASSERT(a_harq_side_order1, c_valid_i[1] == side_q[1][WR_LAT].valid)
