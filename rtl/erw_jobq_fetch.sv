@@ -165,8 +165,11 @@ module erw_jobq_fetch
   end
 
   assign rd_start = !rd_busy_q && |want_rd;
-  assign r_fire   = r_valid_i && r_ready_o;
-  assign r_keep   = r_resp_i == RespOkay && !rd_drop_q && run && !cfg_i.ring_reset[rd_ring_q];
+  assign r_fire = r_valid_i && r_ready_o;
+
+  // A tail written back to the head withdraws the descriptor under read
+  assign r_keep = r_resp_i == RespOkay && !rd_drop_q && run && !cfg_i.ring_reset[rd_ring_q] &&
+                  pending[rd_ring_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -191,7 +194,7 @@ module erw_jobq_fetch
         if (r_fire) begin
           rd_busy_q <= 1'b0;
         end
-        if (rd_busy_q && (!run || cfg_i.ring_reset[rd_ring_q])) begin
+        if (rd_busy_q && (!run || cfg_i.ring_reset[rd_ring_q] || !pending[rd_ring_q])) begin
           rd_drop_q <= 1'b1;
         end
       end
@@ -206,7 +209,8 @@ module erw_jobq_fetch
   assign rd_err_resp_o = r_resp_i;
 
   // Head buffers hold a copy of the ring head only, so they are emptied
-  // whenever fetching stops and the head is read again later.
+  // whenever fetching stops or the ring is empty, and the head is read again
+  // later.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_q      <= '0;
@@ -217,7 +221,7 @@ module erw_jobq_fetch
         if (cfg_i.ring_reset[r]) begin
           head_q[r]      <= '0;
           buf_valid_q[r] <= 1'b0;
-        end else if (!run) begin
+        end else if (!run || !pending[r]) begin
           buf_valid_q[r] <= 1'b0;
         end else if (enter[r]) begin
           head_q[r]      <= head_next[r];
