@@ -1759,6 +1759,8 @@ module tb;
       wait_cpl(k + 1);
       cycles(4);
       check(proc_valid[1], $sformatf("process valid after frame %0d", k));
+      check(act_log.size() == k + 1, $sformatf(
+            "frame %0d: %0d frame answers logged, %0d expected", k, act_log.size(), k + 1));
       if (act_log.size() == k + 1) begin
         check(act_log[k].combine == (combine[k] && !restart[k]), $sformatf(
               "frame %0d combine %b", k, act_log[k].combine));
