@@ -777,8 +777,9 @@ was not accepted into a context or process.
 A ready job is loaded from its process into a context at no less than 1,024
 bits per cycle (32 GF(4) or 4 GF(32) vectors), plus a fixed start of at most
 8 cycles. The team GF(4) code (3,888 positions) therefore loads in at most 130
-cycles. The latency field of the record counts any load time, because it
-starts at the frame's last input beat.
+cycles. The latency field of the record counts the wait in the process and
+any load time, because it starts at the frame's last input beat. It stops at
+2^32 − 1 however long the job waits, as for any other job.
 
 8.8 Encode jobs
 ---------------

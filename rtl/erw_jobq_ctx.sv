@@ -113,17 +113,13 @@ module erw_jobq_ctx
   logic       [ NUM_CTX-1:0]             ctx_lat_run_q;
   logic       [ NUM_CTX-1:0]             ctx_lat_low_full_q;
   logic       [ NUM_CTX-1:0]             ctx_lat_high_full_q;
-  logic       [ NUM_CTX-1:0]             ctx_lat_fetch_q;
   logic       [ NUM_CTX-1:0]             ctx_lat_load_q;
-  logic       [ NUM_CTX-1:0][ LAT_W-1:0] ctx_lat_wait_q;
-  logic       [ NUM_CTX-1:0]             ctx_lat_wait_max;
-  logic       [NUM_PROC-1:0][ LAT_W-1:0] job_last_q;
+  logic       [NUM_PROC-1:0][ LAT_W-1:0] proc_wait_q;
+  logic       [NUM_PROC-1:0]             proc_wait_low_full_q;
+  logic       [NUM_PROC-1:0]             proc_wait_high_full_q;
   logic                                  recv_proc_q;
   logic       [  SLOT_W-1:0]             recv_slot_q;
   logic                                  recv_resv_q;
-  logic       [   LAT_W-1:0]             now_q;
-  logic       [   LAT_W-1:0]             now_prev_q;
-  logic                                  now_low_full_q;
   logic                                  load_busy_q;
   logic                                  load_ctx_q;
   logic                                  bind_older_q;
@@ -271,13 +267,8 @@ module erw_jobq_ctx
   // Context update
   // ===========================================================================
 
-  // A claim from a HARQ process takes its latency over two cycles. The claim
-  // takes the process's start time, the next cycle its difference to now,
-  // and the count is written one cycle later. The difference counts both
-  // cycles, so a value of 0 or 1 means it wrapped from a saturated count.
-  for (genvar c = 0; c < NUM_CTX; c++) begin : g_lat_wait
-    assign ctx_lat_wait_max[c] = ctx_lat_wait_q[c][LAT_W-1:1] == '0;
-  end
+  // A context claimed for a job in its HARQ process takes the process's wait
+  // count in the cycle after the claim and counts on from there
 
   // Context states, in the order of their updates within a cycle
   always_comb begin
@@ -341,42 +332,25 @@ module erw_jobq_ctx
       ctx_lat_run_q       <= '0;
       ctx_lat_low_full_q  <= '0;
       ctx_lat_high_full_q <= '0;
-      ctx_lat_fetch_q     <= '0;
       ctx_lat_load_q      <= '0;
-      ctx_lat_wait_q      <= '0;
       bind_older_q        <= 1'b0;
       recv_ctx_q          <= 1'b0;
       recv_proc_q         <= 1'b0;
       recv_slot_q         <= '0;
       recv_resv_q         <= 1'b0;
-      now_q               <= '0;
-      now_prev_q          <= '1;
-      now_low_full_q      <= 1'b0;
     end else begin
-      ctx_state_q        <= ctx_state_d;
-
-      // Cycle count
-      now_prev_q         <= now_q;
-      now_q[LatHalf-1:0] <= now_q[LatHalf-1:0] + 1'b1;
-      now_low_full_q     <= now_q[LatHalf-1:0] == HalfNearFull;
-      if (now_low_full_q) begin
-        now_q[LAT_W-1:LatHalf] <= now_q[LAT_W-1:LatHalf] + 1'b1;
-      end
+      ctx_state_q <= ctx_state_d;
 
       // Latency counts. The high half takes its carry from a registered
       // all-ones flag of the low half, and the two flags together mark
       // saturation, so no carry or compare spans the whole count.
       for (int c = 0; c < NUM_CTX; c++) begin
-        ctx_lat_fetch_q[c] <= 1'b0;
-        ctx_lat_load_q[c]  <= ctx_lat_fetch_q[c];
-        if (ctx_lat_fetch_q[c]) begin
-          ctx_lat_wait_q[c] <= now_q - ctx_lat_wait_q[c];
-        end
+        ctx_lat_load_q[c] <= 1'b0;
 
         if (ctx_lat_load_q[c]) begin
-          ctx_lat_q[c]           <= ctx_lat_wait_max[c] ? '1 : ctx_lat_wait_q[c];
-          ctx_lat_low_full_q[c]  <= ctx_lat_wait_max[c] || &ctx_lat_wait_q[c][LatHalf-1:0];
-          ctx_lat_high_full_q[c] <= ctx_lat_wait_max[c] || &ctx_lat_wait_q[c][LAT_W-1:LatHalf];
+          ctx_lat_q[c]           <= proc_wait_q[ctx_slot_q[c][PROC_W-1:0]];
+          ctx_lat_low_full_q[c]  <= proc_wait_low_full_q[ctx_slot_q[c][PROC_W-1:0]];
+          ctx_lat_high_full_q[c] <= proc_wait_high_full_q[ctx_slot_q[c][PROC_W-1:0]];
         end else if (ctx_lat_run_q[c] && !(ctx_lat_low_full_q[c] && ctx_lat_high_full_q[c])) begin
           ctx_lat_q[c][LatHalf-1:0] <= ctx_lat_q[c][LatHalf-1:0] + 1'b1;
           ctx_lat_low_full_q[c]     <= ctx_lat_q[c][LatHalf-1:0] == HalfNearFull;
@@ -391,7 +365,6 @@ module erw_jobq_ctx
         ctx_lat_q[recv_ctx_q]           <= '0;
         ctx_lat_low_full_q[recv_ctx_q]  <= 1'b0;
         ctx_lat_high_full_q[recv_ctx_q] <= 1'b0;
-        ctx_lat_fetch_q[recv_ctx_q]     <= 1'b0;
         ctx_lat_load_q[recv_ctx_q]      <= 1'b0;
         ctx_lat_run_q[recv_ctx_q]       <= 1'b1;
       end
@@ -405,13 +378,12 @@ module erw_jobq_ctx
       end
 
       if (claim_ready || claim_preempt) begin
-        ctx_slot_q[claim_ctx]      <= {1'b0, sel_proc_i};
-        ctx_class_q[claim_ctx]     <= sel_class_i;
-        ctx_iters_q[claim_ctx]     <= '0;
-        ctx_lat_wait_q[claim_ctx]  <= job_last_q[sel_proc_i];
-        ctx_lat_fetch_q[claim_ctx] <= 1'b1;
-        ctx_lat_run_q[claim_ctx]   <= 1'b1;
-        bind_older_q               <= !claim_ctx;
+        ctx_slot_q[claim_ctx]     <= {1'b0, sel_proc_i};
+        ctx_class_q[claim_ctx]    <= sel_class_i;
+        ctx_iters_q[claim_ctx]    <= '0;
+        ctx_lat_load_q[claim_ctx] <= 1'b1;
+        ctx_lat_run_q[claim_ctx]  <= 1'b1;
+        bind_older_q              <= !claim_ctx;
       end
 
       if (proc_end) begin
@@ -419,10 +391,9 @@ module erw_jobq_ctx
         recv_resv_q <= 1'b0;
         if (recv_resv_q) begin
           if (!frm_done_i.len_err) begin
-            ctx_iters_q[resv_ctx]     <= '0;
-            ctx_lat_wait_q[resv_ctx]  <= job_last_q[recv_slot_q[PROC_W-1:0]];
-            ctx_lat_fetch_q[resv_ctx] <= 1'b1;
-            ctx_lat_run_q[resv_ctx]   <= 1'b1;
+            ctx_iters_q[resv_ctx]    <= '0;
+            ctx_lat_load_q[resv_ctx] <= 1'b1;
+            ctx_lat_run_q[resv_ctx]  <= 1'b1;
           end
         end
       end
@@ -440,7 +411,6 @@ module erw_jobq_ctx
         ctx_lat_q[head_ctx_i]           <= '0;
         ctx_lat_low_full_q[head_ctx_i]  <= 1'b0;
         ctx_lat_high_full_q[head_ctx_i] <= 1'b0;
-        ctx_lat_fetch_q[head_ctx_i]     <= 1'b0;
         ctx_lat_load_q[head_ctx_i]      <= 1'b0;
         ctx_lat_run_q[head_ctx_i]       <= 1'b0;
         bind_older_q                    <= !head_ctx_i;
@@ -455,7 +425,6 @@ module erw_jobq_ctx
           ctx_lat_q[frm_done_i.ctx]           <= '0;
           ctx_lat_low_full_q[frm_done_i.ctx]  <= 1'b0;
           ctx_lat_high_full_q[frm_done_i.ctx] <= 1'b0;
-          ctx_lat_fetch_q[frm_done_i.ctx]     <= 1'b0;
           ctx_lat_load_q[frm_done_i.ctx]      <= 1'b0;
           ctx_lat_run_q[frm_done_i.ctx]       <= 1'b0;
         end
@@ -473,13 +442,30 @@ module erw_jobq_ctx
     end
   end
 
-  // Cycle before the last input beat of each decode slot, the start of its
-  // latency less one
+  // Wait of each decode slot from the last input beat of its frame, counted
+  // like the latency. It reads 1 in the cycle after the last beat, where a
+  // frame written into a context reads 0, because the context takes it one
+  // cycle after the claim.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      job_last_q <= '1;
-    end else if (frm_last_i && !recv_slot_q[SLOT_W-1]) begin
-      job_last_q[recv_slot_q[PROC_W-1:0]] <= now_prev_q;
+      proc_wait_q           <= '0;
+      proc_wait_low_full_q  <= '0;
+      proc_wait_high_full_q <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PROC; p++) begin
+        if (frm_last_i && !recv_slot_q[SLOT_W-1] && recv_slot_q[PROC_W-1:0] == PROC_W'(p)) begin
+          proc_wait_q[p]           <= LAT_W'(1);
+          proc_wait_low_full_q[p]  <= 1'b0;
+          proc_wait_high_full_q[p] <= 1'b0;
+        end else if (!(proc_wait_low_full_q[p] && proc_wait_high_full_q[p])) begin
+          proc_wait_q[p][LatHalf-1:0] <= proc_wait_q[p][LatHalf-1:0] + 1'b1;
+          proc_wait_low_full_q[p]     <= proc_wait_q[p][LatHalf-1:0] == HalfNearFull;
+          if (proc_wait_low_full_q[p]) begin
+            proc_wait_q[p][LAT_W-1:LatHalf] <= proc_wait_q[p][LAT_W-1:LatHalf] + 1'b1;
+            proc_wait_high_full_q[p]        <= proc_wait_q[p][LAT_W-1:LatHalf] == HalfNearFull;
+          end
+        end
+      end
     end
   end
 
@@ -640,11 +626,13 @@ module erw_jobq_ctx
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_lat_asserts
     `ERW_ASSERT(a_lat_low_full, ctx_lat_low_full_q[c] == &ctx_lat_q[c][LatHalf-1:0])
     `ERW_ASSERT(a_lat_high_full, ctx_lat_high_full_q[c] == &ctx_lat_q[c][LAT_W-1:LatHalf])
-    `ERW_ASSERT(a_lat_fetch_fill, ctx_lat_fetch_q[c] |-> ctx_state_q[c] == CTX_FILL)
     `ERW_ASSERT(a_lat_load_fill, ctx_lat_load_q[c] |-> ctx_state_q[c] == CTX_FILL)
     `ERW_ASSERT(a_busy_state, ctx_busy_o[c] == (ctx_state_q[c] != CTX_FREE))
   end
-  `ERW_ASSERT(a_now_low_full, now_low_full_q == &now_q[LatHalf-1:0])
+  for (genvar p = 0; p < NUM_PROC; p++) begin : g_wait_asserts
+    `ERW_ASSERT(a_proc_wait_low_full, proc_wait_low_full_q[p] == &proc_wait_q[p][LatHalf-1:0])
+    `ERW_ASSERT(a_proc_wait_high_full, proc_wait_high_full_q[p] == &proc_wait_q[p][LAT_W-1:LatHalf])
+  end
   `ERW_ASSERT(a_one_reserve, !(ctx_state_q[0] == CTX_RESERVE && ctx_state_q[1] == CTX_RESERVE))
   `ERW_ASSERT(a_reserve_proc, ctx_state_q[resv_ctx] == CTX_RESERVE |-> recv_proc_q && recv_resv_q)
   `ERW_ASSERT(a_load_done_fill, hl_done_i |-> load_busy_q && ctx_state_q[load_ctx_q] == CTX_FILL)

@@ -34,11 +34,11 @@ combine: read_slang -DJOBQ_ACCOUNT -DJOBQ_URGENT -DJOBQ_COMBINE -I. erw_pkg.sv e
 cover: read_slang -DJOBQ_COVER -I. erw_pkg.sv erw_rst_sync.sv erw_jobq_fetch.sv erw_jobq_ready.sv erw_jobq_ctx.sv erw_jobq_enc.sv erw_jobq_table.sv erw_jobq_cpl.sv erw_jobq.sv jobq_formal.sv --top jobq_formal
 urgent: read_slang -DJOBQ_ACCOUNT -DJOBQ_URGENT -I. erw_pkg.sv erw_rst_sync.sv erw_jobq_fetch.sv erw_jobq_ready.sv erw_jobq_ctx.sv erw_jobq_enc.sv erw_jobq_table.sv erw_jobq_cpl.sv erw_jobq.sv jobq_formal.sv --top jobq_formal
 prep -flatten -top jobq_formal
-# Timer values, latency stamps, the ready age order and the descriptor check
+# Timer values, process wait counts, the ready age order and the descriptor check
 # result are left free, which only adds behaviour, so a proof with them free
 # holds for the design
 cutpoint w:u_dut.u_table.wait_over w:u_dut.u_table.head_expired w:u_dut.chk_bad w:u_dut.u_fetch.buf_q
-cutpoint w:u_dut.u_table.u_ctx.now_q w:u_dut.u_table.u_ctx.job_last_q w:u_dut.u_table.g_ready.u_ready.older_q
+cutpoint w:u_dut.u_table.u_ctx.proc_wait_q w:u_dut.u_table.g_ready.u_ready.older_q
 opt_clean
 
 [files]

@@ -1577,17 +1577,11 @@ module tb;
   // HARQ builds
   // ===========================================================================
 
-  task automatic test_harq_ready(input logic [31:0] now_start = '0);
-    int    i;
-    string name;
-    name = (now_start == '0) ? "HARQ frames without a context, ready order and reload" :
-        "HARQ reload with the cycle count wrapping between frame and load";
-    begin_test(name);
+  task automatic test_harq_ready();
+    int i;
+    begin_test("HARQ frames without a context, ready order and reload");
     do_reset();
     enable();
-    // The cycle count is preset so that both of its halves carry between the
-    // frames' last beats and the loads that take their latency
-    if (now_start != '0) preset_now(now_start);
     set_dec(1'b0);
     // Both contexts taken, then three frames go to their processes only
     put_desc(1, 1, 0, 1, .combine(1'b1));
@@ -2952,49 +2946,82 @@ module tb;
     end_test();
   endtask
 
-  // The cycle count is preset while no job waits in a process, which stands
-  // for a block that has run longer. Its wrap then falls between the end of a
-  // frame written into its process only and the claim of a context.
-  task preset_now(input logic [LAT_W-1:0] value);
-    logic [LAT_W-1:0] previous;
+  // The wait of a process is preset while its job is ready in the process
+  // and both contexts are held, which stands for a longer wait of the same
+  // job. The returned shift is added to the latency measured here.
+  task preset_proc_wait(input int proc, input logic [LAT_W-1:0] value, output longint shift);
+    logic [NUM_PROC-1:0][LAT_W-1:0] count;
+    logic [NUM_PROC-1:0]            low_full;
+    logic [NUM_PROC-1:0]            high_full;
+    logic [   LAT_W-1:0]            previous;
     @(negedge clk_i);
-    previous = u_dut.u_table.u_ctx.now_q;
+    previous = u_dut.u_table.u_ctx.proc_wait_q[proc];
     @(negedge clk_i);
-    check(u_dut.u_table.u_ctx.now_q == previous + 1'b1, "cycle count not counting");
-    check(stat.harq_ready == '0, "no job waits in a process at the preset");
-    force u_dut.u_table.u_ctx.now_q = value;
-    force u_dut.u_table.u_ctx.now_prev_q = value - 1'b1;
-    force u_dut.u_table.u_ctx.now_low_full_q = &value[LatHalf-1:0];
-    release u_dut.u_table.u_ctx.now_q;
-    release u_dut.u_table.u_ctx.now_prev_q;
-    release u_dut.u_table.u_ctx.now_low_full_q;
+    check(u_dut.u_table.u_ctx.proc_wait_q[proc] == previous + 1'b1, $sformatf(
+          "wait of process %0d not counting", proc));
+    check(stat.harq_ready[proc], $sformatf("job of process %0d not ready at the preset", proc));
+    shift           = longint'(value) - longint'(u_dut.u_table.u_ctx.proc_wait_q[proc]);
+    count           = u_dut.u_table.u_ctx.proc_wait_q;
+    low_full        = u_dut.u_table.u_ctx.proc_wait_low_full_q;
+    high_full       = u_dut.u_table.u_ctx.proc_wait_high_full_q;
+    count[proc]     = value;
+    low_full[proc]  = &value[LatHalf-1:0];
+    high_full[proc] = &value[LAT_W-1:LatHalf];
+    force u_dut.u_table.u_ctx.proc_wait_q = count;
+    force u_dut.u_table.u_ctx.proc_wait_low_full_q = low_full;
+    force u_dut.u_table.u_ctx.proc_wait_high_full_q = high_full;
+    release u_dut.u_table.u_ctx.proc_wait_q;
+    release u_dut.u_table.u_ctx.proc_wait_low_full_q;
+    release u_dut.u_table.u_ctx.proc_wait_high_full_q;
   endtask
 
-  task automatic test_cycle_count_wrap();
-    begin_test("latency of a reloaded job across the wrap of the cycle count");
-    do_reset();
-    enable();
+  // One job waits in its process while both contexts are held. Its wait is
+  // preset and held for some cycles, then the job is loaded and decoded.
+  task automatic harq_wait_case(input logic [LAT_W-1:0] preset, input int hold, input int tag);
+    longint shift;
+    longint want;
+    int     records;
+    records = cpl_log.size();
     set_dec(1'b0);
-    put_desc(1, 1, 0, 1);
-    put_desc(1, 2, 0, 2);
-    send_frame(1, 0);
-    send_frame(2, 0);
+    put_desc(1, 1, tag % 16, tag + 1);
+    put_desc(1, 2, tag % 16, tag + 2);
+    send_frame(1, tag % 16);
+    send_frame(2, tag % 16);
     cycles(60);
-    preset_now(32'hFFFF_FE00);
-    put_desc(1, 3, 0, 3);
+    put_desc(1, 3, tag % 16, tag);
     cycles(30);
-    send_frame(3, 0);
+    send_frame(3, tag % 16);
     cycles(40);
     check(stat.harq_ready == 8'b0000_1000, "job ready in its process");
-    cycles(600);
-    check(u_dut.u_table.u_ctx.now_q < 32'h0000_1000, "cycle count wrapped while the job waited");
+    preset_proc_wait(3, preset, shift);
+    cycles(hold);
     set_dec(1'b1);
-    wait_cpl(3, 2000);
-    expect_cpl(3, ST_OK, 3);
-    check(load_log.size() == 1 && load_log[0] == 3, "job loaded from its process");
-    check(cpl_latency(3) == LAT_W'(lat_expect[3]), $sformatf(
-          "latency of the reloaded job %0d, expected %0d", cpl_latency(3), lat_expect[3]));
+    wait_cpl(records + 3, 2000);
+    cycles(8);
+
+    want = longint'(lat_expect[3]) + shift;
+    expect_cpl(tag, ST_OK, 3);
+    check(load_log.size() > 0 && load_log[load_log.size()-1] == 3, "job loaded from its process");
+    check(cpl_latency(tag) == lat_sat(want), $sformatf(
+          "latency of the reloaded job 0x%08h, expected 0x%08h", cpl_latency(tag), lat_sat(want)));
     wait_idle();
+  endtask
+
+  // The first case carries into the upper half during the wait, the second
+  // stops between the carry into the all-ones upper half and the top, and
+  // the third waits past the top
+  task automatic test_harq_wait_saturation();
+    begin_test("HARQ load wait across its carry and at saturation, from a preset");
+    do_reset();
+    set_timeout(0);
+    enable();
+    harq_wait_case(32'h0000_FF00, 600, 32);
+    check(cpl_latency(32) > 32'h0001_0000, "first case past the carry");
+    harq_wait_case(32'hFFFE_FF00, 300, 48);
+    check(cpl_latency(48) > 32'hFFFF_0000 && cpl_latency(48) < LatMax,
+          "second case ends between the carry and the top");
+    harq_wait_case(32'hFFFF_FE00, 600, 64);
+    check(cpl_latency(64) == LatMax, "third case saturated");
     end_test();
   endtask
 
@@ -3038,7 +3065,6 @@ module tb;
     test_enc_slot();
     if (HAS_HARQ) begin
       test_harq_ready();
-      test_harq_ready(32'hFFFF_FED0);
       test_harq_reserve();
       test_harq_preempt();
       test_harq_other_z();
@@ -3060,7 +3086,7 @@ module tb;
     test_timer_saturation();
     test_latency_carry();
     test_latency_saturation();
-    if (HAS_HARQ) test_cycle_count_wrap();
+    if (HAS_HARQ) test_harq_wait_saturation();
 
     begin_test("no AXI attribute or lock error");
     check(attr_errors == 0, "AXI attributes");
