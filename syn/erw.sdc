@@ -22,6 +22,7 @@ source syn/erw_ports.sdc
 
 # The reset network is unbuffered until placement, so only data pins are timed
 # here. The port feeds the synchronizer alone, and recovery at the flops'
-# asynchronous pins is timed after the reset tree is built.
-set_false_path -from [get_ports rst_ni]
+# asynchronous pins is timed after the reset tree is built. The top names its
+# reset rst_ni and a unit with a release register of its own names it arst_ni.
+set_false_path -from [get_ports -quiet {rst_ni arst_ni}]
 set_false_path -to [all_registers -async_pins]
