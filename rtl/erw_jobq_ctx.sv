@@ -628,6 +628,7 @@ module erw_jobq_ctx
     `ERW_ASSERT(a_lat_high_full, ctx_lat_high_full_q[c] == &ctx_lat_q[c][LAT_W-1:LatHalf])
     `ERW_ASSERT(a_lat_load_fill, ctx_lat_load_q[c] |-> ctx_state_q[c] == CTX_FILL)
     `ERW_ASSERT(a_busy_state, ctx_busy_o[c] == (ctx_state_q[c] != CTX_FREE))
+    `ERW_ASSERT(a_status_kind, ctx_status_q[c] inside {ST_OK, ST_DECODE_FAIL, ST_FRAME_LENGTH})
   end
   for (genvar p = 0; p < NUM_PROC; p++) begin : g_wait_asserts
     `ERW_ASSERT(a_proc_wait_low_full, proc_wait_low_full_q[p] == &proc_wait_q[p][LatHalf-1:0])

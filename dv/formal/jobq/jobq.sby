@@ -3,10 +3,11 @@ account
 urgent
 cpl
 combine
+combine_bmc
 cover
 
-# The combine task does not close by induction yet and is not part of the
-# proof list
+# The combine task does not close by induction and is not part of the proof
+# list. combine_bmc checks the same properties from reset to depth 10.
 [options]
 account: mode prove
 account: depth 2
@@ -16,6 +17,8 @@ cpl: mode prove
 cpl: depth 2
 combine: mode prove
 combine: depth 2
+combine_bmc: mode bmc
+combine_bmc: depth 10
 cover: mode cover
 cover: depth 18
 timeout 1200
@@ -25,12 +28,14 @@ account: smtbmc bitwuzla
 urgent: smtbmc bitwuzla
 cpl: smtbmc bitwuzla
 combine: smtbmc bitwuzla
+combine_bmc: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
 account: read_slang -DJOBQ_ACCOUNT -DJOBQ_TAG -I. erw_pkg.sv erw_rst_sync.sv erw_jobq_fetch.sv erw_jobq_ready.sv erw_jobq_ctx.sv erw_jobq_enc.sv erw_jobq_table.sv erw_jobq_cpl.sv erw_jobq.sv jobq_formal.sv --top jobq_formal
 cpl: read_slang -DJOBQ_ACCOUNT -DJOBQ_CPL -I. erw_pkg.sv erw_rst_sync.sv erw_jobq_fetch.sv erw_jobq_ready.sv erw_jobq_ctx.sv erw_jobq_enc.sv erw_jobq_table.sv erw_jobq_cpl.sv erw_jobq.sv jobq_formal.sv --top jobq_formal
 combine: read_slang -DJOBQ_ACCOUNT -DJOBQ_URGENT -DJOBQ_COMBINE -I. erw_pkg.sv erw_rst_sync.sv erw_jobq_fetch.sv erw_jobq_ready.sv erw_jobq_ctx.sv erw_jobq_enc.sv erw_jobq_table.sv erw_jobq_cpl.sv erw_jobq.sv jobq_formal.sv --top jobq_formal
+combine_bmc: read_slang -DJOBQ_ACCOUNT -DJOBQ_URGENT -DJOBQ_COMBINE -I. erw_pkg.sv erw_rst_sync.sv erw_jobq_fetch.sv erw_jobq_ready.sv erw_jobq_ctx.sv erw_jobq_enc.sv erw_jobq_table.sv erw_jobq_cpl.sv erw_jobq.sv jobq_formal.sv --top jobq_formal
 cover: read_slang -DJOBQ_COVER -I. erw_pkg.sv erw_rst_sync.sv erw_jobq_fetch.sv erw_jobq_ready.sv erw_jobq_ctx.sv erw_jobq_enc.sv erw_jobq_table.sv erw_jobq_cpl.sv erw_jobq.sv jobq_formal.sv --top jobq_formal
 urgent: read_slang -DJOBQ_ACCOUNT -DJOBQ_URGENT -I. erw_pkg.sv erw_rst_sync.sv erw_jobq_fetch.sv erw_jobq_ready.sv erw_jobq_ctx.sv erw_jobq_enc.sv erw_jobq_table.sv erw_jobq_cpl.sv erw_jobq.sv jobq_formal.sv --top jobq_formal
 prep -flatten -top jobq_formal

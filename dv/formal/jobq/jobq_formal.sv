@@ -625,12 +625,13 @@ module jobq_formal
         end
 
         // A job whose frame was taken waits for no frame, and a job held in
-        // a context or its process took its frame
+        // a context or its process, or failed on its frame's length there,
+        // took its frame
         taken = job_taken_q[s] || (frame_accept && frm_slot_i == 4'(s));
         if (taken) begin
-          inv_job &= s < NUM_PROC && !(u_dut.u_table.job_state_q[s] inside {3'd1, 3'd2, 3'd7});
+          inv_job &= s < NUM_PROC && !(u_dut.u_table.job_state_q[s] inside {3'd1, 3'd2});
         end
-        if (s < NUM_PROC && u_dut.u_table.job_state_q[s] inside {3'd3, 3'd5, 3'd6}) begin
+        if (s < NUM_PROC && u_dut.u_table.job_state_q[s] inside {3'd3, 3'd5, 3'd6, 3'd7}) begin
           inv_job &= taken;
         end
         // The job table takes the bit of an accepted frame one cycle ahead
@@ -639,15 +640,17 @@ module jobq_formal
         end else if (job_taken_q[s]) begin
           inv_job &= u_dut.u_table.job_harq_reset_q[s] == job_reset_q[s];
         end else begin
-          inv_job &= !job_reset_q[s] && !u_dut.u_table.job_harq_reset_q[s];
+          // The job table keeps the bit of the slot's last job until a frame
+          // is accepted, and no record of a job without a frame carries it
+          inv_job &= !job_reset_q[s];
         end
       end
     end
+    // A context keeps the status of its last job after it is freed, and a
+    // claim from a process does not write it
     for (int c = 0; c < NUM_CTX; c++) begin
-      if (u_dut.u_table.u_ctx.ctx_state_q[c] != 4'd0) begin
-        inv_record &= u_dut.u_table.u_ctx.ctx_status_q[c] inside
-                      {ST_OK, ST_DECODE_FAIL, ST_FRAME_LENGTH, ST_FRAME_MISSING};
-      end
+      inv_record &= u_dut.u_table.u_ctx.ctx_status_q[c] inside
+                    {ST_OK, ST_DECODE_FAIL, ST_FRAME_LENGTH};
     end
     for (int i = 0; i < 4; i++) begin
       if (2'(i - u_dut.u_cpl.fifo_rd_q) < u_dut.u_cpl.fifo_count_q) begin

@@ -11,7 +11,7 @@ JOBQ_VFLAGS = --binary --timing --assert --timescale 1ns/1ps --x-initial unique 
               --x-assign unique -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN
 
 .PHONY: test-jobq test-jobq-verilator test-jobq-sim test-jobq-ready-edge formal-jobq \
-        jobq-planted
+        formal-jobq-combine jobq-planted
 
 test-jobq: test-jobq-verilator test-jobq-sim
 
@@ -102,7 +102,12 @@ jobq-planted:
 # The proof file names its sources relative to its own folder. Each task has
 # the time limit of the proof file, and a task passes only when its status
 # file says PASS, so a time-out or an undecided proof fails the target.
+# formal-jobq-combine runs the bounded check of the HARQ start vectors, whose
+# induction does not close, and is not part of make formal.
 JOBQ_PROOFS = account urgent cpl cover
+
+formal-jobq-combine:
+	@$(MAKE) --no-print-directory formal-jobq JOBQ_PROOFS=combine_bmc
 
 formal-jobq:
 	@mkdir -p $(JOBQ_OUT)

@@ -901,6 +901,65 @@ module tb;
   assert property (@(posedge clk_i) disable iff (!rst_ni) acct_open_q == ~u_dut.slot_free)
   else $error("open jobs %b, table %b", acct_open_q, ~u_dut.slot_free);
 
+  // A frame combines exactly when its descriptor asks for it and its process
+  // is valid with the q, Z and N of the frame's code. A frame end records
+  // those of its code, and a record carries harq_reset exactly for a
+  // combining frame that found no match.
+  code_hdr_t [NUM_SLOTS-1:0] start_hdr_q;
+  logic      [NUM_SLOTS-1:0] start_combine_q;
+  logic      [NUM_SLOTS-1:0] start_reset_q;
+  logic                      start_accept;
+  logic                      start_match;
+  code_hdr_t                 start_hdr;
+  logic      [    POS_W-1:0] start_n;
+  logic      [   PROC_W-1:0] start_proc;
+  code_hdr_t                 end_hdr;
+  logic      [    POS_W-1:0] end_n;
+
+  function automatic logic [POS_W-1:0] code_length(input code_hdr_t hdr);
+    return POS_W'(hdr.nb) * POS_W'(hdr.z);
+  endfunction
+
+  assign start_accept = frm_act_valid && frm_act.act == FRM_ACCEPT && !frm_act.enc;
+  assign start_proc = frm_slot[PROC_W-1:0];
+  assign start_hdr = start_hdr_q[frm_slot];
+  assign start_n = code_length(start_hdr);
+  assign start_match  = proc_valid[start_proc] && proc_q32[start_proc] == start_hdr.q32 &&
+                        proc_z[start_proc] == start_hdr.z && proc_n[start_proc] == start_n;
+  assign end_hdr = start_hdr_q[{1'b0, harq_end_proc}];
+  assign end_n = code_length(end_hdr);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_reset_q <= '0;
+    end else begin
+      if (u_dut.new_valid) begin
+        start_hdr_q[u_dut.new_desc.slot]     <= dut_code_hdr[u_dut.new_desc.code];
+        start_combine_q[u_dut.new_desc.slot] <= HAS_HARQ && u_dut.new_desc.harq_combine;
+        start_reset_q[u_dut.new_desc.slot]   <= 1'b0;
+      end
+      if (start_accept) begin
+        start_reset_q[frm_slot] <= start_combine_q[frm_slot] && !start_match;
+      end
+    end
+  end
+
+  a_frame_combine :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   start_accept |-> frm_act.combine == (start_combine_q[frm_slot] && start_match))
+  else $error("frame of slot %0d combine %b", frm_slot, frm_act.combine);
+
+  a_end_code :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   harq_end && harq_end_ok |->
+                   harq_end_q32 == end_hdr.q32 && harq_end_z == end_hdr.z && harq_end_n == end_n)
+  else $error("frame end of process %0d with another code", harq_end_proc);
+
+  a_record_harq_reset :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   m_axi_wvalid && m_axi_wready |-> wrec.harq_reset == start_reset_q[wrec.slot])
+  else $error("record of slot %0d harq_reset %b", wrec.slot, wrec.harq_reset);
+
   // A ready urgent job is passed only by an earlier urgent job, never preempted
   logic       frm_act_ctx_off;
   logic [1:0] ctx_urgent;
