@@ -1406,6 +1406,18 @@ module tb;
     endcase
   endtask
 
+  // A unit's own reset register sees no falling edge when the block's reset
+  // starts low, and then takes the reset at the first clock edge only. The
+  // block's assertions are off until that edge is past, because they sample
+  // the register's start value at that edge. Verilator turns off every
+  // assertion here, whatever the scope, which only covers the first cycle.
+  initial begin
+    $assertoff(0, u_dut);
+    @(posedge clk);
+    @(negedge clk);
+    $asserton(0, u_dut);
+  end
+
   initial begin
     string text;
     int    seed;
