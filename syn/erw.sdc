@@ -21,5 +21,8 @@ source syn/erw_ports.sdc
 # =============================================================================
 
 # The reset network is unbuffered until placement, so only data pins are timed
-# here. Recovery and removal at the asynchronous pins are timed in layout.
+# here. The port feeds the synchronizer alone, and recovery at the flops'
+# asynchronous pins is timed after the reset tree is built. The top names its
+# reset rst_ni and a unit with a release register of its own names it arst_ni.
+set_false_path -from [get_ports -quiet {rst_ni arst_ni}]
 set_false_path -to [all_registers -async_pins]
