@@ -270,13 +270,13 @@ module erw_c2v_lane
       out32_first_q <= first32_q;
     end
 
-    `ERW_ASSERT(a_rd32_range, rd_en |-> iss_group_q < GROUP_W'(GROUPS32))
-    `ERW_ASSERT(a_wr32_range, wr_en |-> wb_group_q < GROUP_W'(GROUPS32))
-    `ERW_ASSERT(a_rw32_apart, (rd_en && wr_en) |-> rd_addr != wr_addr)
-    `ERW_ASSERT_KNOWN(a_wr32_known, wr_en, wb_rec32_q)
-    `ERW_ASSERT(a_rec32_held, (valid_q && q32_q && beat_q != '0) |-> $stable(rd_rec32))
-    `ERW_ASSERT_KNOWN(a_out32_known, out32_valid_q, rd_c2v32_o)
-    `ERW_ASSERT(a_first32_zero, (out32_valid_q && out32_first_q) |-> rd_c2v32_o == '0)
+    `ERW_ASSERT(a_rd32_range, (1'b1 ##1 rd_en) |-> iss_group_q < GROUP_W'(GROUPS32))
+    `ERW_ASSERT(a_wr32_range, (1'b1 ##1 wr_en) |-> wb_group_q < GROUP_W'(GROUPS32))
+    `ERW_ASSERT(a_rw32_apart, (1'b1 ##1 (rd_en && wr_en)) |-> rd_addr != wr_addr)
+    `ERW_ASSERT_KNOWN(a_wr32_known, 1'b1 ##1 wr_en, wb_rec32_q)
+    `ERW_ASSERT(a_rec32_held, (1'b1 ##1 (valid_q && q32_q && beat_q != '0)) |-> $stable(rd_rec32))
+    `ERW_ASSERT_KNOWN(a_out32_known, 1'b1 ##1 out32_valid_q, rd_c2v32_o)
+    `ERW_ASSERT(a_first32_zero, (1'b1 ##1 (out32_valid_q && out32_first_q)) |-> rd_c2v32_o == '0)
   end else begin : g_no_gf32
     logic unused_gf32;
 
@@ -303,18 +303,23 @@ module erw_c2v_lane
     out_first_q <= first_q;
   end
 
-  `ERW_ASSERT_KNOWN(a_iss_valid_known, 1'b1, iss_valid_i)
-  `ERW_ASSERT_KNOWN(a_wb_valid_known, 1'b1, wb_valid_i)
-  `ERW_ASSERT_KNOWN(a_iss_known, iss_valid_i, {iss_q32_i, iss_beat_i, iss_group_i, iss_first_i,
-                                               iss_offset_i})
-  `ERW_ASSERT_KNOWN(a_wb_known, wb_valid_i, {wb_q32_i, wb_beat_i, wb_group_i})
-  `ERW_ASSERT_KNOWN(a_wb_rec_known, wb_valid_i && !wb_q32_i, wb_rec_i)
-  `ERW_ASSERT(a_iss_group_range, iss_valid_i |-> iss_group_i < GROUP_W'(MAX_GROUPS))
-  `ERW_ASSERT(a_wb_group_range, wb_valid_i |-> wb_group_i < GROUP_W'(MAX_GROUPS))
-  `ERW_ASSERT(a_no_read_write_hit,
-              (iss_valid_i && !iss_q32_i && wb_valid_i && !wb_q32_i) |-> iss_group_i != wb_group_i)
-  `ERW_ASSERT_KNOWN(a_rec_known, valid_q && !q32_q && !first_q, rd_rec)
-  `ERW_ASSERT_KNOWN(a_out_known, out_valid_q, rd_c2v_o)
-  `ERW_ASSERT(a_first_zero, (out_valid_q && out_first_q) |-> rd_c2v_o == '0)
+  // Every check of the tile skips the first clock edge. When arst_ni is low
+  // from time zero, the reset register sees no falling edge and can start
+  // released in simulation until that edge, while the other registers hold
+  // their start-up state.
+  `ERW_ASSERT_KNOWN(a_iss_valid_known, 1'b1 ##1 1'b1, iss_valid_i)
+  `ERW_ASSERT_KNOWN(a_wb_valid_known, 1'b1 ##1 1'b1, wb_valid_i)
+  `ERW_ASSERT_KNOWN(a_iss_known, 1'b1 ##1 iss_valid_i, {iss_q32_i, iss_beat_i, iss_group_i,
+                                                        iss_first_i, iss_offset_i})
+  `ERW_ASSERT_KNOWN(a_wb_known, 1'b1 ##1 wb_valid_i, {wb_q32_i, wb_beat_i, wb_group_i})
+  `ERW_ASSERT_KNOWN(a_wb_rec_known, 1'b1 ##1 (wb_valid_i && !wb_q32_i), wb_rec_i)
+  `ERW_ASSERT(a_iss_group_range, (1'b1 ##1 iss_valid_i) |-> iss_group_i < GROUP_W'(MAX_GROUPS))
+  `ERW_ASSERT(a_wb_group_range, (1'b1 ##1 wb_valid_i) |-> wb_group_i < GROUP_W'(MAX_GROUPS))
+  `ERW_ASSERT(
+    a_no_read_write_hit,
+    (1'b1 ##1 (iss_valid_i && !iss_q32_i && wb_valid_i && !wb_q32_i)) |-> iss_group_i != wb_group_i)
+  `ERW_ASSERT_KNOWN(a_rec_known, 1'b1 ##1 (valid_q && !q32_q && !first_q), rd_rec)
+  `ERW_ASSERT_KNOWN(a_out_known, 1'b1 ##1 out_valid_q, rd_c2v_o)
+  `ERW_ASSERT(a_first_zero, (1'b1 ##1 (out_valid_q && out_first_q)) |-> rd_c2v_o == '0)
 
 endmodule
