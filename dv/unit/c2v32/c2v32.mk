@@ -21,5 +21,5 @@ test-c2v32-verilator: $(C2V32_VEC)/c2v32_phases.hex
 	  +verilator+seed+$(SEED)
 
 test-c2v32-sim: $(C2V32_VEC)/c2v32_phases.hex
-	$(SIM) $(SIM_FLAGS) $(call SIM_RANDOM,$(SEED),erw_c2v) -f $(C2V32_DIR)/c2v32.f \
+	$(SIM) $(SIM_FLAGS) $(call SIM_RANDOM,$(SEED),erw_c2v_lane) -f $(C2V32_DIR)/c2v32.f \
 	  $(call SIM_TOP,tb_c2v32) $(call SIM_SEED,$(SEED)) +vectors=$(C2V32_VEC)
