@@ -1361,6 +1361,11 @@ module tb;
 
       "hold_record": hold_next_record();
 
+      "halt_with_read": begin
+        halt_with_read       = 1'b1;
+        halt_with_read_since = cycle;
+      end
+
       "meet": begin
         if ($sscanf(text, "%s %h %h", word, a, b) != 3) bad_line(text);
         else meet_write(16'(a), b);

@@ -501,6 +501,11 @@ module tb_cpl
               "record write at %08h answered %0d, the rings halt", effect.record.addr, m_axi_bresp
               ));
             record_failed(effect.record.addr);
+            if (halt_with_read) begin
+              if (m_axi_rvalid && m_axi_rready) info("a read data beat is taken at the halt edge");
+              else fail("the failing record response is not taken with a read data beat");
+              halt_with_read = 1'b0;
+            end
 
             // A read taken on this edge, address or data, counts as open
             if (fetches_open > 0 || (m_axi_arvalid && m_axi_arready)) allow_repeat_read();
@@ -521,6 +526,10 @@ module tb_cpl
         reads_issued++;
       end
       if (m_axi_rvalid && m_axi_rready) begin
+        logic [31:0] answered_addr;
+        int          reads_answered;
+        reads_answered = reads_open.size();
+        answered_addr  = reads_answered > 0 ? reads_open.pop_front() : '1;
         fetches_open--;
         if (m_axi_rresp != 2'b00) begin
           effect_t effect;
@@ -537,6 +546,10 @@ module tb_cpl
           if (fetches_open > 0) allow_repeat_read();
           cpl_halted = 1'b1;
           idle_lost  = 1'b1;
+        end else if (reads_answered > 0 && (answered_addr == withdrawn_addr[0] ||
+                                         answered_addr == withdrawn_addr[1] ||
+                                         answered_addr == withdrawn_addr[2])) begin
+          info($sformatf("data of the withdrawn descriptor at %08h dropped", answered_addr));
         end else begin
           live_jobs++;
           value[STAT] &= ~IDLE;

@@ -45,6 +45,7 @@ module tb_mem
 
   localparam int READY_PERCENT = 75;
   localparam int HOLD_LIMIT = 32;
+  localparam int HALT_READ_LIMIT = 4000;
 
   typedef struct packed {
     logic [3:0]      id;
@@ -104,6 +105,8 @@ module tb_mem
       b_release_record = 0;
       read_err_waiting = 1'b0;
       r_release_set    = 1'b0;
+      halt_with_read   = 1'b0;
+      reads_open.delete();
       arready_o <= 1'b0;
       awready_o <= 1'b0;
       wready_o  <= 1'b0;
@@ -120,11 +123,14 @@ module tb_mem
       logic [127:0] old;
       req_t         request;
       logic [  1:0] resp;
+      bit           paired;
+      bit           read_now;
 
       // Read address
       if (arvalid_i && arready_o) begin
         check_attr("read", arid_i, araddr_i, arlen_i, arsize_i, arburst_i, arcache_i, arprot_i);
         check_descriptor_read(araddr_i);
+        reads_open.push_back(araddr_i);
         read_q.push_back('{id: arid_i, addr: araddr_i, due: due_cycle()});
         mem_reads++;
       end
@@ -135,11 +141,18 @@ module tb_mem
         rvalid_o <= 1'b0;
         desc_fetched++;
       end
+
+      // A record armed to fail waits for the next read data beat, and that
+      // beat waits for the record's response, so both go out together
+      paired   = halt_with_read && b_q.size() > 0 && error_armed(b_q[0].addr);
+      read_now = 1'b0;
       if ((!rvalid_o || rready_i) && read_q.size() > 0 && read_q[0].due <= cycle && (!error_armed(
           read_q[0].addr
-        ) || (r_release_set ? cycle >= r_release_edge : cycle >= read_q[0].due + HOLD_LIMIT))) begin
-        request = read_q.pop_front();
-        data    = memory.exists(request.addr[31:4]) ? memory[request.addr[31:4]] : '0;
+        ) || (r_release_set ? cycle >= r_release_edge : cycle >= read_q[0].due + HOLD_LIMIT)) &&
+          (!halt_with_read || (paired && b_q[0].due <= cycle && (!bvalid_o || bready_i)))) begin
+        read_now = 1'b1;
+        request  = read_q.pop_front();
+        data     = memory.exists(request.addr[31:4]) ? memory[request.addr[31:4]] : '0;
         note_fetch(request.addr, data);
         rvalid_o <= 1'b1;
         rid_o    <= request.id;
@@ -190,7 +203,8 @@ module tb_mem
       // Write response, in order
       if (bvalid_o && bready_i) bvalid_o <= 1'b0;
       if ((!bvalid_o || bready_i) && b_q.size() > 0 && b_q[0].due <= cycle &&
-          (b_release_record == b_presented + 1 ? cycle >= b_release_edge :
+          (paired ? read_now || cycle >= halt_with_read_since + HALT_READ_LIMIT :
+           b_release_record == b_presented + 1 ? cycle >= b_release_edge :
            cycle >= b_q[0].due + HOLD_LIMIT)) begin
         request = b_q.pop_front();
         b_presented++;

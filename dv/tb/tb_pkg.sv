@@ -138,6 +138,8 @@ package tb_pkg;
   logic [31:0] read_failed_addr = '1;
   logic [31:0] last_read_addr = '1;
   logic [31:0] repeat_read_addr = '1;
+  logic [31:0] ring_read_addr[3];
+  logic [31:0] withdrawn_addr[3];
   bit cpl_halted = 1'b0;
   bit record_addr_lost = 1'b0;
   bit code_q32[16];
@@ -148,6 +150,10 @@ package tb_pkg;
       ring_size[r] = '0;
       ring_head[r] = '0;
       ring_tail[r] = '0;
+    end
+    for (int r = 0; r < 3; r++) begin
+      ring_read_addr[r] = '1;
+      withdrawn_addr[r] = '1;
     end
     read_failed_addr = '1;
     last_read_addr   = '1;
@@ -162,19 +168,33 @@ package tb_pkg;
     if (addr < 16'h0040 || addr > 16'h007C) return;
     ring = int'(addr[5:4]);
     case (addr[3:2])
-      2'd0:    ring_base[ring] = {data[31:4], 4'h0};
+      2'd0: ring_base[ring] = {data[31:4], 4'h0};
       2'd1: begin
         ring_size[ring] = data[15:0];
         ring_head[ring] = '0;
         ring_tail[ring] = '0;
       end
-      2'd2:    if (ring == 3) ring_head[3] = data[15:0];
-      default: if (ring < 3) ring_tail[ring] = data[15:0];
+      2'd2: if (ring == 3) ring_head[3] = data[15:0];
+      default:
+      if (ring < 3) begin
+        if (tail_withdraws(ring, data)) withdrawn_addr[ring] = ring_read_addr[ring];
+        ring_tail[ring] = data[15:0];
+      end
     endcase
   endfunction
 
   function automatic logic [15:0] next_index(input int ring, input logic [15:0] index);
     return (32'(index) + 1 >= 32'(ring_size[ring])) ? 16'd0 : index + 16'd1;
+  endfunction
+
+  // A tail written back over the descriptor last read withdraws it, and the
+  // block reads it again once the tail passes it
+  function automatic bit tail_withdraws(input int ring, input logic [31:0] data);
+    logic [15:0] index;
+    index = data[15:0];
+    if (data >= 32'(ring_size[ring])) return 1'b0;
+    if (ring_head[ring] != next_index(ring, index)) return 1'b0;
+    return ring_read_addr[ring] == ring_base[ring] + 32'(index) * 16;
   endfunction
 
   // A descriptor whose read failed may be read again after the halt.
@@ -188,10 +208,19 @@ package tb_pkg;
       return;
     end
     for (int r = 0; r < 3; r++) begin
+      if (addr == withdrawn_addr[r]) begin
+        withdrawn_addr[r] = '1;
+        return;
+      end
+    end
+    for (int r = 0; r < 3; r++) begin
       if (ring_head[r] != ring_tail[r] && addr == ring_base[r] + 32'(ring_head[r]) * 16) begin
-        ring_head[r]     = next_index(r, ring_head[r]);
-        last_read_addr   = addr;
-        repeat_read_addr = '1;
+        ring_head[r]      = next_index(r, ring_head[r]);
+        ring_read_addr[r] = addr;
+        last_read_addr    = addr;
+        // A read whose address is taken while the rings are halted started at
+        // the halt edge, so its data is dropped and it is read again
+        repeat_read_addr  = cpl_halted ? addr : '1;
         return;
       end
     end
@@ -501,6 +530,15 @@ package tb_pkg;
   longint unsigned r_release_edge = 0;
   int read_errors_answered = 0;
   longint unsigned last_read_error_edge = 0;
+
+  // Descriptor reads not yet answered, oldest first, so that the data of a
+  // withdrawn descriptor makes no job live
+  logic [31:0] reads_open[$];
+
+  // The next failing record response goes out with a read data beat, so
+  // that both are taken at the edge of the halt
+  bit halt_with_read = 1'b0;
+  longint unsigned halt_with_read_since = 0;
 
   int cpl_reads_checked = 0;
   int cpl_edge_reads = 0;
