@@ -13,12 +13,14 @@ from model.channel import make_frame  # noqa: E402
 from model.code import Code  # noqa: E402
 from model.construct import staircase_pattern  # noqa: E402
 from model.harq import HarqStore, run_harq_job  # noqa: E402
-from gen_harq import (BACKGROUND, CPL_RING, IRQ_COMPLETION_BITS, IRQ_CPL, IRQ_ERR,  # noqa: E402
-                      IRQ_FATAL, NORMAL, REG_CNT_ERRORS, REG_CNT_FRAMES, REG_CTRL, REG_ERR_INFO,
-                      REG_FATAL_INFO, REG_IRQ_ENABLE, REG_IRQ_STATUS, REG_STATUS, RING_HEAD,
-                      RING_SIZE, RING_TAIL, SLVERR, URGENT, codeword, decode_time, expect,
-                      harq_job, harq_status, load_code, long_job, noisy_frame, only,
-                      read_fatal_info, resetup, ring_reg, urgent_bound, URGENT_MARGIN)
+from gen_harq import (BACKGROUND, CPL_BASE, CPL_RING, DECERR, DEFAULT_TIMEOUT,  # noqa: E402
+                      IRQ_COMPLETION_BITS, IRQ_CPL, IRQ_ERR, IRQ_FATAL, NORMAL, REG_CNT_DROPS,
+                      REG_CNT_ERRORS, REG_CNT_FRAMES, REG_CTRL, REG_ERR_INFO, REG_FATAL_INFO,
+                      REG_FRAME_TIMEOUT, REG_IRQ_ENABLE, REG_IRQ_STATUS, REG_STATUS, RING_HEAD,
+                      RING_SIZE, RING_TAIL, SLVERR, URGENT, URGENT_MARGIN, codeword,
+                      decode_time, expect, fatal_info, harq_job, harq_status, load_code,
+                      long_job, noisy_frame, only, read_fatal_info, resetup, ring_reg,
+                      urgent_bound)
 from gen_soak2 import RESPONSE_WAIT, JobMaker  # noqa: E402
 
 # Memory latency that keeps a descriptor read open while the block issues
@@ -27,6 +29,8 @@ OPEN_READ = 40
 
 # Memory latency that keeps a record write open across two register writes
 SLOW_MEMORY = 300
+
+STATUS_IDLE = 0x2
 
 
 def settle(stim):
@@ -421,6 +425,115 @@ def test_urgent_gf32_load(stim):
     harq_status(stim, store)
 
 
+# =============================================================================
+# Descriptor ring tail written back over an open read
+# =============================================================================
+
+def drop_lost(stim, frames, drops):
+    """Frames of withdrawn jobs find no job and are dropped at the timeout."""
+    stim.wr(REG_FRAME_TIMEOUT, 600)
+    for desc, frame in frames:
+        stim.send(desc, frame)
+    stim.cmd("wait", 700 * len(frames) + 200)
+    stim.rd(REG_CNT_DROPS, drops)
+    stim.cmd("check_cpl", stim.jobs)
+    stim.wr(REG_FRAME_TIMEOUT, DEFAULT_TIMEOUT)
+
+
+def test_tail_back_read_open(stim):
+    stim.setup_codes("gf4_z8_mb1")
+    stim.cmd("mem_lat", SLOW_MEMORY, SLOW_MEMORY)
+    job = JobMaker(stim, random.Random(0x7BA), 0x7BA00000)
+    drops = 0
+
+    # Posted count, count withdrawn with the tail, and slots
+    rounds = [(1, 1, [0]), (2, 2, [2, 3]), (2, 1, [6, 7])]
+    for number, (posted, withdrawn, slots) in enumerate(rounds):
+        head = stim.tail[NORMAL]
+        jobs = [job(slot, number + 1) for slot in slots]
+        kept = jobs[:posted - withdrawn]
+        lost = jobs[posted - withdrawn:]
+        new_tail = (head + posted - withdrawn) % stim.ring_size[NORMAL]
+        stim.comment(f"{posted} posted at entry {head}, tail written back to {new_tail} while "
+                     f"entry {head} is read")
+        for desc, _ in jobs:
+            stim.post(desc)
+        stim.cmd("wait", 20)
+        stim.tail[NORMAL] = new_tail
+        stim.wr(ring_reg(NORMAL, RING_TAIL), new_tail)
+        for desc, frame in kept:
+            stim.send(desc, frame)
+            stim.expect_job(desc, frame, note="read before the tail moved back, runs")
+        stim.cmd("wait", SLOW_MEMORY + 100)
+        stim.cmd("wait_cpl", stim.jobs)
+        stim.rd(ring_reg(NORMAL, RING_HEAD), new_tail)
+        stim.rd(REG_STATUS, STATUS_IDLE, STATUS_IDLE)
+
+        # The withdrawn entries are posted again with other contents
+        for desc, _ in lost:
+            again, frame = job((desc.slot + 1) % 8, number + 9)
+            stim.job(again, frame, note="posted again at a withdrawn entry")
+        stim.cmd("wait_cpl", stim.jobs)
+        stim.cmd("wait", SLOW_MEMORY + RESPONSE_WAIT)
+        stim.rd(ring_reg(NORMAL, RING_HEAD), stim.tail[NORMAL])
+
+        drops += len(lost)
+        drop_lost(stim, lost, drops)
+
+    stim.cmd("expect_drop", drops)
+    stim.check_counters()
+
+
+# =============================================================================
+# Descriptor read data taken at the edge of a halt
+# =============================================================================
+
+def test_halt_read_edge(stim):
+    stim.setup_codes("gf4_z8_mb1")
+    stim.wr(REG_IRQ_ENABLE, IRQ_COMPLETION_BITS | IRQ_FATAL)
+    job = JobMaker(stim, random.Random(0x4A7), 0x4A700000)
+    done = []
+
+    desc, frame = job(0, 1)
+    done.append(stim.job(desc, frame, note="record at entry 0"))
+    settle(stim)
+
+    # The failing record's response and the next descriptor's data beat are
+    # taken at one edge, so that descriptor is not taken and is read again
+    for number, (resp, ring) in enumerate([(DECERR, NORMAL), (SLVERR, URGENT)]):
+        tail = len(done)
+        stim.cmd("mem_err", f"{CPL_BASE + 16 * tail:08X}", resp)
+        desc, frame = job(1 + 2 * number, 2 + number)
+        stim.job(desc, frame, note=f"record write answered {resp}")
+        stim.cmd("wait_cpl", stim.jobs)
+        stim.cmd("halt_with_read")
+        head = stim.tail[ring]
+        late, late_frame = job(2 + 2 * number, 2 + number)
+        stim.comment(f"descriptor {head} of ring {ring} answered at the halt edge")
+        stim.post(late, ring)
+        stim.cmd("wait", RESPONSE_WAIT + 100)
+        stim.rd(REG_STATUS, 1, 1)
+        stim.rd(REG_FATAL_INFO, fatal_info(resp))
+        stim.rd(REG_IRQ_STATUS, IRQ_FATAL, IRQ_COMPLETION_BITS | IRQ_FATAL)
+        stim.cmd("irq", 1)
+        stim.rd(ring_reg(ring, RING_HEAD), head)
+        stim.rd(ring_reg(CPL_RING, RING_TAIL), tail)
+        stim.cmd("wait", 300)
+        stim.cmd("check_cpl", stim.jobs)
+
+        stim.wr(REG_IRQ_STATUS, IRQ_FATAL)
+        stim.rd(REG_STATUS, 0, 1)
+        stim.cmd("irq", 0)
+        stim.send(late, late_frame)
+        done.append(stim.expect_job(late, late_frame, note="read again after the clear"))
+        settle(stim)
+        stim.rd(ring_reg(ring, RING_HEAD), stim.tail[ring])
+
+    stim.rd(ring_reg(CPL_RING, RING_TAIL), len(done))
+    stim.results = done
+    stim.check_counters()
+
+
 DIRECTED_TESTS = {
     "desc_err_two_reads": test_desc_err_two_reads,
     "cpl_size_write_open": test_cpl_size_write_open,
@@ -428,4 +541,6 @@ DIRECTED_TESTS = {
     "harq_preempt_load": test_harq_preempt_load,
     "harq_reset_load": test_harq_reset_load,
     "urgent_gf32_load": test_urgent_gf32_load,
+    "tail_back_read_open": test_tail_back_read_open,
+    "halt_read_edge": test_halt_read_edge,
 }
