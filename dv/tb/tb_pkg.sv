@@ -531,6 +531,15 @@ package tb_pkg;
   int read_errors_answered = 0;
   longint unsigned last_read_error_edge = 0;
 
+  // Descriptor reads not yet answered, oldest first, so that the data of a
+  // withdrawn descriptor makes no job live
+  logic [31:0] reads_open[$];
+
+  // The next failing record response goes out with a read data beat, so
+  // that both are taken at the edge of the halt
+  bit halt_with_read = 1'b0;
+  longint unsigned halt_with_read_since = 0;
+
   int cpl_reads_checked = 0;
   int cpl_edge_reads = 0;
 
