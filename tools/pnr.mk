@@ -56,7 +56,11 @@ endef
 # =============================================================================
 
 # eqcheck refuses linked paths and inputs in its own folder, so it runs in
-# the real folder with the netlists one folder below.
+# the real folder with the netlists one folder below. Its control rule finds
+# no partner for a register that drives clears while the registers are free,
+# which stops every unit with a reset release register at exit 2
+# (control-hazard). The rule is therefore off, and controls: plain requires
+# instead that clears come from one input or synchronizer through buffers.
 # $(1) unit, $(2) check folder, $(3) routed netlist, $(4) sources,
 # $(5) stages folder of the unit synthesis, $(6) defines
 define pnr_equiv
@@ -76,6 +80,8 @@ define pnr_equiv
 	   echo "mode: replace"; \
 	   echo "golden_x: free"; \
 	   echo "coarse_cells: true"; \
+	   echo "control_rule: off"; \
+	   echo "controls: plain"; \
 	   echo "clock: ['clk_i']"; \
 	   echo "hints: ['in/stages']"; \
 	   echo "budget_wall_s: 1500"; \
