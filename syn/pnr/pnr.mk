@@ -30,10 +30,11 @@ PNR_CLOCK_SKEW  ?= 50
 # HARQ store (256 small macros, about 21,000 um2 of cells) missed setup by
 # 289 ps and 320 ps at 30%, and by 438 ps at 50%, where global routing was
 # congested, so it stays at 30%.
-PNR_UTILIZATION_erw_harq    = 30
-PNR_UTILIZATION_erw_enc     = 35
-PNR_UTILIZATION_erw_codetab = 35
-PNR_UTILIZATION_erw_cnu32   = 35
+PNR_UTILIZATION_erw_harq     = 30
+PNR_UTILIZATION_erw_enc      = 35
+PNR_UTILIZATION_erw_codetab  = 35
+PNR_UTILIZATION_erw_cnu32    = 35
+PNR_UTILIZATION_erw_c2v_lane = 35
 
 # The intake has 10,507 port bits, and its die at 45% has 7,008 pin places at
 # every second track
