@@ -36,6 +36,11 @@ PNR_UTILIZATION_erw_codetab  = 35
 PNR_UTILIZATION_erw_cnu32    = 35
 PNR_UTILIZATION_erw_c2v_lane = 35
 
+# The first layout of the C2V lane tile placed a macro 3 um from the die edge,
+# and the port wires squeezed between them ended in 361 router violations. Its
+# macros are kept 10 um inside the 159 um die.
+PNR_MACRO_FENCE_erw_c2v_lane = 12 12 147 147
+
 # The intake has 10,507 port bits, and its die at 45% has 7,008 pin places at
 # every second track
 PNR_PINS_erw_llrin = -min_distance 1 -min_distance_in_tracks
