@@ -45,6 +45,15 @@ PNR_MACRO_FENCE_erw_c2v_lane = 12 12 147 147
 # every second track
 PNR_PINS_erw_llrin = -min_distance 1 -min_distance_in_tracks
 
+# The APP memory select shells hold about 500 um2 of cells each against 6,609
+# (hdsel) and 4,619 (rdsel) port bits, so their dies are sized for the pins.
+# With pins on every track, at about 21 places per um of die edge, these
+# utilizations give about 1.3 times the places needed.
+PNR_UTILIZATION_erw_qmem_hdsel = 5
+PNR_UTILIZATION_erw_qmem_rdsel = 10
+PNR_PINS_erw_qmem_hdsel        = -min_distance 1 -min_distance_in_tracks
+PNR_PINS_erw_qmem_rdsel        = -min_distance 1 -min_distance_in_tracks
+
 pnr_settings = PNR_DIR=$(abspath $(PNR_DIR)) \
                PNR_UTILIZATION=$(or $(PNR_UTILIZATION_$(1)),$(PNR_UTILIZATION)) \
                PNR_DENSITY=$(or $(PNR_DENSITY_$(1)),$(PNR_DENSITY)) \
