@@ -22,8 +22,8 @@ PNR_UTILIZATION ?= 45
 PNR_DENSITY     ?= 0.60
 
 # Skew limit of the clock tree (ps). Without a limit the tree is shaped by the
-# data paths and clocks the macros 140 to 290 ps ahead of the registers, which
-# every register-to-macro path loses.
+# data paths. It clocked the macros of erw_codetab and erw_enc about 150 and
+# 200 ps ahead of their registers, which every register-to-macro path lost.
 PNR_CLOCK_SKEW  ?= 50
 
 # Units with macros get room for the halos and the channels between them. The
