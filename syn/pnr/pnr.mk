@@ -22,22 +22,37 @@ PNR_UTILIZATION ?= 45
 PNR_DENSITY     ?= 0.60
 
 # Skew limit of the clock tree (ps). Without a limit the tree is shaped by the
-# data paths and clocks the macros 140 to 290 ps ahead of the registers, which
-# every register-to-macro path loses.
+# data paths. It clocked the macros of erw_codetab and erw_enc about 150 and
+# 200 ps ahead of their registers, which every register-to-macro path lost.
 PNR_CLOCK_SKEW  ?= 50
 
 # Units with macros get room for the halos and the channels between them. The
 # HARQ store (256 small macros, about 21,000 um2 of cells) missed setup by
 # 289 ps and 320 ps at 30%, and by 438 ps at 50%, where global routing was
 # congested, so it stays at 30%.
-PNR_UTILIZATION_erw_harq    = 30
-PNR_UTILIZATION_erw_enc     = 35
-PNR_UTILIZATION_erw_codetab = 35
-PNR_UTILIZATION_erw_cnu32   = 35
+PNR_UTILIZATION_erw_harq     = 30
+PNR_UTILIZATION_erw_enc      = 35
+PNR_UTILIZATION_erw_codetab  = 35
+PNR_UTILIZATION_erw_cnu32    = 35
+PNR_UTILIZATION_erw_c2v_lane = 35
+
+# The first layout of the C2V lane tile placed a macro 3 um from the die edge,
+# and the port wires squeezed between them ended in 361 router violations. Its
+# macros are kept 10 um inside the 159 um die.
+PNR_MACRO_FENCE_erw_c2v_lane = 12 12 147 147
 
 # The intake has 10,507 port bits, and its die at 45% has 7,008 pin places at
 # every second track
 PNR_PINS_erw_llrin = -min_distance 1 -min_distance_in_tracks
+
+# The APP memory select shells hold about 500 um2 of cells each against 6,609
+# (hdsel) and 4,619 (rdsel) port bits, so their dies are sized for the pins.
+# With pins on every track, at about 21 places per um of die edge, these
+# utilizations give about 1.3 times the places needed.
+PNR_UTILIZATION_erw_qmem_hdsel = 5
+PNR_UTILIZATION_erw_qmem_rdsel = 10
+PNR_PINS_erw_qmem_hdsel        = -min_distance 1 -min_distance_in_tracks
+PNR_PINS_erw_qmem_rdsel        = -min_distance 1 -min_distance_in_tracks
 
 pnr_settings = PNR_DIR=$(abspath $(PNR_DIR)) \
                PNR_UTILIZATION=$(or $(PNR_UTILIZATION_$(1)),$(PNR_UTILIZATION)) \
