@@ -15,6 +15,14 @@ module tb;
 
   always #1 clk_i = ~clk_i;
 
+  // Reset rises and falls again before the first rising clock edge, so the
+  // reset registers see a falling edge whatever the order of the processes
+  // at time zero
+  initial begin
+    #0.2 rst_ni = 1'b1;
+    #0.3 rst_ni = 1'b0;
+  end
+
   always @(posedge clk_i) cycle <= cycle + 1;
 
   // ===========================================================================
