@@ -234,10 +234,14 @@ module tb;
   // Mode of the frame or readout in progress
   bit q32_p = 1'b0;
 
+  // Lanes that the frame has not written yet hold the fill value only in the
+  // model. The intake can read such a word for its other lanes while the
+  // first write of these lanes is still on its way, so they are left out.
   function automatic bit lr_match(input logic [LANES-1:0][SYM_W-1:0] got,
                                   input logic [LANES-1:0][SYM_W-1:0] want);
     bit ok = 1'b1;
     for (int l = 0; l < LANES; l++) begin
+      if (q32_p ? want[l] === SYM_W'({8{SENTINEL}}) : want[l][SYM4_W-1:0] === SENTINEL) continue;
       if (q32_p) ok &= got[l] === want[l];
       else ok &= got[l][SYM4_W-1:0] === want[l][SYM4_W-1:0];
     end
