@@ -317,3 +317,102 @@ The table gives the findings.
      - None. The top-level throughput cases of frames that run the pass
        measure it in both builds.
      - ``throughput_e400``, ``throughput_punctured``
+
+6. Physical partition into tiles
+================================
+
+The APP memory and the C2V store were too large to lay out as single units,
+so they were split into repeated tiles, and every bus of the decode path
+between units was made to leave from a register of its producer. The plan of
+this change was reviewed before it was built, by a reviewer who had no part
+in it, who hunted budget and border faults. The table gives the findings.
+
+.. list-table:: Findings of the partition review
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 25
+     - GF(32) beat slot p takes block column 8b+p in beat b. A shell that
+       routes beats between 32 bank tiles and the check-node units carries
+       about 164,000 port bits, and a register on each of its sides adds
+       two cycles to D32, and to D if GF(4) data crosses it too (about
+       1,043 cycles per frame against 993).
+     - high
+     - The routing stays inside the tiles. Each GF(32) symbol is split by
+       entry across the four banks of its quad, so slot p is four tile
+       outputs joined by wiring, and the GF(32) h permutation and its
+       inverse moved into the GF(32) check-node unit (change 30).
+     - unit ``qmem`` and ``cnu32``; the GF(32) top-level cases,
+       ``gf32_timing`` and the ``throughput`` cases; layout of
+       ``erw_qmem_bank`` (section 4.2 of the README)
+   * - 26
+     - The plan still allowed D up to 15 with a margin. With the check-only
+       pass, D = 14 gives a bound of 1,026 cycles and about 1,010 measured,
+       both over 993.
+     - medium
+     - D = 13 is stated with no margin. The tiles keep the GF(4) read and
+       write stages of the single APP memory, and every register added at a
+       border replaced logic of an existing stage.
+     - the ``throughput`` cases, which fail a frame over 993 cycles
+   * - 27
+     - GF(4), early termination on, mb = 1, nb = 2, Z = 160: the next
+       iteration's first group issues in the cycle after the last group of a
+       successful iteration. Added registers on the success flag or on the
+       squash could let that group's write through, and the job would report
+       success on a word that was not checked.
+     - medium
+     - The tiles register the write strobe at the same stage as the single
+       APP memory did, so the squash reaches the cells as before. The
+       scheduler holds the first issue of an iteration while the flag of
+       the last one is still on its way and asserts it.
+     - top-level ``et_g20`` in both builds (success after the first and the
+       second iteration against the model)
+   * - 28
+     - With registers on both sides, a border's data path is clock-to-output
+       plus the top's wire, 30 to 60 ps at the fast corner. A tile clocked
+       100 ps after its producer captures a value a cycle early, while both
+       unit layouts pass hold.
+     - medium
+     - The port budget file states the clock skew allowed between units and
+       derives the minimum port delays from it. The README states it as an
+       assumption on the top's clock tree.
+     - hold figures of ``make pnr-<unit>`` under the stated skew
+   * - 29
+     - A GF(32) HARQ load of 1,024 symbols was estimated at 256 cycles, so an
+       urgent GF(32) job loaded from its process after a short decode might
+       miss a bound of the decode in progress plus 200 cycles.
+     - medium
+     - None needed. The process load moves 2,048 bits a cycle and takes
+       about 130 cycles for 1,024 GF(32) symbols, and the case meets the
+       bound of section 7.5 of the interface specification.
+     - top-level ``urgent_gf32_load`` (132 cycles against 253)
+
+The change made one departure from the architecture, given in the table.
+
+.. list-table:: Change made with the tiles
+   :header-rows: 1
+   :widths: 4 30 30 18 18
+
+   * - #
+     - Planned
+     - Built, and why
+     - Cost
+     - Covering test or run
+   * - 30
+     - The APP memory permutes every symbol by its coefficient h on the read
+       and inverts it on the write, for GF(4) and GF(32).
+     - The GF(4) permutation stays in the bank tile. The GF(32) permutation
+       and its inverse are in the GF(32) check-node unit, because a bank tile
+       holds only a quarter of each GF(32) symbol and the permutation moves
+       entries across quarters. A tile of a quad of banks would have kept it,
+       but carries about 15,000 port bits with the intake's word writes, the
+       process loads and the word reads.
+     - the APP read of GF(32) takes 3 cycles and the GF(32) check-node unit
+       18, so DEC32_WB stays 21; word reads and hard-decision reads take 2
+       cycles through the select shells instead of 1
+     - unit ``cnu32`` against its own vectors; the GF(32) top-level cases

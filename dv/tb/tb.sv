@@ -94,15 +94,6 @@ module tb;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
-  // A unit reset register that starts at one behind a block reset that starts
-  // at zero sees no falling edge, and takes its reset only at the first clock
-  // edge. Assertions stay off until that edge has passed.
-  initial begin
-    $assertoff;
-    @(negedge clk);
-    $asserton;
-  end
-
   // Cycle count moves on the falling edge so every model reads one value
   always @(negedge clk) cycle++;
 
