@@ -367,11 +367,14 @@ in it, who hunted budget and border faults. The table gives the findings.
        success on a word that was not checked.
      - medium
      - The tiles register the write strobe at the same stage as the single
-       APP memory did, so the squash reaches the cells as before. The
-       scheduler holds the first issue of an iteration while the flag of
-       the last one is still on its way and asserts it.
+       APP memory did, and no register was added on the flag's path, so the
+       squash reaches the cells as before. The scheduler derives its issue
+       gap from the flag's lag, a parameter of one cycle, and asserts that
+       the flag reaches the squash before any later write
+       (``a_flag_before_write``, ``a_stop_squash``).
      - top-level ``et_g20`` in both builds (success after the first and the
-       second iteration against the model)
+       second iteration against the model, section 5 of the README);
+       ``make unit-sched``
    * - 28
      - With registers on both sides, a border's data path is clock-to-output
        plus the top's wire, 30 to 60 ps at the fast corner. A tile clocked

@@ -459,7 +459,8 @@ rings may be served meanwhile.
 A descriptor is taken into the job table at the rising edge at which
 ``RING_HEAD`` moves past it, and only a taken descriptor is run. A descriptor
 read is open from the rising edge that raises ``ARVALID`` up to and including
-the edge at which its data beat is accepted. A descriptor read that is open
+the edge at which its data beat is accepted. The block keeps at most one
+descriptor read open at a time. A descriptor read that is open
 when the rings halt or ``CTRL.ENABLE`` is cleared completes on the bus, but
 its data is dropped and ``RING_HEAD`` stays on that descriptor, so it is read
 again once fetching resumes. A write to ``RING_SIZE`` while such a read is
