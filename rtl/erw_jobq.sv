@@ -198,12 +198,30 @@ module erw_jobq
     .chk_n_o         (chk_n)
   );
 
-  logic [NUM_PROC-1:0] harq_ready;
+  logic     [ NUM_PROC-1:0] harq_ready;
+
+  // Frame timeout, registered so that the wait compares start from a flop.
+  // A new timeout takes effect one cycle after its register write.
+  csr_cfg_t                 table_cfg;
+  logic     [TIMEOUT_W-1:0] timeout_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      timeout_q <= TIMEOUT_RESET;
+    end else begin
+      timeout_q <= cfg_i.frame_timeout;
+    end
+  end
+
+  always_comb begin
+    table_cfg               = cfg_i;
+    table_cfg.frame_timeout = timeout_q;
+  end
 
   erw_jobq_table u_table (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
-    .cfg_i           (cfg_i),
+    .cfg_i           (table_cfg),
     .new_valid_i     (new_valid),
     .new_desc_i      (new_desc),
     .new_class_i     (new_class),
