@@ -394,8 +394,10 @@ module tb;
             frm_count--;
           end else begin
             if (frm_accepted) begin
+              // The intake raises frm_last in the cycle after the edge that
+              // took the last beat, where the latency already counts one
               frm_last <= 1'b1;
-              last_cycle[frm_slot_cur] = cycle;
+              last_cycle[frm_slot_cur] = cycle - 1;
               done_delay.push_back(cycle + 4);
               done_ctx.push_back(frm_ctx);
               done_enc.push_back(frm_enc);

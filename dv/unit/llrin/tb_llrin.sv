@@ -83,7 +83,6 @@ module tb;
   logic                                              dr_ctx;
   logic                                              dr_q32;
   logic      [     COL_W-1:0]                        dr_bank;
-  logic                                              dr_q32;
   logic      [     MAX_Z-1:0][  GF_W-1:0]            dr_hd;
   logic                                              m_tvalid;
   logic                                              m_tready = 1'b0;
@@ -209,7 +208,6 @@ module tb;
     .dr_ctx_o        (dr_ctx),
     .dr_q32_o        (dr_q32),
     .dr_bank_o       (dr_bank),
-    .dr_q32_o        (dr_q32),
     .dr_hd_i         (dr_hd),
     .m_axis_tvalid_o (m_tvalid),
     .m_axis_tready_i (m_tready),
