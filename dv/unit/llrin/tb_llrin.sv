@@ -296,12 +296,14 @@ module tb;
 
   logic [LR_RD_LAT-1:0][1:0] lr_valid_pipe = '0;
   logic [          1:0]      lr_valid_q;
+  logic [DR_RD_LAT-1:0]      dr_valid_pipe = '0;
 
   assign lr_valid_q = lr_valid_pipe[LR_RD_LAT-1];
+  assign dr_valid_q = dr_valid_pipe[DR_RD_LAT-1];
 
   always @(posedge clk) begin
     lr_valid_pipe <= {lr_valid_pipe, lr_valid};
-    dr_valid_q    <= dr_valid;
+    dr_valid_pipe <= {dr_valid_pipe, dr_valid};
     for (int p = 0; p < 2; p++) begin
       if (rst_n && lr_valid_q[p] && !lr_match(lr_data[p], model_lr_data[p])) begin
         $display("ERROR: memory read port %0d returned other data than the model", p);
@@ -344,6 +346,11 @@ module tb;
 
   assign model_lr_data = lr_pipe[LR_RD_LAT-1];
 
+  // Hard decisions on their way to the port
+  logic [MAX_Z-1:0][GF_W-1:0] dr_pipe[DR_RD_LAT];
+
+  assign model_dr_hd = dr_pipe[DR_RD_LAT-1];
+
   always @(posedge clk) begin
     for (int p = 0; p < 2; p++) begin
       for (int l = 0; l < LANES; l++) begin
@@ -359,8 +366,11 @@ module tb;
       lr_pipe[d] <= lr_pipe[d-1];
     end
     for (int i = 0; i < MAX_Z; i++) begin
-      model_dr_hd[i] <= q32_p ? mem32[dr_ctx][dr_bank][(i/LANES)%NWORD32][i%LANES][GF_W-1:0]
-                              : mem[dr_ctx][dr_bank][i/LANES][i%LANES][GF_W-1:0];
+      dr_pipe[0][i] <= q32_p ? mem32[dr_ctx][dr_bank][(i/LANES)%NWORD32][i%LANES][GF_W-1:0]
+                             : mem[dr_ctx][dr_bank][i/LANES][i%LANES][GF_W-1:0];
+    end
+    for (int d = 1; d < DR_RD_LAT; d++) begin
+      dr_pipe[d] <= dr_pipe[d-1];
     end
     if (rst_n) begin
       for (int p = 0; p < 2; p++) begin
