@@ -56,7 +56,7 @@ endif
 # Timing repair and hooks
 # =============================================================================
 
-export HOLD_SLACK_MARGIN     = 10
+export HOLD_SLACK_MARGIN     = $(PNR_HOLD_MARGIN)
 export SETUP_SLACK_MARGIN    = 0
 export PRE_CTS_TCL           = $(PNR_DIR)/cts_timing.tcl
 export POST_DETAIL_ROUTE_TCL = $(PNR_DIR)/route_report.tcl

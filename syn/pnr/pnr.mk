@@ -20,6 +20,7 @@ PNR_UNITS = erw_csr erw_out erw_codetab erw_jobq erw_qmem_hdsel erw_qmem_rdsel \
 
 PNR_UTILIZATION ?= 45
 PNR_DENSITY     ?= 0.60
+PNR_HOLD_MARGIN ?= 10
 
 # Skew limit of the clock tree (ps). Without a limit the tree is shaped by the
 # data paths. It clocked the macros of erw_codetab and erw_enc about 150 and
@@ -41,6 +42,11 @@ PNR_UTILIZATION_erw_c2v_lane = 35
 # macros are kept 10 um inside the 159 um die.
 PNR_MACRO_FENCE_erw_c2v_lane = 12 12 147 147
 
+# With the common hold margin of 10 ps the lane tile ended 3.1 ps short of
+# hold at BC, on the read-address pin of a register file whose library hold
+# time is 50 ps. Its hold repair aims at 30 ps instead.
+PNR_HOLD_MARGIN_erw_c2v_lane = 30
+
 # The intake has 10,507 port bits, and its die at 45% has 7,008 pin places at
 # every second track
 PNR_PINS_erw_llrin = -min_distance 1 -min_distance_in_tracks
@@ -57,6 +63,7 @@ PNR_PINS_erw_qmem_rdsel        = -min_distance 1 -min_distance_in_tracks
 pnr_settings = PNR_DIR=$(abspath $(PNR_DIR)) \
                PNR_UTILIZATION=$(or $(PNR_UTILIZATION_$(1)),$(PNR_UTILIZATION)) \
                PNR_DENSITY=$(or $(PNR_DENSITY_$(1)),$(PNR_DENSITY)) \
+               PNR_HOLD_MARGIN=$(or $(PNR_HOLD_MARGIN_$(1)),$(PNR_HOLD_MARGIN)) \
                PNR_PINS="$(PNR_PINS_$(1))" \
                PNR_MACRO_FENCE="$(PNR_MACRO_FENCE_$(1))"
 
