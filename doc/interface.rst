@@ -99,10 +99,11 @@ output stream drives them on every beat.
 3. Reset
 ========
 
-While ``rst_ni`` is low, and for two clock cycles after it rises, every valid
-and ready output of the block is low, so no port accepts or offers a transfer.
-The AXI4-Lite readies and ``s_axis_tready_o`` rise at the third rising edge
-after ``rst_ni`` rises, so the first transfer can be accepted at the fourth.
+While ``rst_ni`` is low, and for three clock cycles after it rises, every
+valid and ready output of the block is low, so no port accepts or offers a
+transfer. The AXI4-Lite readies and ``s_axis_tready_o`` rise at the fourth
+rising edge after ``rst_ni`` rises, so the first transfer can be accepted at
+the fifth.
 A reset abandons every job, frame, ring pointer and counter. Registers and
 the code table return to their reset values (the code table entries become
 invalid). An input frame that was partly received before the reset is not
