@@ -32,7 +32,8 @@ covers it. A second review of the plan found the cases of section 2.
      - high
      - Squash only the APP and C2V data writes. Scoreboard entries always
        retire at the write stage.
-     - unit ``sched`` case of a squash followed by a second job on the same context; top-level ``early_term``
+     - unit ``sched`` case ``squash_then_same_ctx`` (a squash followed by a
+       second job on the same context); top-level ``early_term``
    * - 3
      - A GF(32) job followed by a GF(4) job lost a C2V record write, because the
        deeper GF(32) pipeline still wrote when the new job started.
@@ -65,7 +66,9 @@ covers it. A second review of the plan found the cases of section 2.
      - medium
      - Carry the 8-bit V2C to the APP update. Only the check-node copy
        saturates to 6 bits.
-     - top-level ``punct_short`` and ``gf32_punct_short``; unit ``cnu`` and ``cnu-smoke``
+     - top-level ``punct_short`` and ``gf32_punct_short``; unit ``cnu`` and
+       ``cnu-smoke``; ``make fer``, the frame error rate study of the
+       fixed-point model
    * - 7
      - Repeats and retransmissions added raw costs and saturated at 255,
        erasing a symbol with large but informative costs.
@@ -92,8 +95,9 @@ covers it. A second review of the plan found the cases of section 2.
      - medium
      - Bind a context at frame start and write the frame straight into it.
      - top-level ``latency`` and ``latency_harq`` (the frame's process in
-       use), 1,026 cycles each, and the short first transmission of
-       ``latency_harq`` (E = 400), 1,027 cycles, all within 1,200
+       use, and a short first transmission of E = 400), which fail a frame
+       over 1,200 cycles. The measured figures are in section 4 of the
+       README
    * - 11
      - The urgent bound assumed a 10-iteration GF(4) decode in progress, but a
        cap-31 or GF(32) job can take about 7,400 cycles.
@@ -106,10 +110,11 @@ covers it. A second review of the plan found the cases of section 2.
        the stall in one cycle, about 2 ns.
      - medium
      - Form the next group's addresses a cycle ahead.
-     - ``make synth``: the addresses are formed a cycle ahead, and no
-       scheduler path is among the worst paths of either build;
-       ``make synth-border`` meets the clock in ``erw_sched`` with 16 ps to
-       spare and half the period outside every port
+     - ``make synth`` on the last release's RTL: no scheduler path is among
+       the worst paths of either build. ``make synth-border`` on that RTL
+       meets the clock in ``erw_sched`` with 16 ps to spare and half the
+       period outside every port. ``make pnr-erw_sched`` on the release RTL
+       meets setup and hold at both corners
 
 2. Second review of the plan
 ============================
@@ -188,7 +193,8 @@ gives its reason and the runs that cover it.
        from two banks of their own (24 words of 5,000 bits each). The old C2V
        of any column is regenerated from every delta row of its check's
        record, so beat 0 already needs the eight records whole, and a read
-       spread over the four beats would reach beat 0 too late.
+       spread over the four beats would reach beat 0 too late. Change 32
+       later moved these records into the eight lane tiles.
      - about 164 kbit of register file and 10,000 flops (the record hold
        register) more than planned. Each bank is tiled from 109 register
        files of 32 x 46 bits, 218 in all with a quarter of their rows
@@ -229,9 +235,12 @@ fault. The table gives the one finding, on the stated cost.
        per read and the width alone sets the macro count. Tiles of 64 x 64
        bits need 79 macros per bank at about twice the area, and flops
        would take more area still.
-     - ``make synth-unit UNIT=erw_c2v``: 218 register files of 32 x 46 bits
-       (17,966 um²) for the GF(32) banks and 22 of 128 x 64 bits (6,054 um²)
-       for the GF(4) store, in a unit of 59,167 um²
+     - ``make synth-unit UNIT=erw_c2v`` before the lane tiles of change 32:
+       218 register files of 32 x 46 bits (17,966 um²) for the GF(32) banks
+       and 22 of 128 x 64 bits (6,054 um²) for the GF(4) store, in a unit of
+       59,167 um². The lane tiles were not synthesized as a whole store
+       again, and their count of 248 register files follows from the
+       wrapper's rule (section 5 of the README)
 
 
 5. Check-only pass without scoreboard marks
@@ -348,8 +357,10 @@ in it, who hunted budget and border faults. The table gives the findings.
        outputs joined by wiring, and the GF(32) h permutation and its
        inverse moved into the GF(32) check-node unit (change 30).
      - unit ``qmem`` and ``cnu32``; the GF(32) top-level cases,
-       ``gf32_timing`` and the ``throughput`` cases; layout of
-       ``erw_qmem_bank`` (section 4.2 of the README)
+       ``gf32_timing`` and the ``throughput`` cases; ``make pnr-<unit>`` of
+       ``erw_qmem_bank``, ``erw_qmem_rdsel``, ``erw_qmem_hdsel`` and
+       ``erw_c2v_lane`` (section 4.2 of the README, where the lane tile
+       misses BC hold)
    * - 26
      - The plan still allowed D up to 15 with a margin. With the check-only
        pass, D = 14 gives a bound of 1,026 cycles and about 1,010 measured,
@@ -397,27 +408,142 @@ in it, who hunted budget and border faults. The table gives the findings.
        written; on the release RTL its frame finds a context, so the case
        must be set up again, section 5 of the README)
 
-The change made one departure from the architecture, given in the table.
+The tiles and borders departed from the architecture in the ways given in
+the table. Each row gives the plan as written and the case in which it
+fails, what was built, its cost and the runs that cover it.
 
-.. list-table:: Change made with the tiles
+.. list-table:: Changes made with the tiles
    :header-rows: 1
-   :widths: 4 30 30 18 18
+   :widths: 4 28 28 18 22
 
    * - #
-     - Planned
-     - Built, and why
+     - Planned, and its failing case
+     - Built
      - Cost
      - Covering test or run
    * - 30
-     - The APP memory permutes every symbol by its coefficient h on the read
-       and inverts it on the write, for GF(4) and GF(32).
-     - The GF(4) permutation stays in the bank tile. The GF(32) permutation
-       and its inverse are in the GF(32) check-node unit, because a bank tile
-       holds only a quarter of each GF(32) symbol and the permutation moves
-       entries across quarters. A tile of a quad of banks would have kept it,
-       but carries about 15,000 port bits with the intake's word writes, the
-       process loads and the word reads.
-     - the APP read of GF(32) takes 3 cycles and the GF(32) check-node unit
-       18, so DEC32_WB stays 21; word reads and hard-decision reads take 2
-       cycles through the select shells instead of 1
-     - unit ``cnu32`` against its own vectors; the GF(32) top-level cases
+     - The bank tiles permute every GF(32) symbol by its coefficient h on
+       the read and invert it on the write. A bank tile holds only a
+       quarter of each GF(32) symbol (row 25), and the permutation moves
+       entries across quarters, so no tile can apply it. A tile of a quad
+       of banks would keep the symbols whole, but carries about 15,000
+       port bits with the intake's word writes, the process loads and the
+       word reads.
+     - The GF(4) permutation stays in the bank tile. The APP memory returns
+       and takes GF(32) symbols in stored order, and the GF(32) check-node
+       unit permutes its input in a first stage of its own and inverts the
+       permutation on its output, with coefficients that the scheduler
+       sends from registers.
+     - The GF(32) APP read takes 3 cycles and the GF(32) check-node unit
+       18, so DEC32_WB stays 21.
+     - unit ``cnu32`` against its own vectors, with the permutation
+       functions checked against the model; the GF(32) sweeps of unit
+       ``qmem`` in stored order; the GF(32) top-level cases and
+       ``gf32_timing``; ``make pnr-erw_cnu32``
+   * - 31
+     - ``erw_qmem`` is split into 32 bank tiles and one shell, which keeps
+       the load sequencing, the hard-decision select and the GF(32) beat
+       routing. As one unit the APP memory came to about 4.5 million cells
+       in its last border run, far past one layout run of about 600,000
+       cells and 8,000 port bits, and its write path from the write stage
+       missed in layout. The beat routing fails as row 25 gives, and the
+       word-read and hard-decision selects alone have about 63,000 port
+       bits, too many for one shell.
+     - ``erw_qmem`` is a wrapper of wiring only around 32
+       ``erw_qmem_bank`` tiles, eight ``erw_qmem_rdsel`` shells (one per
+       word read port and pair of slots) and four ``erw_qmem_hdsel``
+       shells (40 symbols each). Every strobe and address is registered in
+       the tile, the process load included. One layout of bank 0 stands
+       for all 32 tiles.
+     - A register for every strobe and address in each tile, so the cell
+       writes of a process load move a cycle later, and the read latency
+       of change 35.
+     - unit ``qmem`` on the wrapper and its tiles in both builds (every
+       shift at Z = 8, 144 and 160, and the GF(32) sweeps);
+       ``make test-llrin``, whose intake and output unit run on the APP
+       memory; every top-level case; ``make pnr-erw_qmem_bank``,
+       ``make pnr-erw_qmem_rdsel`` and ``make pnr-erw_qmem_hdsel``;
+       ``make synth-border`` of the two shells
+   * - 32
+     - ``erw_c2v`` is one unit with the record banks of change 18 and a
+       record hold register. Its ports toward the eight check-node units
+       and the scheduler come to about 30,700 bits, nearly four times what
+       one layout run holds.
+     - ``erw_c2v`` is a wrapper of eight ``erw_c2v_lane`` tiles. Each tile
+       holds its lane's 120 GF(4) and 24 GF(32) records in 31 register
+       files, registers the issue and write strobes and the record write
+       before they reach the register files, and regenerates its lane's
+       old messages from their output. Beats 1 to 3 of a GF(32) group use
+       the word that the register file keeps on its output after the
+       beat-0 read, which replaces the record hold register.
+     - 248 register files against 240 by the wrapper's rule (section 5 of
+       the README). The GF(32) old C2V arrives C2V_RD_LAT32 = 4 cycles
+       after issue, and the GF(4) old C2V still APP_RD_LAT = 3.
+     - unit ``c2v32`` and ``cnu-smoke`` (``c2v_smoke``); the GF(4) and
+       GF(32) top-level cases; ``make pnr-erw_c2v_lane``, which misses BC
+       hold (section 5 of the README)
+   * - 33
+     - Buses between units may leave through logic. Each side of a border
+       is timed against half the period and the top's wire by neither, so
+       such a path can miss at the top while both unit layouts pass. On the
+       last release the worst paths of the default build's synthesis were
+       border paths of this kind, and so was the miss of the intake's
+       border run (section 4.1 of the README).
+     - Every bus of the decode path between units leaves a register of its
+       producer, and a strobe that reaches many banks or macros is
+       registered again in each tile. The intake drives its frame end,
+       encoder start, HARQ writes and load port from registers, so it has
+       no path from an input port to an output port. The output unit sends
+       its hard-decision requests from registers, and the job queue
+       registers the frame timeout inside itself. The word and
+       hard-decision reads of change 35 are an exception, and so are the
+       outputs of the code table and the encoder that section 5 of the
+       README lists, which are off the decode path.
+     - Every added register replaced logic of an existing stage, so the
+       decode loops keep D = 13 and D32 = 22.
+     - ``make pnr-<unit>`` of every unit and tile except ``erw_harq``
+       under the port budget file, some on earlier commits (section 4.2 of
+       the README);
+       ``make synth-border`` under the same budgets, repeated on this
+       release only for the two select shells; ``formal-streams``; the
+       ``throughput`` cases, which fail a frame over 993 cycles as D = 14
+       would give (row 26)
+   * - 34
+     - The block's reset synchronizer releases every register of the block
+       directly. The release fans out across every unit in one cycle, and
+       no unit layout times the part of it on the top's wires, so its
+       recovery at 575 MHz is checked nowhere.
+     - Each unit and tile releases its reset through one register stage of
+       its own behind the block's two, so the release is a one-cycle path
+       inside its layout, where recovery and removal are timed.
+     - Every unit leaves reset a cycle later, so the readies rise at the
+       fourth rising edge after ``rst_ni`` rises (interface specification,
+       section 3). The equivalence step runs with plain controls, and in
+       simulation a unit whose reset starts low takes it at the first clock
+       edge (section 5 of the README).
+     - recovery and removal in ``make pnr-<unit>``; ``make netlist-reset``
+       on the netlists of both builds; top-level ``reset_first_cycle``,
+       ``reset_mid_decode``, ``reset_mid_stream`` and ``reg_reset``, with
+       the testbench's reset assertions in every case
+   * - 35
+     - Word reads of the intake and hard-decision reads of the output unit
+       take one cycle. Through the bank tiles the data of such a read
+       crosses two borders, from the tile to a select shell over 32 tiles
+       and from the shell to the reader. A bus must leave a register of its
+       producer (change 33), and one cycle leaves no place for the shell's
+       register.
+     - A read passes the tile's registered address and read select, and
+       the shell's output register, in two cycles (LR_RD_LAT and DR_RD_LAT
+       of 2). The intake registers read words as they arrive, before any
+       arithmetic. The output unit decides a read a cycle before it leaves,
+       so its request register adds no latency, and counts the bits in
+       flight against its accumulator.
+     - A cycle more on every such read. The data leaves the tile from its
+       read select, not from a register, so the tile's side is held to half
+       the period in its layout (section 5 of the README). A register on
+       the tile's output as well would make three cycles.
+     - ``make test-llrin``, which runs the intake and the output unit on
+       the APP memory and returns the model's decisions DR_RD_LAT cycles
+       after each drain request; unit ``qmem``; ``formal-streams``; every
+       top-level case; ``make pnr-erw_qmem_bank``,
+       ``make pnr-erw_qmem_rdsel`` and ``make pnr-erw_qmem_hdsel``
