@@ -121,6 +121,7 @@ covers it. A second review of the plan found the cases of section 2.
 
 These cases were found by reading the plan and the requirements. Each was
 settled in the specification and, where the part is built, in the design.
+The table lists them.
 
 .. list-table:: Cases of the second review
    :header-rows: 1

@@ -489,7 +489,8 @@ fetching runs should therefore clear ``CTRL.ENABLE`` first, read
 8.2 Descriptor
 --------------
 
-A descriptor is 16 bytes (one AXI beat), little-endian.
+A descriptor is 16 bytes (one AXI beat), little-endian. The table gives its
+fields.
 
 .. list-table:: Descriptor layout
    :header-rows: 1
@@ -652,6 +653,9 @@ with T the edge at which the read data beat is accepted. While the rings are
 halted, later completions write no record and change none of these registers.
 ``STATUS.HALTED`` returns to 0 at the edge at which the clear releases the
 rings, and the next record is then written at the unchanged tail.
+
+A completion record is 16 bytes (one AXI beat), with the fields given in the
+table.
 
 .. list-table:: Completion record layout (16 bytes)
    :header-rows: 1
