@@ -99,10 +99,11 @@ output stream drives them on every beat.
 3. Reset
 ========
 
-While ``rst_ni`` is low, and for two clock cycles after it rises, every valid
-and ready output of the block is low, so no port accepts or offers a transfer.
-The AXI4-Lite readies and ``s_axis_tready_o`` rise at the third rising edge
-after ``rst_ni`` rises, so the first transfer can be accepted at the fourth.
+While ``rst_ni`` is low, and for three clock cycles after it rises, every
+valid and ready output of the block is low, so no port accepts or offers a
+transfer. The AXI4-Lite readies and ``s_axis_tready_o`` rise at the fourth
+rising edge after ``rst_ni`` rises, so the first transfer can be accepted at
+the fifth.
 A reset abandons every job, frame, ring pointer and counter. Registers and
 the code table return to their reset values (the code table entries become
 invalid). An input frame that was partly received before the reset is not
@@ -488,7 +489,8 @@ fetching runs should therefore clear ``CTRL.ENABLE`` first, read
 8.2 Descriptor
 --------------
 
-A descriptor is 16 bytes (one AXI beat), little-endian.
+A descriptor is 16 bytes (one AXI beat), little-endian. The table gives its
+fields.
 
 .. list-table:: Descriptor layout
    :header-rows: 1
@@ -651,6 +653,9 @@ with T the edge at which the read data beat is accepted. While the rings are
 halted, later completions write no record and change none of these registers.
 ``STATUS.HALTED`` returns to 0 at the edge at which the clear releases the
 rings, and the next record is then written at the unchanged tail.
+
+A completion record is 16 bytes (one AXI beat), with the fields given in the
+table.
 
 .. list-table:: Completion record layout (16 bytes)
    :header-rows: 1
