@@ -16,6 +16,16 @@ set_clock_uncertainty 50 [get_clocks clk]
 
 source syn/erw_ports.sdc
 
+# A unit run times its ports from the clock at the unit's registers, as the
+# layout does from the clock tree on. Otherwise the estimate puts the
+# registers behind a clock tree of its own (about 280 ps in the APP bank tile
+# and the intake) while port delays count from the clock source, and every
+# output path loses the tree. The top's clock tree is assumed to clock the
+# units within the unit skew of the port budget file.
+if {$::env(DESIGN_NAME) ne "erw_top"} {
+  set_clock_latency 0 [get_clocks clk]
+}
+
 # =============================================================================
 # Reset
 # =============================================================================
