@@ -329,6 +329,24 @@ module tb;
   );
 
   // ===========================================================================
+  // Probes of the top's wires
+  // ===========================================================================
+
+  // Decode in progress, by context
+  bit [1:0] decoding;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      decoding = '0;
+    end else begin
+      if (u_dut.hl_start) note_load(4'(u_dut.hl_proc), u_dut.hl_ctx, decoding[!u_dut.hl_ctx]);
+      if (u_dut.dec_done_valid) decoding[u_dut.dec_done.ctx] = 1'b0;
+      if (u_dut.dec_cmd_valid && u_dut.dec_cmd_ready) decoding[u_dut.dec_cmd.ctx] = 1'b1;
+      if (u_dut.row_rd_valid && u_dut.enc_row_valid) cover_events[COVER_SHARED_ROW_READ]++;
+    end
+  end
+
+  // ===========================================================================
   // Result
   // ===========================================================================
 
@@ -879,6 +897,9 @@ module tb;
   int           diff_bound     [$];
   logic  [31:0] bound_tag      [$];
   int           bound_cycles   [$];
+  logic  [31:0] load_tag       [$];
+  int           load_count     [$];
+  int           load_beside    [$];
   int           drops_expected;
 
   // The port count runs from the edge that takes the last input beat to the
@@ -912,6 +933,29 @@ module tb;
            tag,
            exps[index].rec_latency,
            exps[index].latency
+           ));
+    end
+  endfunction
+
+  function automatic void check_loads(input logic [31:0] tag, input int count, input int beside);
+    int seen;
+    int next_to;
+    seen    = loads_seen.exists(tag) ? loads_seen[tag] : 0;
+    next_to = loads_beside.exists(tag) ? loads_beside[tag] : 0;
+    info($sformatf("tag %0h: %0d process loads, %0d beside a decode", tag, seen, next_to));
+    if (seen != count) begin
+      fail($sformatf(
+           "expect_load: tag %0h loaded from its HARQ process %0d times, expected %0d",
+           tag,
+           seen,
+           count
+           ));
+    end else if (next_to < beside) begin
+      fail($sformatf(
+           "expect_load: tag %0h loaded %0d times while the other context decoded, expected %0d",
+           tag,
+           next_to,
+           beside
            ));
     end
   endfunction
@@ -1011,6 +1055,7 @@ module tb;
       end
     end
     foreach (bound_tag[i]) check_latency_bound(bound_tag[i], bound_cycles[i]);
+    foreach (load_tag[i]) check_loads(load_tag[i], load_count[i], load_beside[i]);
     info($sformatf(
          "%0d records, %0d packets, %0d frames sent, %0d descriptor reads",
          records_seen,
@@ -1297,6 +1342,15 @@ module tb;
         else begin
           bound_tag.push_back(a);
           bound_cycles.push_back(n);
+        end
+      end
+
+      "expect_load": begin
+        if ($sscanf(text, "%s %h %d %d", word, a, n, count) != 4 || count > n) bad_line(text);
+        else begin
+          load_tag.push_back(a);
+          load_count.push_back(n);
+          load_beside.push_back(count);
         end
       end
 

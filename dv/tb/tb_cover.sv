@@ -45,6 +45,7 @@ module tb_cover
   `TB_COVER(cover_q_switch, COVER_Q_SWITCH)
   `TB_COVER(cover_shared_output, COVER_SHARED_OUTPUT)
   `TB_COVER(cover_shared_input, COVER_SHARED_INPUT)
+  `TB_COVER(cover_shared_row_read, COVER_SHARED_ROW_READ)
 
   `undef TB_COVER
 

@@ -267,6 +267,7 @@ package tb_pkg;
     COVER_Q_SWITCH,
     COVER_SHARED_OUTPUT,
     COVER_SHARED_INPUT,
+    COVER_SHARED_ROW_READ,
     COVER_COUNT
   } cover_t;
 
@@ -282,7 +283,8 @@ package tb_pkg;
     "cpl_ring_full",
     "q_switch",
     "shared_output",
-    "shared_input"
+    "shared_input",
+    "shared_row_read"
   };
 
   int cover_events[COVER_COUNT];
@@ -352,6 +354,37 @@ package tb_pkg;
     if (last_in_valid && last_in_encode != tuser[3]) cover_events[COVER_SHARED_INPUT]++;
     last_in_encode = tuser[3];
     last_in_valid  = 1'b1;
+  endfunction
+
+  // ===========================================================================
+  // Process loads
+  // ===========================================================================
+
+  int loads_seen[logic [31:0]];
+  int loads_beside[logic [31:0]];
+
+  // A slot holds one live job, so the job loaded from process s is the one
+  // of slot s whose frame has ended and whose record is not yet written
+  function automatic void note_load(input logic [3:0] slot, input bit ctx, input bit beside);
+    job_t job;
+    foreach (jobs_by_tag[tag]) begin
+      job = jobs_by_tag[tag];
+      if (job.tuser[3:0] != slot || job.encode || job.recorded) continue;
+      if (!frame_done.exists(job.tuser)) continue;
+      if (!loads_seen.exists(tag)) begin
+        loads_seen[tag]   = 0;
+        loads_beside[tag] = 0;
+      end
+      loads_seen[tag]++;
+      if (beside) loads_beside[tag]++;
+      info($sformatf(
+           "tag %0h loaded from process %0d into context %0d%s",
+           tag,
+           slot,
+           ctx,
+           beside ? " while the other context decodes" : ""
+           ));
+    end
   endfunction
 
   // ===========================================================================

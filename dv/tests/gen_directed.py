@@ -18,8 +18,8 @@ from gen_harq import (BACKGROUND, CPL_BASE, CPL_RING, DECERR, DEFAULT_TIMEOUT,  
                       REG_CNT_ERRORS, REG_CNT_FRAMES, REG_CTRL, REG_ERR_INFO, REG_FATAL_INFO,
                       REG_FRAME_TIMEOUT, REG_IRQ_ENABLE, REG_IRQ_STATUS, REG_STATUS, RING_HEAD,
                       RING_SIZE, RING_TAIL, SLVERR, URGENT, URGENT_MARGIN, codeword,
-                      decode_time, expect, fatal_info, harq_job, harq_status, load_code,
-                      long_job, noisy_frame, only, read_fatal_info, resetup, ring_reg,
+                      decode_time, describe, expect, fatal_info, harq_job, harq_status,
+                      load_code, long_job, noisy_frame, only, read_fatal_info, resetup, ring_reg,
                       urgent_bound)
 from gen_soak2 import RESPONSE_WAIT, JobMaker  # noqa: E402
 
@@ -363,8 +363,17 @@ def test_harq_reset_load(stim):
 
 
 # =============================================================================
-# Urgent GF(32) job whose start is set by its process load
+# Urgent GF(32) job loaded from its process beside a decode
 # =============================================================================
+
+# Cycles from the last input beat of the decode in progress to the first beat
+# of the urgent frame, so that the decode has started and cannot be preempted
+DECODE_STARTED = 60
+
+# Urgent beats taken before the output is released. The intake takes the
+# first beat before the frame is bound, so context 0 must still be held then.
+HOLD_BEATS = 4
+
 
 def test_urgent_gf32_load(stim):
     if only(stim, "default"):
@@ -372,13 +381,18 @@ def test_urgent_gf32_load(stim):
     tag = 0x7C000000
     tiny = load_code("gf4_z8_mb1")
     big = code_gf32_1024(0x7C0)
-    stim.setup({0: tiny, 1: big})
+    team = load_code("gf4_n3888")
+    stim.setup({0: tiny, 1: big, 2: team})
     store = HarqStore()
     rng = random.Random(0x7C0)
-    short = decode_time(tiny, 1)
-    limit = short + URGENT_MARGIN
-    stim.comment(f"decode in progress {short} cycles, urgent bound {limit}, process load of "
-                 f"{big.n} GF(32) vectors at least {big.n // 4} cycles")
+
+    # At cap 7 the decode in progress ends while the urgent job loads, so the
+    # load sets the wait
+    cap = 7
+    in_progress = decode_time(team, cap)
+    limit = in_progress + URGENT_MARGIN
+    stim.comment(f"decode in progress at cap {cap} {in_progress} cycles, urgent bound {limit}, "
+                 f"process load of {big.n} GF(32) vectors")
 
     # The urgent job alone goes straight into a free context
     word = codeword(big, rng)
@@ -387,33 +401,37 @@ def test_urgent_gf32_load(stim):
     harq_job(stim, store, alone, frame, URGENT, "urgent, contexts free")
     stim.cmd("wait_cpl", stim.jobs)
     stim.cmd("measure", f"{alone.tag:08X}", "urgent_gf32_1024_alone")
+    stim.cmd("expect_load", f"{alone.tag:08X}", 0, 0)
 
-    # Context 0 holds a decoded job whose packet cannot leave
+    # Context 0 holds a decoded job whose packet cannot leave, and context 1
+    # decodes a normal job
     stim.cmd("sink", 0)
     held = Descriptor(tag=tag + 2, slot=0, seq=2, code=0, e=tiny.n, nc=1, cap=1)
     harq_job(stim, store, held, make_frame(tiny, codeword(tiny, rng), tiny.n, 0, 0, 0),
              note="decoded, its packet held")
-    short_job = Descriptor(tag=tag + 3, slot=1, seq=3, code=0, e=tiny.n, nc=1, cap=1)
-    short_frame = make_frame(tiny, codeword(tiny, rng), tiny.n, 0, 0, 0)
+    busy, busy_frame = long_job(team, 2, tag + 3, 1, 0x7C3, cap=cap)
     urgent = Descriptor(tag=tag + 4, slot=3, seq=4, code=1, e=big.n, nc=1, cap=4)
-    short_result = run_harq_job(short_job, tiny, True, short_frame, stim.offset, store,
-                                stim.build)
+    busy_result = run_harq_job(busy, team, True, busy_frame, stim.offset, store, stim.build)
     urgent_result = run_harq_job(urgent, big, True, frame, stim.offset, store, stim.build)
-    stim.post(short_job, NORMAL)
+    describe(stim, busy, busy_result, "in progress when the urgent frame starts")
+    describe(stim, urgent, urgent_result, "urgent, its frame goes to its process only")
+    stim.post(busy, NORMAL)
     stim.post(urgent, URGENT)
     stim.cmd("wait", 300)
+    stim.frame(busy, busy_frame, team.q)
+    stim.cmd("wait_input", len(frame_beats(team.q, busy_frame)))
+    stim.cmd("wait", DECODE_STARTED)
 
-    # The short decode starts in context 1, then the urgent frame finds
-    # neither context free nor preemptable and goes to its process only.
-    # The output is released once its first beat is taken.
-    stim.frame(short_job, short_frame, tiny.q)
-    stim.cmd("wait_input", len(frame_beats(tiny.q, short_frame)))
-    stim.cmd("wait", 20)
+    # Neither context is free or preemptable when the urgent frame starts, so
+    # it goes to its process only. Context 0 drains once the output is
+    # released and is kept for the urgent job, which is loaded into it after
+    # its frame while context 1 still decodes.
     stim.frame(urgent, frame, big.q)
-    stim.cmd("wait_input", 1)
+    stim.cmd("wait_input", HOLD_BEATS)
     stim.cmd("sink", 100)
-    expect(stim, short_result)
+    expect(stim, busy_result)
     expect(stim, urgent_result)
+    stim.cmd("expect_load", f"{urgent.tag:08X}", 1, 1)
 
     # The same frame alone gives the decode and readout, so the difference is
     # the wait from the last input beat to the decode start
