@@ -393,9 +393,9 @@ in it, who hunted budget and border faults. The table gives the findings.
      - None needed. The process load moves 2,048 bits a cycle and takes
        about 130 cycles for 1,024 GF(32) symbols, and the case met the
        bound of section 7.5 of the interface specification.
-     - top-level ``urgent_gf32_load`` (132 cycles against 253 where it was
-       written; on the release RTL its frame finds a context, so the case
-       must be set up again, section 5 of the README)
+     - top-level ``urgent_gf32_load``. The frame goes to its process only,
+       the testbench checks one load into a context while the other decodes
+       (``expect_load``), and the wait is 131 cycles against a bound of 923
 
 The change made one departure from the architecture, given in the table.
 
