@@ -22,11 +22,17 @@ module erw_codetab
   output code_hdr_t [NUM_CODES-1:0] hdr_o,
   output logic      [NUM_CODES-1:0] enc_ok_o,
 
-  input  logic                   row_rd_valid_i,
-  output logic                   row_rd_ready_o,
-  input  logic      [CODE_W-1:0] row_rd_code_i,
-  input  logic      [ ROW_W-1:0] row_rd_row_i,
-  output code_row_t              row_rd_data_o
+  input  logic                   sched_row_valid_i,
+  output logic                   sched_row_ready_o,
+  input  logic      [CODE_W-1:0] sched_row_code_i,
+  input  logic      [ ROW_W-1:0] sched_row_row_i,
+  output code_row_t              sched_row_data_o,
+
+  input  logic                   enc_row_valid_i,
+  output logic                   enc_row_ready_o,
+  input  logic      [CODE_W-1:0] enc_row_code_i,
+  input  logic      [ ROW_W-1:0] enc_row_row_i,
+  output code_row_t              enc_row_data_o
 );
 
   // ===========================================================================
@@ -179,10 +185,62 @@ module erw_codetab
   assign cur_hdr = hdr_q[req_code];
 
   // ===========================================================================
+  // Row port grant
+  // ===========================================================================
+
+  // The port is granted a cycle ahead, so both readies leave flops. The
+  // scheduler keeps the port while it asks. The encoder gets it after a cycle
+  // in which it asked and the scheduler did not, and keeps it up to its last
+  // row. A scheduler request that arrives in a cycle granted to a waiting
+  // encoder therefore waits one cycle. An encoder length error withdraws its
+  // request, which leaves such a cycle unused.
+  logic              sched_ready_q;
+  logic              enc_grant_q;
+  logic              enc_grant_d;
+  logic              sched_fire;
+  logic              enc_fire;
+  logic              row_fire;
+  logic [CODE_W-1:0] row_code;
+  logic [ ROW_W-1:0] row_row;
+
+  assign sched_fire = sched_row_valid_i && sched_ready_q;
+  assign row_fire   = sched_fire || enc_fire;
+  assign row_code   = enc_grant_q ? enc_row_code_i : sched_row_code_i;
+  assign row_row    = enc_grant_q ? enc_row_row_i : sched_row_row_i;
+
+  if (HAS_ENC) begin : g_enc_port
+    logic enc_last;
+
+    // The encoder reads its rows in order, so the grant ends at row mb - 1
+    assign enc_fire = enc_row_valid_i && enc_grant_q;
+    assign enc_last = enc_row_row_i + ROW_W'(1) == hdr_q[enc_row_code_i].mb;
+    assign enc_grant_d = active_q && enc_row_valid_i && !sched_row_valid_i
+        && !(enc_fire && enc_last);
+  end else begin : g_no_enc_port
+    logic [CODE_W+ROW_W:0] unused_enc_port;
+
+    assign enc_fire        = 1'b0;
+    assign enc_grant_d     = 1'b0;
+    assign unused_enc_port = {enc_row_valid_i, enc_row_code_i, enc_row_row_i};
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sched_ready_q <= 1'b0;
+      enc_grant_q   <= 1'b0;
+    end else begin
+      sched_ready_q <= !enc_grant_d;
+      enc_grant_q   <= enc_grant_d;
+    end
+  end
+
+  assign sched_row_ready_o = sched_ready_q;
+  assign enc_row_ready_o   = enc_grant_q;
+
+  // ===========================================================================
   // RAM port
   // ===========================================================================
 
-  logic                       row_fire;
   logic                       win_read;
   logic                       win_write;
   logic                       ram_en;
@@ -192,12 +250,9 @@ module erw_codetab
   code_row_t                  ram_wdata;
   code_row_t                  ram_rdata;
 
-  // Row reads of the scheduler take the port whenever they come
-  assign row_rd_ready_o = active_q;
-  assign row_fire       = row_rd_valid_i && row_rd_ready_o;
-  assign ram_en         = row_fire || win_read || win_write;
-  assign ram_we         = !row_fire && win_write;
-  assign ram_addr       = row_fire ? word_addr(row_rd_code_i, row_rd_row_i) : win_addr;
+  assign ram_en   = row_fire || win_read || win_write;
+  assign ram_we   = !row_fire && win_write;
+  assign ram_addr = row_fire ? word_addr(row_code, row_row) : win_addr;
 
   erw_ram_sp #(
     .DEPTH(NUM_WORDS),
@@ -212,16 +267,17 @@ module erw_codetab
   );
 
   // ===========================================================================
-  // Scheduler row port
+  // Row data
   // ===========================================================================
 
   logic                     row_fresh_q;
   logic      [MAX_COLS-1:0] row_keep_q;
   code_row_t                row_live;
   code_row_t                row_hold_q;
+  code_row_t                row_data;
   logic                     row_written;
 
-  assign row_written = row_is_written(written_q, row_rd_code_i, row_rd_row_i);
+  assign row_written = row_is_written(written_q, row_code, row_row);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -230,7 +286,7 @@ module erw_codetab
     end else begin
       row_fresh_q <= row_fire;
       if (row_fire) begin
-        row_keep_q <= row_written ? col_mask(hdr_q[row_rd_code_i].nb) : '0;
+        row_keep_q <= row_written ? col_mask(hdr_q[row_code].nb) : '0;
       end
     end
   end
@@ -249,7 +305,9 @@ module erw_codetab
     end
   end
 
-  assign row_rd_data_o = row_fresh_q ? row_live : row_hold_q;
+  assign row_data         = row_fresh_q ? row_live : row_hold_q;
+  assign sched_row_data_o = row_data;
+  assign enc_row_data_o   = row_data;
 
   // ===========================================================================
   // Commit checks
@@ -544,11 +602,23 @@ module erw_codetab
 
   `ERW_ASSERT_HANDSHAKE(a_req_hs, ct_req_valid_i, ct_req_ready_o, ct_req_i)
   `ERW_ASSERT(a_rsp_in_flight, ct_rsp_valid_o |-> $past(state_q) != ST_IDLE)
-  `ERW_ASSERT(a_row_in_range, row_rd_valid_i |-> row_rd_row_i < ROW_W'(MAX_ROWS))
   `ERW_ASSERT(a_locked_ram, ram_en && ram_we |-> !lock_i[req_code])
-  `ERW_ASSERT_KNOWN(a_row_req_known, 1'b1, row_rd_valid_i)
-  `ERW_ASSERT_KNOWN(a_row_addr_known, row_rd_valid_i, {row_rd_code_i, row_rd_row_i})
   `ERW_ASSERT_KNOWN(a_lock_known, 1'b1, lock_i)
+
+  // Row ports
+  `ERW_ASSERT(a_sched_row_in_range, sched_row_valid_i |-> sched_row_row_i < ROW_W'(MAX_ROWS))
+  `ERW_ASSERT(a_enc_row_in_range, enc_row_valid_i |-> enc_row_row_i < ROW_W'(MAX_ROWS))
+  `ERW_ASSERT_KNOWN(a_sched_row_req_known, 1'b1, sched_row_valid_i)
+  `ERW_ASSERT_KNOWN(a_enc_row_req_known, 1'b1, enc_row_valid_i)
+  `ERW_ASSERT_KNOWN(a_sched_row_addr_known, sched_row_valid_i, {sched_row_code_i, sched_row_row_i})
+  `ERW_ASSERT_KNOWN(a_enc_row_addr_known, enc_row_valid_i, {enc_row_code_i, enc_row_row_i})
+  `ERW_ASSERT(a_row_one_port, !(sched_fire && enc_fire))
+  `ERW_ASSERT(a_row_grant, sched_ready_q == (active_q && !enc_grant_q))
+
+  // A length error in the encoder may withdraw its request, so only the
+  // code and row are checked while it waits
+  `ERW_ASSERT(a_enc_row_hold, enc_row_valid_i && !enc_row_ready_o |=> !enc_row_valid_i || $stable
+                              ({enc_row_code_i, enc_row_row_i}))
 
   for (genvar c = 0; c < NUM_CODES; c++) begin : g_lock_check
     `ERW_ASSERT(a_locked_hdr, lock_i[c] |=> $stable(hdr_q[c]))

@@ -113,6 +113,7 @@ module erw_top
   csr_cfg_t                                                 csr_cfg;
   jobq_stat_t                                               jobq_stat;
   jobq_stat_t                                               csr_stat;
+  logic       [   NUM_PROC-1:0]                             unused_stat;
   jobq_evt_t                                                jobq_evt;
 
   logic                                                     ct_req_valid;
@@ -125,20 +126,18 @@ module erw_top
   logic       [  NUM_CODES-1:0]                             code_valid;
   code_hdr_t  [  NUM_CODES-1:0]                             code_hdr;
 
-  logic                                                     row_rd_valid;
-  logic                                                     row_rd_ready;
-  logic       [     CODE_W-1:0]                             row_rd_code;
-  logic       [      ROW_W-1:0]                             row_rd_row;
-  code_row_t                                                row_rd_data;
+  logic                                                     sched_row_valid;
+  logic                                                     sched_row_ready;
+  logic       [     CODE_W-1:0]                             sched_row_code;
+  logic       [      ROW_W-1:0]                             sched_row_row;
+  code_row_t                                                sched_row_data;
 
   logic       [  NUM_CODES-1:0]                             code_enc_ok;
-  logic                                                     ct_row_valid;
-  logic       [     CODE_W-1:0]                             ct_row_code;
-  logic       [      ROW_W-1:0]                             ct_row_row;
   logic                                                     enc_row_valid;
   logic                                                     enc_row_ready;
   logic       [     CODE_W-1:0]                             enc_row_code;
   logic       [      ROW_W-1:0]                             enc_row_row;
+  code_row_t                                                enc_row_data;
 
   logic                                                     enc_start;
   logic                                                     enc_in_valid;
@@ -251,10 +250,17 @@ module erw_top
 
   // The process valid bits go to the registers from the HARQ unit, which
   // keeps the job queue free of a path from input to output
-  always_comb begin
-    csr_stat            = jobq_stat;
-    csr_stat.harq_valid = harq_valid;
-  end
+  assign csr_stat.desc_head  = jobq_stat.desc_head;
+  assign csr_stat.cpl_tail   = jobq_stat.cpl_tail;
+  assign csr_stat.halted     = jobq_stat.halted;
+  assign csr_stat.idle       = jobq_stat.idle;
+  assign csr_stat.ctx_busy   = jobq_stat.ctx_busy;
+  assign csr_stat.err_info   = jobq_stat.err_info;
+  assign csr_stat.fatal_info = jobq_stat.fatal_info;
+  assign csr_stat.slot_live  = jobq_stat.slot_live;
+  assign csr_stat.harq_valid = harq_valid;
+  assign csr_stat.harq_ready = jobq_stat.harq_ready;
+  assign unused_stat         = jobq_stat.harq_valid;
 
   erw_csr u_csr (
     .clk_i           (clk_i),
@@ -291,30 +297,29 @@ module erw_top
   );
 
   erw_codetab u_codetab (
-    .clk_i         (clk_i),
-    .arst_ni       (rst_n),
-    .ct_req_valid_i(ct_req_valid),
-    .ct_req_ready_o(ct_req_ready),
-    .ct_req_i      (ct_req),
-    .ct_rsp_valid_o(ct_rsp_valid),
-    .ct_rsp_o      (ct_rsp),
-    .refused_o     (ct_refused),
-    .lock_i        (code_lock),
-    .valid_o       (code_valid),
-    .hdr_o         (code_hdr),
-    .enc_ok_o      (code_enc_ok),
-    .row_rd_valid_i(ct_row_valid),
-    .row_rd_ready_o(row_rd_ready),
-    .row_rd_code_i (ct_row_code),
-    .row_rd_row_i  (ct_row_row),
-    .row_rd_data_o (row_rd_data)
+    .clk_i            (clk_i),
+    .arst_ni          (rst_n),
+    .ct_req_valid_i   (ct_req_valid),
+    .ct_req_ready_o   (ct_req_ready),
+    .ct_req_i         (ct_req),
+    .ct_rsp_valid_o   (ct_rsp_valid),
+    .ct_rsp_o         (ct_rsp),
+    .refused_o        (ct_refused),
+    .lock_i           (code_lock),
+    .valid_o          (code_valid),
+    .hdr_o            (code_hdr),
+    .enc_ok_o         (code_enc_ok),
+    .sched_row_valid_i(sched_row_valid),
+    .sched_row_ready_o(sched_row_ready),
+    .sched_row_code_i (sched_row_code),
+    .sched_row_row_i  (sched_row_row),
+    .sched_row_data_o (sched_row_data),
+    .enc_row_valid_i  (enc_row_valid),
+    .enc_row_ready_o  (enc_row_ready),
+    .enc_row_code_i   (enc_row_code),
+    .enc_row_row_i    (enc_row_row),
+    .enc_row_data_o   (enc_row_data)
   );
-
-  // The scheduler owns the row port and the encoder reads in its idle cycles
-  assign ct_row_valid  = row_rd_valid || enc_row_valid;
-  assign ct_row_code   = row_rd_valid ? row_rd_code : enc_row_code;
-  assign ct_row_row    = row_rd_valid ? row_rd_row : enc_row_row;
-  assign enc_row_ready = row_rd_ready && !row_rd_valid;
 
   // ===========================================================================
   // Jobs
@@ -457,8 +462,8 @@ module erw_top
   // ===========================================================================
 
   // Load groups are eight rows, so the row base has no low bits
-  logic unused_hl_row;
-  assign unused_hl_row = ^hl_row[2:0];
+  logic [2:0] unused_hl_row;
+  assign unused_hl_row = hl_row[2:0];
 
   if (HAS_HARQ) begin : g_harq
     logic [1:0][HARQ_ROW_AW-1:0] hc_row;
@@ -501,8 +506,8 @@ module erw_top
       .n_o        (harq_n)
     );
 
-    logic unused_load;
-    assign unused_load = ^{hc_row, hl_busy};
+    logic [$bits(hc_row):0] unused_load;
+    assign unused_load = {hc_row, hl_busy};
   end else begin : g_no_harq
     assign hw_ready   = '0;
     assign hc_valid   = '0;
@@ -518,10 +523,17 @@ module erw_top
     assign hl_row_en  = '0;
     assign hl_data    = '0;
 
-    logic unused_harq;
-    assign unused_harq = ^{hw_valid, hw_proc, hw_q32, hw_row, hw_lane_en, hw_add, hw_data,
-                           harq_end, harq_end_proc, harq_end_ok, harq_end_q32, harq_end_z,
-                           harq_end_n, hl_start, hl_proc, hl_rows};
+    logic [                 $bits({hw_valid, hw_proc, hw_q32, hw_row})-1:0] unused_write;
+    logic [                       $bits({hw_lane_en, hw_add, hw_data})-1:0] unused_write_data;
+    logic [$bits({harq_end, harq_end_proc, harq_end_ok, harq_end_q32})-1:0] unused_end;
+    logic [                            $bits({harq_end_z, harq_end_n})-1:0] unused_end_size;
+    logic [                        $bits({hl_start, hl_proc, hl_rows})-1:0] unused_load;
+
+    assign unused_write      = {hw_valid, hw_proc, hw_q32, hw_row};
+    assign unused_write_data = {hw_lane_en, hw_add, hw_data};
+    assign unused_end        = {harq_end, harq_end_proc, harq_end_ok, harq_end_q32};
+    assign unused_end_size   = {harq_end_z, harq_end_n};
+    assign unused_load       = {hl_start, hl_proc, hl_rows};
   end
 
   // ===========================================================================
@@ -536,11 +548,11 @@ module erw_top
     .dec_cmd_i       (dec_cmd),
     .dec_done_valid_o(dec_done_valid),
     .dec_done_o      (dec_done),
-    .row_rd_valid_o  (row_rd_valid),
-    .row_rd_ready_i  (row_rd_ready),
-    .row_rd_code_o   (row_rd_code),
-    .row_rd_row_o    (row_rd_row),
-    .row_rd_data_i   (row_rd_data),
+    .row_rd_valid_o  (sched_row_valid),
+    .row_rd_ready_i  (sched_row_ready),
+    .row_rd_code_o   (sched_row_code),
+    .row_rd_row_o    (sched_row_row),
+    .row_rd_data_i   (sched_row_data),
     .iss_o           (iss),
     .cnu_ctl_o       (cnu_ctl),
     .cnu32_ctl_o     (cnu32_ctl),
@@ -643,16 +655,20 @@ module erw_top
         |cnu32_valid |-> cnu32_beat == {LANES{wb.beat}})
     else $error("%m: GF(32) check-node beat out of step");
 `else
-    logic unused_beat;
-    assign unused_beat = ^cnu32_beat;
+    logic [LANES-1:0][BEAT_W-1:0] unused_beat;
+    assign unused_beat = cnu32_beat;
 `endif
   end else begin : g_no_gf32
-    logic unused_gf32;
+    cnu32_ctl_t             unused_ctl32;
+    cnu_app32_t [LANES-1:0] unused_app32;
+    cnu_c2v32_t [LANES-1:0] unused_c2v32;
 
     assign cnu32_valid   = '0;
     assign cnu32_sat     = '0;
     assign cnu32_changed = '0;
-    assign unused_gf32   = ^{cnu32_ctl, app_rd32, c2v32_rd};
+    assign unused_ctl32  = cnu32_ctl;
+    assign unused_app32  = app_rd32;
+    assign unused_c2v32  = c2v32_rd;
 
     for (genvar lane = 0; lane < LANES; lane++) begin : g_tie
       for (genvar col = 0; col < COLS_PER_BEAT; col++) begin : g_col
@@ -716,7 +732,7 @@ module erw_top
       .row_rd_ready_i (enc_row_ready),
       .row_rd_code_o  (enc_row_code),
       .row_rd_row_o   (enc_row_row),
-      .row_rd_data_i  (row_rd_data),
+      .row_rd_data_i  (enc_row_data),
       .ready_o        (enc_ready),
       .out_valid_o    (enc_out_valid),
       .out_ready_i    (enc_out_ready),
@@ -733,8 +749,8 @@ module erw_top
     assert property (@(posedge clk_i) disable iff (!rst_n) enc_done |-> enc_out_ready)
     else $error("%m: encoder done without its last beat");
 `else
-    logic unused_enc_status;
-    assign unused_enc_status = enc_idle ^ enc_done;
+    logic [1:0] unused_enc_status;
+    assign unused_enc_status = {enc_idle, enc_done};
 `endif
   end else begin : g_no_enc
     assign enc_in_ready      = 1'b0;
@@ -749,9 +765,11 @@ module erw_top
     assign enc_out_last      = 1'b0;
 
     // Encode frames never reach the encoder side of intake in this build
-    logic unused_enc;
-    assign unused_enc = ^{enc_start, enc_in_valid, enc_in_data, enc_in_last, enc_row_ready,
-                          enc_out_ready};
+    logic [$bits({enc_start, enc_in_valid, enc_in_data, enc_in_last})-1:0] unused_enc_in;
+    logic [       $bits({enc_row_ready, enc_row_data, enc_out_ready})-1:0] unused_enc_out;
+
+    assign unused_enc_in  = {enc_start, enc_in_valid, enc_in_data, enc_in_last};
+    assign unused_enc_out = {enc_row_ready, enc_row_data, enc_out_ready};
   end
 
   // ===========================================================================

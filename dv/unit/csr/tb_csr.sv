@@ -102,23 +102,28 @@ module tb;
   );
 
   erw_codetab u_codetab (
-    .clk_i         (clk),
-    .arst_ni       (rst_n),
-    .ct_req_valid_i(ct_req_valid),
-    .ct_req_ready_o(ct_req_ready),
-    .ct_req_i      (ct_req),
-    .ct_rsp_valid_o(ct_rsp_valid),
-    .ct_rsp_o      (ct_rsp),
-    .refused_o     (ct_refused),
-    .lock_i        (lock),
-    .valid_o       (code_valid),
-    .hdr_o         (code_hdr),
-    .enc_ok_o      (),
-    .row_rd_valid_i(row_valid),
-    .row_rd_ready_o(row_ready),
-    .row_rd_code_i (row_code),
-    .row_rd_row_i  (row_row),
-    .row_rd_data_o (row_data)
+    .clk_i            (clk),
+    .arst_ni          (rst_n),
+    .ct_req_valid_i   (ct_req_valid),
+    .ct_req_ready_o   (ct_req_ready),
+    .ct_req_i         (ct_req),
+    .ct_rsp_valid_o   (ct_rsp_valid),
+    .ct_rsp_o         (ct_rsp),
+    .refused_o        (ct_refused),
+    .lock_i           (lock),
+    .valid_o          (code_valid),
+    .hdr_o            (code_hdr),
+    .enc_ok_o         (),
+    .sched_row_valid_i(row_valid),
+    .sched_row_ready_o(row_ready),
+    .sched_row_code_i (row_code),
+    .sched_row_row_i  (row_row),
+    .sched_row_data_o (row_data),
+    .enc_row_valid_i  (1'b0),
+    .enc_row_ready_o  (),
+    .enc_row_code_i   ('0),
+    .enc_row_row_i    ('0),
+    .enc_row_data_o   ()
   );
 
   // ===========================================================================

@@ -52,10 +52,8 @@ module tb_enc;
   logic                       row_ready;
   logic      [    CODE_W-1:0] row_code;
   logic      [     ROW_W-1:0] row_row;
-  logic                       steal;
-  logic                       port_valid;
-  logic      [    CODE_W-1:0] port_code;
-  logic      [     ROW_W-1:0] port_row;
+  logic                       other_valid;
+  logic                       other_ready;
   code_row_t                  row_data;
 
   logic                       start_valid;
@@ -77,30 +75,29 @@ module tb_enc;
   logic                       enc_done;
 
   erw_codetab u_codetab (
-    .clk_i         (clk_i),
-    .arst_ni       (rst_ni),
-    .ct_req_valid_i(ct_req_valid),
-    .ct_req_ready_o(ct_req_ready),
-    .ct_req_i      (ct_req),
-    .ct_rsp_valid_o(ct_rsp_valid),
-    .ct_rsp_o      (ct_rsp),
-    .refused_o     (ct_refused),
-    .lock_i        ('0),
-    .valid_o       (ct_valid),
-    .hdr_o         (ct_hdr),
-    .enc_ok_o      (ct_enc_ok),
-    .row_rd_valid_i(port_valid),
-    .row_rd_ready_o(),
-    .row_rd_code_i (port_code),
-    .row_rd_row_i  (port_row),
-    .row_rd_data_o (row_data)
+    .clk_i            (clk_i),
+    .arst_ni          (rst_ni),
+    .ct_req_valid_i   (ct_req_valid),
+    .ct_req_ready_o   (ct_req_ready),
+    .ct_req_i         (ct_req),
+    .ct_rsp_valid_o   (ct_rsp_valid),
+    .ct_rsp_o         (ct_rsp),
+    .refused_o        (ct_refused),
+    .lock_i           ('0),
+    .valid_o          (ct_valid),
+    .hdr_o            (ct_hdr),
+    .enc_ok_o         (ct_enc_ok),
+    .sched_row_valid_i(other_valid),
+    .sched_row_ready_o(other_ready),
+    .sched_row_code_i (CODE_W'(0)),
+    .sched_row_row_i  (ROW_W'(0)),
+    .sched_row_data_o (),
+    .enc_row_valid_i  (row_valid),
+    .enc_row_ready_o  (row_ready),
+    .enc_row_code_i   (row_code),
+    .enc_row_row_i    (row_row),
+    .enc_row_data_o   (row_data)
   );
-
-  // Another reader takes the row port first in random cycles, as the scheduler does
-  assign row_ready  = !steal;
-  assign port_valid = steal || row_valid;
-  assign port_code  = steal ? CODE_W'(0) : row_code;
-  assign port_row   = steal ? ROW_W'(0) : row_row;
 
   erw_enc dut (
     .clk_i          (clk_i),
@@ -155,6 +152,8 @@ module tb_enc;
   int                    errors;
   int                    passed;
   int                    steal_pct;
+  int                    other_waits;
+  int                    enc_waits;
   int                    gap_pct;
   int                    first_beat_cycle;
   int                    last_beat_cycle;
@@ -228,13 +227,36 @@ module tb_enc;
   // Streams
   // ===========================================================================
 
+  // Another reader asks for rows on the scheduler's port in random cycles and
+  // holds each request until it is taken, as the scheduler does
   always_ff @(posedge clk_i) begin
-    steal <= $urandom_range(99) < steal_pct;
+    if (!rst_ni) begin
+      other_valid <= 1'b0;
+    end else if (!other_valid || other_ready) begin
+      other_valid <= $urandom_range(99) < steal_pct;
+    end
     out_ready <= ready_mode == ReadyAlways ? 1'b1 : ready_mode == ReadyRandom ? $urandom_range(
       99
     ) < 60 : $urandom_range(
       99
     ) < 10;
+  end
+
+  // Row port collisions both ways. Once the code table is out of reset, the
+  // other reader waits only for an encoder request granted a cycle ahead,
+  // and never two cycles in a row.
+  bit other_waited;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && enc_rst_n && u_codetab.active_q) begin
+      if (other_valid && !other_ready) begin
+        other_waits++;
+        if (!row_ready) fail("scheduler port waited without an encoder grant");
+        if (other_waited) fail("scheduler port waited two cycles in a row");
+      end
+      if (row_valid && !row_ready && other_valid) enc_waits++;
+    end
+    other_waited = rst_ni && u_codetab.active_q && other_valid && !other_ready;
   end
 
   always @(posedge clk_i) begin
@@ -409,6 +431,8 @@ module tb_enc;
     enc_reset    = 1'b1;
     reset_starts = 0;
     steal_pct    = 0;
+    other_waits  = 0;
+    enc_waits    = 0;
     gap_pct      = 0;
     ready_mode   = ReadyAlways;
 
@@ -468,6 +492,9 @@ module tb_enc;
     $fclose(fd);
 
     $display("%0d jobs started in the first cycle after reset", reset_starts);
+    $display("row port: scheduler waited %0d cycles, encoder waited %0d cycles", other_waits,
+             enc_waits);
+    if (other_waits == 0 || enc_waits == 0) fail("no row port collision both ways");
     if (reset_starts < 2) fail("fewer than two jobs started in the first cycle after reset");
     $display("%0d passed, %0d failed", passed, count - passed);
     if (errors != 0) $fatal(1, "FAIL tb_enc: %0d errors", errors);

@@ -758,23 +758,28 @@ module tb;
   code_row_t                 ct_row;
 
   erw_codetab u_codetab (
-    .clk_i         (clk_i),
-    .arst_ni       (rst_ni),
-    .ct_req_valid_i(ct_req_valid),
-    .ct_req_ready_o(ct_req_ready),
-    .ct_req_i      (ct_req),
-    .ct_rsp_valid_o(ct_rsp_valid),
-    .ct_rsp_o      (ct_rsp),
-    .refused_o     (ct_refused),
-    .lock_i        (code_lock),
-    .valid_o       (ct_valid),
-    .hdr_o         (ct_hdr),
-    .enc_ok_o      (ct_enc_ok),
-    .row_rd_valid_i(1'b0),
-    .row_rd_ready_o(),
-    .row_rd_code_i ('0),
-    .row_rd_row_i  ('0),
-    .row_rd_data_o (ct_row)
+    .clk_i            (clk_i),
+    .arst_ni          (rst_ni),
+    .ct_req_valid_i   (ct_req_valid),
+    .ct_req_ready_o   (ct_req_ready),
+    .ct_req_i         (ct_req),
+    .ct_rsp_valid_o   (ct_rsp_valid),
+    .ct_rsp_o         (ct_rsp),
+    .refused_o        (ct_refused),
+    .lock_i           (code_lock),
+    .valid_o          (ct_valid),
+    .hdr_o            (ct_hdr),
+    .enc_ok_o         (ct_enc_ok),
+    .sched_row_valid_i(1'b0),
+    .sched_row_ready_o(),
+    .sched_row_code_i ('0),
+    .sched_row_row_i  ('0),
+    .sched_row_data_o (ct_row),
+    .enc_row_valid_i  (1'b0),
+    .enc_row_ready_o  (),
+    .enc_row_code_i   ('0),
+    .enc_row_row_i    ('0),
+    .enc_row_data_o   ()
   );
 
   assign dut_code_valid  = use_codetab ? ct_valid : code_valid;
