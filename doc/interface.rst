@@ -407,7 +407,9 @@ is at most
   T_dec32 = I·mb·(4·G + D32 − 4) + 4·mb·G + 3·D32 − 3 cycles for GF(32).
 
 The bounds assume that the code table serves the decode's row reads without
-waiting. A GF(4) job that follows a GF(32) job can take up to D32 cycles more,
+waiting. A row read of a decode waits one cycle when it arrives in a cycle
+that the code table has already given to an encode job, which can happen at
+most once for each row that the encoder reads during the decode. A GF(4) job that follows a GF(32) job can take up to D32 cycles more,
 because its first group waits for the last write of that job. The table below
 gives the bounds for the team's codes and for the largest GF(32) decode. The
 scheduler unit test (``make unit-sched``, case ``decode_time``) runs the team

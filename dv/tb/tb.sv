@@ -342,7 +342,7 @@ module tb;
       if (u_dut.hl_start) note_load(4'(u_dut.hl_proc), u_dut.hl_ctx, decoding[!u_dut.hl_ctx]);
       if (u_dut.dec_done_valid) decoding[u_dut.dec_done.ctx] = 1'b0;
       if (u_dut.dec_cmd_valid && u_dut.dec_cmd_ready) decoding[u_dut.dec_cmd.ctx] = 1'b1;
-      if (u_dut.row_rd_valid && u_dut.enc_row_valid) cover_events[COVER_SHARED_ROW_READ]++;
+      if (u_dut.sched_row_valid && u_dut.enc_row_valid) cover_events[COVER_SHARED_ROW_READ]++;
     end
   end
 
