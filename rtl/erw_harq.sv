@@ -62,10 +62,11 @@ module erw_harq
   );
 
   // Taken in cycle 0, read in cycle 1 from the address register of the macro
-  // group, stored row back in cycle 2, four combine stages, write in cycle
-  // WR_LAT. A row in flight is read again only for other lanes, and its later
-  // write takes those lanes from the newest write of the row. Port 1 never
-  // passes port 0, so rows are written in port order.
+  // group, stored row back in cycle 2 through the read select of the group,
+  // four combine stages, write in cycle WR_LAT. A row in flight is read again
+  // only for other lanes, and its later write takes those lanes from the
+  // newest write of the row. Port 1 never passes port 0, so rows are written
+  // in port order.
   localparam int WR_LAT = HARQ_CTX_LAT - 1;
   localparam int RD_STAGE = 2;
   localparam int MSEL_W = $clog2(HARQ_MACROS);
@@ -234,35 +235,55 @@ module erw_harq
   // and no single register fans out to all macros. The requests are formed
   // a cycle ahead: a taken write is read in the next cycle, and the write
   // and load of the next cycle come from the stage before and from the next
-  // load state.
-  logic                                                      ld_read;
-  logic                                                      ld_busy_d;
-  logic [HARQ_MACRO_AW-1:0]                                  ld_group_q;
-  logic [HARQ_MACRO_AW-1:0]                                  ld_group_d;
-  logic [       PROC_W-1:0]                                  ld_proc_q;
-  logic [       PROC_W-1:0]                                  ld_proc_d;
-  logic [     NUM_PROC-1:0][HARQ_MACROS-1:0][HARQ_ROW_W-1:0] rdata;
+  // load state. The read data leaves the group gated by a select register
+  // of each port and of the load, set in the cycle of the read, so the rows
+  // are merged by an OR of the data alone.
+  logic                                                                    ld_read;
+  logic                                                                    ld_busy_d;
+  logic [HARQ_MACRO_AW-1:0]                                                ld_group_q;
+  logic [HARQ_MACRO_AW-1:0]                                                ld_group_d;
+  logic [       PROC_W-1:0]                                                ld_proc_q;
+  logic [       PROC_W-1:0]                                                ld_proc_d;
+  logic [              1:0][NUM_PROC-1:0][HARQ_MACROS-1:0][HARQ_ROW_W-1:0] rd_gated;
+  logic [  HARQ_MACROS-1:0][NUM_PROC-1:0]                                  ld_sel;
+  logic [  HARQ_MACROS-1:0][NUM_PROC-1:0][ HARQ_ROW_W-1:0]                 ld_gated;
 
   for (genvar p = 0; p < NUM_PROC; p++) begin : g_proc
     for (genvar m = 0; m < HARQ_MACROS; m++) begin : g_macro
       logic [              1:0] wr_hit;
       logic [              1:0] rd_hit;
+      logic [              1:0] rd_sel_d;
+      logic [              1:0] rd_sel_q;
       logic                     ld_hit;
+      logic                     ld_sel_q;
       logic                     en_q;
       logic                     we_q;
       logic                     wsel_q;
       logic [HARQ_MACRO_AW-1:0] addr_q;
       logic [HARQ_MACRO_AW-1:0] addr_d;
       logic [   HARQ_ROW_W-1:0] wdata;
+      logic [   HARQ_ROW_W-1:0] rdata;
 
       for (genvar k = 0; k < 2; k++) begin : g_port
         assign wr_hit[k] = op_q[k][WR_LAT-1].valid && op_q[k][WR_LAT-1].proc == PROC_W'(p) &&
                            op_q[k][WR_LAT-1].row[MSEL_W-1:0] == MSEL_W'(m);
         assign rd_hit[k] = accept[k] && w_proc_i == PROC_W'(p) &&
                            w_row_i[k][MSEL_W-1:0] == MSEL_W'(m);
+        assign rd_sel_d[k] = op_q[k][RD_STAGE-1].valid &&
+                             op_q[k][RD_STAGE-1].proc == PROC_W'(p) &&
+                             op_q[k][RD_STAGE-1].row[MSEL_W-1:0] == MSEL_W'(m);
+        assign rd_gated[k][p][m] = {HARQ_ROW_W{rd_sel_q[k]}} & rdata;
+
+        `ERW_ASSERT(a_select_in_step,
+                    rd_sel_q[k] == (op_q[k][RD_STAGE].valid &&
+                                    op_q[k][RD_STAGE].proc == PROC_W'(p) &&
+                                    op_q[k][RD_STAGE].row[MSEL_W-1:0] == MSEL_W'(m)))
       end
 
-      assign ld_hit = ld_busy_d && ld_proc_d == PROC_W'(p);
+      assign ld_sel[m][p]   = ld_sel_q;
+      assign ld_gated[m][p] = {HARQ_ROW_W{ld_sel_q}} & rdata;
+
+      assign ld_hit         = ld_busy_d && ld_proc_d == PROC_W'(p);
 
       always_comb begin
         if (wr_hit[0]) begin
@@ -280,11 +301,15 @@ module erw_harq
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
-          en_q <= 1'b0;
-          we_q <= 1'b0;
+          en_q     <= 1'b0;
+          we_q     <= 1'b0;
+          rd_sel_q <= '0;
+          ld_sel_q <= 1'b0;
         end else begin
-          en_q <= |wr_hit || |rd_hit || ld_hit;
-          we_q <= |wr_hit;
+          en_q     <= |wr_hit || |rd_hit || ld_hit;
+          we_q     <= |wr_hit;
+          rd_sel_q <= rd_sel_d;
+          ld_sel_q <= ld_read && ld_proc_q == PROC_W'(p);
         end
       end
 
@@ -304,7 +329,7 @@ module erw_harq
         .we_i   (we_q),
         .addr_i (addr_q),
         .wdata_i(wdata),
-        .rdata_o(rdata[p][m])
+        .rdata_o(rdata)
       );
 
       `ERW_ASSERT(a_one_access, $onehot0({wr_hit, rd_hit, ld_hit}))
@@ -326,8 +351,24 @@ module erw_harq
     logic   [     LANES-1:0] add_merged;
     wr_op_t                  op;
 
-    assign op     = op_q[k][RD_STAGE];
-    assign stored = rdata[op.proc][op.row[MSEL_W-1:0]];
+    assign op = op_q[k][RD_STAGE];
+
+    // The read selects of the macro groups stand for the process and row
+    logic unused_sel;
+    assign unused_sel = ^{op.proc, op.row};
+
+    // Per bit, so that the OR is a balanced tree
+    always_comb begin
+      for (int b = 0; b < HARQ_ROW_W; b++) begin
+        logic [NUM_PROC-1:0][HARQ_MACROS-1:0] column;
+        for (int p = 0; p < NUM_PROC; p++) begin
+          for (int m = 0; m < HARQ_MACROS; m++) begin
+            column[p][m] = rd_gated[k][p][m][b];
+          end
+        end
+        stored[b] = |column;
+      end
+    end
 
     // Lanes outside the write keep the stored symbol
     always_comb begin
@@ -398,7 +439,6 @@ module erw_harq
   logic                   hl_last_q;
   logic [HARQ_ROW_AW-1:0] hl_row_q;
   logic [HARQ_MACROS-1:0] hl_row_en_q;
-  logic [     PROC_W-1:0] hl_proc_q;
 
   assign ld_read = ld_busy_q;
   assign ld_next = (HARQ_ROW_AW + 1)'({ld_group_q, MSEL_W'(0)}) + (HARQ_ROW_AW + 1)'(HARQ_MACROS);
@@ -414,13 +454,11 @@ module erw_harq
       hl_last_q   <= 1'b0;
       hl_row_q    <= '0;
       hl_row_en_q <= '0;
-      hl_proc_q   <= '0;
     end else begin
       hl_valid_q <= ld_read;
       hl_last_q  <= ld_read && ld_last;
       if (ld_read) begin
-        hl_row_q  <= {ld_group_q, MSEL_W'(0)};
-        hl_proc_q <= ld_proc_q;
+        hl_row_q <= {ld_group_q, MSEL_W'(0)};
         for (int m = 0; m < HARQ_MACROS; m++) begin
           hl_row_en_q[m] <= (HARQ_ROW_AW + 1)'({ld_group_q, MSEL_W'(m)}) < ld_rows_q;
         end
@@ -450,14 +488,24 @@ module erw_harq
   end
 
   // The load leaves through one more register stage, because the macro
-  // output and the process select take most of the period before the APP
-  // memory's own half
+  // output and the OR over the processes take most of the period before the
+  // APP memory's own half
   logic                                   hl_out_valid_q;
   logic                                   hl_busy_q;
   logic                                   hl_out_last_q;
   logic [HARQ_ROW_AW-1:0]                 hl_out_row_q;
   logic [HARQ_MACROS-1:0]                 hl_out_row_en_q;
   logic [HARQ_MACROS-1:0][HARQ_ROW_W-1:0] hl_out_data_q;
+  logic [HARQ_MACROS-1:0][HARQ_ROW_W-1:0] ld_row;
+
+  always_comb begin
+    for (int m = 0; m < HARQ_MACROS; m++) begin
+      ld_row[m] = '0;
+      for (int p = 0; p < NUM_PROC; p++) begin
+        ld_row[m] |= ld_gated[m][p];
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -477,7 +525,7 @@ module erw_harq
 
   always_ff @(posedge clk_i) begin
     if (hl_valid_q) begin
-      hl_out_data_q <= rdata[hl_proc_q];
+      hl_out_data_q <= ld_row;
     end
   end
 
@@ -535,6 +583,10 @@ module erw_harq
     `ERW_ASSERT(a_pick_one, $onehot0(pick_q[k]))
     `ERW_ASSERT_HANDSHAKE(a_w_hold, w_valid_i[k], w_ready_o[k], {
                           w_proc_i, w_q32_i, w_row_i[k], w_lane_en_i[k], w_add_i[k], w_data_i[k]})
+  end
+
+  for (genvar m = 0; m < HARQ_MACROS; m++) begin : g_load_assert
+    `ERW_ASSERT(a_load_select, $onehot0(ld_sel[m]) && (|ld_sel[m]) == hl_valid_q)
   end
 
   `ERW_ASSERT(a_start_idle, ld_start_i |-> !ld_busy_q)
