@@ -548,3 +548,70 @@ fails, what was built, its cost and the runs that cover it.
        after each drain request; unit ``qmem``; ``formal-streams``; every
        top-level case; ``make pnr-erw_qmem_bank``,
        ``make pnr-erw_qmem_rdsel`` and ``make pnr-erw_qmem_hdsel``
+
+7. Later review: shared code-table row port
+===========================================
+
+The scheduler and the encoder each have a row port of the code table, which
+grants its memory port a cycle ahead (section 5 of the README). The change
+was examined after it was built, by working cases through cycle by cycle and
+by a testbench of the code table and the encoder, with scheduler-like row
+loads on the other port, that is not kept in the suite. Requests of both
+ports in the same cycle from idle, a scheduler request in a cycle granted to
+the encoder, the end of the encoder's grant at row mb − 1, a length error
+that withdraws a granted encoder request, window block reads, block writes
+and commit reads meeting row reads of either port, a write to the entry of
+an encode job (refused by the lock for the whole job), a reset with the
+encoder granted and a request in the first cycle after reset raised no fault
+in the design. The scheduler's port waited at most one cycle in a row and
+the encoder's at most seven. Every one of 1,434 scheduler rows and 137
+encoder rows, among them encoder fires followed at once by a scheduler fire,
+was the row asked for. The table gives the two findings, both in the
+interface specification.
+
+.. list-table:: Findings of the row port review
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 36
+     - Section 8.10 of the interface specification bounds an encode job by
+       T_enc with only the streams ready, but a decode row load that meets
+       the encoder's row reads holds the encoder for the rest of the load
+       plus one cycle, up to seven cycles at mb = 6. A team GF(32) encode
+       (S = 91) whose first row request meets the four-row load of a team
+       GF(32) decode takes 145 or 146 cycles against 141, and 148 behind a
+       load of six rows. A team GF(4) encode behind the load of a team
+       GF(4) decode takes 127 or 128 cycles against 125. The wait is as old
+       as the shared port, but the grant a cycle ahead adds a cycle to it
+       and leaves the GF(32) team code no margin.
+     - medium
+     - Open. Section 8.10 should state that T_enc holds when no decode row
+       load meets the encoder's row reads, and that each such load adds at
+       most its rows plus one cycle. The README row on the shared row port
+       should say the same.
+     - None in the suite. ``make measure-enc`` runs the team codes with the
+       scheduler's port quiet, and the other encoder unit cases ask single
+       rows on it. The testbench outside the suite gave the figures above.
+   * - 37
+     - Section 7.5 says that a decode's row read waits at most once for each
+       row that the encoder reads during the decode. An encode frame of one
+       beat with TLAST, taken in the cycle of the encoder's first row
+       request while the scheduler is idle, is a length error, and the code
+       table still grants the next cycle to the encoder, which no longer
+       asks. A decode accepted in that first cycle asks in the next and
+       waits one cycle, while the encoder reads no row. Because the
+       scheduler keeps the port for the rest of its row load once served, a
+       decode waits at most one cycle in all.
+     - low
+     - Open. The sentence should say that a decode waits at most one cycle,
+       when the first request of its row load meets a cycle granted to the
+       encoder.
+     - None in the suite. The testbench outside the suite reached the
+       length error in the encoder's first request cycle and counted one
+       scheduler wait and no encoder row. ``make test-enc`` checks that the
+       scheduler's port never waits two cycles in a row.
