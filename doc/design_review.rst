@@ -590,10 +590,10 @@ interface specification.
        as the shared port, but the grant a cycle ahead adds a cycle to it
        and leaves the GF(32) team code no margin.
      - medium
-     - Open. Section 8.10 should state that T_enc holds when no decode row
-       load meets the encoder's row reads, and that each such load adds at
-       most its rows plus one cycle. The README row on the shared row port
-       should say the same.
+     - Section 8.10 of the interface specification now states that T_enc
+       holds while no decode reads code table rows, and that such a load
+       delays the encode job by at most its rows plus one cycle. The README
+       row on the shared row port says the same.
      - None in the suite. ``make measure-enc`` runs the team codes with the
        scheduler's port quiet, and the other encoder unit cases ask single
        rows on it. The testbench outside the suite gave the figures above.
@@ -608,9 +608,8 @@ interface specification.
        scheduler keeps the port for the rest of its row load once served, a
        decode waits at most one cycle in all.
      - low
-     - Open. The sentence should say that a decode waits at most one cycle,
-       when the first request of its row load meets a cycle granted to the
-       encoder.
+     - Section 7.5 now says that a decode waits at most one cycle, when the
+       first read of its row load meets a cycle granted to the encoder.
      - None in the suite. The testbench outside the suite reached the
        length error in the encoder's first request cycle and counted one
        scheduler wait and no encoder row. ``make test-enc`` checks that the

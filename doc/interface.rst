@@ -407,9 +407,10 @@ is at most
   T_dec32 = I·mb·(4·G + D32 − 4) + 4·mb·G + 3·D32 − 3 cycles for GF(32).
 
 The bounds assume that the code table serves the decode's row reads without
-waiting. A row read of a decode waits one cycle when it arrives in a cycle
-that the code table has already given to an encode job, which can happen at
-most once for each row that the encoder reads during the decode. A GF(4) job that follows a GF(32) job can take up to D32 cycles more,
+waiting. A decode reads its rows once, one per cycle from its start, and
+keeps the code table until its last row. Its first read waits one cycle when
+it arrives in a cycle that the code table has already given to the encoder,
+so a decode can take one cycle more than its bound. A GF(4) job that follows a GF(32) job can take up to D32 cycles more,
 because its first group waits for the last write of that job. The table below
 gives the bounds for the team's codes and for the largest GF(32) decode. The
 scheduler unit test (``make unit-sched``, case ``decode_time``) runs the team
@@ -836,7 +837,9 @@ occupies the encoder for
   T_enc = (nb − mb)·mb + 2·mb + ceil((N − S)·w / 256) + 16 cycles
 
 at most, counted from the first beat of its frame to the acceptance of the
-last output beat. The first term is one cycle per block of the information
+last output beat, while no decode reads code table rows. The code table
+serves a decode's row reads first, so a decode that starts its row reads
+during an encode job delays that job by at most its mb rows plus one cycle. The first term is one cycle per block of the information
 part, present or absent. The team's GF(4) code (S = 0) takes at most 125
 cycles per codeword and the team's GF(32) code (S = 91) at most 141, which
 is 31.8 Gb/s and 14.5 Gb/s of information at 575 MHz. A frame waiting at the
