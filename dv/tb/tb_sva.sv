@@ -67,12 +67,13 @@ module tb_sva
   // clear at the first clock edge; the check starts behind that edge for the
   // power-on reset and at once for every later reset.
   logic       armed;
-  logic [1:0] since_reset;
+  logic [2:0] since_reset;
   logic       quiet;
+  logic       ready_edge;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) since_reset <= '0;
-    else if (since_reset != 2'd3) since_reset <= since_reset + 2'd1;
+    else if (since_reset != 3'd7) since_reset <= since_reset + 3'd1;
   end
 
   initial begin
@@ -82,7 +83,11 @@ module tb_sva
     armed = 1'b1;
   end
 
-  assign quiet = !rst_ni || since_reset < 2'd2;
+  // Edge n after rst_ni rises samples since_reset at n - 1. The outputs are
+  // sampled low up to the fourth edge, which raises the readies, and the
+  // first transfer is taken at the fifth.
+  assign quiet      = !rst_ni || since_reset < 3'd4;
+  assign ready_edge = rst_ni && since_reset == 3'd4;
 
   reset_quiet :
   assert property (@(posedge clk_i) (armed && quiet) |->
@@ -91,7 +96,7 @@ module tb_sva
       s_axis_tready || m_axis_tvalid))
   else
     fail($sformatf(
-         "valid or ready output high in reset or the two cycles after (ready aw %0d w %0d ar %0d, bvalid %0d rvalid %0d, axi valid aw %0d w %0d ar %0d, bready %0d rready %0d, tready %0d, tvalid %0d)",
+         "valid or ready output high in reset or the three cycles after (ready aw %0d w %0d ar %0d, bvalid %0d rvalid %0d, axi valid aw %0d w %0d ar %0d, bready %0d rready %0d, tready %0d, tvalid %0d)",
          $sampled(
            s_axil_awready
          ),
@@ -130,9 +135,33 @@ module tb_sva
          )
          ));
 
+  // The readies are checked at the fifth edge with no condition. What may
+  // hold one low later, an open register access or a frame waiting at the
+  // stream head, needs a transfer taken after the reset, and no job exists
+  // yet, so a stream that expects no frame is covered as well.
+  reset_ready :
+  assert property (@(posedge clk_i) (armed && ready_edge) |->
+    (s_axil_awready && s_axil_wready && s_axil_arready && s_axis_tready))
+  else
+    fail($sformatf(
+         "ready low at the fifth edge after reset (aw %0d w %0d ar %0d, tready %0d)",
+         $sampled(
+           s_axil_awready
+         ),
+         $sampled(
+           s_axil_wready
+         ),
+         $sampled(
+           s_axil_arready
+         ),
+         $sampled(
+           s_axis_tready
+         )
+         ));
+
   reset_irq :
   assert property (@(posedge clk_i) (armed && quiet) |-> !irq_o)
-  else fail("irq_o high in reset or the two cycles after");
+  else fail("irq_o high in reset or the three cycles after");
 
   // ===========================================================================
   // Handshakes
