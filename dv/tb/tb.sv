@@ -804,6 +804,11 @@ module tb;
   // Reset
   // ===========================================================================
 
+  localparam int FIRST_TRANSFER_EDGE = 5;
+  localparam int FIRST_TRANSFER_WAIT = 32;
+
+  // Edge n after rst_n rises is the one at which cycle reads release_cycle + n
+  longint unsigned release_cycle = 0;
 
   task automatic apply_reset(input int cycles);
     @(posedge clk);
@@ -816,8 +821,177 @@ module tb;
     s_axil_rready  <= 1'b0;
     repeat (cycles) @(posedge clk);
     rst_n <= 1'b1;
-    reset_done = 1'b1;
+    release_cycle = cycle;
+    reset_done    = 1'b1;
     rings_reset();
+  endtask
+
+  // A write, a read and one input beat, each offered first at the fifth edge
+  // after the reset ends and each to be taken at that edge
+  task automatic first_edge_access(input logic [15:0] write_addr, input logic [31:0] write_data,
+                                   input logic [15:0] read_addr, input logic [31:0] read_data,
+                                   input logic [31:0] read_mask, input beat_t beat);
+    longint unsigned        offer_edge;
+    longint unsigned        aw_edge;
+    longint unsigned        w_edge;
+    longint unsigned        ar_edge;
+    longint unsigned        beat_edge;
+    longint unsigned        b_edge;
+    longint unsigned        r_edge;
+    logic            [ 1:0] write_resp;
+    logic            [ 1:0] read_resp;
+    logic            [31:0] data;
+    int                     gaps;
+
+    // Directly behind a reset, whose release is still pending in this time
+    // step, with an idle input stream
+    if (!(reset_done && cycle == release_cycle)) begin
+      fail($sformatf("line %0d: first_edge not directly after a reset", line_no));
+      return;
+    end
+    if (src_beats.size() > 0 || s_axis_tvalid) begin
+      fail($sformatf("line %0d: first_edge with input beats still queued", line_no));
+      return;
+    end
+    read_busy  = 1'b1;
+    offer_edge = release_cycle + FIRST_TRANSFER_EDGE;
+
+    // The source takes the beat at the fourth edge and offers it from then
+    // on. It goes in at the falling edge before, because a beat queued at the
+    // rising edge itself races the source.
+    while (cycle < offer_edge - 2) @(posedge clk);
+    @(negedge clk);
+    gaps         = gaps_percent;
+    gaps_percent = 100;
+    src_beats.push_back(beat);
+    frames_queued++;
+
+    // Valids driven behind the fourth edge
+    @(posedge clk);
+    if (s_axil_awvalid || s_axil_wvalid || s_axil_arvalid || s_axis_tvalid) begin
+      fail($sformatf("line %0d: a valid is high before the fifth edge", line_no));
+    end
+    s_axil_awvalid <= 1'b1;
+    s_axil_awaddr  <= write_addr;
+    s_axil_awprot  <= '0;
+    s_axil_wvalid  <= 1'b1;
+    s_axil_wdata   <= write_data;
+    s_axil_wstrb   <= 4'hF;
+    s_axil_arvalid <= 1'b1;
+    s_axil_araddr  <= read_addr;
+    s_axil_arprot  <= '0;
+    s_axil_bready  <= 1'b1;
+    s_axil_rready  <= 1'b1;
+
+    // Handshakes and responses
+    aw_edge   = 0;
+    w_edge    = 0;
+    ar_edge   = 0;
+    beat_edge = 0;
+    b_edge    = 0;
+    r_edge    = 0;
+    for (int i = 0; i < FIRST_TRANSFER_WAIT && rst_n && (b_edge == 0 || r_edge == 0 ||
+                                                         beat_edge == 0); i++) begin
+      @(posedge clk);
+      if (i == 0) begin
+        gaps_percent = gaps;
+        if (cycle != offer_edge) begin
+          fail($sformatf("line %0d: first_edge offered at edge %0d, planned %0d", line_no, cycle,
+                         offer_edge));
+        end
+        if (!(s_axil_awvalid && s_axil_wvalid && s_axil_arvalid && s_axis_tvalid)) begin
+          fail($sformatf(
+               "line %0d: not every transfer offered at the fifth edge (aw %0d w %0d ar %0d tvalid %0d)",
+               line_no,
+               s_axil_awvalid,
+               s_axil_wvalid,
+               s_axil_arvalid,
+               s_axis_tvalid
+               ));
+        end
+      end
+      if (s_axil_bvalid && b_edge == 0 && (aw_edge == 0 || w_edge == 0)) begin
+        fail($sformatf("line %0d: write response before address and data", line_no));
+      end
+      if (s_axil_rvalid && r_edge == 0 && ar_edge == 0) begin
+        fail($sformatf("line %0d: read data before the address", line_no));
+      end
+      if (aw_edge == 0 && s_axil_awvalid && s_axil_awready) begin
+        aw_edge = cycle;
+        s_axil_awvalid <= 1'b0;
+      end
+      if (w_edge == 0 && s_axil_wvalid && s_axil_wready) begin
+        w_edge = cycle;
+        s_axil_wvalid <= 1'b0;
+      end
+      if (ar_edge == 0 && s_axil_arvalid && s_axil_arready) begin
+        ar_edge = cycle;
+        s_axil_arvalid <= 1'b0;
+      end
+      if (beat_edge == 0 && s_axis_tvalid && s_axis_tready) beat_edge = cycle;
+      if (b_edge == 0 && s_axil_bvalid && s_axil_bready) begin
+        b_edge     = cycle;
+        write_resp = s_axil_bresp;
+        s_axil_bready <= 1'b0;
+      end
+      if (r_edge == 0 && s_axil_rvalid && s_axil_rready) begin
+        r_edge    = cycle;
+        read_resp = s_axil_rresp;
+        data      = s_axil_rdata;
+        s_axil_rready <= 1'b0;
+      end
+    end
+    gaps_percent = gaps;
+    s_axil_awvalid <= 1'b0;
+    s_axil_wvalid  <= 1'b0;
+    s_axil_arvalid <= 1'b0;
+    s_axil_bready  <= 1'b0;
+    s_axil_rready  <= 1'b0;
+    read_busy = 1'b0;
+    if (aw_edge != 0 && w_edge != 0) note_register_write(write_addr, write_data);
+
+    // Every transfer taken at the fifth edge and answered
+    info($sformatf(
+         "reset ended at edge %0d, transfers offered at %0d, taken at aw %0d w %0d ar %0d beat %0d",
+         release_cycle,
+         offer_edge,
+         aw_edge,
+         w_edge,
+         ar_edge,
+         beat_edge
+         ));
+    if (aw_edge != offer_edge || w_edge != offer_edge || ar_edge != offer_edge ||
+        beat_edge != offer_edge) begin
+      fail($sformatf(
+           "line %0d: transfers offered at the fifth edge after the reset (%0d) taken at aw %0d w %0d ar %0d beat %0d",
+           line_no,
+           offer_edge,
+           aw_edge,
+           w_edge,
+           ar_edge,
+           beat_edge
+           ));
+    end
+    if (b_edge == 0 || r_edge == 0) begin
+      fail($sformatf("line %0d: no write or read response within %0d cycles (write %0d read %0d)",
+                     line_no, FIRST_TRANSFER_WAIT, b_edge, r_edge));
+      return;
+    end
+    if (write_resp != 2'b00) begin
+      fail($sformatf("line %0d: write %04h = %08h at the fifth edge answered %0d", line_no,
+                     write_addr, write_data, write_resp));
+    end
+    if (read_resp != 2'b00 || (data & read_mask) != read_data) begin
+      fail($sformatf(
+           "line %0d: read %04h at the fifth edge gave %08h resp %0d, expected %08h mask %08h",
+           line_no,
+           read_addr,
+           data,
+           read_resp,
+           read_data,
+           read_mask
+           ));
+    end
   endtask
 
   // ===========================================================================
@@ -1066,6 +1240,26 @@ module tb;
       "reset": begin
         if ($sscanf(text, "%s %d", word, n) != 2) bad_line(text);
         else apply_reset(n);
+      end
+
+      "first_edge": begin
+        logic  [511:0] value;
+        string         beat_text;
+        beat_t         beat;
+        logic  [ 31:0] tuser;
+        if ($sscanf(text, "%s %h %h %h %h %h %h", word, a, b, c, d, data, tuser) != 7) begin
+          bad_line(text);
+        end else begin
+          beat_text = next_line();
+          if ($sscanf(beat_text, "%h %h", n, value) != 2) bad_line(beat_text);
+          else begin
+            beat.tuser     = tuser[7:0];
+            beat.tlast     = n[0];
+            beat.frame_end = 1'b1;
+            beat.data      = value;
+            first_edge_access(16'(a), b, 16'(c), d, data, beat);
+          end
+        end
       end
 
       "wr": begin
