@@ -523,9 +523,11 @@ fails, what was built, its cost and the runs that cover it.
        simulation a unit whose reset starts low takes it at the first clock
        edge (section 5 of the README).
      - recovery and removal in ``make pnr-<unit>``; ``make netlist-reset``
-       on the netlists of both builds; top-level ``reset_first_cycle``,
-       ``reset_mid_decode``, ``reset_mid_stream`` and ``reg_reset``, with
-       the testbench's reset assertions in every case
+       on the netlists of both builds; top-level ``reset_first_edge``
+       (a write, a read and an input beat offered for the fifth edge after
+       three resets), ``reset_first_cycle``, ``reset_mid_decode``,
+       ``reset_mid_stream`` and ``reg_reset``, with the testbench's reset
+       assertions (``reset_quiet``, ``reset_ready``) in every case
    * - 35
      - Word reads of the intake and hard-decision reads of the output unit
        take one cycle. Through the bank tiles the data of such a read
