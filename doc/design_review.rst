@@ -594,9 +594,14 @@ interface specification.
        holds while no decode reads code table rows, and that such a load
        delays the encode job by at most its rows plus one cycle. The README
        row on the shared row port says the same.
-     - None in the suite. ``make measure-enc`` runs the team codes with the
-       scheduler's port quiet, and the other encoder unit cases ask single
-       rows on it. The testbench outside the suite gave the figures above.
+     - ``make test-enc``, case ``row_load_sweep``. Team GF(4) and GF(32)
+       encode jobs meet decode row loads of three, four and six rows that
+       start from two cycles before to four cycles after the encoder's first
+       row request. Each job is checked against T_enc plus the load's rows
+       plus one cycle, or T_enc without a load. The case gives the figures
+       above, and ``make measure-enc``
+       prints the worst of each code (131 cycles for GF(4) and 148 for
+       GF(32), both behind six rows).
    * - 37
      - Section 7.5 says that a decode's row read waits at most once for each
        row that the encoder reads during the decode. An encode frame of one
@@ -610,7 +615,9 @@ interface specification.
      - low
      - Section 7.5 now says that a decode waits at most one cycle, when the
        first read of its row load meets a cycle granted to the encoder.
-     - None in the suite. The testbench outside the suite reached the
-       length error in the encoder's first request cycle and counted one
-       scheduler wait and no encoder row. ``make test-enc`` checks that the
-       scheduler's port never waits two cycles in a row.
+     - ``make test-enc``, case ``len_err_row_load``. A frame of one beat
+       with TLAST is taken in the encoder's first row request cycle of each
+       team code, and a decode row load of three, four or six rows starts in
+       that cycle or the next. The scheduler's port waits one cycle when the
+       load starts in the next cycle and none otherwise, the encoder reads no
+       row, and every row returned on either port is the one asked for.

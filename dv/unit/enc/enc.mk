@@ -32,6 +32,7 @@ test-enc-sim: $(ENC_VEC)/cases.txt
 	  rc=$$?; cat $(ENC_BUILD)/sim.log; \
 	  test $$rc -eq 0 && grep -q '^PASS tb_enc' $(ENC_BUILD)/sim.log
 
-# Cycles per codeword of both team codes, without backpressure
+# Cycles per codeword of both team codes, without backpressure, with the
+# scheduler quiet and behind decode row loads
 measure-enc: test-enc-verilator
 	@grep '^MEASURE' $(ENC_BUILD)/vl.log

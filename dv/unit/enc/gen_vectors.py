@@ -23,6 +23,7 @@ ENCODE = 0
 EARLY_LAST = 1
 LATE_LAST = 2
 REFUSED_ENCODE = 3
+ROWS_ONLY = 4
 
 # Output backpressure: none, random, heavy
 READY_ALWAYS = 0
@@ -97,9 +98,9 @@ def make_case(rng, code, kind, ready, s=None):
     info = [rng.randrange(code.q) for _ in range(k)]
     lines = []
     enc = code.is_staircase()
-    if kind != REFUSED_ENCODE and not enc:
+    if kind not in (REFUSED_ENCODE, ROWS_ONLY) and not enc:
         raise ValueError("case needs an encodable code")
-    in_beats = pack(info, width, IN_BITS, rng)
+    in_beats = pack(info, width, IN_BITS, rng) if kind != ROWS_ONLY else []
     out_beats = []
     if kind == ENCODE:
         word = code.encode(info + [0] * s)
@@ -167,12 +168,22 @@ def main():
         if code.refusal() is None and not code.is_staircase():
             cases.append(make_case(rng, code, REFUSED_ENCODE, READY_ALWAYS))
 
+    # Decode row loads of three, four and six rows, then the team encode jobs they meet
+    loads = [
+        make_case(rng, team4, ROWS_ONLY, READY_ALWAYS, s=0),
+        make_case(rng, team32, ROWS_ONLY, READY_ALWAYS, s=0),
+        make_case(rng, random_staircase(rng, 32, 32, 32, 6, 0.6), ROWS_ONLY, READY_ALWAYS, s=0),
+        make_case(rng, team4, ENCODE, READY_ALWAYS, s=0),
+        make_case(rng, team32, ENCODE, READY_ALWAYS, s=91),
+    ]
+
     os.makedirs(args.out, exist_ok=True)
-    with open(os.path.join(args.out, "cases.txt"), "w") as handle:
-        handle.write(f"{len(cases)}\n")
-        for lines in cases:
-            handle.write("\n".join(lines) + "\n")
-    print(f"{len(cases)} encoder cases")
+    for name, group in (("cases.txt", cases), ("loads.txt", loads)):
+        with open(os.path.join(args.out, name), "w") as handle:
+            handle.write(f"{len(group)}\n")
+            for lines in group:
+                handle.write("\n".join(lines) + "\n")
+    print(f"{len(cases)} encoder cases, {len(loads)} row load cases")
 
 
 if __name__ == "__main__":

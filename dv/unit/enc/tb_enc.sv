@@ -16,6 +16,7 @@ module tb_enc;
   localparam int KindEarly = 1;
   localparam int KindLate = 2;
   localparam int KindRefused = 3;
+  localparam int KindRowsOnly = 4;
   localparam int ReadyAlways = 0;
   localparam int ReadyRandom = 1;
 
@@ -54,6 +55,9 @@ module tb_enc;
   logic      [     ROW_W-1:0] row_row;
   logic                       other_valid;
   logic                       other_ready;
+  logic      [    CODE_W-1:0] other_code;
+  logic      [     ROW_W-1:0] other_row;
+  code_row_t                  other_data;
   code_row_t                  row_data;
 
   logic                       start_valid;
@@ -89,9 +93,9 @@ module tb_enc;
     .enc_ok_o         (ct_enc_ok),
     .sched_row_valid_i(other_valid),
     .sched_row_ready_o(other_ready),
-    .sched_row_code_i (CODE_W'(0)),
-    .sched_row_row_i  (ROW_W'(0)),
-    .sched_row_data_o (),
+    .sched_row_code_i (other_code),
+    .sched_row_row_i  (other_row),
+    .sched_row_data_o (other_data),
     .enc_row_valid_i  (row_valid),
     .enc_row_ready_o  (row_ready),
     .enc_row_code_i   (row_code),
@@ -147,6 +151,11 @@ module tb_enc;
   int                    blk_coef         [MaxBlocks];
   logic [LLR_DATA_W-1:0] in_beats         [    MaxIn];
   logic [OUT_DATA_W-1:0] out_beats        [   MaxOut];
+
+  // Block words as written to the code table
+  logic [          15:0] table_word       [NUM_CODES] [MAX_ROWS][MAX_COLS];
+  int                    table_nb         [NUM_CODES];
+  int                    table_mb         [NUM_CODES];
 
   int                    cycle;
   int                    errors;
@@ -212,8 +221,11 @@ module tb_enc;
           end
         end
         ct_access(1'b1, base + CT_WORD_BLK + 32 * l + j, word, rdata);
+        table_word[entry][l][j] = word[15:0];
       end
     end
+    table_nb[entry] = nb;
+    table_mb[entry] = mb;
     ct_access(1'b1, base + CT_WORD_CMD, 32'd1, rdata);
     ct_access(1'b0, base + CT_WORD_CMD, 32'd0, rdata);
     if (rdata[2:0] != 3'b001) fail($sformatf("entry %0d commit status %b", entry, rdata[2:0]));
@@ -224,22 +236,80 @@ module tb_enc;
   endtask
 
   // ===========================================================================
-  // Streams
+  // Scheduler row port
   // ===========================================================================
 
+  // Job record of the row load cases, in cycles counted from the start
+  int job_cycle;
+  int job_first_beat;
+  int job_last_beat;
+  int enc_first_request;
+  int enc_rows;
+  int held_cycles;
+  int tlast_cycle;
+  bit tlast_requested;
+
+  // Row load of a decode on the scheduler's port
+  bit load_busy;
+  bit load_go;
+  int load_entry;
+  int load_rows;
+  int load_at;
+  int load_first;
+  int load_last;
+  int load_waits;
+
   // Another reader asks for rows on the scheduler's port in random cycles and
-  // holds each request until it is taken, as the scheduler does
-  always_ff @(posedge clk_i) begin
+  // holds each request until it is taken, as the scheduler does. A row load
+  // instead asks rows 0 to mb - 1 of its entry back to back from job cycle
+  // load_at, advancing the row on each read, as the scheduler loads a decode.
+  always @(posedge clk_i) begin
+    if (start_valid && enc_idle) begin
+      job_cycle = 0;
+      load_go   = load_busy;
+    end else begin
+      job_cycle++;
+    end
+
+    if (in_valid && in_ready) begin
+      if (job_first_beat < 0) job_first_beat = job_cycle;
+      if (in_last) begin
+        tlast_cycle     = job_cycle;
+        tlast_requested = row_valid;
+      end
+    end
+    if (out_valid && out_ready) job_last_beat = job_cycle;
+    if (row_valid && enc_first_request < 0) enc_first_request = job_cycle;
+    if (row_valid && row_ready) enc_rows++;
+    if (other_valid && other_ready && row_valid && !row_ready) held_cycles++;
+    if (load_busy && other_valid) begin
+      if (load_first < 0) load_first = job_cycle;
+      if (other_ready) load_last = job_cycle;
+      else load_waits++;
+    end
+
     if (!rst_ni) begin
       other_valid <= 1'b0;
+      other_code  <= '0;
+      other_row   <= '0;
+    end else if (load_busy) begin
+      if (other_valid && other_ready) begin
+        if (other_row == ROW_W'(load_rows - 1)) begin
+          other_valid <= 1'b0;
+          other_code  <= '0;
+          other_row   <= '0;
+          load_busy = 1'b0;
+        end else begin
+          other_row <= other_row + ROW_W'(1);
+        end
+      end else if (load_go && job_cycle == load_at - 1) begin
+        other_valid <= 1'b1;
+        other_code  <= CODE_W'(load_entry);
+        other_row   <= '0;
+      end
     end else if (!other_valid || other_ready) begin
       other_valid <= $urandom_range(99) < steal_pct;
     end
-    out_ready <= ready_mode == ReadyAlways ? 1'b1 : ready_mode == ReadyRandom ? $urandom_range(
-      99
-    ) < 60 : $urandom_range(
-      99
-    ) < 10;
   end
 
   // Row port collisions both ways. Once the code table is out of reset, the
@@ -257,6 +327,71 @@ module tb_enc;
       if (row_valid && !row_ready && other_valid) enc_waits++;
     end
     other_waited = rst_ni && u_codetab.active_q && other_valid && !other_ready;
+  end
+
+  // Rows returned on both ports, a cycle after each read, against the words
+  // the test wrote
+  bit check_rows;
+  int rows_checked;
+  bit other_read;
+  int other_read_code;
+  int other_read_row;
+  bit enc_read;
+  int enc_read_code;
+  int enc_read_row;
+
+  task automatic check_row(input string port, input int entry, input int row,
+                           input code_row_t data);
+    logic [15:0] word;
+    rows_checked++;
+    if (row >= table_mb[entry]) begin
+      fail(
+        $sformatf(
+        "%s port read row %0d of entry %0d, which has %0d rows", port, row, entry, table_mb[entry]
+        ));
+      return;
+    end
+    for (int j = 0; j < table_nb[entry]; j++) begin
+      word = table_word[entry][row][j];
+      if (data[j].present !== word[15] || (word[15] && (data[j].coef !== word[8+:GF_W]
+          || data[j].shift !== word[0+:Z_W]))) begin
+        fail($sformatf(
+             "%s port, entry %0d row %0d column %0d: got %b/%0d/%0d, want %b/%0d/%0d",
+             port,
+             entry,
+             row,
+             j,
+             data[j].present,
+             data[j].coef,
+             data[j].shift,
+             word[15],
+             word[8+:GF_W],
+             word[0+:Z_W]
+             ));
+        return;
+      end
+    end
+  endtask
+
+  always @(posedge clk_i) begin
+    if (check_rows && other_read)
+      check_row("scheduler", other_read_code, other_read_row, other_data);
+    if (check_rows && enc_read) check_row("encoder", enc_read_code, enc_read_row, row_data);
+    other_read      = rst_ni && other_valid && other_ready;
+    other_read_code = int'(other_code);
+    other_read_row  = int'(other_row);
+    enc_read        = rst_ni && enc_rst_n && row_valid && row_ready;
+    enc_read_code   = int'(row_code);
+    enc_read_row    = int'(row_row);
+  end
+
+  // ===========================================================================
+  // Streams
+  // ===========================================================================
+
+  always_ff @(posedge clk_i) begin
+    out_ready <= ready_mode == ReadyAlways ? 1'b1 :
+      ready_mode == ReadyRandom ? $urandom_range(99) < 60 : $urandom_range(99) < 10;
   end
 
   always @(posedge clk_i) begin
@@ -338,10 +473,23 @@ module tb_enc;
   endtask
 
   task automatic run_case(input int index, input int entry, input bit from_reset);
-    int wait_cycles;
+    string name;
+    name = $sformatf("case %0d", index);
     load_code(entry);
-    if (kind == KindRefused) return;
+    if (kind == KindEncode) begin
+      run_job(name, entry, from_reset, num_in, num_in - 1);
+    end else if (kind == KindEarly && num_in > 1) begin
+      run_job(name, entry, from_reset, num_in - 1, num_in - 2);
+    end else if (kind != KindRefused) begin
+      run_job(name, entry, from_reset, num_in + 1, num_in);
+    end
+  endtask
 
+  // One job on a loaded entry, its frame of the given beats with TLAST on
+  // beat last_at. Every kind but KindEncode expects a length error.
+  task automatic run_job(input string name, input int entry, input bit from_reset, input int beats,
+                         input int last_at);
+    int wait_cycles;
     first_beat_cycle = -1;
     got_out          = 0;
     got_done         = 0;
@@ -350,14 +498,7 @@ module tb_enc;
     collecting       = 1'b1;
 
     offer_start(entry, from_reset);
-
-    if (kind == KindEncode) begin
-      send_frame(num_in, num_in - 1);
-    end else if (kind == KindEarly && num_in > 1) begin
-      send_frame(num_in - 1, num_in - 2);
-    end else begin
-      send_frame(num_in + 1, num_in);
-    end
+    send_frame(beats, last_at);
 
     wait_cycles = 0;
     while (!(kind == KindEncode ? got_done != 0 : got_frame != 0) && wait_cycles < Watchdog) begin
@@ -367,18 +508,17 @@ module tb_enc;
     repeat (4) @(posedge clk_i);
     collecting = 1'b0;
 
-    if (wait_cycles >= Watchdog) fail($sformatf("case %0d stalled", index));
-    if (got_frame != 1) fail($sformatf("case %0d: %0d frame reports", index, got_frame));
+    if (wait_cycles >= Watchdog) fail($sformatf("%s stalled", name));
+    if (got_frame != 1) fail($sformatf("%s: %0d frame reports", name, got_frame));
     if (kind == KindEncode) begin
-      if (got_len_err != 0) fail($sformatf("case %0d: length error reported", index));
-      if (got_out != num_out)
-        fail($sformatf("case %0d: %0d beats, want %0d", index, got_out, num_out));
-      if (got_done != 1) fail($sformatf("case %0d: %0d done pulses", index, got_done));
+      if (got_len_err != 0) fail($sformatf("%s: length error reported", name));
+      if (got_out != num_out) fail($sformatf("%s: %0d beats, want %0d", name, got_out, num_out));
+      if (got_done != 1) fail($sformatf("%s: %0d done pulses", name, got_done));
     end else begin
-      if (got_len_err != 1) fail($sformatf("case %0d: no length error", index));
-      if (got_out != 0) fail($sformatf("case %0d: output after a length error", index));
+      if (got_len_err != 1) fail($sformatf("%s: no length error", name));
+      if (got_out != 0) fail($sformatf("%s: output after a length error", name));
     end
-    if (!enc_idle) fail($sformatf("case %0d: encoder not idle after the job", index));
+    if (!enc_idle) fail($sformatf("%s: encoder not idle after the job", name));
   endtask
 
   // Reset in the middle of a job: every output is quiet in reset, and the
@@ -408,12 +548,205 @@ module tb_enc;
     repeat (2) @(posedge clk_i);
   endtask
 
+  // ===========================================================================
+  // Row load cases
+  // ===========================================================================
+
+  localparam int LoadCodes = 3;
+  localparam int LoadLead = 2;
+  localparam int LoadLag = 4;
+  localparam int EncodeBase = NUM_CODES - LoadCodes - 2;
+
+  int load_code_entry[LoadCodes];
+
+  function automatic int enc_bound();
+    return (nb - mb) * mb + 2 * mb + ((nb * z - s) * (q == 32 ? 5 : 2) + 255) / 256 + 16;
+  endfunction
+
+  // Armed before the start, which the load counts from. No rows, no load.
+  task automatic arm_load(input int entry, input int rows, input int at);
+    job_first_beat    = -1;
+    job_last_beat     = -1;
+    enc_first_request = -1;
+    enc_rows          = 0;
+    held_cycles       = 0;
+    tlast_cycle       = -1;
+    tlast_requested   = 1'b0;
+    load_first        = -1;
+    load_last         = -1;
+    load_waits        = 0;
+    load_go           = 1'b0;
+    load_entry        = entry;
+    load_rows         = rows;
+    load_at           = at;
+    load_busy         = rows > 0;
+  endtask
+
+  task automatic finish_load(input string name);
+    int wait_cycles;
+    wait_cycles = 0;
+    while (load_busy && wait_cycles < Watchdog) begin
+      @(posedge clk_i);
+      wait_cycles++;
+    end
+    repeat (2) @(posedge clk_i);
+    if (load_busy) fail($sformatf("%s: row load not served", name));
+    if (load_waits > 1) begin
+      fail($sformatf(
+           "%s: scheduler port waited %0d cycles over a load of %0d rows, want at most 1",
+           name,
+           load_waits,
+           load_rows
+           ));
+    end
+  endtask
+
+  // Team encode jobs meet the row load of a decode, starting from LoadLead
+  // cycles before to LoadLag cycles after the encoder's first row request
+  task automatic row_load_sweep(input int entry, output int request);
+    string name;
+    int    bound;
+    int    cycles;
+    int    limit;
+    int    worst;
+    int    held_jobs;
+    int    load;
+    bit    overlap;
+
+    name  = $sformatf("row_load_sweep gf%0d n%0d", q, nb * z - s);
+    bound = enc_bound();
+
+    arm_load(0, 0, 0);
+    run_job(name, entry, 1'b0, num_in, num_in - 1);
+    request = enc_first_request;
+    cycles  = job_last_beat - job_first_beat + 1;
+    worst   = cycles;
+    $display("%s: no load, %0d cycles, bound %0d", name, cycles, bound);
+    if (cycles > bound)
+      fail($sformatf("%s: no load, %0d cycles, want at most %0d", name, cycles, bound));
+
+    held_jobs = 0;
+    for (int l = 0; l < LoadCodes; l++) begin
+      for (int delta = -LoadLead; delta <= LoadLag; delta++) begin
+        load = load_code_entry[l];
+        arm_load(load, table_mb[load], request + delta);
+        run_job(name, entry, 1'b0, num_in, num_in - 1);
+        finish_load(name);
+
+        cycles  = job_last_beat - job_first_beat + 1;
+        overlap = load_first <= job_last_beat && load_last >= job_first_beat;
+        limit   = bound + (overlap ? table_mb[load] + 1 : 0);
+        if (held_cycles > 0) held_jobs++;
+        if (cycles > worst) worst = cycles;
+        $display("%s: %0d-row load at %0d, %0d cycles, bound %0d, %0d reads over the encoder",
+                 name, table_mb[load], delta, cycles, limit, held_cycles);
+
+        if (load_first - enc_first_request != delta) begin
+          fail($sformatf(
+               "%s: load began %0d cycles from the first row request, want %0d",
+               name,
+               load_first - enc_first_request,
+               delta
+               ));
+        end
+        if (cycles > limit) begin
+          fail($sformatf(
+               "%s: %0d-row load at %0d, %0d cycles, want at most %0d",
+               name,
+               table_mb[load],
+               delta,
+               cycles,
+               limit
+               ));
+        end
+      end
+    end
+
+    if (held_jobs == 0) fail($sformatf("%s: no load held the code table from the encoder", name));
+    $display("%s: the scheduler read over the encoder in %0d of %0d jobs", name, held_jobs,
+             LoadCodes * (LoadLead + LoadLag + 1));
+    $display("MEASURE enc_cycles_row_load_gf%0d_n%0d %0d", q, nb * z - s, worst);
+  endtask
+
+  // A frame of one beat with TLAST, taken in the cycle of the encoder's first
+  // row request, is a length error while that request is pending. A decode
+  // row load starts in that cycle or the next.
+  task automatic len_err_row_load(input int entry, input int request);
+    string name;
+    int    load;
+    int    waits;
+
+    name  = $sformatf("len_err_row_load gf%0d n%0d", q, nb * z - s);
+    kind  = KindEarly;
+    waits = 0;
+    for (int l = 0; l < LoadCodes; l++) begin
+      for (int delta = 0; delta <= 1; delta++) begin
+        load = load_code_entry[l];
+        arm_load(load, table_mb[load], request + delta);
+        run_job(name, entry, 1'b0, 1, 0);
+        finish_load(name);
+        waits += load_waits;
+        $display("%s: %0d-row load at %0d, scheduler waited %0d cycles, encoder read %0d rows",
+                 name, table_mb[load], delta, load_waits, enc_rows);
+
+        if (load_first - enc_first_request != delta) begin
+          fail($sformatf(
+               "%s: load began %0d cycles from the first row request, want %0d",
+               name,
+               load_first - enc_first_request,
+               delta
+               ));
+        end
+        if (tlast_cycle != enc_first_request || !tlast_requested) begin
+          fail($sformatf(
+               "%s: TLAST taken in job cycle %0d, first row request in %0d",
+               name,
+               tlast_cycle,
+               enc_first_request
+               ));
+        end
+      end
+    end
+    $display("%s: scheduler waited %0d cycles over %0d loads", name, waits, LoadCodes * 2);
+    kind = KindEncode;
+  endtask
+
+  task automatic read_case(input int fd);
+    int    code;
+    string tag;
+    code = $fscanf(
+      fd,
+      " %s %d %d %d %d %d %d %d %d %d %d %d",
+      tag,
+      q,
+      z,
+      nb,
+      mb,
+      s,
+      encodable,
+      kind,
+      ready_mode,
+      num_blocks,
+      num_in,
+      num_out
+    );
+    for (int b = 0; b < num_blocks; b++) begin
+      code = $fscanf(fd, " %s %d %d %d %d", tag, blk_row[b], blk_col[b], blk_shift[b], blk_coef[b]);
+    end
+    for (int b = 0; b < num_in; b++) code = $fscanf(fd, " %s %h", tag, in_beats[b]);
+    for (int b = 0; b < num_out; b++) code = $fscanf(fd, " %s %h", tag, out_beats[b]);
+  endtask
+
   initial begin
     string vec_dir;
     int    fd;
     int    count;
     int    code;
-    string tag;
+    int    total;
+    int    loaded;
+    int    encoded;
+    int    request;
+    int    errors_before;
 
     errors       = 0;
     passed       = 0;
@@ -435,6 +768,10 @@ module tb_enc;
     enc_waits    = 0;
     gap_pct      = 0;
     ready_mode   = ReadyAlways;
+    job_cycle    = Watchdog;
+    load_busy    = 1'b0;
+    check_rows   = 1'b0;
+    rows_checked = 0;
 
     if (!$value$plusargs("vectors=%s", vec_dir)) vec_dir = "build/unit/enc/vectors";
     fd = $fopen({vec_dir, "/cases.txt"}, "r");
@@ -446,44 +783,21 @@ module tb_enc;
     rst_ni <= 1'b1;
     repeat (3) @(posedge clk_i);
 
+    total = count;
     for (int c = 0; c < count; c++) begin
-      code = $fscanf(
-        fd,
-        " %s %d %d %d %d %d %d %d %d %d %d %d",
-        tag,
-        q,
-        z,
-        nb,
-        mb,
-        s,
-        encodable,
-        kind,
-        ready_mode,
-        num_blocks,
-        num_in,
-        num_out
-      );
-      for (int b = 0; b < num_blocks; b++) begin
-        code =
-          $fscanf(fd, " %s %d %d %d %d", tag, blk_row[b], blk_col[b], blk_shift[b], blk_coef[b]);
-      end
-      for (int b = 0; b < num_in; b++) code = $fscanf(fd, " %s %h", tag, in_beats[b]);
-      for (int b = 0; b < num_out; b++) code = $fscanf(fd, " %s %h", tag, out_beats[b]);
+      read_case(fd);
 
       // The first two cases are the team codes at full rate, measured
-      steal_pct = c < 2 ? 0 : 30;
-      gap_pct   = c < 2 ? 0 : 25;
-      begin
-        int errors_before;
-        errors_before = errors;
-        if (c % 10 == 7 && kind == KindEncode) begin
-          reset_mid_job(c % NUM_CODES, 6 + (nb - mb) * mb * (c % 4 + 1) / 4);
-        end else if (c % 10 == 3 && kind == KindEncode) begin
-          reset_mid_job(c % NUM_CODES, 12 + (nb - mb) * mb + 2 * mb);
-        end
-        run_case(c, c % NUM_CODES, c == 0 || c % 10 == 5);
-        if (errors == errors_before) passed++;
+      steal_pct     = c < 2 ? 0 : 30;
+      gap_pct       = c < 2 ? 0 : 25;
+      errors_before = errors;
+      if (c % 10 == 7 && kind == KindEncode) begin
+        reset_mid_job(c % NUM_CODES, 6 + (nb - mb) * mb * (c % 4 + 1) / 4);
+      end else if (c % 10 == 3 && kind == KindEncode) begin
+        reset_mid_job(c % NUM_CODES, 12 + (nb - mb) * mb + 2 * mb);
       end
+      run_case(c, c % NUM_CODES, c == 0 || c % 10 == 5);
+      if (errors == errors_before) passed++;
       if (c < 2 && kind == KindEncode) begin
         $display("MEASURE enc_cycles_gf%0d_n%0d %0d", q, (nb - mb) * z - s + mb * z,
                  last_beat_cycle - first_beat_cycle + 1);
@@ -491,12 +805,46 @@ module tb_enc;
     end
     $fclose(fd);
 
+    // Decode row loads on the scheduler's port, against the team codes
+    fd = $fopen({vec_dir, "/loads.txt"}, "r");
+    if (fd == 0) $fatal(1, "FAIL tb_enc: no row load cases in %s", vec_dir);
+    code      = $fscanf(fd, "%d", count);
+    steal_pct = 0;
+    gap_pct   = 0;
+    while (other_valid) @(posedge clk_i);
+    check_rows = 1'b1;
+    loaded     = 0;
+    encoded    = 0;
+    for (int c = 0; c < count; c++) begin
+      read_case(fd);
+      if (kind == KindRowsOnly) begin
+        load_code_entry[loaded] = NUM_CODES - LoadCodes + loaded;
+        load_code(load_code_entry[loaded]);
+        loaded++;
+      end else begin
+        if (loaded != LoadCodes) $fatal(1, "FAIL tb_enc: %0d row load codes", loaded);
+        load_code(EncodeBase + encoded);
+        errors_before = errors;
+        row_load_sweep(EncodeBase + encoded, request);
+        if (errors == errors_before) passed++;
+        errors_before = errors;
+        len_err_row_load(EncodeBase + encoded, request);
+        if (errors == errors_before) passed++;
+        total += 2;
+        encoded++;
+      end
+    end
+    $fclose(fd);
+    check_rows = 1'b0;
+    $display("%0d rows checked on both row ports", rows_checked);
+    if (encoded != 2 || rows_checked == 0) fail("row load cases did not run");
+
     $display("%0d jobs started in the first cycle after reset", reset_starts);
     $display("row port: scheduler waited %0d cycles, encoder waited %0d cycles", other_waits,
              enc_waits);
     if (other_waits == 0 || enc_waits == 0) fail("no row port collision both ways");
     if (reset_starts < 2) fail("fewer than two jobs started in the first cycle after reset");
-    $display("%0d passed, %0d failed", passed, count - passed);
+    $display("%0d passed, %0d failed", passed, total - passed);
     if (errors != 0) $fatal(1, "FAIL tb_enc: %0d errors", errors);
     $display("PASS tb_enc");
     $finish;
