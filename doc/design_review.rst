@@ -557,8 +557,9 @@ fails, what was built, its cost and the runs that cover it.
 The scheduler and the encoder each have a row port of the code table, which
 grants its memory port a cycle ahead (section 5 of the README). The change
 was examined after it was built, by working cases through cycle by cycle and
-by a testbench of the code table and the encoder, with scheduler-like row
-loads on the other port, that is not kept in the suite. Requests of both
+by a testbench of the code table and the encoder with scheduler-like row
+loads on the other port, whose cases then went into the encoder unit test
+(rows 36 and 37). Requests of both
 ports in the same cycle from idle, a scheduler request in a cycle granted to
 the encoder, the end of the encoder's grant at row mb − 1, a length error
 that withdraws a granted encoder request, window block reads, block writes
