@@ -327,13 +327,24 @@ module tb;
   // One clock cycle
   // ===========================================================================
 
-  // Check what is due, drive the requests, record expectations from the
-  // reference as it stands, then apply this cycle's writes to it
+  // The work of a cycle is done by the cycle process at the end of the file.
+  // A task is copied by Verilator into every place that calls it, and this
+  // work called from each step of the test was most of its C++ build.
+  bit    cycle_req = 1'b0;
+  event  cycle_done;
+  string cycle_state;
+
   task automatic cycle();
-    @(negedge clk);
-    check_due();
-    drive_and_expect();
-    clear_req();
+`ifndef VERILATOR
+    process test_process;
+    test_process = process::self();
+    cycle_state  = test_process.get_randstate();
+`endif
+    cycle_req = 1'b1;
+    @(cycle_done);
+`ifndef VERILATOR
+    test_process.set_randstate(cycle_state);
+`endif
   endtask
 
   task automatic check_due();
@@ -1224,6 +1235,33 @@ module tb;
       $error("qmem unit test failed");
     end
     $finish;
+  end
+
+  // ===========================================================================
+  // Cycle process
+  // ===========================================================================
+
+  // Declared after the test, so that the simulator seeds the test as before.
+  // The process takes over the test's random state and hands it back, so
+  // that the simulator draws the same values as when the test did this work.
+  // Every process draws from one generator in Verilator, which skips this.
+
+  // Check what is due, drive the requests, record expectations from the
+  // reference as it stands, then apply this cycle's writes to it
+  always @(negedge clk) begin
+    if (cycle_req) begin
+`ifndef VERILATOR
+      process::self().set_randstate(cycle_state);
+`endif
+      check_due();
+      drive_and_expect();
+      clear_req();
+`ifndef VERILATOR
+      cycle_state = process::self().get_randstate();
+`endif
+      cycle_req = 1'b0;
+      ->cycle_done;
+    end
   end
 
 endmodule
