@@ -166,12 +166,16 @@ measure-top: $(STIM_DIR)/default/.done
 # =============================================================================
 
 # The suite runs up to JOBS targets at once and each top-level list runs its
-# own cases side by side, so the lists take half as many each to bound memory
+# own cases side by side, so the lists take half as many each to bound memory.
+# CI runs its lists with JOBS cases at a time, because a Verilator case takes
+# about 55 MB, and the default list is the last target of the run to end.
 SUITE_TB_JOBS = $(shell echo $$(( ($(JOBS) + 1) / 2 )))
 
-# Longest first, so the short targets fill the gaps at the end. The coverage
-# report reads the data of the top-level lists and runs after them.
-CI_TARGETS      = mutants $(foreach b,$(BUILDS),test-top-$(b)) formal $(UNIT_TESTS) \
+# Longest first, so the short targets fill the gaps at the end. The two
+# top-level lists come first, because each waits for its Verilator build,
+# whose front end runs on one core. The coverage report reads the data of
+# the top-level lists and runs after them.
+CI_TARGETS      = $(foreach b,$(BUILDS),test-top-$(b)) mutants formal $(UNIT_TESTS) \
                   lint-default lint-min elab-default elab-min
 SIGNOFF_TARGETS = mutants $(foreach b,$(BUILDS),test-top-sim-$(b)) \
                   $(filter-out mutants,$(CI_TARGETS)) \
@@ -194,7 +198,7 @@ tools-check:
 
 # The test cases are written first, because several targets read them
 ci: tools-check venv
-	@TB_JOBS=$(SUITE_TB_JOBS) MUTANT_JOBS=$(SUITE_TB_JOBS) dv/suite.sh $(BUILD)/suite/ci $(JOBS) \
+	@TB_JOBS=$(JOBS) MUTANT_JOBS=$(SUITE_TB_JOBS) dv/suite.sh $(BUILD)/suite/ci $(JOBS) \
 	  $(foreach b,$(BUILDS),stim-$(b)) -- $(CI_TARGETS) -- coverage-report
 
 signoff: tools-check venv
