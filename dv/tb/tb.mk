@@ -37,9 +37,16 @@ TB_COV_cov_min = --coverage-line --coverage-user
 # three jobs), which leaves every job one long compile.
 TB_CXX_OPT      ?= -O2
 TB_CXX_OPT_SLOW ?= -O0
+
+# Partial redundancy elimination and code hoisting stay off, because the
+# check-node update of the eight CNUs took about 50 CPU seconds per file
+# with them and 4 s without
+TB_CXX_FLAGS    ?= -fno-tree-pre -fno-code-hoisting
+
 TB_VERILATOR_FLAGS = --binary --timing --assert --x-initial unique \
                      -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
                      --top-module tb -j $(JOBS) --output-groups 0 -o Vtb \
+                     -CFLAGS "$(TB_CXX_FLAGS)" \
                      -MAKEFLAGS "OPT_FAST=$(TB_CXX_OPT) OPT_SLOW=$(TB_CXX_OPT_SLOW) OPT_GLOBAL=$(TB_CXX_OPT)"
 TB_PLUSARGS ?=
 
