@@ -17,8 +17,8 @@ QMEM_DEFINES_default :=
 QMEM_DEFINES_min     := +define+ERW_MIN_BUILD
 
 # The testbench loops stay rolled. The default build holds 2 x 256 Kbit of
-# APP cells, and its C++ build took about four minutes and 180 MB with two
-# jobs on a shared machine (the run itself under a minute).
+# APP cells, and its C++ build took about a minute with two jobs on a
+# shared machine (the run itself about 11 CPU seconds).
 QMEM_VL_FLAGS = --binary --timing --assert --x-initial unique -Wno-fatal --unroll-count 1 \
                 -j $(QMEM_JOBS)
 QMEM_VL_RUN   = +verilator+rand+reset+2 +verilator+seed+$(SEED)
