@@ -67,6 +67,10 @@ TB_RUN_SIM       = $(SIM) $(SIM_FLAGS) $(call SIM_RANDOM,$(SEED),erw_top) \
 
 tb-build: $(TB_DIR)/$(TB)/Vtb
 
+# A model built through the pattern rule is kept, not removed as an
+# intermediate file
+.PRECIOUS: $(TB_DIR)/%/Vtb
+
 tb-build-%: $(TB_DIR)/%/Vtb
 	@true
 
