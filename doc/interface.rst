@@ -836,8 +836,8 @@ occupies the encoder for
 
   T_enc = (nb − mb)·mb + 2·mb + ceil((N − S)·w / 256) + 16 cycles
 
-at most, counted from the first beat of its frame to the acceptance of the
-last output beat, while no decode reads code table rows. The code table
+at most, counted from the edge that takes the first beat of its frame to
+the edge that takes the last output beat, while no decode reads code table rows. The code table
 serves a decode's row reads first, so a decode that starts its row reads
 during an encode job delays that job by at most its mb rows plus one cycle. The first term is one cycle per block of the information
 part, present or absent. The team's GF(4) code (S = 0) takes at most 125
