@@ -68,17 +68,14 @@ foreach pattern $system_outputs {
 set unit $::env(DESIGN_NAME)
 
 # The HARQ store checks the row of each write against the writes in flight
-# before it answers ready in the same cycle. The intake gets 0.22 of the
-# period up to its write request and 0.3 from the ready, and the store the 0.48
-# between. The intake sends the request from its registers, and the store
-# spreads the row to the address registers of 256 macro groups, which took
-# about 1.2 ns in its layout.
+# before it answers ready in the same cycle. The intake gets 0.3 of the period
+# up to its write request and 0.3 from the ready, and the store the 0.4 between.
 if {$unit eq "erw_llrin"} {
-  set_output_delay -max [expr {$period * 0.78}] -clock clk {*}$port_options [get_ports hw_*_o]
+  set_output_delay -max [expr {$period * 0.7}] -clock clk {*}$port_options [get_ports hw_*_o]
   set_input_delay  -max [expr {$period * 0.7}] -clock clk {*}$port_options [get_ports hw_ready_i]
 }
 if {$unit eq "erw_harq"} {
-  set_input_delay  -max [expr {$period * 0.22}] -clock clk {*}$port_options [get_ports w_*_i]
+  set_input_delay  -max [expr {$period * 0.3}] -clock clk {*}$port_options [get_ports w_*_i]
   set_output_delay -max [expr {$period * 0.3}] -clock clk {*}$port_options [get_ports w_ready_o]
 }
 

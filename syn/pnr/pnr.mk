@@ -47,11 +47,6 @@ PNR_MACRO_FENCE_erw_c2v_lane = 12 12 147 147
 # time is 50 ps. Its hold repair aims at 30 ps instead.
 PNR_HOLD_MARGIN_erw_c2v_lane = 30
 
-# The intake's word-read data ports go straight into registers, whose input
-# hold budget is 0 ps under the unit skew. With the common margin one of them
-# ended 0.6 ps short at BC after routing.
-PNR_HOLD_MARGIN_erw_llrin = 30
-
 # The intake has 10,507 port bits, and its die at 45% has 7,008 pin places at
 # every second track
 PNR_PINS_erw_llrin = -min_distance 1 -min_distance_in_tracks
