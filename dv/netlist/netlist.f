@@ -1,3 +1,4 @@
++define+ERW_NETLIST
 +incdir+rtl
 rtl/erw_pkg.sv
 rtl/erw_sram_sp_model.sv

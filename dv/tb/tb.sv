@@ -332,6 +332,9 @@ module tb;
   // Probes of the top's wires
   // ===========================================================================
 
+  // A netlist keeps none of these wires, so its runs leave the probes out
+  // and fail a case that asks for a load count
+`ifndef ERW_NETLIST
   // Decode in progress, by context
   bit [1:0] decoding;
 
@@ -345,6 +348,7 @@ module tb;
       if (u_dut.sched_row_valid && u_dut.enc_row_valid) cover_events[COVER_SHARED_ROW_READ]++;
     end
   end
+`endif
 
   // ===========================================================================
   // Result
@@ -1541,11 +1545,15 @@ module tb;
 
       "expect_load": begin
         if ($sscanf(text, "%s %h %d %d", word, a, n, count) != 4 || count > n) bad_line(text);
+`ifdef ERW_NETLIST
+        else fail("expect_load needs the wires of the top, which a netlist does not keep");
+`else
         else begin
           load_tag.push_back(a);
           load_count.push_back(n);
           load_beside.push_back(count);
         end
+`endif
       end
 
       "wait_read": begin
