@@ -582,7 +582,7 @@ module tb_enc;
     load_busy         = rows > 0;
   endtask
 
-  task automatic finish_load(input string name);
+  task automatic finish_load(input string name, input int delta);
     int wait_cycles;
     wait_cycles = 0;
     while (load_busy && wait_cycles < Watchdog) begin
@@ -591,6 +591,14 @@ module tb_enc;
     end
     repeat (2) @(posedge clk_i);
     if (load_busy) fail($sformatf("%s: row load not served", name));
+    if (load_first - enc_first_request != delta) begin
+      fail($sformatf(
+           "%s: load began %0d cycles from the first row request, want %0d",
+           name,
+           load_first - enc_first_request,
+           delta
+           ));
+    end
     if (load_waits > 1) begin
       fail($sformatf(
            "%s: scheduler port waited %0d cycles over a load of %0d rows, want at most 1",
@@ -631,7 +639,7 @@ module tb_enc;
         load = load_code_entry[l];
         arm_load(load, table_mb[load], request + delta);
         run_job(name, entry, 1'b0, num_in, num_in - 1);
-        finish_load(name);
+        finish_load(name, delta);
 
         cycles  = job_last_beat - job_first_beat + 1;
         overlap = load_first <= job_last_beat && load_last >= job_first_beat;
@@ -641,14 +649,6 @@ module tb_enc;
         $display("%s: %0d-row load at %0d, %0d cycles, bound %0d, %0d reads over the encoder",
                  name, table_mb[load], delta, cycles, limit, held_cycles);
 
-        if (load_first - enc_first_request != delta) begin
-          fail($sformatf(
-               "%s: load began %0d cycles from the first row request, want %0d",
-               name,
-               load_first - enc_first_request,
-               delta
-               ));
-        end
         if (cycles > limit) begin
           fail($sformatf(
                "%s: %0d-row load at %0d, %0d cycles, want at most %0d",
@@ -684,19 +684,11 @@ module tb_enc;
         load = load_code_entry[l];
         arm_load(load, table_mb[load], request + delta);
         run_job(name, entry, 1'b0, 1, 0);
-        finish_load(name);
+        finish_load(name, delta);
         waits += load_waits;
         $display("%s: %0d-row load at %0d, scheduler waited %0d cycles, encoder read %0d rows",
                  name, table_mb[load], delta, load_waits, enc_rows);
 
-        if (load_first - enc_first_request != delta) begin
-          fail($sformatf(
-               "%s: load began %0d cycles from the first row request, want %0d",
-               name,
-               load_first - enc_first_request,
-               delta
-               ));
-        end
         if (tlast_cycle != enc_first_request || !tlast_requested) begin
           fail($sformatf(
                "%s: TLAST taken in job cycle %0d, first row request in %0d",
