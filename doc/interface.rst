@@ -783,12 +783,16 @@ dropped (invalid descriptor, older sequence number, timeout) does not touch
 the process. The ``harq_reset`` bit is 0 in every record of a job whose frame
 was not accepted into a context or process.
 
-A ready job is loaded from its process into a context at no less than 1,024
-bits per cycle (32 GF(4) or 4 GF(32) vectors), plus a fixed start of at most
-8 cycles. The team GF(4) code (3,888 positions) therefore loads in at most 130
-cycles. The latency field of the record counts the wait in the process and
-any load time, because it starts at the frame's last input beat. It stops at
-2^32 − 1 however long the job waits, as for any other job.
+A ready job is loaded from its process into a context at 2,048 bits per
+cycle. A process row holds one GF(32) vector, or eight GF(4) vectors of one
+block column, and eight rows are loaded per cycle. A GF(4) block column takes
+20 rows whatever its Z, so a load takes ⌈20·nb/8⌉ cycles for GF(4) and 4·nb
+cycles for GF(32), plus a fixed start of at most 8 cycles. The team GF(4)
+code (nb = 27) therefore loads in at most 76 cycles, and a GF(32) code of
+1,024 positions (nb = 32) in at most 136. The latency field of the record
+counts the wait in the process and any load time, because it starts at the
+frame's last input beat. It stops at 2^32 − 1 however long the job waits, as
+for any other job.
 
 8.8 Encode jobs
 ---------------
