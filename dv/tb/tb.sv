@@ -341,10 +341,17 @@ module tb;
   always @(posedge clk) begin
     if (!rst_n) begin
       decoding = '0;
+      foreach (decodes[i]) if (decodes[i].done == 0) decodes[i].done = cycle;
     end else begin
       if (u_dut.hl_start) note_load(4'(u_dut.hl_proc), u_dut.hl_ctx, decoding[!u_dut.hl_ctx]);
-      if (u_dut.dec_done_valid) decoding[u_dut.dec_done.ctx] = 1'b0;
-      if (u_dut.dec_cmd_valid && u_dut.dec_cmd_ready) decoding[u_dut.dec_cmd.ctx] = 1'b1;
+      if (u_dut.dec_done_valid) begin
+        decoding[u_dut.dec_done.ctx] = 1'b0;
+        note_decode_done(u_dut.dec_done.ctx);
+      end
+      if (u_dut.dec_cmd_valid && u_dut.dec_cmd_ready) begin
+        decoding[u_dut.dec_cmd.ctx] = 1'b1;
+        note_decode(4'(u_dut.dec_cmd.slot), u_dut.dec_cmd.ctx);
+      end
       if (u_dut.sched_row_valid && u_dut.enc_row_valid) cover_events[COVER_SHARED_ROW_READ]++;
     end
   end
@@ -1078,6 +1085,10 @@ module tb;
   logic  [31:0] load_tag       [$];
   int           load_count     [$];
   int           load_beside    [$];
+  string        wait_label     [$];
+  logic  [31:0] wait_tag       [$];
+  logic  [31:0] wait_busy      [$];
+  int           wait_bound     [$];
   int           drops_expected;
 
   // The port count runs from the edge that takes the last input beat to the
@@ -1134,6 +1145,58 @@ module tb;
            tag,
            next_to,
            beside
+           ));
+    end
+  endfunction
+
+  // The wait runs from the edge that takes the job's last input beat, where
+  // its job becomes ready in its process, to the edge at which the scheduler
+  // takes its decode command. The busy job must decode at the first edge and
+  // be the last decode taken before the job's own.
+  function automatic void check_wait(input string label, input logic [31:0] tag,
+                                     input logic [31:0] busy, input int bound);
+    int              own;
+    int              other;
+    longint unsigned waited;
+    own   = find_decode(tag);
+    other = find_decode(busy);
+    if (own < 0 || other < 0) begin
+      fail($sformatf("urgent_wait %s: no decode start seen for tag %0h or %0h", label, tag, busy));
+      return;
+    end
+    waited = decodes[own].start - decodes[own].frame_end;
+    $display("MEASURE %s %0d", label, waited);
+    info($sformatf(
+         "tag %0h last input beat at %0d, decode at %0d, tag %0h decodes from %0d to %0d",
+         tag,
+         decodes[own].frame_end,
+         decodes[own].start,
+         busy,
+         decodes[other].start,
+         decodes[other].done
+         ));
+    if (decodes[other].start > decodes[own].frame_end ||
+        (decodes[other].done != 0 && decodes[other].done <= decodes[own].frame_end)) begin
+      fail($sformatf(
+           "urgent_wait %s: tag %0h not decoding at the last input beat of tag %0h", label, busy, tag
+           ));
+    end
+    if (other != own - 1) begin
+      fail($sformatf(
+           "urgent_wait %s: %0d decodes taken between tag %0h and tag %0h",
+           label,
+           own - other - 1,
+           busy,
+           tag
+           ));
+    end
+    if (waited > longint'(bound)) begin
+      fail($sformatf(
+           "urgent_wait %s: tag %0h waited %0d cycles from its last input beat, bound %0d",
+           label,
+           tag,
+           waited,
+           bound
            ));
     end
   endfunction
@@ -1234,6 +1297,7 @@ module tb;
     end
     foreach (bound_tag[i]) check_latency_bound(bound_tag[i], bound_cycles[i]);
     foreach (load_tag[i]) check_loads(load_tag[i], load_count[i], load_beside[i]);
+    foreach (wait_tag[i]) check_wait(wait_label[i], wait_tag[i], wait_busy[i], wait_bound[i]);
     info($sformatf(
          "%0d records, %0d packets, %0d frames sent, %0d descriptor reads",
          records_seen,
@@ -1555,6 +1619,38 @@ module tb;
         end
 `endif
       end
+
+      "urgent_wait": begin
+        if ($sscanf(text, "%s %s %h %h %d", word, label, a, b, n) != 5 || n <= 0) bad_line(text);
+`ifdef ERW_NETLIST
+        else fail("urgent_wait needs the wires of the top, which a netlist does not keep");
+`else
+        else begin
+          wait_label.push_back(label);
+          wait_tag.push_back(a);
+          wait_busy.push_back(b);
+          wait_bound.push_back(n);
+        end
+`endif
+      end
+
+      "wait_decode": begin
+        if ($sscanf(text, "%s %h", word, a) != 2) bad_line(text);
+`ifdef ERW_NETLIST
+        else fail("wait_decode needs the wires of the top, which a netlist does not keep");
+`else
+        else begin
+          while (find_decode(a) < 0) @(posedge clk);
+        end
+`endif
+      end
+
+      "hold_input": begin
+        if ($sscanf(text, "%s %d", word, n) != 2 || n < 0) bad_line(text);
+        else input_limit = beats_sent + n;
+      end
+
+      "release_input": input_limit = -1;
 
       "wait_read": begin
         if ($sscanf(text, "%s %d", word, n) != 2) bad_line(text);

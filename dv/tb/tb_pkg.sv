@@ -34,6 +34,9 @@ package tb_pkg;
   int mem_lat_min = 1;
   int mem_lat_max = 4;
 
+  // The source offers no beat past this count of accepted beats, -1 for none
+  int input_limit = -1;
+
   function automatic bit chance(input int percent);
     return ($urandom_range(99, 0) < percent);
   endfunction
@@ -57,6 +60,10 @@ package tb_pkg;
   // Last beat of each sent frame, for the latency measurement
   logic [7:0] frame_end_tuser[$];
   longint unsigned frame_end_cycle[$];
+
+  function automatic bit input_held();
+    return input_limit >= 0 && beats_sent >= input_limit;
+  endfunction
 
   // ===========================================================================
   // Expectations
@@ -385,6 +392,54 @@ package tb_pkg;
            beside ? " while the other context decodes" : ""
            ));
     end
+  endfunction
+
+  // ===========================================================================
+  // Decode starts
+  // ===========================================================================
+
+  typedef struct {
+    logic [31:0]     tag;
+    bit              known;
+    bit              ctx;
+    longint unsigned start;
+    longint unsigned done;
+    longint unsigned frame_end;
+  } decode_t;
+
+  // Decodes in the order the scheduler accepted them, done 0 while in progress
+  decode_t decodes[$];
+
+  function automatic void note_decode(input logic [3:0] slot, input bit ctx);
+    decode_t entry;
+    entry.known = 1'b0;
+    entry.ctx   = ctx;
+    entry.start = cycle;
+    entry.done  = 0;
+    foreach (jobs_by_tag[tag]) begin
+      if (jobs_by_tag[tag].tuser[3:0] != slot || jobs_by_tag[tag].encode) continue;
+      if (jobs_by_tag[tag].recorded || !frame_done.exists(jobs_by_tag[tag].tuser)) continue;
+      entry.tag       = tag;
+      entry.known     = 1'b1;
+      entry.frame_end = frame_done[jobs_by_tag[tag].tuser];
+    end
+    decodes.push_back(entry);
+  endfunction
+
+  function automatic void note_decode_done(input bit ctx);
+    for (int i = decodes.size() - 1; i >= 0; i--) begin
+      if (decodes[i].ctx == ctx && decodes[i].done == 0) begin
+        decodes[i].done = cycle;
+        return;
+      end
+    end
+  endfunction
+
+  function automatic int find_decode(input logic [31:0] tag);
+    foreach (decodes[i]) begin
+      if (decodes[i].known && decodes[i].tag == tag) return i;
+    end
+    return -1;
   endfunction
 
   // ===========================================================================

@@ -65,7 +65,7 @@ module tb_src
 
       if (!offered || tready_i) begin
         offered = 1'b0;
-        if (src_beats.size() > 0 && chance(gaps_percent)) begin
+        if (src_beats.size() > 0 && !input_held() && chance(gaps_percent)) begin
           current = src_beats.pop_front();
           offered = 1'b1;
           tvalid_o <= 1'b1;
