@@ -444,6 +444,78 @@ def test_urgent_gf32_load(stim):
 
 
 # =============================================================================
+# Urgent GF(32) job loaded from its process behind the smallest decode
+# =============================================================================
+
+# Cycles from the start of the smallest decode to the release of the urgent
+# frame's last beat, well inside that decode
+LAST_BEAT_DELAY = 4
+
+
+def test_urgent_gf32_load_tiny(stim):
+    if only(stim, "default"):
+        return
+    tag = 0x7D000000
+    tiny = load_code("gf4_z8_mb1")
+    big = load_code("gf32_n1024")
+    small = load_code("gf4_z16_mb2")
+    stim.setup({0: tiny, 1: big, 2: small})
+    store = HarqStore()
+    rng = random.Random(0x7D0)
+    in_progress = decode_time(tiny, 1)
+    limit = in_progress + URGENT_MARGIN
+    stim.comment(f"decode in progress GF(4) Z {tiny.z} mb {tiny.mb} cap 1, bound {in_progress} "
+                 f"cycles, urgent bound {limit}, process load of {big.n} GF(32) vectors")
+
+    # A long decode in context 0 and the smallest decode loaded in context 1.
+    # The smallest decode is urgent, so the urgent frame cannot preempt it.
+    busy = Descriptor(tag=tag + 1, slot=0, seq=1, code=2, e=small.n, nc=1, cap=31,
+                      et_disable=True)
+    last = Descriptor(tag=tag + 2, slot=1, seq=2, code=0, e=tiny.n, nc=1, cap=1)
+    urgent = Descriptor(tag=tag + 3, slot=3, seq=3, code=1, e=big.n, nc=1, cap=4)
+    jobs = [(busy, make_frame(small, codeword(small, rng), small.n, 0, 0, 0), NORMAL,
+             "cap 31, decodes while the urgent frame starts"),
+            (last, make_frame(tiny, codeword(tiny, rng), tiny.n, 0, 0, 0), URGENT,
+             "urgent, loaded, in progress when the urgent frame ends"),
+            (urgent, noisy_frame(big, codeword(big, rng), 14.0, 0x7D3), URGENT,
+             "urgent, its frame goes to its process only")]
+    for desc, frame, ring, note in jobs:
+        code = stim.codes[desc.code][0]
+        result = run_harq_job(desc, code, True, frame, stim.offset, store, stim.build)
+        describe(stim, desc, result, note)
+        stim.post(desc, ring)
+        expect(stim, result)
+
+    # Both contexts are taken when the urgent frame starts. Its last beat is
+    # held until the smallest decode has started, so the frame ends while
+    # that decode runs. Context 0 comes free after the long job's packet,
+    # about as late as the smallest decode ends, so the load need not start
+    # beside that decode.
+    (_, busy_frame, _, _), (_, last_frame, _, _), (_, urgent_frame, _, _) = jobs
+    stim.frame(busy, busy_frame, small.q)
+    stim.cmd("wait_decode", f"{busy.tag:08X}")
+    beats = len(frame_beats(tiny.q, last_frame)) + len(frame_beats(big.q, urgent_frame))
+    stim.cmd("hold_input", beats - 1)
+    stim.frame(last, last_frame, tiny.q)
+    stim.frame(urgent, urgent_frame, big.q)
+    stim.cmd("wait_decode", f"{last.tag:08X}")
+    stim.cmd("wait", LAST_BEAT_DELAY)
+    stim.cmd("release_input")
+    stim.cmd("expect_load", f"{urgent.tag:08X}", 1, 0)
+
+    # The urgent job arrives at its frame's last input beat, where it becomes
+    # ready in its process, and must start decoding within the bound of the
+    # smallest decode plus the margin. The specification names no other
+    # point for the arrival of a job.
+    stim.comment(f"urgent decode start from its last input beat within {limit} cycles")
+    stim.cmd("urgent_wait", "urgent_start_gf32_load_tiny", f"{urgent.tag:08X}",
+             f"{last.tag:08X}", limit)
+    stim.cmd("measure", f"{urgent.tag:08X}", "urgent_gf32_1024_loaded_tiny")
+    stim.cmd("wait_cpl", stim.jobs)
+    harq_status(stim, store)
+
+
+# =============================================================================
 # Descriptor ring tail written back over an open read
 # =============================================================================
 
@@ -559,6 +631,7 @@ DIRECTED_TESTS = {
     "harq_preempt_load": test_harq_preempt_load,
     "harq_reset_load": test_harq_reset_load,
     "urgent_gf32_load": test_urgent_gf32_load,
+    "urgent_gf32_load_tiny": test_urgent_gf32_load_tiny,
     "tail_back_read_open": test_tail_back_read_open,
     "halt_read_edge": test_halt_read_edge,
 }
