@@ -434,7 +434,10 @@ codes at I = 10 against these bounds.
 
 An urgent job (section 8.1) that arrives while both contexts are busy starts
 decoding within the bound of the decode in progress plus 200 cycles, provided
-no earlier urgent job is pending and the output stream is ready.
+no earlier urgent job is pending and the output stream is ready. The job
+arrives at the edge that takes its frame's last input beat, where it becomes
+ready, and the decode in progress is the one running at that edge. The wait
+ends at the edge at which its decode starts.
 
 8. Jobs
 =======
