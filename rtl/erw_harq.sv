@@ -61,15 +61,31 @@ module erw_harq
     .rst_no(rst_ni)
   );
 
-  // Taken in cycle 0, read in cycle 1 from the address register of the macro
-  // group, stored row back in cycle 2 through the read select of the group,
-  // four combine stages, write in cycle WR_LAT. A row in flight is read again
-  // only for other lanes, and its later write takes those lanes from the
-  // newest write of the row. Port 1 never passes port 0, so rows are written
-  // in port order.
-  localparam int WR_LAT = HARQ_CTX_LAT - 1;
-  localparam int RD_STAGE = 2;
+  // A write is issued from the skid register in cycle 0 and moves one stage
+  // a cycle. Stage 1 sends its read to the region of its row, the region
+  // returns the stored row in stage 4, and the merge of the regions reaches
+  // the combine in stage RD_STAGE. The combined row of stage C_STAGE is
+  // registered for the context output, and the row reaches the macro from a
+  // register of its region in stage W_STAGE + 1. A row in flight is read
+  // again only for other lanes, and its later write takes those lanes from
+  // the newest write of the row.
+  //
+  // The write is held back two cycles past the context output on purpose.
+  // A group cannot read and write in one cycle, and a read meets the write
+  // issued W_STAGE - 1 cycles before it. Streams of one or two rows a cycle
+  // would meet their own group at every write for a distance of 8 or 9, so
+  // the distance is 10.
+  localparam int RD_STAGE = 5;
+  localparam int COMB_STAGES = 4;
+  localparam int C_STAGE = RD_STAGE + COMB_STAGES;
+  localparam int W_STAGE = C_STAGE + 2;
+  localparam int FWD = W_STAGE - 2;
   localparam int MSEL_W = $clog2(HARQ_MACROS);
+
+  // The skid cycle and the output register come on top of the stages
+  if (HARQ_CTX_LAT != C_STAGE + 2) begin : g_bad_latency
+    $error("HARQ_CTX_LAT does not match the store pipeline");
+  end
 
   typedef struct packed {
     logic                   valid;
@@ -81,61 +97,62 @@ module erw_harq
   } wr_op_t;
 
   // ===========================================================================
+  // Skid register and issue
+  // ===========================================================================
+
+  logic [       1:0]                  is_valid;
+  logic [PROC_W-1:0]                  is_proc;
+  logic                               is_q32;
+  logic [       1:0][HARQ_ROW_AW-1:0] is_row;
+  logic [       1:0][      LANES-1:0] is_lane_en;
+  logic [       1:0][      LANES-1:0] is_add;
+  logic [       1:0][ HARQ_ROW_W-1:0] is_data;
+
+  erw_harq_skid #(
+    .Span(W_STAGE - 1)
+  ) u_skid (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .w_valid_i   (w_valid_i),
+    .w_ready_o   (w_ready_o),
+    .w_proc_i    (w_proc_i),
+    .w_q32_i     (w_q32_i),
+    .w_row_i     (w_row_i),
+    .w_lane_en_i (w_lane_en_i),
+    .w_add_i     (w_add_i),
+    .w_data_i    (w_data_i),
+    .is_valid_o  (is_valid),
+    .is_proc_o   (is_proc),
+    .is_q32_o    (is_q32),
+    .is_row_o    (is_row),
+    .is_lane_en_o(is_lane_en),
+    .is_add_o    (is_add),
+    .is_data_o   (is_data)
+  );
+
+  // ===========================================================================
   // Write pipelines
   // ===========================================================================
 
-  wr_op_t [1:0][  WR_LAT:1]                 op_q;
+  wr_op_t [1:0][ W_STAGE:1]                 op_q;
   logic   [1:0][RD_STAGE:1][HARQ_ROW_W-1:0] recv_q;
-  logic   [1:0]                             accept;
-  logic   [1:0]                             row_busy;
-  logic   [1:0]                             macro_busy;
   wr_op_t [1:0]                             wr_op;
-  logic                                     pair_clash;
 
-  assign wr_op[0] = op_q[0][WR_LAT];
-  assign wr_op[1] = op_q[1][WR_LAT];
-
-  // The combine stages carry their own copy of the mode and add mask
-  logic unused_op;
-  assign unused_op = ^{wr_op[0].q32, wr_op[0].add, wr_op[1].q32, wr_op[1].add};
-
-  always_comb begin
-    for (int k = 0; k < 2; k++) begin
-      row_busy[k]   = 1'b0;
-      macro_busy[k] = 1'b0;
-      for (int j = 0; j < 2; j++) begin
-        for (int d = 1; d < WR_LAT; d++) begin
-          if (op_q[j][d].valid && op_q[j][d].row == w_row_i[k] &&
-              (w_q32_i || (op_q[j][d].lane_en & w_lane_en_i[k]) != '0)) begin
-            row_busy[k] = 1'b1;
-          end
-        end
-        if (op_q[j][WR_LAT-1].valid &&
-            op_q[j][WR_LAT-1].row[MSEL_W-1:0] == w_row_i[k][MSEL_W-1:0]) begin
-          macro_busy[k] = 1'b1;
-        end
-      end
-    end
-  end
-
-  assign pair_clash = w_row_i[1][MSEL_W-1:0] == w_row_i[0][MSEL_W-1:0];
-  assign w_ready_o[0] = !row_busy[0] && !macro_busy[0];
-  assign w_ready_o[1] = !row_busy[1] && !macro_busy[1] && (!w_valid_i[0] || accept[0]) &&
-                        !(w_valid_i[0] && pair_clash);
-  assign accept = w_valid_i & w_ready_o;
+  assign wr_op[0] = op_q[0][C_STAGE];
+  assign wr_op[1] = op_q[1][C_STAGE];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       op_q <= '0;
     end else begin
       for (int k = 0; k < 2; k++) begin
-        op_q[k][1].valid   <= accept[k];
-        op_q[k][1].proc    <= w_proc_i;
-        op_q[k][1].q32     <= w_q32_i;
-        op_q[k][1].row     <= w_row_i[k];
-        op_q[k][1].lane_en <= w_lane_en_i[k];
-        op_q[k][1].add     <= w_add_i[k];
-        for (int d = 2; d <= WR_LAT; d++) begin
+        op_q[k][1].valid   <= is_valid[k];
+        op_q[k][1].proc    <= is_proc;
+        op_q[k][1].q32     <= is_q32;
+        op_q[k][1].row     <= is_row[k];
+        op_q[k][1].lane_en <= is_lane_en[k];
+        op_q[k][1].add     <= is_add[k];
+        for (int d = 2; d <= W_STAGE; d++) begin
           op_q[k][d] <= op_q[k][d-1];
         end
       end
@@ -144,45 +161,170 @@ module erw_harq
 
   always_ff @(posedge clk_i) begin
     for (int k = 0; k < 2; k++) begin
-      if (accept[k]) begin
-        recv_q[k][1] <= w_data_i[k];
+      if (is_valid[k]) begin
+        recv_q[k][1] <= is_data[k];
       end
-      if (op_q[k][1].valid) begin
-        recv_q[k][2] <= recv_q[k][1];
+      for (int d = 2; d <= RD_STAGE; d++) begin
+        if (op_q[k][d-1].valid) begin
+          recv_q[k][d] <= recv_q[k][d-1];
+        end
       end
     end
+  end
+
+  // ===========================================================================
+  // Macro regions
+  // ===========================================================================
+
+  // Region m holds row select m of every process, so that a load gathers
+  // each of its eight rows inside one region. Reads and writes reach the
+  // regions from stage registers, and the read rows and loads come back
+  // from registers of each region.
+  logic [              1:0]                  rd_valid;
+  logic [              1:0][     PROC_W-1:0] rd_proc;
+  logic [              1:0][HARQ_ROW_AW-1:0] rd_row;
+  logic [              1:0]                  wr_valid;
+  logic [              1:0][     PROC_W-1:0] wr_proc;
+  logic [              1:0][HARQ_ROW_AW-1:0] wr_row;
+  logic [              1:0][ HARQ_ROW_W-1:0] wr_data_q;
+  logic [              1:0][ HARQ_ROW_W-1:0] wr_late_q;
+  logic                                      ld_busy_q;
+  logic [HARQ_MACRO_AW-1:0]                  ld_group_q;
+  logic [       PROC_W-1:0]                  ld_proc_q;
+  logic [  HARQ_MACROS-1:0][            1:0] region_port;
+  logic [  HARQ_MACROS-1:0][ HARQ_ROW_W-1:0] region_row;
+  logic [  HARQ_MACROS-1:0][ HARQ_ROW_W-1:0] region_load;
+
+  for (genvar k = 0; k < 2; k++) begin : g_request
+    assign rd_valid[k] = op_q[k][1].valid;
+    assign rd_proc[k]  = op_q[k][1].proc;
+    assign rd_row[k]   = op_q[k][1].row;
+    assign wr_valid[k] = op_q[k][W_STAGE].valid;
+    assign wr_proc[k]  = op_q[k][W_STAGE].proc;
+    assign wr_row[k]   = op_q[k][W_STAGE].row;
+  end
+
+  for (genvar m = 0; m < HARQ_MACROS; m++) begin : g_region
+    erw_harq_region #(
+      .Region(m)
+    ) u_region (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .rd_valid_i(rd_valid),
+      .rd_proc_i (rd_proc),
+      .rd_row_i  (rd_row),
+      .wr_valid_i(wr_valid),
+      .wr_proc_i (wr_proc),
+      .wr_row_i  (wr_row),
+      .wr_data_i (wr_late_q),
+      .ld_valid_i(ld_busy_q),
+      .ld_proc_i (ld_proc_q),
+      .ld_group_i(ld_group_q),
+      .rd_port_o (region_port[m]),
+      .rd_data_o (region_row[m]),
+      .ld_data_o (region_load[m])
+    );
+  end
+
+  // The stored row of each port is merged from the region registers and
+  // registered again before the combine
+  logic [1:0][HARQ_ROW_W-1:0] merged;
+  logic [1:0][HARQ_ROW_W-1:0] stored_q;
+
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      merged[k] = '0;
+      for (int m = 0; m < HARQ_MACROS; m++) begin
+        merged[k] |= {HARQ_ROW_W{region_port[m][k]}} & region_row[m];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    stored_q <= merged;
+  end
+
+  // ===========================================================================
+  // Combine
+  // ===========================================================================
+
+  logic [1:0][HARQ_ROW_W-1:0] comb_row;
+  logic [1:0]                 comb_valid;
+
+  for (genvar k = 0; k < 2; k++) begin : g_comb
+    logic   [HARQ_ROW_W-1:0] recv_merged;
+    logic   [     LANES-1:0] add_merged;
+    wr_op_t                  op;
+
+    assign op = op_q[k][RD_STAGE];
+
+    // The regions stand for the process and row of the read
+    logic unused_sel;
+    assign unused_sel = ^{op.proc, op.row};
+
+    // Lanes outside the write keep the stored symbol
+    always_comb begin
+      recv_merged = recv_q[k][RD_STAGE];
+      add_merged  = op.add & op.lane_en;
+      if (op.q32) begin
+        if (!op.lane_en[0]) recv_merged = stored_q[k];
+        add_merged = {{(LANES - 1) {1'b0}}, add_merged[0]};
+      end else begin
+        for (int l = 0; l < LANES; l++) begin
+          if (!op.lane_en[l]) recv_merged[l*SYM4_W+:SYM4_W] = stored_q[k][l*SYM4_W+:SYM4_W];
+        end
+      end
+    end
+
+    erw_harq_comb u_comb (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .valid_i (op.valid),
+      .q32_i   (op.q32),
+      .add_i   (add_merged),
+      .stored_i(stored_q[k]),
+      .recv_i  (recv_merged),
+      .valid_o (comb_valid[k]),
+      .row_o   (comb_row[k])
+    );
   end
 
   // ===========================================================================
   // Recent writes
   // ===========================================================================
 
-  logic [       1:0][HARQ_ROW_W-1:0]                  comb_row;
-  logic [       1:0]                                  comb_valid;
-  logic [WR_LAT-2:0][           1:0]                  hist_valid_q;
-  logic [WR_LAT-2:0][           1:0][HARQ_ROW_AW-1:0] hist_row_q;
-  logic [WR_LAT-1:0][           1:0][ HARQ_ROW_W-1:0] hist_data_q;
-  logic [       1:0][    WR_LAT-1:0][            1:0] pick_d;
-  logic [       1:0][    WR_LAT-1:0][            1:0] pick_q;
-  logic [       1:0][HARQ_ROW_W-1:0]                  wr_data;
+  // A row read in cycle 3 after its issue misses the writes issued up to FWD
+  // cycles before it, which reach the macro after that read
+  logic [FWD-2:0][           1:0]                  hist_valid_q;
+  logic [FWD-2:0][           1:0][     PROC_W-1:0] hist_proc_q;
+  logic [FWD-2:0][           1:0][HARQ_ROW_AW-1:0] hist_row_q;
+  logic [FWD-1:0][           1:0][ HARQ_ROW_W-1:0] hist_data_q;
+  logic [    1:0][       FWD-1:0][            1:0] pick_d;
+  logic [    1:0][       FWD-1:0][            1:0] pick_q;
+  logic [    1:0][HARQ_ROW_W-1:0]                  wr_data;
 
   // The newest earlier write of a row is picked a cycle ahead, against the
   // entries that the history will hold when the write reaches its last stage.
-  // This keeps the row compares off the path to the combine output.
+  // This keeps the row compares off the path to the write register.
   always_comb begin
     for (int k = 0; k < 2; k++) begin
-      logic found;
+      logic                   found;
+      logic [     PROC_W-1:0] next_proc;
+      logic [HARQ_ROW_AW-1:0] next_row;
+      next_proc = op_q[k][C_STAGE-1].proc;
+      next_row  = op_q[k][C_STAGE-1].row;
       found     = 1'b0;
       pick_d[k] = '0;
       for (int j = 1; j >= 0; j--) begin
-        if (!found && comb_valid[j] && wr_op[j].row == op_q[k][WR_LAT-1].row) begin
+        if (!found && comb_valid[j] && wr_op[j].proc == next_proc && wr_op[j].row == next_row) begin
           pick_d[k][0][j] = 1'b1;
           found           = 1'b1;
         end
       end
-      for (int d = 1; d < WR_LAT; d++) begin
+      for (int d = 1; d < FWD; d++) begin
         for (int j = 1; j >= 0; j--) begin
-          if (!found && hist_valid_q[d-1][j] && hist_row_q[d-1][j] == op_q[k][WR_LAT-1].row) begin
+          if (!found && hist_valid_q[d-1][j] && hist_proc_q[d-1][j] == next_proc &&
+              hist_row_q[d-1][j] == next_row) begin
             pick_d[k][d][j] = 1'b1;
             found           = 1'b1;
           end
@@ -194,11 +336,13 @@ module erw_harq
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hist_valid_q <= '0;
+      hist_proc_q  <= '0;
       hist_row_q   <= '0;
       pick_q       <= '0;
     end else begin
-      hist_valid_q <= {hist_valid_q[WR_LAT-3:0], comb_valid};
-      hist_row_q   <= {hist_row_q[WR_LAT-3:0], wr_op[1].row, wr_op[0].row};
+      hist_valid_q <= {hist_valid_q[FWD-3:0], comb_valid};
+      hist_proc_q  <= {hist_proc_q[FWD-3:0], wr_op[1].proc, wr_op[0].proc};
+      hist_row_q   <= {hist_row_q[FWD-3:0], wr_op[1].row, wr_op[0].row};
       pick_q       <= pick_d;
     end
   end
@@ -208,7 +352,7 @@ module erw_harq
     for (int k = 0; k < 2; k++) begin
       logic [HARQ_ROW_W-1:0] newest;
       newest = pick_q[k] == '0 ? comb_row[k] : '0;
-      for (int d = 0; d < WR_LAT; d++) begin
+      for (int d = 0; d < FWD; d++) begin
         for (int j = 0; j < 2; j++) begin
           newest |= {HARQ_ROW_W{pick_q[k][d][j]}} & hist_data_q[d][j];
         end
@@ -223,186 +367,17 @@ module erw_harq
   end
 
   always_ff @(posedge clk_i) begin
-    hist_data_q <= {hist_data_q[WR_LAT-2:0], wr_data[1], wr_data[0]};
+    hist_data_q <= {hist_data_q[FWD-2:0], wr_data[1], wr_data[0]};
   end
 
   // ===========================================================================
-  // Process macros
+  // Write register and context output
   // ===========================================================================
 
-  // Every group of macros (one process, one row select) takes its enable,
-  // write select and address from registers of its own, so that no input
-  // and no single register fans out to all macros. The requests are formed
-  // a cycle ahead: a taken write is read in the next cycle, and the write
-  // and load of the next cycle come from the stage before and from the next
-  // load state. The read data leaves the group gated by a select register
-  // of each port and of the load, set in the cycle of the read, so the rows
-  // are merged by an OR of the data alone.
-  logic                                                                    ld_read;
-  logic                                                                    ld_busy_d;
-  logic [HARQ_MACRO_AW-1:0]                                                ld_group_q;
-  logic [HARQ_MACRO_AW-1:0]                                                ld_group_d;
-  logic [       PROC_W-1:0]                                                ld_proc_q;
-  logic [       PROC_W-1:0]                                                ld_proc_d;
-  logic [              1:0][NUM_PROC-1:0][HARQ_MACROS-1:0][HARQ_ROW_W-1:0] rd_gated;
-  logic [  HARQ_MACROS-1:0][NUM_PROC-1:0]                                  ld_sel;
-  logic [  HARQ_MACROS-1:0][NUM_PROC-1:0][ HARQ_ROW_W-1:0]                 ld_gated;
-
-  for (genvar p = 0; p < NUM_PROC; p++) begin : g_proc
-    for (genvar m = 0; m < HARQ_MACROS; m++) begin : g_macro
-      logic [              1:0] wr_hit;
-      logic [              1:0] rd_hit;
-      logic [              1:0] rd_sel_d;
-      logic [              1:0] rd_sel_q;
-      logic                     ld_hit;
-      logic                     ld_sel_q;
-      logic                     en_q;
-      logic                     we_q;
-      logic                     wsel_q;
-      logic [HARQ_MACRO_AW-1:0] addr_q;
-      logic [HARQ_MACRO_AW-1:0] addr_d;
-      logic [   HARQ_ROW_W-1:0] wdata;
-      logic [   HARQ_ROW_W-1:0] rdata;
-
-      for (genvar k = 0; k < 2; k++) begin : g_port
-        assign wr_hit[k] = op_q[k][WR_LAT-1].valid && op_q[k][WR_LAT-1].proc == PROC_W'(p) &&
-                           op_q[k][WR_LAT-1].row[MSEL_W-1:0] == MSEL_W'(m);
-        assign rd_hit[k] = accept[k] && w_proc_i == PROC_W'(p) &&
-                           w_row_i[k][MSEL_W-1:0] == MSEL_W'(m);
-        assign rd_sel_d[k] = op_q[k][RD_STAGE-1].valid &&
-                             op_q[k][RD_STAGE-1].proc == PROC_W'(p) &&
-                             op_q[k][RD_STAGE-1].row[MSEL_W-1:0] == MSEL_W'(m);
-        assign rd_gated[k][p][m] = {HARQ_ROW_W{rd_sel_q[k]}} & rdata;
-
-        `ERW_ASSERT(a_select_in_step,
-                    rd_sel_q[k] == (op_q[k][RD_STAGE].valid &&
-                                    op_q[k][RD_STAGE].proc == PROC_W'(p) &&
-                                    op_q[k][RD_STAGE].row[MSEL_W-1:0] == MSEL_W'(m)))
-      end
-
-      assign ld_sel[m][p]   = ld_sel_q;
-      assign ld_gated[m][p] = {HARQ_ROW_W{ld_sel_q}} & rdata;
-
-      assign ld_hit         = ld_busy_d && ld_proc_d == PROC_W'(p);
-
-      always_comb begin
-        if (wr_hit[0]) begin
-          addr_d = op_q[0][WR_LAT-1].row[HARQ_ROW_AW-1:MSEL_W];
-        end else if (wr_hit[1]) begin
-          addr_d = op_q[1][WR_LAT-1].row[HARQ_ROW_AW-1:MSEL_W];
-        end else if (rd_hit[0]) begin
-          addr_d = w_row_i[0][HARQ_ROW_AW-1:MSEL_W];
-        end else if (rd_hit[1]) begin
-          addr_d = w_row_i[1][HARQ_ROW_AW-1:MSEL_W];
-        end else begin
-          addr_d = ld_group_d;
-        end
-      end
-
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          en_q     <= 1'b0;
-          we_q     <= 1'b0;
-          rd_sel_q <= '0;
-          ld_sel_q <= 1'b0;
-        end else begin
-          en_q     <= |wr_hit || |rd_hit || ld_hit;
-          we_q     <= |wr_hit;
-          rd_sel_q <= rd_sel_d;
-          ld_sel_q <= ld_read && ld_proc_q == PROC_W'(p);
-        end
-      end
-
-      always_ff @(posedge clk_i) begin
-        wsel_q <= wr_hit[1];
-        addr_q <= addr_d;
-      end
-
-      assign wdata = wsel_q ? wr_data[1] : wr_data[0];
-
-      erw_ram_sp #(
-        .DEPTH(HARQ_ROWS / HARQ_MACROS),
-        .WIDTH(HARQ_ROW_W)
-      ) u_ram (
-        .clk_i  (clk_i),
-        .en_i   (en_q),
-        .we_i   (we_q),
-        .addr_i (addr_q),
-        .wdata_i(wdata),
-        .rdata_o(rdata)
-      );
-
-      `ERW_ASSERT(a_one_access, $onehot0({wr_hit, rd_hit, ld_hit}))
-      `ERW_ASSERT(a_write_in_step,
-                  we_q == (comb_valid[0] && wr_op[0].proc == PROC_W'(p) &&
-                                            wr_op[0].row[MSEL_W-1:0] == MSEL_W'(m) ||
-                                            comb_valid[1] && wr_op[1].proc == PROC_W'(p) &&
-                                            wr_op[1].row[MSEL_W-1:0] == MSEL_W'(m)))
-    end
-  end
-
-  // ===========================================================================
-  // Combine
-  // ===========================================================================
-
-  for (genvar k = 0; k < 2; k++) begin : g_comb
-    logic   [HARQ_ROW_W-1:0] stored;
-    logic   [HARQ_ROW_W-1:0] recv_merged;
-    logic   [     LANES-1:0] add_merged;
-    wr_op_t                  op;
-
-    assign op = op_q[k][RD_STAGE];
-
-    // The read selects of the macro groups stand for the process and row
-    logic unused_sel;
-    assign unused_sel = ^{op.proc, op.row};
-
-    // Per bit, so that the OR is a balanced tree
-    always_comb begin
-      for (int b = 0; b < HARQ_ROW_W; b++) begin
-        logic [NUM_PROC-1:0][HARQ_MACROS-1:0] column;
-        for (int p = 0; p < NUM_PROC; p++) begin
-          for (int m = 0; m < HARQ_MACROS; m++) begin
-            column[p][m] = rd_gated[k][p][m][b];
-          end
-        end
-        stored[b] = |column;
-      end
-    end
-
-    // Lanes outside the write keep the stored symbol
-    always_comb begin
-      recv_merged = recv_q[k][RD_STAGE];
-      add_merged  = op.add & op.lane_en;
-      if (op.q32) begin
-        if (!op.lane_en[0]) recv_merged = stored;
-        add_merged = {{(LANES - 1) {1'b0}}, add_merged[0]};
-      end else begin
-        for (int l = 0; l < LANES; l++) begin
-          if (!op.lane_en[l]) recv_merged[l*SYM4_W+:SYM4_W] = stored[l*SYM4_W+:SYM4_W];
-        end
-      end
-    end
-
-    erw_harq_comb u_comb (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .valid_i (op.valid),
-      .q32_i   (op.q32),
-      .add_i   (add_merged),
-      .stored_i(stored),
-      .recv_i  (recv_merged),
-      .valid_o (comb_valid[k]),
-      .row_o   (comb_row[k])
-    );
-
-  end
-
-  // Combined rows leave through a register toward the intake
+  // One register per port drives the intake, and the next one the regions
   logic [1:0]                  c_valid_q;
   logic [1:0][HARQ_ROW_AW-1:0] c_row_q;
   logic [1:0][      LANES-1:0] c_lane_en_q;
-  logic [1:0][ HARQ_ROW_W-1:0] c_data_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -417,7 +392,15 @@ module erw_harq
       if (comb_valid[k]) begin
         c_row_q[k]     <= wr_op[k].row;
         c_lane_en_q[k] <= wr_op[k].lane_en;
-        c_data_q[k]    <= wr_data[k];
+        wr_data_q[k]   <= wr_data[k];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < 2; k++) begin
+      if (op_q[k][C_STAGE+1].valid) begin
+        wr_late_q[k] <= wr_data_q[k];
       end
     end
   end
@@ -425,44 +408,46 @@ module erw_harq
   assign c_valid_o   = c_valid_q;
   assign c_row_o     = c_row_q;
   assign c_lane_en_o = c_lane_en_q;
-  assign c_data_o    = c_data_q;
+  assign c_data_o    = wr_data_q;
 
   // ===========================================================================
   // Context load
   // ===========================================================================
 
-  logic                   ld_busy_q;
-  logic [  HARQ_ROW_AW:0] ld_rows_q;
-  logic [  HARQ_ROW_AW:0] ld_next;
-  logic                   ld_last;
-  logic                   hl_valid_q;
-  logic                   hl_last_q;
-  logic [HARQ_ROW_AW-1:0] hl_row_q;
-  logic [HARQ_MACROS-1:0] hl_row_en_q;
+  // The load state is registered before it reaches the regions, and the
+  // rows come back from the load registers of the regions three cycles
+  // after each read request
+  logic [    HARQ_ROW_AW:0] ld_rows_q;
+  logic [    HARQ_ROW_AW:0] ld_next;
+  logic                     ld_last;
+  logic                     ld_busy_d;
+  logic [HARQ_MACRO_AW-1:0] ld_group_d;
+  logic [       PROC_W-1:0] ld_proc_d;
 
-  assign ld_read = ld_busy_q;
   assign ld_next = (HARQ_ROW_AW + 1)'({ld_group_q, MSEL_W'(0)}) + (HARQ_ROW_AW + 1)'(HARQ_MACROS);
   assign ld_last = ld_next >= ld_rows_q;
 
+  always_comb begin
+    ld_busy_d  = ld_busy_q;
+    ld_group_d = ld_group_q;
+    ld_proc_d  = ld_proc_q;
+    if (ld_start_i && !ld_busy_q) begin
+      ld_busy_d  = ld_rows_i != '0;
+      ld_group_d = '0;
+      ld_proc_d  = ld_proc_i;
+    end else if (ld_busy_q) begin
+      ld_busy_d  = !ld_last;
+      ld_group_d = ld_group_q + 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ld_busy_q   <= 1'b0;
-      ld_group_q  <= '0;
-      ld_proc_q   <= '0;
-      ld_rows_q   <= '0;
-      hl_valid_q  <= 1'b0;
-      hl_last_q   <= 1'b0;
-      hl_row_q    <= '0;
-      hl_row_en_q <= '0;
+      ld_busy_q  <= 1'b0;
+      ld_group_q <= '0;
+      ld_proc_q  <= '0;
+      ld_rows_q  <= '0;
     end else begin
-      hl_valid_q <= ld_read;
-      hl_last_q  <= ld_read && ld_last;
-      if (ld_read) begin
-        hl_row_q <= {ld_group_q, MSEL_W'(0)};
-        for (int m = 0; m < HARQ_MACROS; m++) begin
-          hl_row_en_q[m] <= (HARQ_ROW_AW + 1)'({ld_group_q, MSEL_W'(m)}) < ld_rows_q;
-        end
-      end
       ld_busy_q  <= ld_busy_d;
       ld_group_q <= ld_group_d;
       ld_proc_q  <= ld_proc_d;
@@ -472,69 +457,52 @@ module erw_harq
     end
   end
 
-  // The macro groups take the next load state into their own registers
-  always_comb begin
-    ld_busy_d  = ld_busy_q;
-    ld_group_d = ld_group_q;
-    ld_proc_d  = ld_proc_q;
-    if (ld_start_i && !ld_busy_q) begin
-      ld_busy_d  = ld_rows_i != '0;
-      ld_group_d = '0;
-      ld_proc_d  = ld_proc_i;
-    end else if (ld_read) begin
-      ld_busy_d  = !ld_last;
-      ld_group_d = ld_group_q + 1'b1;
-    end
-  end
+  // Row number, row enables and last flag follow the rows in three stages
+  localparam int LD_STAGES = 3;
 
-  // The load leaves through one more register stage, because the macro
-  // output and the OR over the processes take most of the period before the
-  // APP memory's own half
-  logic                                   hl_out_valid_q;
-  logic                                   hl_busy_q;
-  logic                                   hl_out_last_q;
-  logic [HARQ_ROW_AW-1:0]                 hl_out_row_q;
-  logic [HARQ_MACROS-1:0]                 hl_out_row_en_q;
-  logic [HARQ_MACROS-1:0][HARQ_ROW_W-1:0] hl_out_data_q;
-  logic [HARQ_MACROS-1:0][HARQ_ROW_W-1:0] ld_row;
+  logic [  LD_STAGES-1:0]                  hl_valid_q;
+  logic [  LD_STAGES-1:0]                  hl_last_q;
+  logic [  LD_STAGES-1:0][HARQ_ROW_AW-1:0] hl_row_q;
+  logic [  LD_STAGES-1:0][HARQ_MACROS-1:0] hl_row_en_q;
+  logic                                    hl_busy_q;
+  logic [HARQ_MACROS-1:0]                  row_en;
 
   always_comb begin
     for (int m = 0; m < HARQ_MACROS; m++) begin
-      ld_row[m] = '0;
-      for (int p = 0; p < NUM_PROC; p++) begin
-        ld_row[m] |= ld_gated[m][p];
-      end
+      row_en[m] = (HARQ_ROW_AW + 1)'({ld_group_q, MSEL_W'(m)}) < ld_rows_q;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hl_out_valid_q  <= 1'b0;
-      hl_busy_q       <= 1'b0;
-      hl_out_last_q   <= 1'b0;
-      hl_out_row_q    <= '0;
-      hl_out_row_en_q <= '0;
+      hl_valid_q  <= '0;
+      hl_last_q   <= '0;
+      hl_row_q    <= '0;
+      hl_row_en_q <= '0;
+      hl_busy_q   <= 1'b0;
     end else begin
-      hl_out_valid_q  <= hl_valid_q;
-      hl_busy_q       <= ld_busy_d || ld_busy_q || hl_valid_q;
-      hl_out_last_q   <= hl_last_q;
-      hl_out_row_q    <= hl_row_q;
-      hl_out_row_en_q <= hl_row_en_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (hl_valid_q) begin
-      hl_out_data_q <= ld_row;
+      hl_valid_q <= {hl_valid_q[LD_STAGES-2:0], ld_busy_q};
+      hl_last_q  <= {hl_last_q[LD_STAGES-2:0], ld_busy_q && ld_last};
+      if (ld_busy_q) begin
+        hl_row_q[0]    <= {ld_group_q, MSEL_W'(0)};
+        hl_row_en_q[0] <= row_en;
+      end
+      for (int s = 1; s < LD_STAGES; s++) begin
+        if (hl_valid_q[s-1]) begin
+          hl_row_q[s]    <= hl_row_q[s-1];
+          hl_row_en_q[s] <= hl_row_en_q[s-1];
+        end
+      end
+      hl_busy_q <= ld_busy_d || ld_busy_q || |hl_valid_q[LD_STAGES-2:0];
     end
   end
 
   assign ld_busy_o   = hl_busy_q;
-  assign ld_done_o   = hl_out_last_q;
-  assign hl_valid_o  = hl_out_valid_q;
-  assign hl_row_o    = hl_out_row_q;
-  assign hl_row_en_o = hl_out_row_en_q;
-  assign hl_data_o   = hl_out_data_q;
+  assign ld_done_o   = hl_last_q[LD_STAGES-1];
+  assign hl_valid_o  = hl_valid_q[LD_STAGES-1];
+  assign hl_row_o    = hl_row_q[LD_STAGES-1];
+  assign hl_row_en_o = hl_row_en_q[LD_STAGES-1];
+  assign hl_data_o   = region_load;
 
   // ===========================================================================
   // Process state
@@ -571,26 +539,51 @@ module erw_harq
   assign q32_o   = q32_q;
   assign z_o     = z_q;
   assign n_o     = n_q;
-
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
+  // The combine stages carry their own copy of the mode and add mask
+  logic unused_op;
+  assign unused_op = ^{wr_op[0].q32, wr_op[0].add, wr_op[1].q32, wr_op[1].add};
+
+`ifndef SYNTHESIS
   for (genvar k = 0; k < 2; k++) begin : g_port_assert
-    `ERW_ASSERT(a_write_lanes, accept[k] && w_q32_i |-> w_lane_en_i[k][LANES-1:1] == '0)
-    `ERW_ASSERT(a_load_other_proc, ld_busy_d && accept[k] |-> w_proc_i != ld_proc_d)
+    logic [      W_STAGE:2] shared;
+    logic [      W_STAGE:1] load_clash;
+    logic [HARQ_MACROS-1:0] region_hit;
+
+    // A row is read only after every earlier write of a lane it shares with
+    // the read has reached the macro
+    for (genvar s = 2; s <= W_STAGE; s++) begin : g_stage
+      assign shared[s] = op_q[0][s].valid && op_q[0][s].proc == op_q[k][1].proc &&
+                         op_q[0][s].row == op_q[k][1].row &&
+                         (op_q[k][1].q32 || (op_q[0][s].lane_en & op_q[k][1].lane_en) != '0) ||
+                         op_q[1][s].valid && op_q[1][s].proc == op_q[k][1].proc &&
+                         op_q[1][s].row == op_q[k][1].row &&
+                         (op_q[k][1].q32 || (op_q[1][s].lane_en & op_q[k][1].lane_en) != '0);
+    end
+
+    for (genvar s = 1; s <= W_STAGE; s++) begin : g_load
+      assign load_clash[s] = op_q[k][s].valid && op_q[k][s].proc == ld_proc_q;
+    end
+
+    for (genvar m = 0; m < HARQ_MACROS; m++) begin : g_region
+      assign region_hit[m] = region_port[m][k];
+    end
+
+    `ERW_ASSERT(a_read_after_write, op_q[k][1].valid |-> shared == '0)
+    `ERW_ASSERT(a_load_other_proc, ld_busy_q |-> load_clash == '0)
+    `ERW_ASSERT(a_region_in_step,
+                region_hit == (op_q[k][RD_STAGE-1].valid ?
+                               HARQ_MACROS'(1) << op_q[k][RD_STAGE-1].row[MSEL_W-1:0] : '0))
     `ERW_ASSERT(a_comb_in_order, comb_valid[k] == wr_op[k].valid)
     `ERW_ASSERT(a_pick_one, $onehot0(pick_q[k]))
-    `ERW_ASSERT_HANDSHAKE(a_w_hold, w_valid_i[k], w_ready_o[k], {
-                          w_proc_i, w_q32_i, w_row_i[k], w_lane_en_i[k], w_add_i[k], w_data_i[k]})
   end
-
-  for (genvar m = 0; m < HARQ_MACROS; m++) begin : g_load_assert
-    `ERW_ASSERT(a_load_select, $onehot0(ld_sel[m]) && (|ld_sel[m]) == hl_valid_q)
-  end
+`endif
 
   `ERW_ASSERT(a_start_idle, ld_start_i |-> !ld_busy_q)
-  `ERW_ASSERT(a_busy_in_step, hl_busy_q == (ld_busy_q || hl_valid_q || hl_out_valid_q))
-  `ERW_ASSERT(a_ports_apart, &accept |-> w_row_i[0][MSEL_W-1:0] != w_row_i[1][MSEL_W-1:0])
+  `ERW_ASSERT(a_busy_in_step, hl_busy_q == (ld_busy_q || |hl_valid_q))
+  `ERW_ASSERT(a_ports_apart, &rd_valid |-> rd_row[0][MSEL_W-1:0] != rd_row[1][MSEL_W-1:0])
 
 endmodule

@@ -56,7 +56,9 @@ module erw_llrin_harq
   localparam int CNT_W = PTR_W + 1;
   localparam int UP_LAT4 = LR_RD_LAT + 3;
   localparam int FLIGHT = UP_LAT4 + 2;
-  localparam int WR_LAT = HARQ_CTX_LAT;
+  localparam int SIDE_DEPTH = HARQ_CTX_LAT + 1;
+  localparam int SIDE_PTR_W = $clog2(SIDE_DEPTH);
+  localparam int SIDE_CNT_W = $clog2(SIDE_DEPTH + 1);
 
   typedef struct packed {
     logic                        add;
@@ -69,7 +71,6 @@ module erw_llrin_harq
   } entry_t;
 
   typedef struct packed {
-    logic              valid;
     logic [COL_W-1:0]  bank;
     logic [WORD_W-1:0] word;
     logic [LANES-1:0]  ctx_en;
@@ -265,23 +266,52 @@ module erw_llrin_harq
   // Rows inside the process pipeline
   // ===========================================================================
 
-  side_t [1:0][WR_LAT:1] side_q;
+  // The store answers each port in the order of its writes, after
+  // HARQ_CTX_LAT cycles or later, and holds at most HARQ_CTX_LAT + 1 writes
+  // of a port at once. Each port keeps the context place of its writes in
+  // flight in a queue of its own.
+  side_t [1:0][SIDE_DEPTH-1:0] side_q;
+  logic  [1:0][SIDE_PTR_W-1:0] side_wr_q;
+  logic  [1:0][SIDE_PTR_W-1:0] side_rd_q;
+  logic  [1:0][SIDE_CNT_W-1:0] side_count_q;
+  side_t [1:0]                 side_head;
+
+  function automatic logic [SIDE_PTR_W-1:0] side_next(input logic [SIDE_PTR_W-1:0] ptr);
+    return (ptr == SIDE_PTR_W'(SIDE_DEPTH - 1)) ? '0 : ptr + 1'b1;
+  endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      side_q <= '0;
+      side_wr_q    <= '0;
+      side_rd_q    <= '0;
+      side_count_q <= '0;
     end else begin
       for (int k = 0; k < 2; k++) begin
-        side_q[k][1].valid  <= accept[k];
-        side_q[k][1].bank   <= head.bank[k];
-        side_q[k][1].word   <= head.word[k];
-        side_q[k][1].ctx_en <= head.ctx_en[k];
-        for (int d = 2; d <= WR_LAT; d++) begin
-          side_q[k][d] <= side_q[k][d-1];
+        if (accept[k]) begin
+          side_wr_q[k] <= side_next(side_wr_q[k]);
+        end
+        if (c_valid_i[k]) begin
+          side_rd_q[k] <= side_next(side_rd_q[k]);
+        end
+        side_count_q[k] <= side_count_q[k] + SIDE_CNT_W'(accept[k]) - SIDE_CNT_W'(c_valid_i[k]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < 2; k++) begin
+      for (int i = 0; i < SIDE_DEPTH; i++) begin
+        if (accept[k] && side_wr_q[k] == SIDE_PTR_W'(i)) begin
+          side_q[k][i].bank   <= head.bank[k];
+          side_q[k][i].word   <= head.word[k];
+          side_q[k][i].ctx_en <= head.ctx_en[k];
         end
       end
     end
   end
+
+  assign side_head[0] = side_q[0][side_rd_q[0]];
+  assign side_head[1] = side_q[1][side_rd_q[1]];
 
   // ===========================================================================
   // Context writes
@@ -308,22 +338,15 @@ module erw_llrin_harq
         ld_data_o[k]    = up_data_i[k];
       end else begin
         ld_valid_o[k]   = c_valid_i[k] && !ctx_off_i;
-        ld_bank_o[k]    = side_q[k][WR_LAT].bank;
-        ld_word_o[k]    = side_q[k][WR_LAT].word;
-        ld_lane_en_o[k] = side_q[k][WR_LAT].ctx_en;
+        ld_bank_o[k]    = side_head[k].bank;
+        ld_word_o[k]    = side_head[k].word;
+        ld_lane_en_o[k] = side_head[k].ctx_en;
         ld_data_o[k]    = ctx_data[k];
       end
     end
   end
 
-  always_comb begin
-    empty_o = count_q == '0;
-    for (int k = 0; k < 2; k++) begin
-      for (int d = 1; d <= WR_LAT; d++) begin
-        if (side_q[k][d].valid) empty_o = 1'b0;
-      end
-    end
-  end
+  assign empty_o = count_q == '0 && side_count_q == '0;
 
   logic unused_lane_en;
   assign unused_lane_en = ^c_lane_en_i;
@@ -336,8 +359,10 @@ module erw_llrin_harq
   `ERW_ASSERT(a_harq_head_held, count_q != '0 |-> head_valid != '0)
   `ERW_ASSERT(a_harq_head_stable, count_q != '0 && !pop |=> $stable(head_entry_q))
   `ERW_ASSERT(a_harq_first_port, push |-> up_valid_i[0])
-  `ERW_ASSERT(a_harq_side_order, c_valid_i[0] == side_q[0][WR_LAT].valid)
-  `ERW_ASSERT(a_harq_side_order1, c_valid_i[1] == side_q[1][WR_LAT].valid)
+  `ERW_ASSERT_FIFO(a_harq_side0, accept[0], c_valid_i[0],
+                   side_count_q[0] == SIDE_CNT_W'(SIDE_DEPTH), side_count_q[0] == '0)
+  `ERW_ASSERT_FIFO(a_harq_side1, accept[1], c_valid_i[1],
+                   side_count_q[1] == SIDE_CNT_W'(SIDE_DEPTH), side_count_q[1] == '0)
   `ERW_ASSERT(a_harq_q32_second, q32_i && up_valid_i[1] |-> up_lane_en_i[1] == LANES'(1))
   `ERW_ASSERT(a_harq_bypass_quiet, bypass_i |-> count_q == '0 && w_valid_o == '0)
 

@@ -91,8 +91,9 @@ package erw_pkg;
   localparam int HARQ_MACRO_AW = 7;
   localparam int HARQ_GROUP_W = HARQ_ROW_AW - 3;
 
-  // A taken HARQ write comes back on the combine output this many cycles later
-  localparam int HARQ_CTX_LAT = 7;
+  // A HARQ write taken at the store's border comes back on the combine output
+  // this many cycles later at the soonest, later when its row is still busy
+  localparam int HARQ_CTX_LAT = 11;
 
   // Process rows follow the APP banks at a fixed stride, so a load group of
   // eight rows lands on cells known at elaboration: a GF(4) word takes row

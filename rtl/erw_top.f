@@ -21,6 +21,8 @@ rtl/erw_llrin_upd32.sv
 rtl/erw_llrin_harq.sv
 rtl/erw_llrin.sv
 rtl/erw_harq_comb.sv
+rtl/erw_harq_region.sv
+rtl/erw_harq_skid.sv
 rtl/erw_harq.sv
 rtl/erw_qmem_bank.sv
 rtl/erw_qmem_rdsel.sv

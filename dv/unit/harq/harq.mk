@@ -5,6 +5,8 @@
 HARQ_DIR    = dv/unit/harq
 HARQ_OUT    = $(BUILD)/unit/harq
 HARQ_SEEDS ?= 1 2
+HARQ_RTL    = rtl/erw_pkg.sv rtl/erw_rst_sync.sv rtl/erw_sram_sp_model.sv rtl/erw_ram_sp.sv \
+              rtl/erw_harq_comb.sv rtl/erw_harq_region.sv rtl/erw_harq_skid.sv rtl/erw_harq.sv
 HARQ_VFLAGS = --binary --timing --assert --timescale 1ns/1ps --x-initial unique \
               --x-assign unique -Wno-fatal -Wno-lint -Wno-style
 
@@ -16,10 +18,8 @@ test-harq: lint-harq test-harq-verilator test-harq-sim
 # Standing alone, its reset port feeds both the flops and the assertions'
 # disable, which the top avoids through the reset synchronizer.
 lint-harq:
-	$(VERILATOR) --lint-only -Wall -Wno-SYNCASYNCNET -Irtl rtl/erw_pkg.sv rtl/erw_rst_sync.sv rtl/erw_sram_sp_model.sv rtl/erw_ram_sp.sv rtl/erw_harq_comb.sv \
-	  rtl/erw_harq.sv --top-module erw_harq
-	$(SLANG) -q -Irtl rtl/erw_pkg.sv rtl/erw_rst_sync.sv rtl/erw_sram_sp_model.sv rtl/erw_ram_sp.sv rtl/erw_harq_comb.sv rtl/erw_harq.sv \
-	  --top erw_harq
+	$(VERILATOR) --lint-only -Wall -Wno-SYNCASYNCNET -Irtl $(HARQ_RTL) --top-module erw_harq
+	$(SLANG) -q -Irtl $(HARQ_RTL) --top erw_harq
 
 test-harq-verilator:
 	@mkdir -p $(HARQ_OUT)

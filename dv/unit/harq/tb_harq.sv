@@ -275,7 +275,7 @@ module tb;
   end
 
   task automatic drain();
-    repeat (10) @(posedge clk_i);
+    repeat (HARQ_CTX_LAT + 10) @(posedge clk_i);
   endtask
 
   int load_cycles;
