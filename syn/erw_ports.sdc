@@ -67,18 +67,6 @@ foreach pattern $system_outputs {
 
 set unit $::env(DESIGN_NAME)
 
-# The HARQ store checks the row of each write against the writes in flight
-# before it answers ready in the same cycle. The intake gets 0.3 of the period
-# up to its write request and 0.3 from the ready, and the store the 0.4 between.
-if {$unit eq "erw_llrin"} {
-  set_output_delay -max [expr {$period * 0.7}] -clock clk {*}$port_options [get_ports hw_*_o]
-  set_input_delay  -max [expr {$period * 0.7}] -clock clk {*}$port_options [get_ports hw_ready_i]
-}
-if {$unit eq "erw_harq"} {
-  set_input_delay  -max [expr {$period * 0.3}] -clock clk {*}$port_options [get_ports w_*_i]
-  set_output_delay -max [expr {$period * 0.3}] -clock clk {*}$port_options [get_ports w_ready_o]
-}
-
 # The encoder's input stream comes from the system through the intake, and
 # the encoder ends the frame for the intake in the same cycle. The intake gets
 # 0.35 of the period up to the stream, the system's fifth included, the
