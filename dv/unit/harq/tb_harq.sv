@@ -274,8 +274,12 @@ module tb;
     end
   end
 
+  // Every write has come back, and its row reaches the macro two cycles
+  // after its context output
   task automatic drain();
-    repeat (HARQ_CTX_LAT + 10) @(posedge clk_i);
+    repeat (2) @(posedge clk_i);
+    while (expect_q[0].size() != 0 || expect_q[1].size() != 0) @(posedge clk_i);
+    repeat (4) @(posedge clk_i);
   endtask
 
   int load_cycles;
@@ -430,6 +434,88 @@ module tb;
     end
   endtask
 
+  // Back-to-back writes of one row from both ports and of rows of one macro
+  // group, with random gaps in valid and the store's ready held low by
+  // its busy rows. Each condition is counted and must be reached.
+  int same_pairs;
+  int row_repeats;
+  int cross_repeats;
+  int group_repeats;
+  int stall_cycles;
+  int gap_cycles;
+
+  typedef struct {
+    int cycle;
+    int port;
+    int row;
+  } taken_t;
+
+  task automatic test_conflict(input int proc, input bit q32, input int ops);
+    int           group_rows[5];
+    taken_t       taken     [$];
+    logic   [1:0] pending;
+    int           rows      [2];
+    logic   [7:0] lane_en   [2];
+    logic   [7:0] add       [2];
+    fill(proc, q32, 32, 1'b0);
+    drain();
+    group_rows = '{3, 11, 19, 27, 4};
+    @(negedge clk_i);
+    for (int i = 0; i < ops; i++) begin
+      while ($urandom_range(
+        3
+      ) == 0) begin
+        gap_cycles++;
+        @(negedge clk_i);
+      end
+      w_proc  = PROC_W'(proc);
+      w_q32   = q32;
+      pending = $urandom_range(3) == 0 ? 2'(1 << $urandom_range(1)) : 2'b11;
+      for (int k = 0; k < 2; k++) begin
+        rows[k] = group_rows[$urandom_range(4)];
+        if (k == 1 && $urandom_range(2) == 0) rows[1] = rows[0];
+        lane_en[k]   = q32 ? 8'h01 : 8'($urandom_range(1, 255));
+        add[k]       = q32 ? 8'($urandom_range(1)) : 8'($urandom_range(255));
+        w_row[k]     = HARQ_ROW_AW'(rows[k]);
+        w_lane_en[k] = lane_en[k];
+        w_add[k]     = add[k];
+        w_data[k]    = rand_row(q32, $urandom_range(1));
+      end
+      w_valid = pending;
+      while (pending != '0) begin
+        @(posedge clk_i);
+        if ((pending & ~w_ready) != '0) stall_cycles++;
+        if (&(pending & w_ready) && rows[0] == rows[1]) same_pairs++;
+        for (int k = 0; k < 2; k++) begin
+          if (pending[k] && w_ready[k]) begin
+            int cycle;
+            cycle = int'($time / 2);
+            foreach (taken[t]) begin
+              if (cycle - taken[t].cycle <= HARQ_CTX_LAT) begin
+                if (taken[t].row == rows[k]) begin
+                  row_repeats++;
+                  if (taken[t].port != k) cross_repeats++;
+                end else if (taken[t].row % HARQ_MACROS == rows[k] % HARQ_MACROS &&
+                             cycle - taken[t].cycle <= 1) begin
+                  group_repeats++;
+                end
+              end
+            end
+            taken.push_back('{cycle, k, rows[k]});
+            while (cycle - taken[0].cycle > HARQ_CTX_LAT) void'(taken.pop_front());
+            expect_q[k].push_back(model_write(proc, q32, rows[k], lane_en[k], add[k], w_data[k]));
+            expect_row_q[k].push_back(HARQ_ROW_AW'(rows[k]));
+            pending[k] = 1'b0;
+          end
+        end
+        @(negedge clk_i);
+        w_valid = pending;
+      end
+    end
+    drain();
+    load_check(proc, 32);
+  endtask
+
   task automatic test_state();
     @(negedge clk_i);
     if (proc_valid != '0) begin
@@ -513,6 +599,17 @@ module tb;
     test_dual(2, 1'b1);
     test_split(1);
     $display("60 split row pairs: %0d cycles", split_cycles);
+    test_conflict(0, 1'b0, 400);
+    test_conflict(2, 1'b1, 300);
+    $display("conflicts: %0d same-row pairs, %0d row repeats in flight (%0d across ports),",
+             same_pairs, row_repeats, cross_repeats);
+    $display("  %0d group repeats, %0d stalled cycles, %0d valid gaps", group_repeats,
+             stall_cycles, gap_cycles);
+    if (same_pairs < 20 || row_repeats < 100 || cross_repeats < 50 || group_repeats < 50 ||
+        stall_cycles < 100 || gap_cycles < 50) begin
+      errors++;
+      $display("conflict case missed a condition");
+    end
     if (split_cycles > 64) begin
       errors++;
       $display("split words stall the stream");
