@@ -65,21 +65,22 @@ module erw_harq
   // a cycle. Stage 1 sends its read to the region of its row, the region
   // returns the stored row in stage 4, and the merge of the regions reaches
   // the combine in stage RD_STAGE. The combined row of stage C_STAGE is
-  // registered for the context output, and the row reaches the macro from a
-  // register of its region in stage W_STAGE + 1. A row in flight is read
-  // again only for other lanes, and its later write takes those lanes from
-  // the newest write of the row.
+  // registered for the context output, and the row is sent to its region in
+  // stage W_STAGE, or in the next stage when its write was deferred. A row in
+  // flight is read again only for other lanes, and its later write takes
+  // those lanes from the newest write of the row.
   //
-  // The write is held back two cycles past the context output on purpose.
-  // A group cannot read and write in one cycle, and a read meets the write
-  // issued W_STAGE - 1 cycles before it. Streams of one or two rows a cycle
-  // would meet their own group at every write for a distance of 8 or 9, so
-  // the distance is 10.
+  // The write is held back past the context output on purpose. A group
+  // cannot read and write in one cycle, and a read meets the write issued
+  // W_STAGE - 1 cycles before it. Streams of one or two rows a cycle meet
+  // their own group least often at a distance of 10, and a write that still
+  // meets a read moves to the next cycle.
   localparam int RD_STAGE = 5;
   localparam int COMB_STAGES = 4;
   localparam int C_STAGE = RD_STAGE + COMB_STAGES;
   localparam int W_STAGE = C_STAGE + 2;
-  localparam int FWD = W_STAGE - 2;
+  localparam int LAST_STAGE = W_STAGE + 1;
+  localparam int FWD = W_STAGE - 1;
   localparam int MSEL_W = $clog2(HARQ_MACROS);
 
   // The skid cycle and the output register come on top of the stages
@@ -89,6 +90,7 @@ module erw_harq
 
   typedef struct packed {
     logic                   valid;
+    logic                   late;
     logic [PROC_W-1:0]      proc;
     logic                   q32;
     logic [HARQ_ROW_AW-1:0] row;
@@ -101,6 +103,7 @@ module erw_harq
   // ===========================================================================
 
   logic [       1:0]                  is_valid;
+  logic [       1:0]                  is_defer;
   logic [PROC_W-1:0]                  is_proc;
   logic                               is_q32;
   logic [       1:0][HARQ_ROW_AW-1:0] is_row;
@@ -109,7 +112,7 @@ module erw_harq
   logic [       1:0][ HARQ_ROW_W-1:0] is_data;
 
   erw_harq_skid #(
-    .Span(W_STAGE - 1)
+    .Span(W_STAGE)
   ) u_skid (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
@@ -122,6 +125,7 @@ module erw_harq
     .w_add_i     (w_add_i),
     .w_data_i    (w_data_i),
     .is_valid_o  (is_valid),
+    .is_defer_o  (is_defer),
     .is_proc_o   (is_proc),
     .is_q32_o    (is_q32),
     .is_row_o    (is_row),
@@ -134,9 +138,9 @@ module erw_harq
   // Write pipelines
   // ===========================================================================
 
-  wr_op_t [1:0][ W_STAGE:1]                 op_q;
-  logic   [1:0][RD_STAGE:1][HARQ_ROW_W-1:0] recv_q;
-  wr_op_t [1:0]                             wr_op;
+  wr_op_t [1:0][LAST_STAGE:1]                 op_q;
+  logic   [1:0][  RD_STAGE:1][HARQ_ROW_W-1:0] recv_q;
+  wr_op_t [1:0]                               wr_op;
 
   assign wr_op[0] = op_q[0][C_STAGE];
   assign wr_op[1] = op_q[1][C_STAGE];
@@ -147,14 +151,16 @@ module erw_harq
     end else begin
       for (int k = 0; k < 2; k++) begin
         op_q[k][1].valid   <= is_valid[k];
+        op_q[k][1].late    <= 1'b0;
         op_q[k][1].proc    <= is_proc;
         op_q[k][1].q32     <= is_q32;
         op_q[k][1].row     <= is_row[k];
         op_q[k][1].lane_en <= is_lane_en[k];
         op_q[k][1].add     <= is_add[k];
-        for (int d = 2; d <= W_STAGE; d++) begin
+        for (int d = 2; d <= LAST_STAGE; d++) begin
           op_q[k][d] <= op_q[k][d-1];
         end
+        op_q[k][W_STAGE].late <= is_defer[k];
       end
     end
   end
@@ -180,28 +186,33 @@ module erw_harq
   // each of its eight rows inside one region. Reads and writes reach the
   // regions from stage registers, and the read rows and loads come back
   // from registers of each region.
-  logic [              1:0]                  rd_valid;
-  logic [              1:0][     PROC_W-1:0] rd_proc;
-  logic [              1:0][HARQ_ROW_AW-1:0] rd_row;
-  logic [              1:0]                  wr_valid;
-  logic [              1:0][     PROC_W-1:0] wr_proc;
-  logic [              1:0][HARQ_ROW_AW-1:0] wr_row;
-  logic [              1:0][ HARQ_ROW_W-1:0] wr_data_q;
-  logic [              1:0][ HARQ_ROW_W-1:0] wr_late_q;
-  logic                                      ld_busy_q;
-  logic [HARQ_MACRO_AW-1:0]                  ld_group_q;
-  logic [       PROC_W-1:0]                  ld_proc_q;
-  logic [  HARQ_MACROS-1:0][            1:0] region_port;
-  logic [  HARQ_MACROS-1:0][ HARQ_ROW_W-1:0] region_row;
-  logic [  HARQ_MACROS-1:0][ HARQ_ROW_W-1:0] region_load;
+  logic [              1:0]                                       rd_valid;
+  logic [              1:0][          PROC_W-1:0]                 rd_proc;
+  logic [              1:0][     HARQ_ROW_AW-1:0]                 rd_row;
+  logic [              3:0]                                       wr_valid;
+  logic [              3:0][          PROC_W-1:0]                 wr_proc;
+  logic [              3:0][     HARQ_ROW_AW-1:0]                 wr_row;
+  logic [              3:0][      HARQ_ROW_W-1:0]                 wr_data;
+  logic [              1:0][LAST_STAGE:C_STAGE+1][HARQ_ROW_W-1:0] wr_q;
+  logic                                                           ld_busy_q;
+  logic [HARQ_MACRO_AW-1:0]                                       ld_group_q;
+  logic [       PROC_W-1:0]                                       ld_proc_q;
+  logic [  HARQ_MACROS-1:0][                 1:0]                 region_port;
+  logic [  HARQ_MACROS-1:0][      HARQ_ROW_W-1:0]                 region_row;
+  logic [  HARQ_MACROS-1:0][      HARQ_ROW_W-1:0]                 region_load;
 
   for (genvar k = 0; k < 2; k++) begin : g_request
-    assign rd_valid[k] = op_q[k][1].valid;
-    assign rd_proc[k]  = op_q[k][1].proc;
-    assign rd_row[k]   = op_q[k][1].row;
-    assign wr_valid[k] = op_q[k][W_STAGE].valid;
-    assign wr_proc[k]  = op_q[k][W_STAGE].proc;
-    assign wr_row[k]   = op_q[k][W_STAGE].row;
+    assign rd_valid[k]   = op_q[k][1].valid;
+    assign rd_proc[k]    = op_q[k][1].proc;
+    assign rd_row[k]     = op_q[k][1].row;
+    assign wr_valid[k]   = op_q[k][W_STAGE].valid && !op_q[k][W_STAGE].late;
+    assign wr_proc[k]    = op_q[k][W_STAGE].proc;
+    assign wr_row[k]     = op_q[k][W_STAGE].row;
+    assign wr_data[k]    = wr_q[k][W_STAGE];
+    assign wr_valid[k+2] = op_q[k][LAST_STAGE].valid && op_q[k][LAST_STAGE].late;
+    assign wr_proc[k+2]  = op_q[k][LAST_STAGE].proc;
+    assign wr_row[k+2]   = op_q[k][LAST_STAGE].row;
+    assign wr_data[k+2]  = wr_q[k][LAST_STAGE];
   end
 
   for (genvar m = 0; m < HARQ_MACROS; m++) begin : g_region
@@ -216,7 +227,7 @@ module erw_harq
       .wr_valid_i(wr_valid),
       .wr_proc_i (wr_proc),
       .wr_row_i  (wr_row),
-      .wr_data_i (wr_late_q),
+      .wr_data_i (wr_data),
       .ld_valid_i(ld_busy_q),
       .ld_proc_i (ld_proc_q),
       .ld_group_i(ld_group_q),
@@ -260,7 +271,7 @@ module erw_harq
 
     // The regions stand for the process and row of the read
     logic unused_sel;
-    assign unused_sel = ^{op.proc, op.row};
+    assign unused_sel = ^{op.late, op.proc, op.row};
 
     // Lanes outside the write keep the stored symbol
     always_comb begin
@@ -301,7 +312,7 @@ module erw_harq
   logic [FWD-1:0][           1:0][ HARQ_ROW_W-1:0] hist_data_q;
   logic [    1:0][       FWD-1:0][            1:0] pick_d;
   logic [    1:0][       FWD-1:0][            1:0] pick_q;
-  logic [    1:0][HARQ_ROW_W-1:0]                  wr_data;
+  logic [    1:0][HARQ_ROW_W-1:0]                  comb_data;
 
   // The newest earlier write of a row is picked a cycle ahead, against the
   // entries that the history will hold when the write reaches its last stage.
@@ -357,24 +368,25 @@ module erw_harq
           newest |= {HARQ_ROW_W{pick_q[k][d][j]}} & hist_data_q[d][j];
         end
       end
-      wr_data[k] = comb_row[k];
+      comb_data[k] = comb_row[k];
       if (!wr_op[k].q32) begin
         for (int l = 0; l < LANES; l++) begin
-          if (!wr_op[k].lane_en[l]) wr_data[k][l*SYM4_W+:SYM4_W] = newest[l*SYM4_W+:SYM4_W];
+          if (!wr_op[k].lane_en[l]) comb_data[k][l*SYM4_W+:SYM4_W] = newest[l*SYM4_W+:SYM4_W];
         end
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    hist_data_q <= {hist_data_q[FWD-2:0], wr_data[1], wr_data[0]};
+    hist_data_q <= {hist_data_q[FWD-2:0], comb_data[1], comb_data[0]};
   end
 
   // ===========================================================================
   // Write register and context output
   // ===========================================================================
 
-  // One register per port drives the intake, and the next one the regions
+  // The first row register of each port drives the intake, and the regions
+  // take the row from the register of its write stage
   logic [1:0]                  c_valid_q;
   logic [1:0][HARQ_ROW_AW-1:0] c_row_q;
   logic [1:0][      LANES-1:0] c_lane_en_q;
@@ -390,17 +402,14 @@ module erw_harq
   always_ff @(posedge clk_i) begin
     for (int k = 0; k < 2; k++) begin
       if (comb_valid[k]) begin
-        c_row_q[k]     <= wr_op[k].row;
-        c_lane_en_q[k] <= wr_op[k].lane_en;
-        wr_data_q[k]   <= wr_data[k];
+        c_row_q[k]         <= wr_op[k].row;
+        c_lane_en_q[k]     <= wr_op[k].lane_en;
+        wr_q[k][C_STAGE+1] <= comb_data[k];
       end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int k = 0; k < 2; k++) begin
-      if (op_q[k][C_STAGE+1].valid) begin
-        wr_late_q[k] <= wr_data_q[k];
+      for (int d = C_STAGE + 2; d <= LAST_STAGE; d++) begin
+        if (op_q[k][d-1].valid) begin
+          wr_q[k][d] <= wr_q[k][d-1];
+        end
       end
     end
   end
@@ -408,7 +417,7 @@ module erw_harq
   assign c_valid_o   = c_valid_q;
   assign c_row_o     = c_row_q;
   assign c_lane_en_o = c_lane_en_q;
-  assign c_data_o    = wr_data_q;
+  assign c_data_o    = {wr_q[1][C_STAGE+1], wr_q[0][C_STAGE+1]};
 
   // ===========================================================================
   // Context load
@@ -549,22 +558,23 @@ module erw_harq
 
 `ifndef SYNTHESIS
   for (genvar k = 0; k < 2; k++) begin : g_port_assert
-    logic [      W_STAGE:2] shared;
-    logic [      W_STAGE:1] load_clash;
+    logic [   LAST_STAGE:2] shared;
+    logic [   LAST_STAGE:1] load_clash;
     logic [HARQ_MACROS-1:0] region_hit;
 
     // A row is read only after every earlier write of a lane it shares with
     // the read has reached the macro
-    for (genvar s = 2; s <= W_STAGE; s++) begin : g_stage
-      assign shared[s] = op_q[0][s].valid && op_q[0][s].proc == op_q[k][1].proc &&
-                         op_q[0][s].row == op_q[k][1].row &&
-                         (op_q[k][1].q32 || (op_q[0][s].lane_en & op_q[k][1].lane_en) != '0) ||
-                         op_q[1][s].valid && op_q[1][s].proc == op_q[k][1].proc &&
-                         op_q[1][s].row == op_q[k][1].row &&
-                         (op_q[k][1].q32 || (op_q[1][s].lane_en & op_q[k][1].lane_en) != '0);
+    for (genvar s = 2; s <= LAST_STAGE; s++) begin : g_stage
+      logic [1:0] hit;
+      for (genvar j = 0; j < 2; j++) begin : g_port
+        assign hit[j] = op_q[j][s].valid && (s <= W_STAGE || op_q[j][s].late) &&
+                        op_q[j][s].proc == op_q[k][1].proc && op_q[j][s].row == op_q[k][1].row &&
+                        (op_q[k][1].q32 || (op_q[j][s].lane_en & op_q[k][1].lane_en) != '0);
+      end
+      assign shared[s] = |hit;
     end
 
-    for (genvar s = 1; s <= W_STAGE; s++) begin : g_load
+    for (genvar s = 1; s <= LAST_STAGE; s++) begin : g_load
       assign load_clash[s] = op_q[k][s].valid && op_q[k][s].proc == ld_proc_q;
     end
 

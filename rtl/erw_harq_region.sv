@@ -7,7 +7,8 @@
 module erw_harq_region
   import erw_pkg::*;
 #(
-  parameter int Region = 0
+  parameter int Region  = 0,
+  parameter int Writers = 4
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -16,10 +17,10 @@ module erw_harq_region
   input logic [1:0][     PROC_W-1:0] rd_proc_i,
   input logic [1:0][HARQ_ROW_AW-1:0] rd_row_i,
 
-  input logic [1:0]                  wr_valid_i,
-  input logic [1:0][     PROC_W-1:0] wr_proc_i,
-  input logic [1:0][HARQ_ROW_AW-1:0] wr_row_i,
-  input logic [1:0][ HARQ_ROW_W-1:0] wr_data_i,
+  input logic [Writers-1:0]                  wr_valid_i,
+  input logic [Writers-1:0][     PROC_W-1:0] wr_proc_i,
+  input logic [Writers-1:0][HARQ_ROW_AW-1:0] wr_row_i,
+  input logic [Writers-1:0][ HARQ_ROW_W-1:0] wr_data_i,
 
   input logic                     ld_valid_i,
   input logic [       PROC_W-1:0] ld_proc_i,
@@ -36,21 +37,38 @@ module erw_harq_region
   // Requests of this region
   // ===========================================================================
 
-  logic [1:0] rd_here;
-  logic [1:0] wr_here;
+  logic [        1:0] rd_here;
+  logic [Writers-1:0] wr_here;
 
   for (genvar k = 0; k < 2; k++) begin : g_port
     assign rd_here[k] = rd_valid_i[k] && rd_row_i[k][MSEL_W-1:0] == MSEL_W'(Region);
-    assign wr_here[k] = wr_valid_i[k] && wr_row_i[k][MSEL_W-1:0] == MSEL_W'(Region);
+  end
+
+  for (genvar w = 0; w < Writers; w++) begin : g_writer
+    assign wr_here[w] = wr_valid_i[w] && wr_row_i[w][MSEL_W-1:0] == MSEL_W'(Region);
   end
 
   // At most one write reaches a region in a cycle. Its row is registered
   // here with the requests of the groups and written in the next cycle.
-  logic [HARQ_ROW_W-1:0] wdata_q;
+  logic [ HARQ_ROW_W-1:0] wdata_q;
+  logic [ HARQ_ROW_W-1:0] wdata;
+  logic [HARQ_ROW_AW-1:0] wr_row;
+  logic [     PROC_W-1:0] wr_proc;
+
+  always_comb begin
+    wdata   = '0;
+    wr_row  = '0;
+    wr_proc = '0;
+    for (int w = 0; w < Writers; w++) begin
+      wdata |= {HARQ_ROW_W{wr_here[w]}} & wr_data_i[w];
+      wr_row |= {HARQ_ROW_AW{wr_here[w]}} & wr_row_i[w];
+      wr_proc |= {PROC_W{wr_here[w]}} & wr_proc_i[w];
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (|wr_here) begin
-      wdata_q <= wr_here[1] ? wr_data_i[1] : wr_data_i[0];
+      wdata_q <= wdata;
     end
   end
 
@@ -67,7 +85,7 @@ module erw_harq_region
   logic [NUM_PROC-1:0][HARQ_ROW_W-1:0] ld_gated;
 
   for (genvar p = 0; p < NUM_PROC; p++) begin : g_proc
-    logic [              1:0] wr_hit;
+    logic                     wr_hit;
     logic [              1:0] rd_hit;
     logic                     ld_hit;
     logic                     en_q;
@@ -80,18 +98,17 @@ module erw_harq_region
     logic [HARQ_MACRO_AW-1:0] addr_d;
     logic [   HARQ_ROW_W-1:0] rdata;
 
+    assign wr_hit = |wr_here && wr_proc == PROC_W'(p);
+
     for (genvar k = 0; k < 2; k++) begin : g_port
-      assign wr_hit[k] = wr_here[k] && wr_proc_i[k] == PROC_W'(p);
       assign rd_hit[k] = rd_here[k] && rd_proc_i[k] == PROC_W'(p);
     end
 
     assign ld_hit = ld_valid_i && ld_proc_i == PROC_W'(p);
 
     always_comb begin
-      if (wr_hit[0]) begin
-        addr_d = wr_row_i[0][HARQ_ROW_AW-1:MSEL_W];
-      end else if (wr_hit[1]) begin
-        addr_d = wr_row_i[1][HARQ_ROW_AW-1:MSEL_W];
+      if (wr_hit) begin
+        addr_d = wr_row[HARQ_ROW_AW-1:MSEL_W];
       end else if (rd_hit[0]) begin
         addr_d = rd_row_i[0][HARQ_ROW_AW-1:MSEL_W];
       end else if (rd_hit[1]) begin
@@ -110,8 +127,8 @@ module erw_harq_region
         rd_sel_q <= '0;
         ld_sel_q <= 1'b0;
       end else begin
-        en_q     <= |wr_hit || |rd_hit || ld_hit;
-        we_q     <= |wr_hit;
+        en_q     <= wr_hit || |rd_hit || ld_hit;
+        we_q     <= wr_hit;
         rd_req_q <= rd_hit;
         ld_req_q <= ld_hit;
         rd_sel_q <= rd_req_q;
@@ -188,7 +205,7 @@ module erw_harq_region
   // Assertions
   // ===========================================================================
 
-  `ERW_ASSERT(a_ports_apart, !(&rd_here) && !(&wr_here))
+  `ERW_ASSERT(a_ports_apart, !(&rd_here) && $onehot0(wr_here))
   `ERW_ASSERT(a_one_read, $onehot0(rd_sel) && $onehot0(rd_port))
   `ERW_ASSERT(a_one_load, $onehot0(ld_sel))
 

@@ -7,7 +7,7 @@
 module erw_harq_skid
   import erw_pkg::*;
 #(
-  parameter int Span = 8
+  parameter int Span = 11
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -22,6 +22,7 @@ module erw_harq_skid
   input  logic [       1:0][ HARQ_ROW_W-1:0] w_data_i,
 
   output logic [       1:0]                  is_valid_o,
+  output logic [       1:0]                  is_defer_o,
   output logic [PROC_W-1:0]                  is_proc_o,
   output logic                               is_q32_o,
   output logic [       1:0][HARQ_ROW_AW-1:0] is_row_o,
@@ -46,6 +47,7 @@ module erw_harq_skid
 
   typedef struct packed {
     logic                   valid;
+    logic                   late;
     logic [PROC_W-1:0]      proc;
     logic                   q32;
     logic [HARQ_ROW_AW-1:0] row;
@@ -124,9 +126,11 @@ module erw_harq_skid
   // Rows in flight
   // ===========================================================================
 
-  // Every row issued in the last Span cycles, in the order of issue. A row is
-  // read three cycles after its issue and written Span + 3 cycles after it.
+  // Every row issued in the last Span cycles, in the order of issue. A row
+  // is read three cycles after its issue and written Span + 2 cycles after
+  // it, or one cycle later when its write was deferred.
   flight_t [1:0][Span:1] flight_q;
+  logic    [1:0]         defer;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -134,6 +138,7 @@ module erw_harq_skid
     end else begin
       for (int k = 0; k < 2; k++) begin
         flight_q[k][1].valid   <= go[k];
+        flight_q[k][1].late    <= 1'b0;
         flight_q[k][1].proc    <= head.proc;
         flight_q[k][1].q32     <= head.q32;
         flight_q[k][1].row     <= head.row[k];
@@ -141,6 +146,7 @@ module erw_harq_skid
         for (int d = 2; d <= Span; d++) begin
           flight_q[k][d] <= flight_q[k][d-1];
         end
+        flight_q[k][Span].late <= flight_q[k][Span-1].late || defer[k];
       end
     end
   end
@@ -150,16 +156,28 @@ module erw_harq_skid
   // ===========================================================================
 
   // A row waits while an earlier write of a shared lane has not reached the
-  // macro by its read, and a group waits for the write that uses it in the
-  // cycle of its read. Port 1 never passes port 0.
-  logic [1:0] row_busy;
-  logic [1:0] group_busy;
-  logic       pair_clash;
+  // macro by its read. A group cannot read and write in one cycle. When the
+  // read of a head row meets the write of its group, that write is deferred
+  // by one cycle if its region has no write in that cycle, and otherwise the
+  // row waits. A deferred write is never deferred again. Port 1 never passes
+  // port 0.
+  logic [1:0]      row_busy;
+  logic [1:0]      group_busy;
+  logic [1:0][1:0] meets;
+  logic            pair_clash;
+
+  function automatic logic same_group(input logic valid, input logic [MSEL_W-1:0] flight_sel,
+                                      input logic [MSEL_W-1:0] head_sel);
+    return valid && flight_sel == head_sel;
+  endfunction
 
   always_comb begin
     for (int k = 0; k < 2; k++) begin
-      row_busy[k]   = 1'b0;
-      group_busy[k] = 1'b0;
+      logic late_meets;
+      logic slot_taken;
+      row_busy[k] = 1'b0;
+      late_meets  = 1'b0;
+      slot_taken  = 1'b0;
       for (int j = 0; j < 2; j++) begin
         for (int d = 1; d <= Span; d++) begin
           if (flight_q[j][d].valid && flight_q[j][d].proc == head.proc &&
@@ -169,11 +187,16 @@ module erw_harq_skid
             row_busy[k] = 1'b1;
           end
         end
-        if (flight_q[j][Span].valid &&
-            flight_q[j][Span].row[MSEL_W-1:0] == head.row[k][MSEL_W-1:0]) begin
-          group_busy[k] = 1'b1;
-        end
+        meets[k][j] = same_group(flight_q[j][Span-1].valid, flight_q[j][Span-1].row[MSEL_W-1:0],
+                                 head.row[k][MSEL_W-1:0]) && !flight_q[j][Span-1].late;
+        late_meets |= same_group(
+          flight_q[j][Span].valid, flight_q[j][Span].row[MSEL_W-1:0], head.row[k][MSEL_W-1:0]
+        ) && flight_q[j][Span].late;
+        slot_taken |= same_group(
+          flight_q[j][Span-2].valid, flight_q[j][Span-2].row[MSEL_W-1:0], head.row[k][MSEL_W-1:0]
+        );
       end
+      group_busy[k] = late_meets || (|meets[k] && slot_taken);
     end
   end
 
@@ -183,13 +206,18 @@ module erw_harq_skid
   assign go[1] = pending[1] && !row_busy[1] && !group_busy[1] &&
                  !(pending[0] && (!go[0] || pair_clash));
 
-  assign is_valid_o = go;
-  assign is_proc_o = head.proc;
-  assign is_q32_o = head.q32;
-  assign is_row_o = head.row;
+  for (genvar j = 0; j < 2; j++) begin : g_defer
+    assign defer[j] = go[0] && meets[0][j] || go[1] && meets[1][j];
+  end
+
+  assign is_valid_o   = go;
+  assign is_defer_o   = defer;
+  assign is_proc_o    = head.proc;
+  assign is_q32_o     = head.q32;
+  assign is_row_o     = head.row;
   assign is_lane_en_o = head.lane_en;
-  assign is_add_o = head.add;
-  assign is_data_o = head.data;
+  assign is_add_o     = head.add;
+  assign is_data_o    = head.data;
 
   // ===========================================================================
   // Assertions
@@ -198,6 +226,7 @@ module erw_harq_skid
   `ERW_ASSERT(a_ready_count, ready_q == (count_q < COUNT_W'(SLOTS)))
   `ERW_ASSERT(a_head_valid, count_q != '0 |-> head.valid != '0)
   `ERW_ASSERT(a_go_apart, &go |-> !pair_clash)
+  `ERW_ASSERT(a_defer_once, (defer & {flight_q[1][Span-1].late, flight_q[0][Span-1].late}) == '0)
   `ERW_ASSERT(a_port_order, go[1] |-> !pending[0] || go[0])
   `ERW_ASSERT(a_write_lanes, go[0] && head.q32 |-> head.lane_en[0][LANES-1:1] == '0)
   `ERW_ASSERT(a_write_lanes1, go[1] && head.q32 |-> head.lane_en[1][LANES-1:1] == '0)
