@@ -47,6 +47,12 @@ PNR_MACRO_FENCE_erw_c2v_lane = 12 12 147 147
 # time is 50 ps. Its hold repair aims at 30 ps instead.
 PNR_HOLD_MARGIN_erw_c2v_lane = 30
 
+# The pipelined HARQ store ended 6.4 ps short of hold at BC with the common
+# margin, on a write input into its skid register and on a region's write
+# register into a macro data pin (library hold time 50 ps). Its hold repair
+# aims at 30 ps.
+PNR_HOLD_MARGIN_erw_harq = 30
+
 # The intake has 10,507 port bits, and its die at 45% has 7,008 pin places at
 # every second track
 PNR_PINS_erw_llrin = -min_distance 1 -min_distance_in_tracks
