@@ -615,14 +615,15 @@ module tb;
       $display("split words stall the stream");
     end
 
-    // Team GF(4) code: 3,888 symbols in 486 rows at 1,024 bits per cycle
+    // Team GF(4) code: 3,888 symbols in 486 rows, eight rows a cycle after a
+    // start of at most 8 cycles
     fill(5, 1'b0, 486, 1'b0);
     drain();
     load_check(5, 486);
     $display("load of 486 rows: %0d cycles", load_cycles);
-    if (load_cycles > 122 + 8) begin
+    if (load_cycles > (486 + HARQ_MACROS - 1) / HARQ_MACROS + 8) begin
       errors++;
-      $display("load slower than 1,024 bits per cycle");
+      $display("load slower than eight rows a cycle after a start of 8 cycles");
     end
 
     drain();
