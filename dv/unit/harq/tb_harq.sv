@@ -274,6 +274,133 @@ module tb;
     end
   end
 
+  // ===========================================================================
+  // Port timing
+  // ===========================================================================
+
+  // The intake keeps the place of each write until its context row, so the
+  // row must come no sooner than HARQ_CTX_LAT cycles after the write is
+  // taken, and a port holds at most HARQ_CTX_LAT + 1 writes at once
+  int cycle_count = 0;
+  int taken_cycle_q    [2][$];
+  int soonest_rows = 0;
+  int most_held = 0;
+  int load_overlap = 0;
+
+  always @(posedge clk_i) begin
+    cycle_count++;
+    if (rst_ni) begin
+      for (int k = 0; k < 2; k++) begin
+        if (c_valid[k] && taken_cycle_q[k].size() != 0) begin
+          int latency;
+          latency = cycle_count - taken_cycle_q[k].pop_front();
+          if (latency == HARQ_CTX_LAT) soonest_rows++;
+          if (latency < HARQ_CTX_LAT) begin
+            errors++;
+            $display("[%0t] port %0d context row after %0d cycles", $time, k, latency);
+          end
+        end
+        if (w_valid[k] && w_ready[k]) taken_cycle_q[k].push_back(cycle_count);
+        if (taken_cycle_q[k].size() > most_held) most_held = taken_cycle_q[k].size();
+        if (taken_cycle_q[k].size() > HARQ_CTX_LAT + 1) begin
+          errors++;
+          $display("[%0t] port %0d holds %0d writes", $time, k, taken_cycle_q[k].size());
+        end
+      end
+      if (hl_valid && taken_cycle_q[0].size() + taken_cycle_q[1].size() != 0) load_overlap++;
+    end
+  end
+
+  // ===========================================================================
+  // Macro accesses
+  // ===========================================================================
+
+  // Each taken write is followed to its macro: the first row read of its
+  // process and row is its own, and the first macro write its result. A read
+  // that meets an earlier write of a shared lane still on its way is stale.
+  typedef struct {
+    logic [7:0] lanes;
+    bit         q32;
+    bit         read;
+  } flight_t;
+
+  flight_t flight_q         [NUM_PROC*HARQ_ROWS][$];
+  int      macro_reads = 0;
+  int      macro_writes = 0;
+  int      stale_reads = 0;
+  int      busy_reads = 0;
+
+  task automatic flight_clear();
+    for (int i = 0; i < NUM_PROC * HARQ_ROWS; i++) flight_q[i].delete();
+    taken_cycle_q[0].delete();
+    taken_cycle_q[1].delete();
+  endtask
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      for (int k = 0; k < 2; k++) begin
+        if (w_valid[k] && w_ready[k]) begin
+          flight_q[int'(w_proc)*HARQ_ROWS+int'(w_row[k])].push_back('{w_lane_en[k], w_q32, 1'b0});
+        end
+      end
+    end
+  end
+
+  function automatic void macro_access(input int proc, input int row, input bit write,
+                                       input bit load);
+    int key;
+    int own;
+    key = proc * HARQ_ROWS + row;
+    if (load) begin
+      if (flight_q[key].size() != 0) begin
+        errors++;
+        $display("[%0t] load reads process %0d row %0d with a write in flight", $time, proc, row);
+      end
+    end else if (write) begin
+      macro_writes++;
+      if (flight_q[key].size() == 0 || !flight_q[key][0].read) begin
+        errors++;
+        $display("[%0t] macro write of process %0d row %0d before its read", $time, proc, row);
+      end else begin
+        void'(flight_q[key].pop_front());
+      end
+    end else begin
+      macro_reads++;
+      own = -1;
+      foreach (flight_q[key][i]) begin
+        if (own < 0 && !flight_q[key][i].read) own = i;
+      end
+      if (own < 0) begin
+        errors++;
+        $display("[%0t] macro read of process %0d row %0d without a write", $time, proc, row);
+      end else begin
+        if (own > 0) busy_reads++;
+        for (int i = 0; i < own; i++) begin
+          if (flight_q[key][i].q32 || flight_q[key][own].q32 ||
+              (flight_q[key][i].lanes & flight_q[key][own].lanes) != '0) begin
+            stale_reads++;
+            errors++;
+            $display("[%0t] process %0d row %0d read before an earlier write of its lanes", $time,
+                     proc, row);
+          end
+        end
+        flight_q[key][own].read = 1'b1;
+      end
+    end
+  endfunction
+
+  for (genvar m = 0; m < HARQ_MACROS; m++) begin : g_watch_region
+    for (genvar p = 0; p < NUM_PROC; p++) begin : g_watch_proc
+      always @(posedge clk_i) begin
+        if (rst_ni && u_dut.g_region[m].u_region.g_proc[p].en_q) begin
+          macro_access(p, int'(u_dut.g_region[m].u_region.g_proc[p].addr_q) * HARQ_MACROS + m,
+                       u_dut.g_region[m].u_region.g_proc[p].we_q,
+                       u_dut.g_region[m].u_region.g_proc[p].ld_req_q);
+        end
+      end
+    end
+  end
+
   // Every write has come back, and its row reaches the macro two cycles
   // after its context output
   task automatic drain();
@@ -516,6 +643,63 @@ module tb;
     load_check(proc, 32);
   endtask
 
+  // A load of one process while both ports write another, ending on a
+  // group of five rows
+  task automatic test_load_busy(input int load_proc, input int write_proc);
+    fill(load_proc, 1'b0, 61, 1'b0);
+    fill(write_proc, 1'b0, 32, 1'b0);
+    drain();
+    fork
+      begin
+        @(negedge clk_i);
+        for (int i = 0; i < 60; i++) write_pair(write_proc, (2 * i) % 32, (2 * i + 1) % 32, 1'b0);
+      end
+      begin
+        repeat (6) @(negedge clk_i);
+        load_check(load_proc, 61);
+      end
+    join
+    drain();
+    load_check(write_proc, 32);
+  endtask
+
+  // Reset with rows in flight. The store comes back idle, and the rows that
+  // were in flight are written afresh before they are combined again.
+  int reset_held;
+
+  task automatic test_reset(input int proc);
+    fill(proc, 1'b0, 16, 1'b0);
+    drain();
+    @(negedge clk_i);
+    for (int i = 0; i < 4; i++) write_pair(proc, 2 * i, 2 * i + 9, 1'b0);
+    repeat (3) @(negedge clk_i);
+    reset_held = taken_cycle_q[0].size() + taken_cycle_q[1].size();
+    rst_ni     = 1'b0;
+    for (int k = 0; k < 2; k++) begin
+      expect_q[k].delete();
+      expect_row_q[k].delete();
+    end
+    flight_clear();
+    repeat (3) @(negedge clk_i);
+    rst_ni = 1'b1;
+    @(negedge clk_i);
+    for (int i = 0; i < 30; i++) begin
+      checks++;
+      if (c_valid != '0 || w_ready != 2'b11 || ld_busy || hl_valid || proc_valid != '0) begin
+        errors++;
+        $display("[%0t] store not idle after reset: c_valid %b ready %b", $time, c_valid, w_ready);
+      end
+      @(negedge clk_i);
+    end
+    fill(proc, 1'b0, 16, 1'b0);
+    for (int i = 0; i < 40; i++) begin
+      write_row(proc, 1'b0, $urandom_range(15), 8'($urandom_range(1, 255)), 8'hFF, rand_row(
+                1'b0, 1'b0));
+    end
+    drain();
+    load_check(proc, 16);
+  endtask
+
   task automatic test_state();
     @(negedge clk_i);
     if (proc_valid != '0) begin
@@ -615,6 +799,15 @@ module tb;
       $display("split words stall the stream");
     end
 
+    test_load_busy(3, 6);
+    test_reset(4);
+    $display("load beside writes: %0d rows out with writes in flight", load_overlap);
+    $display("reset with %0d writes in flight", reset_held);
+    if (load_overlap < 5 || reset_held == 0) begin
+      errors++;
+      $display("load or reset case missed its condition");
+    end
+
     // Team GF(4) code: 3,888 symbols in 486 rows, eight rows a cycle after a
     // start of at most 8 cycles
     fill(5, 1'b0, 486, 1'b0);
@@ -630,6 +823,14 @@ module tb;
     if (expect_q[0].size() != 0 || expect_q[1].size() != 0) begin
       errors++;
       $display("context rows missing");
+    end
+    $display("context rows: %0d after %0d cycles, at most %0d writes held on a port", soonest_rows,
+             HARQ_CTX_LAT, most_held);
+    $display("macro rows: %0d read, %0d written, %0d stale, %0d read beside a write in flight",
+             macro_reads, macro_writes, stale_reads, busy_reads);
+    if (soonest_rows == 0 || macro_reads < 1000 || macro_writes < 1000) begin
+      errors++;
+      $display("port timing or macro watch saw nothing");
     end
     $display("%0d checks, %0d errors", checks, errors);
     if (errors == 0) begin
