@@ -563,13 +563,14 @@ module erw_harq
     logic [HARQ_MACROS-1:0] region_hit;
 
     // A row is read only after every earlier write of a lane it shares with
-    // the read has reached the macro
+    // the read, or of a GF(32) vector, has reached the macro
     for (genvar s = 2; s <= LAST_STAGE; s++) begin : g_stage
       logic [1:0] hit;
       for (genvar j = 0; j < 2; j++) begin : g_port
         assign hit[j] = op_q[j][s].valid && (s <= W_STAGE || op_q[j][s].late) &&
                         op_q[j][s].proc == op_q[k][1].proc && op_q[j][s].row == op_q[k][1].row &&
-                        (op_q[k][1].q32 || (op_q[j][s].lane_en & op_q[k][1].lane_en) != '0);
+                        (op_q[k][1].q32 || op_q[j][s].q32 ||
+                         (op_q[j][s].lane_en & op_q[k][1].lane_en) != '0);
       end
       assign shared[s] = |hit;
     end
