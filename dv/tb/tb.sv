@@ -415,6 +415,10 @@ module tb;
     logic [15:0] size    [4];
     logic [15:0] head    [4];
     logic [15:0] tail    [4];
+    logic [31:0] base_set[4];
+    logic [15:0] size_set[4];
+    logic [15:0] head_set[4];
+    logic [15:0] tail_set[4];
 
     // Address first, data first or both at once
     aw_wait = 0;
@@ -455,13 +459,18 @@ module tb;
       if (w_wait > 0) w_wait--;
     end
 
-    // Ring pointers follow the write once the block has taken it, and go
-    // back if it is refused.
+    // Ring pointers follow the write once the block has taken it. If it is
+    // refused, only the pointers that the write itself set go back, because
+    // records and descriptor reads may move the others before the response.
     base = ring_base;
     size = ring_size;
     head = ring_head;
     tail = ring_tail;
     note_register_write(addr, data);
+    base_set = ring_base;
+    size_set = ring_size;
+    head_set = ring_head;
+    tail_set = ring_tail;
 
     // Response with random ready
     forever begin
@@ -472,10 +481,12 @@ module tb;
     resp = s_axil_bresp;
     s_axil_bready <= 1'b0;
     if (resp != 2'b00) begin
-      ring_base = base;
-      ring_size = size;
-      ring_head = head;
-      ring_tail = tail;
+      for (int r = 0; r < 4; r++) begin
+        if (base_set[r] != base[r]) ring_base[r] = base[r];
+        if (size_set[r] != size[r]) ring_size[r] = size[r];
+        if (head_set[r] != head[r]) ring_head[r] = head[r];
+        if (tail_set[r] != tail[r]) ring_tail[r] = tail[r];
+      end
     end
   endtask
 
