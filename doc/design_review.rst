@@ -624,3 +624,84 @@ interface specification.
        that cycle or the next. The scheduler's port waits one cycle when the
        load starts in the next cycle and none otherwise, the encoder reads no
        row, and every row returned on either port is the one asked for.
+
+8. Later review: HARQ store pipeline
+====================================
+
+The plan's section on the physical partition was reviewed again for the HARQ
+store and the load of a ready job. The store was then re-pipelined: a write
+is taken into a two-entry skid register whose ready leaves a register, the
+row-busy check runs on the skid head against the rows issued in the last
+``HARQ_CTX_LAT`` cycles, and each of eight regions (one row select of every
+process) registers its requests, its write data, its read row and its load
+row, so no signal fans out across the store or is gathered across it within
+one cycle. ``HARQ_CTX_LAT`` went from 7 to 11. A reviewer with no part in
+the change then worked it through cycle by cycle (rows 40 and 41). Two
+writes to one row on one port and on both ports, GF(4) writes to other lanes
+of a row in flight, writes to rows of one macro group in consecutive cycles,
+a full skid with valid held, ready falling with data held, GF(32) writes, a
+load beside writes to another process and its last rows, a reset with writes
+in flight, and the order of the combined rows toward the intake raised no
+fault in the data. The table gives the findings.
+
+.. list-table:: Findings of the HARQ store review
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 38
+     - An urgent GF(32) job of 1,024 symbols, ready in its process only,
+       behind the smallest GF(4) decode (Z = 8, mb = 1, cap 1, bound 53
+       cycles) must be loaded and started within 253 cycles. At the 1,024
+       bits per cycle that the specification stated, the load alone takes
+       256 cycles.
+     - medium
+     - The store already loaded eight rows (2,048 bits) per cycle.
+       Section 8.7 of the interface specification now states that rate,
+       4·nb cycles for GF(32) plus a start of at most 8, and section 7.5
+       says from which edge the urgent wait is counted.
+     - top-level ``urgent_gf32_load_tiny`` on both simulators, which checks
+       the load, the decode in progress at the frame's last beat and the
+       wait against 253 cycles; the HARQ unit test holds a 486-row load to
+       eight rows a cycle after a start of at most 8 cycles
+   * - 39
+     - The row-busy compare behind the store's write ready ran from the
+       intake's row register through every stage in flight to the intake's
+       beat enable in one cycle, an input-to-output path through the store
+       under a stated split of the border. A plainly registered ready would
+       fall a cycle late and let a write read a row whose combine is still in
+       flight.
+     - medium
+     - A two-entry skid register at the write input with its ready from a
+       register, the row-busy check on the skid head against its own list of
+       rows in flight, and the assertion ``a_read_after_write``. The split
+       left the port budget file.
+     - ``make pnr-erw_harq`` and ``make synth-border``; the HARQ unit test's
+       case of back-to-back writes to one row from both ports and to one
+       macro group under backpressure, which counts each condition it
+       reaches; the top-level ``harq_store_*`` cases
+   * - 40
+     - The plan says that no row is read while a write to it is in flight.
+       A GF(4) write to lanes 5 to 7 of a row reads the row while a write to
+       lanes 0 to 4 of the same row is in flight, in 94 to 107 reads of a
+       unit test run, and the assertion looked only at shared lanes.
+     - medium
+     - The rule is restated per lane, because a row-wide wait of about ten
+       cycles on every split word would stall the stream on misaligned
+       frames. A row is read only after every earlier write of a lane it
+       shares, or of a GF(32) vector, has reached the macro, and the lanes
+       outside the write come from the newest write of the row. The
+       assertion now also counts a GF(32) write in flight.
+     - ``make test-harq``, which follows every write to its macro and fails
+       on a stale lane, a context row sooner than ``HARQ_CTX_LAT`` or more
+       writes held on a port than the intake's queue holds
+   * - 41
+     - The HARQ unit test allowed 130 cycles for a 486-row load, four rows a
+       cycle, against the eight that the specification states.
+     - low
+     - The bound is eight rows a cycle plus a start of 8 cycles.
+     - ``make test-harq`` (64 cycles measured)
