@@ -270,8 +270,11 @@ module erw_enc
   logic [2*BEAT_BITS-1:0]                window;
   col_t                                  col_bits;
 
-  assign in_ready_o = (state_q == ST_RUN && in_open_q && !(&slot_valid_q)) || state_q == ST_DRAIN;
-  assign beat = in_valid_i && in_ready_o;
+  logic [            1:0]                slot_valid_d;
+  logic                                  in_open_d;
+  logic                                  in_ready_q;
+
+  assign beat = in_valid_i && in_ready_q;
   assign beat_last_exp = beat_count_q + IBEAT_W'(1) == beats_q;
   assign len_err = state_q == ST_RUN && beat && (in_last_i != beat_last_exp);
   assign frame_ok = state_q == ST_RUN && beat && in_last_i && beat_last_exp;
@@ -287,6 +290,25 @@ module erw_enc
     col_bits = COL_BITS'(window >> ptr_q);
   end
 
+  always_comb begin
+    slot_valid_d = slot_valid_q;
+    in_open_d    = in_open_q;
+    if (state_q == ST_SETUP) begin
+      slot_valid_d = '0;
+      in_open_d    = 1'b1;
+    end else if (state_q == ST_RUN) begin
+      if (take && ptr_next[PTR_W]) begin
+        slot_valid_d = {1'b0, slot_valid_d[1]};
+      end
+      if (beat) begin
+        slot_valid_d[slot_valid_d[0]] = 1'b1;
+        if (in_last_i) begin
+          in_open_d = 1'b0;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slot_valid_q <= '0;
@@ -294,30 +316,26 @@ module erw_enc
       beat_count_q <= '0;
       in_done_q    <= 1'b0;
       in_open_q    <= 1'b0;
-    end else if (state_q == ST_SETUP) begin
-      slot_valid_q <= '0;
-      ptr_q        <= '0;
-      beat_count_q <= '0;
-      in_done_q    <= 1'b0;
-      in_open_q    <= 1'b1;
-    end else if (state_q == ST_RUN) begin
-      logic [1:0] valid;
-      valid = slot_valid_q;
-      if (take) begin
-        ptr_q <= ptr_next[PTR_W-1:0];
-        if (ptr_next[PTR_W]) begin
-          valid = {1'b0, valid[1]};
+      in_ready_q   <= 1'b0;
+    end else begin
+      slot_valid_q <= slot_valid_d;
+      in_open_q    <= in_open_d;
+      in_ready_q   <= (state_d == ST_RUN && in_open_d && !(&slot_valid_d)) || state_d == ST_DRAIN;
+      if (state_q == ST_SETUP) begin
+        ptr_q        <= '0;
+        beat_count_q <= '0;
+        in_done_q    <= 1'b0;
+      end else if (state_q == ST_RUN) begin
+        if (take) begin
+          ptr_q <= ptr_next[PTR_W-1:0];
+        end
+        if (beat) begin
+          beat_count_q <= beat_count_q + IBEAT_W'(1);
+          if (in_last_i) begin
+            in_done_q <= 1'b1;
+          end
         end
       end
-      if (beat) begin
-        beat_count_q <= beat_count_q + IBEAT_W'(1);
-        valid[valid[0]] = 1'b1;
-        if (in_last_i) begin
-          in_done_q <= 1'b1;
-          in_open_q <= 1'b0;
-        end
-      end
-      slot_valid_q <= valid;
     end
   end
 
@@ -335,8 +353,23 @@ module erw_enc
     end
   end
 
-  assign frame_done_o    = frame_ok || drain_end || (len_err && in_last_i);
-  assign frame_len_err_o = !frame_ok;
+  // Frame end for the intake
+  logic frame_done_q;
+  logic frame_len_err_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frame_done_q    <= 1'b0;
+      frame_len_err_q <= 1'b0;
+    end else begin
+      frame_done_q    <= frame_ok || drain_end || (len_err && in_last_i);
+      frame_len_err_q <= !frame_ok;
+    end
+  end
+
+  assign in_ready_o      = in_ready_q;
+  assign frame_done_o    = frame_done_q;
+  assign frame_len_err_o = frame_len_err_q;
 
   // ===========================================================================
   // Code rows and parity preparation
@@ -362,7 +395,10 @@ module erw_enc
   logic                     unused_present;
   logic      [   COL_W-1:0] own_col;
 
-  assign row_rd_valid_o = state_q == ST_RUN && req_row_q != mb_q;
+  logic                     row_valid_q;
+  logic      [   ROW_W-1:0] req_row_d;
+
+  assign row_rd_valid_o = row_valid_q;
   assign row_rd_code_o  = code_q;
   assign row_rd_row_o   = req_row_q;
   assign row_fire       = row_rd_valid_o && row_rd_ready_i;
@@ -393,9 +429,19 @@ module erw_enc
 
   assign a_last = l2_a_q;
 
+  always_comb begin
+    req_row_d = req_row_q;
+    if (state_q == ST_SETUP) begin
+      req_row_d = '0;
+    end else if (row_fire) begin
+      req_row_d = req_row_q + ROW_W'(1);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       req_row_q   <= '0;
+      row_valid_q <= 1'b0;
       rsp_valid_q <= 1'b0;
       rsp_row_q   <= '0;
       l1_valid_q  <= 1'b0;
@@ -403,15 +449,15 @@ module erw_enc
       l3_valid_q  <= 1'b0;
       prep_done_q <= 1'b0;
     end else begin
+      req_row_q   <= req_row_d;
+      row_valid_q <= state_d == ST_RUN && req_row_d != mb_q;
       rsp_valid_q <= row_fire;
       l1_valid_q  <= rsp_valid_q;
       l2_valid_q  <= l1_valid_q;
       l3_valid_q  <= l2_valid_q;
       if (state_q == ST_SETUP) begin
-        req_row_q   <= '0;
         prep_done_q <= 1'b0;
       end else if (row_fire) begin
-        req_row_q <= req_row_q + ROW_W'(1);
         rsp_row_q <= req_row_q;
       end
       if (l3_valid_q && l3_row_q + ROW_W'(1) == mb_q) begin
@@ -753,8 +799,19 @@ module erw_enc
   );
 
   assign out_end = state_q == ST_OUT && out_valid_o && out_ready_i && out_last_o;
+
+  logic done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_q <= 1'b0;
+    end else begin
+      done_q <= out_end;
+    end
+  end
+
   assign ready_o = ready_q;
-  assign done_o  = out_end;
+  assign done_o  = done_q;
 
   // ===========================================================================
   // Assertions
@@ -766,6 +823,10 @@ module erw_enc
                          ({row_rd_code_o, row_rd_row_o}))
   `ERW_ASSERT(a_enc_start_idle, start_valid_i |-> state_q == ST_IDLE)
   `ERW_ASSERT(a_enc_flags, idle_q == (state_q == ST_IDLE) && ready_q == (state_q == ST_OUT))
+  `ERW_ASSERT(
+    a_enc_in_ready,
+    in_ready_q == ((state_q == ST_RUN && in_open_q && !(&slot_valid_q)) || state_q == ST_DRAIN))
+  `ERW_ASSERT(a_enc_row_valid, row_valid_q == (state_q == ST_RUN && req_row_q != mb_q))
   `ERW_ASSERT(a_enc_out_in_job, out_valid_o |-> state_q == ST_OUT)
   `ERW_ASSERT(a_enc_slot_room, beat |-> !(&slot_valid_q) || state_q == ST_DRAIN)
   `ERW_ASSERT(a_enc_store_room, store_we |-> beat_count_q < IBEAT_W'(INFO_BEATS))

@@ -746,7 +746,9 @@ module erw_top
     assert property (@(posedge clk_i) disable iff (!rst_n) enc_start |-> enc_idle)
     else $error("%m: encoder started while busy");
     a_enc_done_sent :
-    assert property (@(posedge clk_i) disable iff (!rst_n) enc_done |-> enc_out_ready)
+    assert property (@(posedge clk_i) disable iff (!rst_n) enc_done |-> $past(
+      enc_out_valid && enc_out_ready && enc_out_last
+    ))
     else $error("%m: encoder done without its last beat");
 `else
     logic [1:0] unused_enc_status;

@@ -753,7 +753,7 @@ module tb_enc;
     in_last      = 1'b0;
     collecting   = 1'b0;
     abort_frame  = 1'b0;
-    enc_reset    = 1'b1;
+    enc_reset    = 1'b0;
     reset_starts = 0;
     steal_pct    = 0;
     other_waits  = 0;
@@ -770,7 +770,11 @@ module tb_enc;
     if (fd == 0) $fatal(1, "FAIL tb_enc: no cases in %s", vec_dir);
     code   = $fscanf(fd, "%d", count);
 
-    rst_ni = 1'b0;
+    // Reset falls after time zero, so the reset registers see it before the
+    // first edge whatever their start value
+    rst_ni = 1'b1;
+    #1 rst_ni = 1'b0;
+    enc_reset = 1'b1;
     repeat (5) @(posedge clk_i);
     rst_ni <= 1'b1;
     repeat (3) @(posedge clk_i);
