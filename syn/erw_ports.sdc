@@ -78,21 +78,3 @@ if {$unit eq "erw_harq"} {
   set_input_delay  -max [expr {$period * 0.3}] -clock clk {*}$port_options [get_ports w_*_i]
   set_output_delay -max [expr {$period * 0.3}] -clock clk {*}$port_options [get_ports w_ready_o]
 }
-
-# The encoder's input stream comes from the system through the intake, and
-# the encoder ends the frame for the intake in the same cycle. The intake gets
-# 0.35 of the period up to the stream, the system's fifth included, the
-# encoder 0.15 up to the frame end, and the intake half from there.
-if {$unit eq "erw_llrin"} {
-  set_output_delay -max [expr {$period * 0.65}] -clock clk {*}$port_options \
-    [get_ports {enc_valid_o enc_data_o enc_last_o}]
-}
-if {$unit eq "erw_enc"} {
-  set_input_delay -max [expr {$period * 0.35}] -clock clk {*}$port_options \
-    [get_ports {in_valid_i in_data_i in_last_i}]
-}
-
-# The encoder's done_o is read by an assertion of the top alone
-if {$unit eq "erw_enc"} {
-  set_false_path -to [get_ports done_o]
-}
