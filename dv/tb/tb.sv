@@ -1078,6 +1078,13 @@ module tb;
   logic  [31:0] load_tag       [$];
   int           load_count     [$];
   int           load_beside    [$];
+  logic  [ 7:0] adjacent_prev  [$];
+  logic  [ 7:0] adjacent_next  [$];
+  logic  [31:0] enc_tag        [$];
+  string        enc_label      [$];
+  int           enc_bound      [$];
+  logic  [31:0] after_first    [$];
+  logic  [31:0] after_next     [$];
   int           drops_expected;
 
   // The port count runs from the edge that takes the last input beat to the
@@ -1163,6 +1170,71 @@ module tb;
     end
   endfunction
 
+  // Each border is used once, so a pair named twice must have met twice
+  function automatic void check_adjacent(input logic [7:0] prev, input logic [7:0] next);
+    for (int i = 0; i < border_prev.size(); i++) begin
+      if (border_prev[i] == prev && border_next[i] == next) begin
+        border_prev.delete(i);
+        border_next.delete(i);
+        return;
+      end
+    end
+    fail($sformatf(
+         "adjacent: the first beat of frame %02h was not offered at the edge after the last beat of frame %02h",
+         next,
+         prev
+         ));
+  endfunction
+
+  // From the edge that takes the first beat of the frame to the edge that
+  // takes the last output beat
+  function automatic void check_enc_time(input string label, input logic [31:0] tag,
+                                         input int bound);
+    int     index;
+    longint taken;
+    index = find_tag(tag);
+    if (index < 0 || !exps[index].pkt_seen || exps[index].in_cycle < 0) begin
+      fail($sformatf("measure_enc %s: no frame and packet for tag %0h", label, tag));
+      return;
+    end
+    taken = longint'(exps[index].pkt_cycle) - exps[index].in_cycle;
+    $display("MEASURE %s %0d", label, taken);
+    if (taken > longint'(bound)) begin
+      fail($sformatf(
+           "measure_enc %s: tag %0h took %0d cycles from its first input beat to its last output beat, bound %0d",
+           label,
+           tag,
+           taken,
+           bound
+           ));
+    end
+  endfunction
+
+  function automatic void check_after(input logic [31:0] first, input logic [31:0] next);
+    int a;
+    int b;
+    a = find_tag(first);
+    b = find_tag(next);
+    if (a < 0 || b < 0 || !exps[a].pkt_seen || !exps[b].pkt_seen || exps[b].in_cycle < 0) begin
+      fail($sformatf("frame_after: no packets and frame for tags %0h and %0h", first, next));
+    end else if (exps[b].in_cycle <= longint'(exps[a].pkt_cycle)) begin
+      fail($sformatf(
+           "frame_after: first beat of tag %0h taken at edge %0d, the last output beat of tag %0h at edge %0d",
+           next,
+           exps[b].in_cycle,
+           first,
+           exps[a].pkt_cycle
+           ));
+    end else begin
+      info($sformatf(
+           "tag %0h first beat %0d edges after the last output beat of tag %0h",
+           next,
+           exps[b].in_cycle - longint'(exps[a].pkt_cycle),
+           first
+           ));
+    end
+  endfunction
+
   task automatic end_of_test();
     logic [31:0] data;
     logic [ 1:0] resp;
@@ -1234,6 +1306,10 @@ module tb;
     end
     foreach (bound_tag[i]) check_latency_bound(bound_tag[i], bound_cycles[i]);
     foreach (load_tag[i]) check_loads(load_tag[i], load_count[i], load_beside[i]);
+    info($sformatf("%0d frames met the frame before at the border", border_prev.size()));
+    foreach (adjacent_prev[i]) check_adjacent(adjacent_prev[i], adjacent_next[i]);
+    foreach (enc_tag[i]) check_enc_time(enc_label[i], enc_tag[i], enc_bound[i]);
+    foreach (after_first[i]) check_after(after_first[i], after_next[i]);
     info($sformatf(
          "%0d records, %0d packets, %0d frames sent, %0d descriptor reads",
          records_seen,
@@ -1411,6 +1487,7 @@ module tb;
           entry.pkt_seen    = 1'b0;
           entry.pkt_cycle   = 0;
           entry.latency     = -1;
+          entry.in_cycle    = -1;
           entry.rec_latency = -1;
           for (int i = 0; i < count; i++) begin
             logic  [255:0] value;
@@ -1532,6 +1609,36 @@ module tb;
           diff_last.push_back(b);
           diff_divisor.push_back(n);
           diff_bound.push_back(int'(d));
+        end
+      end
+
+      "border_gaps": begin
+        if ($sscanf(text, "%s %d", word, n) != 2) bad_line(text);
+        else border_percent = n;
+      end
+
+      "adjacent": begin
+        if ($sscanf(text, "%s %h %h", word, a, b) != 3) bad_line(text);
+        else begin
+          adjacent_prev.push_back(a[7:0]);
+          adjacent_next.push_back(b[7:0]);
+        end
+      end
+
+      "measure_enc": begin
+        if ($sscanf(text, "%s %s %h %d", word, label, a, n) != 4 || n <= 0) bad_line(text);
+        else begin
+          enc_label.push_back(label);
+          enc_tag.push_back(a);
+          enc_bound.push_back(n);
+        end
+      end
+
+      "frame_after": begin
+        if ($sscanf(text, "%s %h %h", word, a, b) != 3) bad_line(text);
+        else begin
+          after_first.push_back(a);
+          after_next.push_back(b);
         end
       end
 

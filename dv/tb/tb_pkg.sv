@@ -31,6 +31,7 @@ package tb_pkg;
 
   int sink_percent = 100;
   int gaps_percent = 100;
+  int border_percent = -1;
   int mem_lat_min = 1;
   int mem_lat_max = 4;
 
@@ -57,6 +58,12 @@ package tb_pkg;
   // Last beat of each sent frame, for the latency measurement
   logic [7:0] frame_end_tuser[$];
   longint unsigned frame_end_cycle[$];
+  longint unsigned frame_start_cycle[$];
+
+  // Frames whose first beat was offered from the edge that took the last
+  // beat of the frame before
+  logic [7:0] border_prev[$];
+  logic [7:0] border_next[$];
 
   // ===========================================================================
   // Expectations
@@ -75,6 +82,7 @@ package tb_pkg;
     logic            rec_seen;
     logic            pkt_seen;
     longint unsigned pkt_cycle;
+    longint          in_cycle;
     longint          latency;
     longint          rec_latency;
   } expect_t;
@@ -508,11 +516,14 @@ package tb_pkg;
     exps[index].pkt_seen  = 1'b1;
     exps[index].pkt_cycle = cycle;
     exps[index].latency   = -1;
+    exps[index].in_cycle  = -1;
     for (int i = 0; i < frame_end_tuser.size(); i++) begin
       if (frame_end_tuser[i] == tuser) begin
-        exps[index].latency = longint'(cycle - frame_end_cycle[i]);
+        exps[index].latency  = longint'(cycle - frame_end_cycle[i]);
+        exps[index].in_cycle = longint'(frame_start_cycle[i]);
         frame_end_tuser.delete(i);
         frame_end_cycle.delete(i);
+        frame_start_cycle.delete(i);
         break;
       end
     end

@@ -16,9 +16,11 @@ module tb_src
 );
 
   // Initialized here, because random initial state also reaches the testbench
-  beat_t current;
-  bit    offered = 1'b0;
-  bit    in_frame = 1'b0;
+  beat_t           current;
+  bit              offered = 1'b0;
+  bit              in_frame = 1'b0;
+  bit              ended;
+  longint unsigned start_cycle;
 
   // Drop the rest of a partly sent frame, because the block takes the next
   // beat after a reset as the first beat of a new frame.
@@ -52,20 +54,30 @@ module tb_src
       tuser_o  <= '0;
       tlast_o  <= 1'b0;
     end else begin
+      ended = 1'b0;
       if (offered && tready_i) begin
         beats_sent++;
+        if (!in_frame) start_cycle = cycle;
         in_frame = !current.frame_end;
+        ended    = current.frame_end;
         if (current.frame_end) begin
           frames_sent++;
           frame_end_tuser.push_back(current.tuser);
           frame_end_cycle.push_back(cycle);
+          frame_start_cycle.push_back(start_cycle);
           cover_frame_end(current.tuser);
         end
       end
 
       if (!offered || tready_i) begin
         offered = 1'b0;
-        if (src_beats.size() > 0 && chance(gaps_percent)) begin
+        if (src_beats.size() > 0 && chance(
+            (ended && border_percent >= 0) ? border_percent : gaps_percent
+          )) begin
+          if (ended) begin
+            border_prev.push_back(current.tuser);
+            border_next.push_back(src_beats[0].tuser);
+          end
           current = src_beats.pop_front();
           offered = 1'b1;
           tvalid_o <= 1'b1;
