@@ -31,6 +31,7 @@ from gen_harq import (CPL_BASE, CPL_RING, CPL_RING_SIZE, DECERR, DESC_BASE,  # n
                       REG_FATAL_INFO, REG_FRAME_TIMEOUT, REG_ID, REG_IRQ_ENABLE, REG_IRQ_STATUS,
                       REG_OFFSET, REG_STATUS, RING_BASE, RING_HEAD, RING_SIZE, RING_TAIL, SLVERR,
                       fatal_info, harq_job, load_code, read_fatal_info, ring_reg)
+from gen_border import BORDER_TESTS  # noqa: E402
 from gen_directed import DIRECTED_TESTS  # noqa: E402
 from gen_rings import RING_TESTS  # noqa: E402
 from gen_soak import SOAK_TESTS  # noqa: E402
@@ -1470,6 +1471,7 @@ TESTS = {
     **SOAK3_TESTS,
     **RING_TESTS,
     **DIRECTED_TESTS,
+    **BORDER_TESTS,
 }
 
 
