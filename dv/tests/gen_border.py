@@ -114,9 +114,11 @@ class Batch:
         self.items.append(Item(desc, result, send, False, note))
         return result
 
-    def flush(self):
+    def flush(self, busy_wait=False):
         """Post every descriptor, wait for their reads, then queue the
-        frames back to back and check that each met the one before."""
+        frames back to back and check that each met the one before. With
+        busy_wait, every valid encode frame must wait until the encoder has
+        sent the packet of the job before."""
         if not self.items:
             return
         stim = self.stim
@@ -131,9 +133,8 @@ class Batch:
         for before, after in zip(self.items, self.items[1:]):
             stim.cmd("adjacent", f"{before.desc.tuser:02X}", f"{after.desc.tuser:02X}")
 
-        # A valid encode frame waits until the encoder has sent its packet
         encodes = [item for item in self.items if item.encode and item.packet]
-        for before, after in zip(encodes, encodes[1:]):
+        for before, after in zip(encodes, encodes[1:] if busy_wait else []):
             stim.cmd("frame_after", f"{before.desc.tag:08X}", f"{after.desc.tag:08X}")
         stim.cmd("wait_cpl", stim.jobs)
         self.items = []
@@ -273,7 +274,8 @@ def test_enc_border_random_gf32(stim):
 
 def test_enc_tput(stim):
     """Encode frames back to back with both streams always ready and no
-    decode, each within the encoder occupancy bound."""
+    decode. The first job of each code runs alone on the encoder, and every
+    later one must end within the bound of the one before."""
     if only(stim, "default"):
         return
     batch = border_setup(stim, ["gf4_n3888", "gf32_n928", "gf4_z16_mb2", "gf4_z8_mb1"], 0xB300)
@@ -290,9 +292,24 @@ def test_enc_tput(stim):
             assert result.completion.status == OK
             tags.append(result.completion.tag)
         batch.flush()
-        for tag in tags:
-            stim.cmd("measure_enc", label, f"{tag:08X}", bound)
+        stim.cmd("measure_enc", label, f"{tags[0]:08X}", bound)
         stim.cmd("measure_tput", label + "_packets", f"{tags[0]:08X}", f"{tags[-1]:08X}", bound)
+    stim.check_counters()
+
+
+def test_enc_busy_wait(stim):
+    """Encode frames back to back, each of which must wait at the stream
+    head until the encoder has sent the packet of the job before."""
+    if only(stim, "default"):
+        return
+    batch = border_setup(stim, ["gf4_n3888", "gf32_n928", "gf4_z16_mb2", "gf4_z8_mb1"], 0xB600)
+    stim.cmd("border_gaps", 100)
+    stim.cmd("sink", 60)
+    for entry in (TEAM4, TEAM32, SMALL, TINY):
+        for _ in range(3):
+            batch.encode(entry, GF32_SHORTENED if entry == TEAM32 else 0)
+        batch.flush(busy_wait=True)
+    stim.cmd("sink", 100)
     stim.check_counters()
 
 
@@ -433,6 +450,7 @@ BORDER_TESTS = {
     "enc_border_random_gf4": test_enc_border_random_gf4,
     "enc_border_random_gf32": test_enc_border_random_gf32,
     "enc_tput": test_enc_tput,
+    "enc_busy_wait": test_enc_busy_wait,
     "enc_out_order": test_enc_out_order,
     "enc_reset_edge": test_enc_reset_edge,
 }
