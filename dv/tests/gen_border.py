@@ -400,15 +400,16 @@ def cut_encode(stim, batch, slot, note, lines):
     result = run_encode_job(desc, code, True, info, build=stim.build)
     stim.post(desc, NORMAL)
     batch.fetched += 1
-    for line in lines[:-1]:
-        stim.cmd(*line.split())
-    encode_frame(stim, desc, info, 4)
-    stim.cmd(*lines[-1].split())
     if result.completion.status == OK:
         stim.comment(f"job {desc.tag:08X} {note}, no record")
     else:
         describe(stim, desc, result, "no encoder")
         expect(stim, result)
+    for line in lines[:-1]:
+        stim.cmd(*line.split())
+    encode_frame(stim, desc, info, 4)
+    stim.cmd(*lines[-1].split())
+    if result.completion.status != OK:
         stim.cmd("wait_cpl", stim.jobs)
 
 
