@@ -37,7 +37,7 @@ def enc_time(code, s):
 # =============================================================================
 
 class Item:
-    """One job of a batch: its descriptor, the frame lines and the result."""
+    """One job of a batch: its descriptor, result and frame sender."""
 
     def __init__(self, desc, result, send, encode, note):
         self.desc = desc
