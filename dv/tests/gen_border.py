@@ -13,9 +13,9 @@ from model.block import OK, Descriptor  # noqa: E402
 from model.encode import info_beats, run_encode_job  # noqa: E402
 from model.harq import HarqStore, run_harq_job  # noqa: E402
 from model.ratematch import buffer_length  # noqa: E402
-from gen_harq import (GF32_SHORTENED, NORMAL, REG_FRAME_TIMEOUT, REG_ID,  # noqa: E402
-                      DEFAULT_TIMEOUT, codeword, describe, encode_frame, expect, load_code,
-                      noisy_frame, only)
+from gen_harq import (CPL_RING, GF32_SHORTENED, NORMAL, REG_FRAME_TIMEOUT,  # noqa: E402
+                      REG_ID, RING_HEAD, DEFAULT_TIMEOUT, codeword, describe, encode_frame,
+                      expect, load_code, noisy_frame, only, ring_reg)
 from gen_soak import random_staircase  # noqa: E402
 
 SNR = {4: 7.0, 32: 12.0}
@@ -62,6 +62,7 @@ class Batch:
         self.seq = [0] * 16
         self.tag = 0xB0000000
         self.fetched = 0
+        self.records = 0
 
     def next_desc(self, slot, entry, **fields):
         self.seq[slot] = (self.seq[slot] + 1) % 16
@@ -137,7 +138,11 @@ class Batch:
         for before, after in zip(encodes, encodes[1:] if busy_wait else []):
             stim.cmd("frame_after", f"{before.desc.tag:08X}", f"{after.desc.tag:08X}")
         stim.cmd("wait_cpl", stim.jobs)
+        self.records += len(self.items)
         self.items = []
+
+        # Every record is read, so the completion ring never fills
+        stim.wr(ring_reg(CPL_RING, RING_HEAD), self.records % stim.cpl_size)
 
 
 def border_setup(stim, names, seed):
@@ -262,6 +267,10 @@ def test_enc_border_random_gf4(stim):
     random_border(stim, ["gf4_n3888", "gf4_z16_mb2", "gf4_z8_mb1"], 0xB100, 4, 12)
 
 
+def test_enc_border_random_small(stim):
+    random_border(stim, ["gf4_z16_mb2", "gf4_z8_mb1"], 0xB700, 6, 14)
+
+
 def test_enc_border_random_gf32(stim):
     if only(stim, "default"):
         return
@@ -382,6 +391,7 @@ def first_edge_encode(stim, batch, entry, after_reset=()):
     stim.tail = [0, 0, 0]
     stim.setup({number: stim.codes[number][0] for number in stim.codes}, reset=0)
     batch.store = HarqStore()
+    batch.records = 1
     result = run_encode_job(desc, code, stim.codes[entry][1], info, 1, stim.build)
     describe(stim, desc, result, "frame taken at the first edge after the reset")
     stim.post(desc, NORMAL)
@@ -449,6 +459,7 @@ def test_enc_reset_edge(stim):
 BORDER_TESTS = {
     "enc_border_pairs": test_enc_border_pairs,
     "enc_border_random_gf4": test_enc_border_random_gf4,
+    "enc_border_random_small": test_enc_border_random_small,
     "enc_border_random_gf32": test_enc_border_random_gf32,
     "enc_tput": test_enc_tput,
     "enc_busy_wait": test_enc_busy_wait,
