@@ -564,7 +564,10 @@ the job table whose slot equals ``TUSER[3:0]``, whose sequence number equals
 job with another sequence number is dropped at once when its number is older,
 that is when (job seq − frame seq) mod 16 is 1 to 7. Otherwise a frame that
 matches no job waits at the head of the stream. When it has waited for the
-frame timeout it is dropped and counted.
+frame timeout it is dropped and counted. The block takes the first beat of
+the frame at the head of the stream to read its ``TUSER``, so a frame that
+waits there, for a job, a context or the encoder, has had its first beat
+taken at the port and waits from its second beat on.
 
 A job whose frame has not started within the frame timeout completes with
 status ``FRAME_MISSING``. Its timer runs only while the block could accept
