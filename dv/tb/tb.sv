@@ -1082,6 +1082,8 @@ module tb;
   int           diff_bound     [$];
   logic  [31:0] bound_tag      [$];
   int           bound_cycles   [$];
+  logic  [31:0] hold_tag       [$];
+  int           hold_cycles    [$];
   logic  [31:0] load_tag       [$];
   int           load_count     [$];
   int           load_beside    [$];
@@ -1116,12 +1118,28 @@ module tb;
            bound
            ));
     end
-    if (exps[index].rec_latency != exps[index].latency + 1) begin
+  endfunction
+
+  function automatic void check_hold(input logic [31:0] tag, input int cycles);
+    int index;
+    index = find_tag(tag);
+    if (index < 0 || !exps[index].pkt_seen || exps[index].latency < 0) begin
+      fail($sformatf("expect_hold: no frame and packet for tag %0h", tag));
+      return;
+    end
+    info($sformatf(
+         "tag %0h last input beat held %0d cycles before the edge that took it and %0d after",
+         tag,
+         exps[index].held_before,
+         exps[index].held_after
+         ));
+    if (exps[index].held_before + exps[index].held_after < cycles) begin
       fail($sformatf(
-           "tag %0h record latency field %0d, the ports give %0d cycles and the end mark one more",
+           "tag %0h last input beat held %0d + %0d cycles, expected at least %0d",
            tag,
-           exps[index].rec_latency,
-           exps[index].latency
+           exps[index].held_before,
+           exps[index].held_after,
+           cycles
            ));
     end
   endfunction
@@ -1296,6 +1314,7 @@ module tb;
       end
     end
     foreach (bound_tag[i]) check_latency_bound(bound_tag[i], bound_cycles[i]);
+    foreach (hold_tag[i]) check_hold(hold_tag[i], hold_cycles[i]);
     foreach (load_tag[i]) check_loads(load_tag[i], load_count[i], load_beside[i]);
     foreach (wait_tag[i]) check_wait(wait_label[i], wait_tag[i], wait_busy[i], wait_bound[i]);
     info($sformatf(
@@ -1476,6 +1495,8 @@ module tb;
           entry.pkt_cycle   = 0;
           entry.latency     = -1;
           entry.rec_latency = -1;
+          entry.held_before = 0;
+          entry.held_after  = 0;
           for (int i = 0; i < count; i++) begin
             logic  [255:0] value;
             string         beat_text;
@@ -1604,6 +1625,14 @@ module tb;
         else begin
           bound_tag.push_back(a);
           bound_cycles.push_back(n);
+        end
+      end
+
+      "expect_hold": begin
+        if ($sscanf(text, "%s %h %d", word, a, n) != 3 || n <= 0) bad_line(text);
+        else begin
+          hold_tag.push_back(a);
+          hold_cycles.push_back(n);
         end
       end
 

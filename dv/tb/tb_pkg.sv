@@ -57,9 +57,20 @@ package tb_pkg;
   int frames_sent = 0;
   int beats_sent = 0;
 
-  // Last beat of each sent frame, for the latency measurement
-  logic [7:0] frame_end_tuser[$];
-  longint unsigned frame_end_cycle[$];
+  // Last beat of each sent frame, for the latency measurement. The beat is
+  // held before the edge that takes it while it is offered and not taken,
+  // and after that edge while the next beat is offered and not taken, up to
+  // the first edge at which the stream is ready again.
+  typedef struct {
+    logic [7:0]      tuser;
+    longint unsigned cycle;
+    longint unsigned id;
+    int              held_before;
+    int              held_after;
+  } frame_end_t;
+
+  frame_end_t frame_ends[$];
+  longint unsigned frame_end_count = 0;
 
   function automatic bit input_held();
     return input_limit >= 0 && beats_sent >= input_limit;
@@ -84,6 +95,8 @@ package tb_pkg;
     longint unsigned pkt_cycle;
     longint          latency;
     longint          rec_latency;
+    int              held_before;
+    int              held_after;
   } expect_t;
 
   expect_t exps[$];
@@ -526,14 +539,44 @@ package tb_pkg;
     if (exps[index].nbeats == 0 && latency != 0) begin
       fail($sformatf("%s latency %0d for a job without output", where, latency));
     end
+    if (exps[index].nbeats > 0 && exps[index].pkt_seen) check_record_latency(where, index, latency);
+  endfunction
+
+  // The port count runs from the edge that takes the last input beat to the
+  // edge that takes the last output beat. The block marks the end one cycle
+  // after that edge, so the field is one more, up to its limit.
+  function automatic void check_record_latency(input string where, input int index,
+                                               input logic [31:0] latency);
+    longint expected;
+    if (exps[index].latency < 0) begin
+      fail($sformatf(
+           "%s latency %0d, no last input beat of its TUSER before its packet", where, latency));
+      return;
+    end
+    expected = exps[index].latency + 1;
+    if (expected > longint'(32'hFFFF_FFFF)) expected = longint'(32'hFFFF_FFFF);
+    if (longint'(latency) != expected) begin
+      fail($sformatf(
+           "%s latency %0d, expected %0d (last input beat at cycle %0d, last output beat at %0d, beat held %0d cycles before and %0d after it was taken)",
+           where,
+           latency,
+           expected,
+           exps[index].pkt_cycle - longint'(exps[index].latency),
+           exps[index].pkt_cycle,
+           exps[index].held_before,
+           exps[index].held_after
+           ));
+    end
   endfunction
 
   // ===========================================================================
   // Output packet check
   // ===========================================================================
 
-  function automatic void check_packet(input logic [7:0] tuser, input logic [255:0] beats[$]);
+  function automatic void check_packet(input logic [7:0] tuser, input longint unsigned first_cycle,
+                                       input logic [255:0] beats[$]);
     int    index;
+    int    frame;
     string where;
 
     packets_seen++;
@@ -563,12 +606,19 @@ package tb_pkg;
     exps[index].pkt_seen  = 1'b1;
     exps[index].pkt_cycle = cycle;
     exps[index].latency   = -1;
-    for (int i = 0; i < frame_end_tuser.size(); i++) begin
-      if (frame_end_tuser[i] == tuser) begin
-        exps[index].latency = longint'(cycle - frame_end_cycle[i]);
-        frame_end_tuser.delete(i);
-        frame_end_cycle.delete(i);
-        break;
+
+    // The job's frame is the last of its TUSER to end before the packet
+    // starts. Earlier ones were dropped or belong to jobs without output.
+    frame                 = -1;
+    foreach (frame_ends[i]) begin
+      if (frame_ends[i].tuser == tuser && frame_ends[i].cycle < first_cycle) frame = i;
+    end
+    if (frame >= 0) begin
+      exps[index].latency     = longint'(cycle - frame_ends[frame].cycle);
+      exps[index].held_before = frame_ends[frame].held_before;
+      exps[index].held_after  = frame_ends[frame].held_after;
+      for (int i = frame; i >= 0; i--) begin
+        if (frame_ends[i].tuser == tuser) frame_ends.delete(i);
       end
     end
     info($sformatf("%s for tag %0h", where, exps[index].tag));

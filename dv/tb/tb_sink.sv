@@ -15,8 +15,9 @@ module tb_sink
   input  logic         tlast_i
 );
 
-  logic [255:0] beats        [$];
-  logic [  7:0] packet_tuser;
+  logic            [255:0] beats        [$];
+  logic            [  7:0] packet_tuser;
+  longint unsigned         packet_start;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -32,10 +33,13 @@ module tb_sink
           fail($sformatf(
                "output TUSER changed from %02h to %02h inside a packet", packet_tuser, tuser_i));
         end
-        if (beats.size() == 0) packet_tuser = tuser_i;
+        if (beats.size() == 0) begin
+          packet_tuser = tuser_i;
+          packet_start = cycle;
+        end
         beats.push_back(tdata_i);
         if (tlast_i) begin
-          check_packet(packet_tuser, beats);
+          check_packet(packet_tuser, packet_start, beats);
           beats.delete();
         end
       end

@@ -16,9 +16,14 @@ module tb_src
 );
 
   // Initialized here, because random initial state also reaches the testbench
-  beat_t current;
-  bit    offered = 1'b0;
-  bit    in_frame = 1'b0;
+  beat_t           current;
+  bit              offered = 1'b0;
+  bit              in_frame = 1'b0;
+
+  // Hold of the current beat and of the last frame end
+  int              held = 0;
+  bit              after_open = 1'b0;
+  longint unsigned after_id;
 
   // Drop the rest of a partly sent frame, because the block takes the next
   // beat after a reset as the first beat of a new frame.
@@ -40,9 +45,23 @@ module tb_src
     end else if (offered) begin
       src_beats.push_front(current);
     end
-    in_frame = 1'b0;
-    offered  = 1'b0;
+    in_frame   = 1'b0;
+    offered    = 1'b0;
+    held       = 0;
+    after_open = 1'b0;
   endtask
+
+  function automatic void note_after_hold();
+    if (!after_open) return;
+    if (tready_i) begin
+      after_open = 1'b0;
+      return;
+    end
+    if (!offered) return;
+    foreach (frame_ends[i]) begin
+      if (frame_ends[i].id == after_id) frame_ends[i].held_after++;
+    end
+  endfunction
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -52,15 +71,25 @@ module tb_src
       tuser_o  <= '0;
       tlast_o  <= 1'b0;
     end else begin
+      note_after_hold();
+      if (offered && !tready_i) held++;
       if (offered && tready_i) begin
         beats_sent++;
         in_frame = !current.frame_end;
         if (current.frame_end) begin
+          frame_end_t entry;
           frames_sent++;
-          frame_end_tuser.push_back(current.tuser);
-          frame_end_cycle.push_back(cycle);
+          entry.tuser       = current.tuser;
+          entry.cycle       = cycle;
+          entry.id          = frame_end_count++;
+          entry.held_before = held;
+          entry.held_after  = 0;
+          frame_ends.push_back(entry);
+          after_open = 1'b1;
+          after_id   = entry.id;
           cover_frame_end(current.tuser);
         end
+        held = 0;
       end
 
       if (!offered || tready_i) begin
