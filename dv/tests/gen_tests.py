@@ -33,6 +33,7 @@ from gen_harq import (CPL_BASE, CPL_RING, CPL_RING_SIZE, DECERR, DESC_BASE,  # n
                       fatal_info, harq_job, load_code, read_fatal_info, ring_reg)
 from gen_directed import DIRECTED_TESTS  # noqa: E402
 from gen_harq_store import HARQ_STORE_TESTS  # noqa: E402
+from gen_latency import LATENCY_TESTS  # noqa: E402
 from gen_rings import RING_TESTS  # noqa: E402
 from gen_soak import SOAK_TESTS  # noqa: E402
 from gen_soak2 import SOAK2_TESTS  # noqa: E402
@@ -1472,6 +1473,7 @@ TESTS = {
     **RING_TESTS,
     **DIRECTED_TESTS,
     **HARQ_STORE_TESTS,
+    **LATENCY_TESTS,
 }
 
 
