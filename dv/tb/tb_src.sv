@@ -23,6 +23,11 @@ module tb_src
   longint unsigned start_cycle;
   longint          second_cycle;
 
+  // Hold of the current beat and of the last frame end
+  int              held = 0;
+  bit              after_open = 1'b0;
+  longint unsigned after_id;
+
   // Drop the rest of a partly sent frame, because the block takes the next
   // beat after a reset as the first beat of a new frame.
   task automatic abandon_frame();
@@ -43,9 +48,23 @@ module tb_src
     end else if (offered) begin
       src_beats.push_front(current);
     end
-    in_frame = 1'b0;
-    offered  = 1'b0;
+    in_frame   = 1'b0;
+    offered    = 1'b0;
+    held       = 0;
+    after_open = 1'b0;
   endtask
+
+  function automatic void note_after_hold();
+    if (!after_open) return;
+    if (tready_i) begin
+      after_open = 1'b0;
+      return;
+    end
+    if (!offered) return;
+    foreach (frame_ends[i]) begin
+      if (frame_ends[i].id == after_id) frame_ends[i].held_after++;
+    end
+  endfunction
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -56,6 +75,8 @@ module tb_src
       tlast_o  <= 1'b0;
     end else begin
       ended = 1'b0;
+      note_after_hold();
+      if (offered && !tready_i) held++;
       if (offered && tready_i) begin
         beats_sent++;
         if (!in_frame) begin
@@ -67,13 +88,21 @@ module tb_src
         in_frame = !current.frame_end;
         ended    = current.frame_end;
         if (current.frame_end) begin
+          frame_end_t entry;
           frames_sent++;
-          frame_end_tuser.push_back(current.tuser);
-          frame_end_cycle.push_back(cycle);
-          frame_start_cycle.push_back(start_cycle);
-          frame_second_cycle.push_back(second_cycle);
+          entry.tuser       = current.tuser;
+          entry.cycle       = cycle;
+          entry.id          = frame_end_count++;
+          entry.held_before = held;
+          entry.held_after  = 0;
+          entry.start_cycle = start_cycle;
+          entry.second_cycle = second_cycle;
+          frame_ends.push_back(entry);
+          after_open = 1'b1;
+          after_id   = entry.id;
           cover_frame_end(current.tuser);
         end
+        held = 0;
       end
 
       if (!offered || tready_i) begin

@@ -34,6 +34,7 @@ from gen_harq import (CPL_BASE, CPL_RING, CPL_RING_SIZE, DECERR, DESC_BASE,  # n
 from gen_border import BORDER_TESTS  # noqa: E402
 from gen_directed import DIRECTED_TESTS  # noqa: E402
 from gen_harq_store import HARQ_STORE_TESTS  # noqa: E402
+from gen_latency import LATENCY_TESTS  # noqa: E402
 from gen_rings import RING_TESTS  # noqa: E402
 from gen_soak import SOAK_TESTS  # noqa: E402
 from gen_soak2 import SOAK2_TESTS  # noqa: E402
@@ -1474,6 +1475,7 @@ TESTS = {
     **DIRECTED_TESTS,
     **HARQ_STORE_TESTS,
     **BORDER_TESTS,
+    **LATENCY_TESTS,
 }
 
 
