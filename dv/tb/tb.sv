@@ -912,14 +912,18 @@ module tb;
     beat_edge = 0;
     b_edge    = 0;
     r_edge    = 0;
-    for (int i = 0; i < FIRST_TRANSFER_WAIT && rst_n && (b_edge == 0 || r_edge == 0 ||
-                                                         beat_edge == 0); i++) begin
+    for (
+      int i = 0;
+      i < FIRST_TRANSFER_WAIT && rst_n && (b_edge == 0 || r_edge == 0 || beat_edge == 0);
+      i++
+    ) begin
       @(posedge clk);
       if (i == 0) begin
         gaps_percent = gaps;
         if (cycle != offer_edge) begin
-          fail($sformatf("line %0d: first_edge offered at edge %0d, planned %0d", line_no, cycle,
-                         offer_edge));
+          fail($sformatf(
+               "line %0d: first_edge offered at edge %0d, planned %0d", line_no, cycle, offer_edge
+               ));
         end
         if (!(s_axil_awvalid && s_axil_wvalid && s_axil_arvalid && s_axis_tvalid)) begin
           fail($sformatf(
@@ -995,13 +999,23 @@ module tb;
            ));
     end
     if (b_edge == 0 || r_edge == 0) begin
-      fail($sformatf("line %0d: no write or read response within %0d cycles (write %0d read %0d)",
-                     line_no, FIRST_TRANSFER_WAIT, b_edge, r_edge));
+      fail($sformatf(
+           "line %0d: no write or read response within %0d cycles (write %0d read %0d)",
+           line_no,
+           FIRST_TRANSFER_WAIT,
+           b_edge,
+           r_edge
+           ));
       return;
     end
     if (write_resp != 2'b00) begin
-      fail($sformatf("line %0d: write %04h = %08h at the fifth edge answered %0d", line_no,
-                     write_addr, write_data, write_resp));
+      fail($sformatf(
+           "line %0d: write %04h = %08h at the fifth edge answered %0d",
+           line_no,
+           write_addr,
+           write_data,
+           write_resp
+           ));
     end
     if (read_resp != 2'b00 || (data & read_mask) != read_data) begin
       fail($sformatf(
@@ -1545,15 +1559,15 @@ module tb;
 
       "expect_load": begin
         if ($sscanf(text, "%s %h %d %d", word, a, n, count) != 4 || count > n) bad_line(text);
-`ifdef ERW_NETLIST
-        else fail("expect_load needs the wires of the top, which a netlist does not keep");
-`else
         else begin
+`ifdef ERW_NETLIST
+          fail("expect_load needs the wires of the top, which a netlist does not keep");
+`else
           load_tag.push_back(a);
           load_count.push_back(n);
           load_beside.push_back(count);
-        end
 `endif
+        end
       end
 
       "wait_read": begin
