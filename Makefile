@@ -33,8 +33,9 @@ lint-%:
 	$(VERILATOR) $(VERILATOR_LINT) -f $(FLIST_$*)
 	$(SLANG) -q -f $(FLIST_$*) --top erw_top
 
-# The header serves both builds and is checked with the default lint
-lint-default: header-check
+# The header and the formatting of rtl/ and dv/ serve both builds and are
+# checked with the default lint, which CI runs
+lint-default: header-check format-check
 
 .PHONY: header-check
 
