@@ -143,15 +143,10 @@ module erw_llrin_walk
     return r;
   endfunction
 
-  function automatic logic [LEN_W-1:0] clip(input logic [LEN_W-1:0] len,
-                                            input logic [E_W-1:0] bound);
-    if (bound < E_W'(len)) return LEN_W'(bound);
-    return len;
-  endfunction
-
   waddr_t             addr0;
   waddr_t             addr1;
   waddr_t             addr2;
+  logic               q32;
   logic               data_region;
   logic               filling;
   logic               take_new;
@@ -162,6 +157,9 @@ module erw_llrin_walk
   logic               issue;
   logic               advance;
 
+  // The frame flag is tied low where GF(32) is left out, because its
+  // register has no reset and would otherwise stay in the length path
+  assign q32         = HAS_GF32 && q32_q;
   assign addr0       = pos_q;
   assign addr1       = next_word(addr0, word_last_q);
   assign addr2       = next_word(addr1, word_last_q);
@@ -169,35 +167,19 @@ module erw_llrin_walk
   assign filling     = data_region && (fill_left_q != '0);
   assign take_new    = data_region && (fill_left_q == '0) && (data_left_q != '0);
 
-  always_comb begin
-    len = q32_q ? LEN_W'(SYMS_PER_BEAT32) : LEN_W'(BEAT_SYMS) - LEN_W'(lane_q);
-    len = clip(len, E_W'(region_left_q));
-    if (circle_q && !fill_regions_q) begin
-      len = clip(len, E_W'(circle_left_q));
-    end
-    if (filling) begin
-      len = clip(len, E_W'(fill_left_q));
-    end else if (take_new) begin
-      len = clip(len, data_left_q);
-    end
-  end
-
-  assign end_lane   = LEN_W'(lane_q) + len;
-  assign word_en[0] = 1'b1;
-  assign word_en[1] = end_lane > LEN_W'(LANES);
-
-  // Bound that ends a region, the wrap or the frame's data, compared side by
-  // side instead of after the length, which keeps lane_q off a subtract and a
-  // zero test on the way to circle_q
+  // Bounds on the chunk: the room left in the beat, the region, the wrap and
+  // the fill or the frame's data. All are compared side by side, and the
+  // chunk takes the least, which keeps the compares off a chain of clips.
   logic [E_W-1:0] bound_base;
   logic [E_W-1:0] bound_region;
   logic [E_W-1:0] bound_circle;
   logic [E_W-1:0] bound_extra;
   logic           region_end;
   logic           circle_end;
+  logic           extra_end;
   logic           data_end;
 
-  assign bound_base = q32_q ? E_W'(SYMS_PER_BEAT32) : E_W'(BEAT_SYMS) - E_W'(lane_q);
+  assign bound_base = q32 ? E_W'(SYMS_PER_BEAT32) : E_W'(BEAT_SYMS) - E_W'(lane_q);
   assign bound_region = E_W'(region_left_q);
   assign bound_circle = (circle_q && !fill_regions_q) ? E_W'(circle_left_q) : '1;
   assign bound_extra = filling ? E_W'(fill_left_q) : take_new ? data_left_q : '1;
@@ -206,9 +188,26 @@ module erw_llrin_walk
                         bound_region <= bound_extra;
   assign circle_end   = bound_circle <= bound_base && bound_circle <= bound_region &&
                         bound_circle <= bound_extra;
-  assign data_end     = take_new ? bound_extra <= bound_base && bound_extra <= bound_region &&
-                                   bound_extra <= bound_circle
-                                 : data_left_q == '0;
+  assign extra_end    = bound_extra <= bound_base && bound_extra <= bound_region &&
+                        bound_extra <= bound_circle;
+  assign data_end = take_new ? extra_end : data_left_q == '0;
+
+  // Bounds that tie are equal, so the order of the select does not matter
+  always_comb begin
+    if (region_end) begin
+      len = LEN_W'(bound_region);
+    end else if (circle_end) begin
+      len = LEN_W'(bound_circle);
+    end else if (extra_end) begin
+      len = LEN_W'(bound_extra);
+    end else begin
+      len = LEN_W'(bound_base);
+    end
+  end
+
+  assign end_lane   = LEN_W'(lane_q) + len;
+  assign word_en[0] = 1'b1;
+  assign word_en[1] = end_lane > LEN_W'(LANES);
 
   // ===========================================================================
   // Chunk register and issue
@@ -217,7 +216,7 @@ module erw_llrin_walk
   // Each chunk is registered before its issue, so that its length, words and
   // history compare leave flops and stay off the ring count. The walk runs
   // one chunk ahead and keeps the same rate.
-  assign advance = (state_q == WK_RUN) && !abort_i && (!chunk_valid_q || issue);
+  assign advance    = (state_q == WK_RUN) && !abort_i && (!chunk_valid_q || issue);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -253,7 +252,7 @@ module erw_llrin_walk
     for (int k = 0; k < HIST; k++) begin
       for (int i = 0; i < 2; i++) begin
         for (int j = 0; j < 2; j++) begin
-          if ((k < HIST - 1 || q32_q) && (hist_mask_q[k][j] & chunk_mask_q[i*LANES+:LANES]) != '0 &&
+          if ((k < HIST - 1 || q32) && (hist_mask_q[k][j] & chunk_mask_q[i*LANES+:LANES]) != '0 &&
               hist_bank_q[k][j] == chunk_bank_q[i] &&
               hist_word_q[k][j] == chunk_word_q[i]) begin
             hazard = 1'b1;
