@@ -23,10 +23,10 @@ SYNTH_THREADS ?= $(JOBS)
 
 # The constraints read the name of the top from DESIGN_NAME, as in the flow.
 # $(1) top module, $(2) output folder, $(3) sources and file lists,
-# $(4) 1 to keep every module as a unit in the counts
+# $(4) modules that keep their borders (none or 0 flattens the top)
 define synth_run
 	@mkdir -p $(2)
-	DESIGN_NAME=$(1) $(SYNTH) $(SYNTH_SCRIPT) $(1) $(2) $(SYNTH_SDC) $(SYNTH_THREADS) $(if $(4),$(4),0) \
+	DESIGN_NAME=$(1) $(SYNTH) $(SYNTH_SCRIPT) $(1) $(2) $(SYNTH_SDC) $(SYNTH_THREADS) "$(filter-out 0,$(4))" \
 	  "$(SLOW_LIBS)" "$(MACRO_LIBS)" "$(3)" > $(2)/$(1).log 2>&1 \
 	  || { tail -20 $(2)/$(1).log; exit 1; }
 	@grep -E "FLOW-04[0-6]|ERROR" $(2)/$(1).log | tee $(2)/$(1).summary
@@ -55,4 +55,12 @@ endef
 # Fails unless the clock is met by the layout estimate
 define synth_check_met
 	@grep -q "FLOW-040.*is met" $(2)/$(1).summary
+endef
+
+# Fails a unit with a path from an input port to an output port that no
+# register cuts, and lists each such pair of ports with its count of bits
+define synth_check_through
+	@test -f $(2)/$(1).through.rpt || { echo "FAIL $(1): no port path report"; exit 1; }
+	@! test -s $(2)/$(1).through.rpt || { echo "FAIL $(1): input to output with no register:"; \
+	  sed "s/^/  /" $(2)/$(1).through.rpt; exit 1; }
 endef

@@ -3,7 +3,8 @@
 # =============================================================================
 
 # Words: top out_dir sdc threads keep_units cell_libs macro_libs sources
-# (lists in braces). A source ending in .f is read as a file list.
+# (lists in braces, keep_units empty to flatten). A source ending in .f is
+# read as a file list.
 lassign $argv top out_dir sdc threads keep_units cell_libs macro_libs sources
 
 # =============================================================================
@@ -69,10 +70,12 @@ foreach name [lsort -unique $defines] {
 }
 read_rtl {*}$rtl_options {*}$files
 
-# Units keep their borders for the per-unit counts, and logic may still be
-# optimised across them
-if {$keep_units} {
-  set_keep_hierarchy -all -across
+# The units that are laid out keep their borders, as in their layouts, and
+# the modules below them are flattened into them. A path into a macro wrapper
+# or an array below a unit is then timed inside the unit, where a kept
+# module's port would get a guessed share of the period in a large design.
+if {[llength $keep_units] > 0} {
+  set_keep_hierarchy {*}$keep_units
 }
 
 read_sdc $sdc
@@ -90,6 +93,24 @@ report_memories > $out_dir/$top.memories.rpt
 report_estimate -path_count 4 > $out_dir/$top.estimate.rpt
 report_checks -path_count 10 -digits 1 > $out_dir/$top.paths.rpt
 report_checks -path_count 1000 -format end -digits 1 > $out_dir/$top.ends.rpt
+
+# Input ports that reach an output port with no register between them, by
+# bus and with the count of bit pairs. The fan-out follows the cells, not the
+# constraints, so a path under an exception is listed too.
+set through [dict create]
+foreach port [all_inputs -no_clocks] {
+  set from [regsub {\[[0-9]+\]$} [get_full_name $port] {}]
+  foreach end [get_fanout -from $port -endpoints_only] {
+    if {[get_property $end is_port] && [get_property $end direction] eq "output"} {
+      dict incr through "$from -> [regsub {\[[0-9]+\]$} [get_full_name $end] {}]"
+    }
+  }
+}
+set channel [open $out_dir/$top.through.rpt w]
+dict for {pair count} $through {
+  puts $channel "$pair $count"
+}
+close $channel
 
 # Worst path into the registers of each unit below the top. Each report
 # takes about a minute on the full design, so of repeated instances only the

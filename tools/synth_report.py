@@ -221,17 +221,17 @@ def main():
     print()
 
     glue = {top: {**modules[top], "subs": {}}}
-    units = [(top, 1, rollup(glue, top))]
+    units = {f"{top} (glue)": add_unit(None, 1, rollup(glue, top))}
     for sub, count in sorted(modules[top]["subs"].items()):
-        units.append((sub, count, rollup(modules, sub)))
+        # Variants of one unit by parameters (erw_qmem_bank__hash) share a line
+        name = re.sub(r"(__[0-9a-f]+|\$\w+)$", "", sub)
+        units[name] = add_unit(units.get(name), count, rollup(modules, sub))
 
     print("Cells, flops and macros of all instances of each unit")
     print(f"{'unit':<18} {'count':>5} {'cells':>9} {'flops':>8}  macros")
-    for name, count, total in units:
-        label = name if name != top else f"{top} (glue)"
-        macros = ", ".join(f"{count * number} x {cell}"
-                           for cell, number in sorted(total["macros"].items()))
-        print(f"{label:<18} {count:>5} {count * total['cells']:>9} {count * total['flops']:>8}"
+    for name, unit in units.items():
+        macros = ", ".join(f"{number} x {cell}" for cell, number in sorted(unit["macros"].items()))
+        print(f"{name:<18} {unit['count']:>5} {unit['cells']:>9} {unit['flops']:>8}"
               f"  {macros or '-'}")
     print()
 
@@ -241,6 +241,16 @@ def main():
     print()
     print_paths("Worst endpoint of each unit instance, ideal clock", sorted(
         unit_paths, key=lambda path: path["slack"]))
+
+
+def add_unit(unit, count, total):
+    unit = unit or {"count": 0, "cells": 0, "flops": 0, "macros": {}}
+    unit["count"] += count
+    unit["cells"] += count * total["cells"]
+    unit["flops"] += count * total["flops"]
+    for cell, number in total["macros"].items():
+        unit["macros"][cell] = unit["macros"].get(cell, 0) + count * number
+    return unit
 
 
 def print_paths(title, paths):
