@@ -305,6 +305,11 @@ BORDER_UNITS = erw_csr erw_codetab erw_jobq erw_llrin erw_harq erw_cnu erw_cnu32
                erw_c2v_lane erw_sched erw_enc erw_out erw_qmem_bank erw_qmem_rdsel \
                erw_qmem_hdsel
 
+# Units that are laid out alone in each build. The whole-build run keeps
+# their borders and flattens every module below them into its unit.
+LAYOUT_UNITS_default = $(BORDER_UNITS)
+LAYOUT_UNITS_min     = $(filter-out erw_harq erw_cnu32 erw_enc,$(BORDER_UNITS))
+
 .PHONY: synth synth-build synth-report synth-unit synth-border synth-border-table
 
 # One build at a time, because the default build alone takes about 11 GB
@@ -313,7 +318,7 @@ synth:
 	$(MAKE) --no-print-directory synth-build SYNTH_BUILD=min
 
 synth-build:
-	$(call synth_run,erw_top,$(SYNTH_DIR)/$(SYNTH_BUILD),$(FLIST_$(SYNTH_BUILD)),1)
+	$(call synth_run,erw_top,$(SYNTH_DIR)/$(SYNTH_BUILD),$(FLIST_$(SYNTH_BUILD)),$(LAYOUT_UNITS_$(SYNTH_BUILD)))
 	$(MAKE) --no-print-directory synth-report SYNTH_BUILD=$(SYNTH_BUILD)
 
 synth-report:
@@ -325,6 +330,7 @@ synth-report:
 synth-unit:
 	$(call synth_run,$(UNIT),$(SYNTH_DIR)/$(UNIT),rtl/erw_pkg.sv rtl/erw_rst_sync.sv $(SYNTH_EXTRA_$(UNIT)) $(wildcard rtl/$(UNIT)*.sv))
 	$(call synth_figures,$(UNIT),$(SYNTH_DIR)/$(UNIT))
+	$(call synth_check_through,$(UNIT),$(SYNTH_DIR)/$(UNIT))
 	$(call synth_check_met,$(UNIT),$(SYNTH_DIR)/$(UNIT))
 
 # A unit that misses goes on to the next, and the summary fails the run
@@ -336,16 +342,19 @@ synth-border:
 	$(MAKE) --no-print-directory synth-border-table; \
 	[ -z "$$failed" ] || { echo "FAIL border:$$failed"; exit 1; }
 
-# Cells and worst slack by the layout estimate of each border run
+# Cells and worst slack by the layout estimate of each border run, and the
+# pairs of ports joined with no register between them
 synth-border-table:
-	@printf "%-12s %10s %10s\n" unit cells "slack ps"
+	@printf "%-15s %10s %10s %10s\n" unit cells "slack ps" "in to out"
 	@for unit in $(BORDER_UNITS); do \
 	  figures=$(SYNTH_DIR)/border/$$unit/$$unit.figures; \
-	  if grep -q "^estimate_slack" $$figures 2> /dev/null; then \
-	    awk -v unit=$$unit '$$1 == "cells" { cells = $$2 } $$1 == "estimate_slack" { slack = $$2 } \
-	      END { printf "%-12s %10s %10s\n", unit, cells, slack }' $$figures; \
+	  through=$(SYNTH_DIR)/border/$$unit/$$unit.through.rpt; \
+	  if grep -q "^estimate_slack" $$figures 2> /dev/null && [ -f $$through ]; then \
+	    awk -v unit=$$unit -v pairs=$$(wc -l < $$through) \
+	      '$$1 == "cells" { cells = $$2 } $$1 == "estimate_slack" { slack = $$2 } \
+	      END { printf "%-15s %10s %10s %10s\n", unit, cells, slack, pairs }' $$figures; \
 	  else \
-	    printf "%-12s no result\n" $$unit; \
+	    printf "%-15s no result\n" $$unit; \
 	  fi; \
 	done
 
