@@ -58,6 +58,15 @@ module erw_llrin_walk
     logic [WORD_W-1:0] word;
   } waddr_t;
 
+  localparam int NUM_BOUNDS = 4;
+
+  typedef enum int {
+    BD_REGION = 0,
+    BD_CIRCLE = 1,
+    BD_EXTRA  = 2,
+    BD_BASE   = 3
+  } bound_e;
+
   // ===========================================================================
   // Frame parameters
   // ===========================================================================
@@ -143,6 +152,29 @@ module erw_llrin_walk
     return r;
   endfunction
 
+  function automatic logic [E_W-1:0] pick(input logic [NUM_BOUNDS-1:0] least,
+                                          input logic [NUM_BOUNDS-1:0][E_W-1:0] bounds);
+    logic [E_W-1:0] r;
+    r = '0;
+    for (int i = 0; i < NUM_BOUNDS; i++) begin
+      r |= least[i] ? bounds[i] : '0;
+    end
+    return r;
+  endfunction
+
+  // A count less the chunk, as its difference to each bound beside the
+  // compares, so that no subtract waits for the length
+  function automatic logic [E_W-1:0] less_chunk(input logic [E_W-1:0] count,
+                                                input logic [NUM_BOUNDS-1:0] least,
+                                                input logic [NUM_BOUNDS-1:0][E_W-1:0] bounds);
+    logic [E_W-1:0] r;
+    r = '0;
+    for (int i = 0; i < NUM_BOUNDS; i++) begin
+      r |= least[i] ? count - bounds[i] : '0;
+    end
+    return r;
+  endfunction
+
   waddr_t             addr0;
   waddr_t             addr1;
   waddr_t             addr2;
@@ -192,22 +224,21 @@ module erw_llrin_walk
                         bound_extra <= bound_circle;
   assign data_end = take_new ? extra_end : data_left_q == '0;
 
-  // Bounds that tie are equal, so the order of the select does not matter
-  always_comb begin
-    if (region_end) begin
-      len = LEN_W'(bound_region);
-    end else if (circle_end) begin
-      len = LEN_W'(bound_circle);
-    end else if (extra_end) begin
-      len = LEN_W'(bound_extra);
-    end else begin
-      len = LEN_W'(bound_base);
-    end
-  end
+  // One bound is taken as the least. Bounds that tie are equal, so the
+  // order of the select does not matter.
+  logic [NUM_BOUNDS-1:0]          least;
+  logic [NUM_BOUNDS-1:0][E_W-1:0] bounds;
 
-  assign end_lane   = LEN_W'(lane_q) + len;
-  assign word_en[0] = 1'b1;
-  assign word_en[1] = end_lane > LEN_W'(LANES);
+  assign bounds           = {bound_base, bound_extra, bound_circle, bound_region};
+  assign least[BD_REGION] = region_end;
+  assign least[BD_CIRCLE] = !region_end && circle_end;
+  assign least[BD_EXTRA]  = !region_end && !circle_end && extra_end;
+  assign least[BD_BASE]   = !region_end && !circle_end && !extra_end;
+  assign len              = LEN_W'(pick(least, bounds));
+
+  assign end_lane         = LEN_W'(lane_q) + len;
+  assign word_en[0]       = 1'b1;
+  assign word_en[1]       = end_lane > LEN_W'(LANES);
 
   // ===========================================================================
   // Chunk register and issue
@@ -216,7 +247,7 @@ module erw_llrin_walk
   // Each chunk is registered before its issue, so that its length, words and
   // history compare leave flops and stay off the ring count. The walk runs
   // one chunk ahead and keeps the same rate.
-  assign advance    = (state_q == WK_RUN) && !abort_i && (!chunk_valid_q || issue);
+  assign advance          = (state_q == WK_RUN) && !abort_i && (!chunk_valid_q || issue);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -291,11 +322,17 @@ module erw_llrin_walk
   waddr_t               pos_d;
   logic    [LANE_W-1:0] lane_d;
 
+  logic    [    PW-1:0] circle_rest;
+  logic    [   E_W-1:0] extra_rest;
+
+  assign circle_rest = PW'(less_chunk(bound_circle, least, bounds));
+  assign extra_rest  = less_chunk(bound_extra, least, bounds);
+
   always_comb begin
-    region_rest    = region_left_q - PW'(len);
-    circle_left_d  = (circle_q && !fill_regions_q) ? circle_left_q - PW'(len) : circle_left_q;
-    data_left_d    = take_new ? data_left_q - E_W'(len) : data_left_q;
-    fill_left_d    = filling ? fill_left_q - PW'(len) : fill_left_q;
+    region_rest    = PW'(less_chunk(bound_region, least, bounds));
+    circle_left_d  = (circle_q && !fill_regions_q) ? circle_rest : circle_left_q;
+    data_left_d    = take_new ? extra_rest : data_left_q;
+    fill_left_d    = filling ? PW'(extra_rest) : fill_left_q;
     circle_d       = circle_q && (fill_regions_q || !circle_end);
     fill_regions_d = fill_regions_q;
     region_d       = region_q;
@@ -524,6 +561,11 @@ module erw_llrin_walk
   // ===========================================================================
 
   `ERW_ASSERT(a_walk_len_nonzero, advance |-> len != '0)
+  `ERW_ASSERT(a_walk_region_rest, advance |-> region_rest == region_left_q - PW'(len))
+  `ERW_ASSERT(a_walk_circle_rest,
+              advance && circle_q && !fill_regions_q |-> circle_left_d == circle_left_q - PW'(len))
+  `ERW_ASSERT(a_walk_data_rest, advance && take_new |-> data_left_d == data_left_q - E_W'(len))
+  `ERW_ASSERT(a_walk_fill_rest, advance && filling |-> fill_left_d == fill_left_q - PW'(len))
   `ERW_ASSERT(a_walk_region_end, advance |-> region_end == (region_rest == '0))
   `ERW_ASSERT(a_walk_circle_end,
               advance && circle_q && !fill_regions_q |-> circle_end == (circle_left_d == '0))
