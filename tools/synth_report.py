@@ -152,6 +152,7 @@ ESTIMATE_PATH_RE = re.compile(
 ESTIMATE_ROW_RE = re.compile(r"-?[\d.]+\s+[\d.]+\s+[\d.]+\s+\d+\s+\S+( \(.*\))?")
 ESTIMATE_HEAD = ("Figures ", "Times count ", "Cells have no names ")
 ESTIMATE_TRAILER = "Operators that were built whole"
+INNER_PORT_RE = re.compile(r"/\w+_[io](\[\d+\])?$")
 
 
 def parse_estimate_paths(lines):
@@ -171,8 +172,13 @@ def parse_estimate_paths(lines):
             continue
         match = ESTIMATE_PATH_RE.fullmatch(text)
         if match:
+            # A port of the module is named alone, and a port of a module
+            # below it by instance and a name that ends in _i or _o
+            ends = re.match(r"Path from (\S+) to (\S+):", text).groups()
             paths.append({"start": match.group(1), "end": match.group(2),
-                          "slack": float(match.group(6)), "cells": 0, "module": module})
+                          "slack": float(match.group(6)), "cells": 0, "module": module,
+                          "port": any("/" not in end for end in ends),
+                          "inner_port": any(INNER_PORT_RE.search(end) for end in ends)})
             state = "path"
             continue
         if text.startswith(ESTIMATE_TRAILER):
@@ -206,8 +212,19 @@ def main():
     unit_paths = parse_paths(read(folder, f"{top}.units.rpt"), allow_empty=True)
     latest = parse_estimate_paths(read(folder, f"{top}.estimate.rpt"))
 
+    # A module built apart from the top gets a guessed share of the period at
+    # each port, so a path to or from such a port is no real path. The border
+    # runs time these.
+    for path in latest:
+        path["guessed"] = path["port"] if path["module"] != top else path["inner_port"]
+    real = [path for path in latest if not path["guessed"]]
+    if not real:
+        raise ReportError("estimate report has no path off the guessed ports")
+
     print(f"Top {top}, clock {figures['period']:.0f} ps")
     print(f"Worst setup slack, layout estimate : {figures['estimate_slack']:.0f} ps")
+    print(f"Worst setup slack, no guessed port : {real[0]['slack']:.1f} ps, "
+          f"{label(real[0], top)}")
     print(f"Worst setup slack, ideal clock     : {figures['ideal_worst_slack']:.1f} ps")
     print(f"Total negative slack, ideal clock  : {figures['ideal_total_negative_slack']:.1f} ps")
     print(f"Cells {figures['cells']:.0f}, registers {figures['registers']:.0f}, "
@@ -215,8 +232,9 @@ def main():
     print()
 
     for path in latest:
-        if path["module"] != top:
-            path["start"] = f"({path['module']}) {path['start']}"
+        path["start"] = label(path, top).split(" -> ")[0]
+        if path["guessed"]:
+            path["end"] += " [guessed port share]"
     print_paths(f"{WORST_COUNT} worst paths, layout estimate", latest[:WORST_COUNT])
     print()
 
@@ -241,6 +259,11 @@ def main():
     print()
     print_paths("Worst endpoint of each unit instance, ideal clock", sorted(
         unit_paths, key=lambda path: path["slack"]))
+
+
+def label(path, top):
+    module = f"({path['module']}) " if path["module"] != top else ""
+    return f"{module}{path['start']} -> {path['end']}"
 
 
 def add_unit(unit, count, total):
