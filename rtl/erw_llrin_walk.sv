@@ -58,6 +58,15 @@ module erw_llrin_walk
     logic [WORD_W-1:0] word;
   } waddr_t;
 
+  localparam int NUM_BOUNDS = 4;
+
+  typedef enum int {
+    BD_REGION = 0,
+    BD_CIRCLE = 1,
+    BD_EXTRA  = 2,
+    BD_BASE   = 3
+  } bound_e;
+
   // ===========================================================================
   // Frame parameters
   // ===========================================================================
@@ -143,15 +152,33 @@ module erw_llrin_walk
     return r;
   endfunction
 
-  function automatic logic [LEN_W-1:0] clip(input logic [LEN_W-1:0] len,
-                                            input logic [E_W-1:0] bound);
-    if (bound < E_W'(len)) return LEN_W'(bound);
-    return len;
+  function automatic logic [E_W-1:0] pick(input logic [NUM_BOUNDS-1:0] least,
+                                          input logic [NUM_BOUNDS-1:0][E_W-1:0] bounds);
+    logic [E_W-1:0] r;
+    r = '0;
+    for (int i = 0; i < NUM_BOUNDS; i++) begin
+      r |= least[i] ? bounds[i] : '0;
+    end
+    return r;
+  endfunction
+
+  // A count less the chunk, as its difference to each bound beside the
+  // compares, so that no subtract waits for the length
+  function automatic logic [E_W-1:0] less_chunk(input logic [E_W-1:0] count,
+                                                input logic [NUM_BOUNDS-1:0] least,
+                                                input logic [NUM_BOUNDS-1:0][E_W-1:0] bounds);
+    logic [E_W-1:0] r;
+    r = '0;
+    for (int i = 0; i < NUM_BOUNDS; i++) begin
+      r |= least[i] ? count - bounds[i] : '0;
+    end
+    return r;
   endfunction
 
   waddr_t             addr0;
   waddr_t             addr1;
   waddr_t             addr2;
+  logic               q32;
   logic               data_region;
   logic               filling;
   logic               take_new;
@@ -162,6 +189,9 @@ module erw_llrin_walk
   logic               issue;
   logic               advance;
 
+  // The frame flag is tied low where GF(32) is left out, because its
+  // register has no reset and would otherwise stay in the length path
+  assign q32         = HAS_GF32 && q32_q;
   assign addr0       = pos_q;
   assign addr1       = next_word(addr0, word_last_q);
   assign addr2       = next_word(addr1, word_last_q);
@@ -169,35 +199,19 @@ module erw_llrin_walk
   assign filling     = data_region && (fill_left_q != '0);
   assign take_new    = data_region && (fill_left_q == '0) && (data_left_q != '0);
 
-  always_comb begin
-    len = q32_q ? LEN_W'(SYMS_PER_BEAT32) : LEN_W'(BEAT_SYMS) - LEN_W'(lane_q);
-    len = clip(len, E_W'(region_left_q));
-    if (circle_q && !fill_regions_q) begin
-      len = clip(len, E_W'(circle_left_q));
-    end
-    if (filling) begin
-      len = clip(len, E_W'(fill_left_q));
-    end else if (take_new) begin
-      len = clip(len, data_left_q);
-    end
-  end
-
-  assign end_lane   = LEN_W'(lane_q) + len;
-  assign word_en[0] = 1'b1;
-  assign word_en[1] = end_lane > LEN_W'(LANES);
-
-  // Bound that ends a region, the wrap or the frame's data, compared side by
-  // side instead of after the length, which keeps lane_q off a subtract and a
-  // zero test on the way to circle_q
+  // Bounds on the chunk: the room left in the beat, the region, the wrap and
+  // the fill or the frame's data. All are compared side by side, and the
+  // chunk takes the least, which keeps the compares off a chain of clips.
   logic [E_W-1:0] bound_base;
   logic [E_W-1:0] bound_region;
   logic [E_W-1:0] bound_circle;
   logic [E_W-1:0] bound_extra;
   logic           region_end;
   logic           circle_end;
+  logic           extra_end;
   logic           data_end;
 
-  assign bound_base = q32_q ? E_W'(SYMS_PER_BEAT32) : E_W'(BEAT_SYMS) - E_W'(lane_q);
+  assign bound_base = q32 ? E_W'(SYMS_PER_BEAT32) : E_W'(BEAT_SYMS) - E_W'(lane_q);
   assign bound_region = E_W'(region_left_q);
   assign bound_circle = (circle_q && !fill_regions_q) ? E_W'(circle_left_q) : '1;
   assign bound_extra = filling ? E_W'(fill_left_q) : take_new ? data_left_q : '1;
@@ -206,9 +220,25 @@ module erw_llrin_walk
                         bound_region <= bound_extra;
   assign circle_end   = bound_circle <= bound_base && bound_circle <= bound_region &&
                         bound_circle <= bound_extra;
-  assign data_end     = take_new ? bound_extra <= bound_base && bound_extra <= bound_region &&
-                                   bound_extra <= bound_circle
-                                 : data_left_q == '0;
+  assign extra_end    = bound_extra <= bound_base && bound_extra <= bound_region &&
+                        bound_extra <= bound_circle;
+  assign data_end = take_new ? extra_end : data_left_q == '0;
+
+  // One bound is taken as the least. Bounds that tie are equal, so the
+  // order of the select does not matter.
+  logic [NUM_BOUNDS-1:0]          least;
+  logic [NUM_BOUNDS-1:0][E_W-1:0] bounds;
+
+  assign bounds           = {bound_base, bound_extra, bound_circle, bound_region};
+  assign least[BD_REGION] = region_end;
+  assign least[BD_CIRCLE] = !region_end && circle_end;
+  assign least[BD_EXTRA]  = !region_end && !circle_end && extra_end;
+  assign least[BD_BASE]   = !region_end && !circle_end && !extra_end;
+  assign len              = LEN_W'(pick(least, bounds));
+
+  assign end_lane         = LEN_W'(lane_q) + len;
+  assign word_en[0]       = 1'b1;
+  assign word_en[1]       = end_lane > LEN_W'(LANES);
 
   // ===========================================================================
   // Chunk register and issue
@@ -217,7 +247,7 @@ module erw_llrin_walk
   // Each chunk is registered before its issue, so that its length, words and
   // history compare leave flops and stay off the ring count. The walk runs
   // one chunk ahead and keeps the same rate.
-  assign advance = (state_q == WK_RUN) && !abort_i && (!chunk_valid_q || issue);
+  assign advance          = (state_q == WK_RUN) && !abort_i && (!chunk_valid_q || issue);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -253,7 +283,7 @@ module erw_llrin_walk
     for (int k = 0; k < HIST; k++) begin
       for (int i = 0; i < 2; i++) begin
         for (int j = 0; j < 2; j++) begin
-          if ((k < HIST - 1 || q32_q) && (hist_mask_q[k][j] & chunk_mask_q[i*LANES+:LANES]) != '0 &&
+          if ((k < HIST - 1 || q32) && (hist_mask_q[k][j] & chunk_mask_q[i*LANES+:LANES]) != '0 &&
               hist_bank_q[k][j] == chunk_bank_q[i] &&
               hist_word_q[k][j] == chunk_word_q[i]) begin
             hazard = 1'b1;
@@ -292,11 +322,17 @@ module erw_llrin_walk
   waddr_t               pos_d;
   logic    [LANE_W-1:0] lane_d;
 
+  logic    [    PW-1:0] circle_rest;
+  logic    [   E_W-1:0] extra_rest;
+
+  assign circle_rest = PW'(less_chunk(bound_circle, least, bounds));
+  assign extra_rest  = less_chunk(bound_extra, least, bounds);
+
   always_comb begin
-    region_rest    = region_left_q - PW'(len);
-    circle_left_d  = (circle_q && !fill_regions_q) ? circle_left_q - PW'(len) : circle_left_q;
-    data_left_d    = take_new ? data_left_q - E_W'(len) : data_left_q;
-    fill_left_d    = filling ? fill_left_q - PW'(len) : fill_left_q;
+    region_rest    = PW'(less_chunk(bound_region, least, bounds));
+    circle_left_d  = (circle_q && !fill_regions_q) ? circle_rest : circle_left_q;
+    data_left_d    = take_new ? extra_rest : data_left_q;
+    fill_left_d    = filling ? PW'(extra_rest) : fill_left_q;
     circle_d       = circle_q && (fill_regions_q || !circle_end);
     fill_regions_d = fill_regions_q;
     region_d       = region_q;
@@ -525,6 +561,11 @@ module erw_llrin_walk
   // ===========================================================================
 
   `ERW_ASSERT(a_walk_len_nonzero, advance |-> len != '0)
+  `ERW_ASSERT(a_walk_region_rest, advance |-> region_rest == region_left_q - PW'(len))
+  `ERW_ASSERT(a_walk_circle_rest,
+              advance && circle_q && !fill_regions_q |-> circle_left_d == circle_left_q - PW'(len))
+  `ERW_ASSERT(a_walk_data_rest, advance && take_new |-> data_left_d == data_left_q - E_W'(len))
+  `ERW_ASSERT(a_walk_fill_rest, advance && filling |-> fill_left_d == fill_left_q - PW'(len))
   `ERW_ASSERT(a_walk_region_end, advance |-> region_end == (region_rest == '0))
   `ERW_ASSERT(a_walk_circle_end,
               advance && circle_q && !fill_regions_q |-> circle_end == (circle_left_d == '0))

@@ -152,6 +152,7 @@ ESTIMATE_PATH_RE = re.compile(
 ESTIMATE_ROW_RE = re.compile(r"-?[\d.]+\s+[\d.]+\s+[\d.]+\s+\d+\s+\S+( \(.*\))?")
 ESTIMATE_HEAD = ("Figures ", "Times count ", "Cells have no names ")
 ESTIMATE_TRAILER = "Operators that were built whole"
+INNER_PORT_RE = re.compile(r"/\w+_[io](\[\d+\])?$")
 
 
 def parse_estimate_paths(lines):
@@ -171,8 +172,13 @@ def parse_estimate_paths(lines):
             continue
         match = ESTIMATE_PATH_RE.fullmatch(text)
         if match:
+            # A port of the module is named alone, and a port of a module
+            # below it by instance and a name that ends in _i or _o
+            ends = re.match(r"Path from (\S+) to (\S+):", text).groups()
             paths.append({"start": match.group(1), "end": match.group(2),
-                          "slack": float(match.group(6)), "cells": 0, "module": module})
+                          "slack": float(match.group(6)), "cells": 0, "module": module,
+                          "port": any("/" not in end for end in ends),
+                          "inner_port": any(INNER_PORT_RE.search(end) for end in ends)})
             state = "path"
             continue
         if text.startswith(ESTIMATE_TRAILER):
@@ -206,8 +212,19 @@ def main():
     unit_paths = parse_paths(read(folder, f"{top}.units.rpt"), allow_empty=True)
     latest = parse_estimate_paths(read(folder, f"{top}.estimate.rpt"))
 
+    # A module built apart from the top gets a guessed share of the period at
+    # each port, so a path to or from such a port is no real path. The border
+    # runs time these.
+    for path in latest:
+        path["guessed"] = path["port"] if path["module"] != top else path["inner_port"]
+    real = [path for path in latest if not path["guessed"]]
+    if not real:
+        raise ReportError("estimate report has no path off the guessed ports")
+
     print(f"Top {top}, clock {figures['period']:.0f} ps")
     print(f"Worst setup slack, layout estimate : {figures['estimate_slack']:.0f} ps")
+    print(f"Worst setup slack, no guessed port : {real[0]['slack']:.1f} ps, "
+          f"{label(real[0], top)}")
     print(f"Worst setup slack, ideal clock     : {figures['ideal_worst_slack']:.1f} ps")
     print(f"Total negative slack, ideal clock  : {figures['ideal_total_negative_slack']:.1f} ps")
     print(f"Cells {figures['cells']:.0f}, registers {figures['registers']:.0f}, "
@@ -215,23 +232,24 @@ def main():
     print()
 
     for path in latest:
-        if path["module"] != top:
-            path["start"] = f"({path['module']}) {path['start']}"
+        path["start"] = label(path, top).split(" -> ")[0]
+        if path["guessed"]:
+            path["end"] += " [guessed port share]"
     print_paths(f"{WORST_COUNT} worst paths, layout estimate", latest[:WORST_COUNT])
     print()
 
     glue = {top: {**modules[top], "subs": {}}}
-    units = [(top, 1, rollup(glue, top))]
+    units = {f"{top} (glue)": add_unit(None, 1, rollup(glue, top))}
     for sub, count in sorted(modules[top]["subs"].items()):
-        units.append((sub, count, rollup(modules, sub)))
+        # Variants of one unit by parameters (erw_qmem_bank__hash) share a line
+        name = re.sub(r"(__[0-9a-f]+|\$\w+)$", "", sub)
+        units[name] = add_unit(units.get(name), count, rollup(modules, sub))
 
     print("Cells, flops and macros of all instances of each unit")
     print(f"{'unit':<18} {'count':>5} {'cells':>9} {'flops':>8}  macros")
-    for name, count, total in units:
-        label = name if name != top else f"{top} (glue)"
-        macros = ", ".join(f"{count * number} x {cell}"
-                           for cell, number in sorted(total["macros"].items()))
-        print(f"{label:<18} {count:>5} {count * total['cells']:>9} {count * total['flops']:>8}"
+    for name, unit in units.items():
+        macros = ", ".join(f"{number} x {cell}" for cell, number in sorted(unit["macros"].items()))
+        print(f"{name:<18} {unit['count']:>5} {unit['cells']:>9} {unit['flops']:>8}"
               f"  {macros or '-'}")
     print()
 
@@ -241,6 +259,21 @@ def main():
     print()
     print_paths("Worst endpoint of each unit instance, ideal clock", sorted(
         unit_paths, key=lambda path: path["slack"]))
+
+
+def label(path, top):
+    module = f"({path['module']}) " if path["module"] != top else ""
+    return f"{module}{path['start']} -> {path['end']}"
+
+
+def add_unit(unit, count, total):
+    unit = unit or {"count": 0, "cells": 0, "flops": 0, "macros": {}}
+    unit["count"] += count
+    unit["cells"] += count * total["cells"]
+    unit["flops"] += count * total["flops"]
+    for cell, number in total["macros"].items():
+        unit["macros"][cell] = unit["macros"].get(cell, 0) + count * number
+    return unit
 
 
 def print_paths(title, paths):
