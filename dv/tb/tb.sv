@@ -1094,35 +1094,35 @@ module tb;
   endfunction
 
   // Measurements are taken at the end of the test
-  logic  [31:0] measure_tag    [$];
-  string        measure_label  [$];
-  logic  [31:0] tput_first     [$];
-  logic  [31:0] tput_last      [$];
-  string        tput_label     [$];
-  int           tput_bound     [$];
-  logic  [31:0] diff_first     [$];
-  logic  [31:0] diff_last      [$];
-  int           diff_divisor   [$];
-  string        diff_label     [$];
-  int           diff_bound     [$];
-  logic  [31:0] bound_tag      [$];
-  int           bound_cycles   [$];
-  logic  [31:0] hold_tag       [$];
-  int           hold_cycles    [$];
-  logic  [31:0] load_tag       [$];
-  int           load_count     [$];
-  int           load_beside    [$];
-  string        wait_label     [$];
-  logic  [31:0] wait_tag       [$];
-  logic  [31:0] wait_busy      [$];
-  int           wait_bound     [$];
-  logic  [ 7:0] adjacent_prev  [$];
-  logic  [ 7:0] adjacent_next  [$];
-  logic  [31:0] enc_tag        [$];
-  string        enc_label      [$];
-  int           enc_bound      [$];
-  logic  [31:0] after_first    [$];
-  logic  [31:0] after_next     [$];
+  logic  [31:0] measure_tag       [$];
+  string        measure_label     [$];
+  logic  [31:0] tput_first        [$];
+  logic  [31:0] tput_last         [$];
+  string        tput_label        [$];
+  int           tput_bound        [$];
+  logic  [31:0] diff_first        [$];
+  logic  [31:0] diff_last         [$];
+  int           diff_divisor      [$];
+  string        diff_label        [$];
+  int           diff_bound        [$];
+  logic  [31:0] bound_tag         [$];
+  int           bound_cycles      [$];
+  logic  [31:0] hold_tag          [$];
+  int           hold_cycles       [$];
+  logic  [31:0] load_tag          [$];
+  int           load_count        [$];
+  int           load_beside       [$];
+  string        wait_label        [$];
+  logic  [31:0] wait_tag          [$];
+  logic  [31:0] wait_busy         [$];
+  int           wait_bound        [$];
+  logic  [ 7:0] adjacent_prev     [$];
+  logic  [ 7:0] adjacent_next     [$];
+  logic  [31:0] enc_tag           [$];
+  string        enc_label         [$];
+  int           enc_bound         [$];
+  logic  [31:0] after_first       [$];
+  logic  [31:0] after_next        [$];
   int           after_checked = 0;
   int           drops_expected;
 
@@ -1228,9 +1228,10 @@ module tb;
          ));
     if (decodes[other].start > decodes[own].frame_end ||
         (decodes[other].done != 0 && decodes[other].done <= decodes[own].frame_end)) begin
-      fail($sformatf(
-           "urgent_wait %s: tag %0h not decoding at the last input beat of tag %0h", label, busy, tag
-           ));
+      fail(
+        $sformatf(
+        "urgent_wait %s: tag %0h not decoding at the last input beat of tag %0h", label, busy, tag
+        ));
     end
     if (other != own - 1) begin
       fail($sformatf(
@@ -1592,24 +1593,24 @@ module tb;
         if (n != 8 && n != 9) bad_line(text);
         else begin
           if (find_tag(a) >= 0) fail($sformatf("line %0d: tag %0h expected twice", line_no, a));
-          entry.tag         = a;
-          entry.status      = b[7:0];
-          entry.iters       = c[4:0];
-          entry.unsat       = d[0];
-          entry.harq_reset  = harq[0];
-          entry.slot        = slot[3:0];
-          entry.seq         = seq[3:0];
-          entry.nbeats      = count;
-          entry.first_beat  = exp_beats.size();
-          entry.rec_seen    = 1'b0;
-          entry.pkt_seen    = 1'b0;
-          entry.pkt_cycle   = 0;
-          entry.latency     = -1;
-          entry.in_cycle    = -1;
+          entry.tag             = a;
+          entry.status          = b[7:0];
+          entry.iters           = c[4:0];
+          entry.unsat           = d[0];
+          entry.harq_reset      = harq[0];
+          entry.slot            = slot[3:0];
+          entry.seq             = seq[3:0];
+          entry.nbeats          = count;
+          entry.first_beat      = exp_beats.size();
+          entry.rec_seen        = 1'b0;
+          entry.pkt_seen        = 1'b0;
+          entry.pkt_cycle       = 0;
+          entry.latency         = -1;
+          entry.in_cycle        = -1;
           entry.in_second_cycle = -1;
-          entry.rec_latency = -1;
-          entry.held_before = 0;
-          entry.held_after  = 0;
+          entry.rec_latency     = -1;
+          entry.held_before     = 0;
+          entry.held_after      = 0;
           for (int i = 0; i < count; i++) begin
             logic  [255:0] value;
             string         beat_text;
@@ -1794,27 +1795,27 @@ module tb;
 
       "urgent_wait": begin
         if ($sscanf(text, "%s %s %h %h %d", word, label, a, b, n) != 5 || n <= 0) bad_line(text);
-`ifdef ERW_NETLIST
-        else fail("urgent_wait needs the wires of the top, which a netlist does not keep");
-`else
         else begin
+`ifdef ERW_NETLIST
+          fail("urgent_wait needs the wires of the top, which a netlist does not keep");
+`else
           wait_label.push_back(label);
           wait_tag.push_back(a);
           wait_busy.push_back(b);
           wait_bound.push_back(n);
-        end
 `endif
+        end
       end
 
       "wait_decode": begin
         if ($sscanf(text, "%s %h", word, a) != 2) bad_line(text);
-`ifdef ERW_NETLIST
-        else fail("wait_decode needs the wires of the top, which a netlist does not keep");
-`else
         else begin
+`ifdef ERW_NETLIST
+          fail("wait_decode needs the wires of the top, which a netlist does not keep");
+`else
           while (find_decode(a) < 0) @(posedge clk);
-        end
 `endif
+        end
       end
 
       "hold_input": begin

@@ -611,25 +611,25 @@ package tb_pkg;
     end
 
     if (packets_seen > 1 && last_out_encode != tuser[3]) cover_events[COVER_SHARED_OUTPUT]++;
-    last_out_encode       = tuser[3];
+    last_out_encode             = tuser[3];
 
-    exps[index].pkt_seen  = 1'b1;
-    exps[index].pkt_cycle = cycle;
-    exps[index].latency   = -1;
-    exps[index].in_cycle  = -1;
+    exps[index].pkt_seen        = 1'b1;
+    exps[index].pkt_cycle       = cycle;
+    exps[index].latency         = -1;
+    exps[index].in_cycle        = -1;
     exps[index].in_second_cycle = -1;
 
     // The job's frame is the last of its TUSER to end before the packet
     // starts. Earlier ones were dropped or belong to jobs without output.
-    frame                 = -1;
+    frame                       = -1;
     foreach (frame_ends[i]) begin
       if (frame_ends[i].tuser == tuser && frame_ends[i].cycle < first_cycle) frame = i;
     end
     if (frame >= 0) begin
-      exps[index].latency     = longint'(cycle - frame_ends[frame].cycle);
-      exps[index].held_before = frame_ends[frame].held_before;
-      exps[index].held_after  = frame_ends[frame].held_after;
-      exps[index].in_cycle    = longint'(frame_ends[frame].start_cycle);
+      exps[index].latency         = longint'(cycle - frame_ends[frame].cycle);
+      exps[index].held_before     = frame_ends[frame].held_before;
+      exps[index].held_after      = frame_ends[frame].held_after;
+      exps[index].in_cycle        = longint'(frame_ends[frame].start_cycle);
       exps[index].in_second_cycle = frame_ends[frame].second_cycle;
       for (int i = frame; i >= 0; i--) begin
         if (frame_ends[i].tuser == tuser) frame_ends.delete(i);

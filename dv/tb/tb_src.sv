@@ -90,12 +90,12 @@ module tb_src
         if (current.frame_end) begin
           frame_end_t entry;
           frames_sent++;
-          entry.tuser       = current.tuser;
-          entry.cycle       = cycle;
-          entry.id          = frame_end_count++;
-          entry.held_before = held;
-          entry.held_after  = 0;
-          entry.start_cycle = start_cycle;
+          entry.tuser        = current.tuser;
+          entry.cycle        = cycle;
+          entry.id           = frame_end_count++;
+          entry.held_before  = held;
+          entry.held_after   = 0;
+          entry.start_cycle  = start_cycle;
           entry.second_cycle = second_cycle;
           frame_ends.push_back(entry);
           after_open = 1'b1;
