@@ -384,7 +384,8 @@ satisfied as read. When a decision changed in the last iteration, the decoder
 runs one extra pass over all layers with every write suppressed and reports
 success if every check is satisfied in that pass. The reported iteration count
 does not include this pass. A decode that does not succeed completes with
-status ``DECODE_FAIL``, and its hard decisions are still delivered.
+status ``DECODE_FAIL``, and its hard decisions are still delivered. A job
+can also be stopped earlier by the rules of section 7.6.
 
 7.5 Decode time
 ---------------
@@ -435,6 +436,69 @@ codes at I = 10 against these bounds.
 An urgent job (section 8.1) that arrives while both contexts are busy starts
 decoding within the bound of the decode in progress plus 200 cycles, provided
 no earlier urgent job is pending and the output stream is ready.
+
+7.6 Early-termination rules
+---------------------------
+
+A decode job can stop before its cap when it is not converging. The
+descriptor's ``et_set`` field (section 8.2) names one of the three rule sets
+``ET_SET1`` to ``ET_SET3`` (section 10), or none when it is 0. The set is
+latched when the job is dispatched to the decoder, as ``OFFSET`` is. A set
+holds the settings of three rules, and each rule is off while its setting is
+0, so a job with ``et_set`` = 0, or whose set is all 0, decodes exactly as
+section 7.4 states. Encode jobs ignore ``et_set``.
+
+Iterations are numbered from 1. U_i is the number of checks of iteration i
+that are not satisfied as read (section 7.2), counted once per check for
+GF(32) too, so U_i is at most 960. C_i is 1 when a decision changed in
+iteration i. The table gives the rules, each tested at the end of iteration
+i.
+
+.. list-table:: Early-termination rules
+   :header-rows: 1
+
+   * - Rule
+     - Settings
+     - Fires at the end of iteration i when
+   * - stall
+     - window W, 1 to 15
+     - i > W, and U_j is not below min(U_1, ..., U_(i−W)) for every j from
+       i − W + 1 to i
+   * - threshold
+     - iteration I_T, 1 to 31, and count T, 0 to 1,023
+     - i = I_T and U_i > T
+   * - frozen
+     - count F, 1 to 15
+     - i ≥ F and C_j = 0 for every j from i − F + 1 to i
+
+At the end of iteration i the decoder takes the first of these that applies:
+
+1. The syndrome stop of section 7.4, when early termination is enabled.
+2. The cap of section 7.4, when i equals the job's cap, with its check-only
+   pass.
+3. A rule that fires, provided U_i > 0. No rule fires in an iteration with
+   U_i = 0. When several fire at once, the first of stall, threshold and
+   frozen stops the job.
+
+The rules therefore never act in the iteration that reaches the cap, and a
+success in the same iteration wins. They apply whether or not early
+termination is enabled. When a rule stops a job in an iteration with C_i = 1,
+the check-only pass of section 7.4 runs and the status is ``OK`` if every
+check is satisfied in that pass. Otherwise the job completes with the status
+of the rule (section 8.6). The output is the APP state at the end of
+iteration i in every case: groups issued after that point write nothing, as
+after a success.
+
+The completion record (section 8.5) names the rule that stopped the job in
+its ``rule`` field, also when the check-only pass then succeeded, and carries
+U of the last iteration run in ``u_last``. ``iters`` counts the iterations
+run, i included and the check-only pass not.
+
+A job whose set has a rule on may issue the first group of each iteration
+after the first one cycle later than section 7.5 states, where no interlock
+wait covers that cycle, because the rules are decided one register after the
+success flag. That is at most cap − 1 cycles per job, and the bounds of
+section 7.5 hold for such a job as stated.
 
 8. Jobs
 =======
@@ -525,6 +589,9 @@ fields.
    * - 49:48
      - ``nc``
      - deviations per configuration, 1 or 2
+   * - 51:50
+     - ``et_set``
+     - early-termination rule set, 0 for none, 1 to 3 for ``ET_SET1`` to ``ET_SET3`` (section 7.6)
    * - 60:56
      - ``cap``
      - iteration cap, 1 to 31
@@ -547,8 +614,8 @@ is not valid, its q is not supported by the build, nc is not 1 or 2, cap is
 section 6.
 
 An encode descriptor uses ``tag``, ``slot``, ``seq``, ``code`` and ``S``, and
-ignores ``harq_combine``, ``et_disable``, ``nc``, ``cap``, ``E``, ``k0`` and
-``P``. It is invalid when its code entry is not valid, its q is not supported
+ignores ``harq_combine``, ``et_disable``, ``nc``, ``et_set``, ``cap``, ``E``,
+``k0`` and ``P``. It is invalid when its code entry is not valid, its q is not supported
 by the build, the entry is not encodable (section 5.3), the slot is below 8,
 S is above Km − 1, or the build has no ``HAS_ENC``.
 
@@ -687,10 +754,16 @@ table.
    * - 54
      - ``harq_reset``
      - 1 when ``harq_combine`` was set but the HARQ process was restarted from zero vectors (section 8.7)
+   * - 57:56
+     - ``rule``
+     - the rule that stopped the decode (section 7.6): 0 none, 1 stall, 2 threshold, 3 frozen
    * - 95:64
      - ``latency``
      - cycles from the frame's last input beat to the end of the output, which the block marks one cycle after the last output beat is accepted, or 0 for a job without output. It stops at 2^32 − 1
-   * - 127:96
+   * - 105:96
+     - ``u_last``
+     - U of the last iteration run (section 7.6), 0 when not decoded
+   * - 127:106
      - reserved
      - 0
 
@@ -723,6 +796,18 @@ The table gives every status code.
    * - 5
      - ``PREEMPTED``
      - preempted in a build without HARQ
+   * - 6
+     - ``STOP_STALL``
+     - decoded, stopped by the stall rule with some check unsatisfied
+   * - 7
+     - ``STOP_THRESHOLD``
+     - decoded, stopped by the threshold rule with some check unsatisfied
+   * - 8
+     - ``STOP_FROZEN``
+     - decoded, stopped by the frozen rule with some check unsatisfied
+
+Statuses 2 to 5 are errors. A job that ends with status 1 or 6 to 8 is a
+failed decode: its hard decisions are delivered as for ``DECODE_FAIL``.
 
 8.7 HARQ processes
 ------------------
@@ -879,6 +964,9 @@ Every error case and its outcome is listed below.
    * - decode failure
      - the job completes with ``DECODE_FAIL`` and its output
      - ``FAIL``
+   * - decode stopped by a rule with some check unsatisfied
+     - the job completes with the rule's status (6 to 8) and its output
+     - ``FAIL``
    * - AXI error response on a descriptor read or record write
      - all rings halt, ``STATUS.HALTED`` and ``FATAL_INFO`` are set (section 8.5), jobs in progress finish but no record is written
      - ``FATAL``
@@ -954,7 +1042,7 @@ register map.
      - ``ERR_INFO``
      - RO
      - 0
-     - last error completion: [7:0] status, [11:8] slot, [15:12] seq
+     - last completion with an error status (2 to 5): [7:0] status, [11:8] slot, [15:12] seq
    * - 0x0020
      - ``FATAL_INFO``
      - RO
@@ -994,7 +1082,7 @@ register map.
      - ``CNT_FRAMES``
      - RO, write clears
      - 0
-     - jobs completed with ``OK`` or ``DECODE_FAIL``, encode jobs included
+     - jobs completed with ``OK``, ``DECODE_FAIL`` or a rule's status (6 to 8), encode jobs included
    * - 0x0084
      - ``CNT_ITERS``
      - RO, write clears
@@ -1004,7 +1092,7 @@ register map.
      - ``CNT_FAILS``
      - RO, write clears
      - 0
-     - ``DECODE_FAIL`` completions
+     - completions with ``DECODE_FAIL`` or a rule's status (6 to 8)
    * - 0x008C
      - ``CNT_LAT_MAX``
      - RO, write clears
@@ -1019,7 +1107,28 @@ register map.
      - ``CNT_ERRORS``
      - RO, write clears
      - 0
-     - completions with status 2 or above
+     - completions with an error status (2 to 5)
+   * - 0x0098
+     - ``CNT_STOP_STALL``
+     - RO, write clears
+     - 0
+     - completions whose ``rule`` field is 1 (stall)
+   * - 0x009C
+     - ``CNT_STOP_THRESHOLD``
+     - RO, write clears
+     - 0
+     - completions whose ``rule`` field is 2 (threshold)
+   * - 0x00A0
+     - ``CNT_STOP_FROZEN``
+     - RO, write clears
+     - 0
+     - completions whose ``rule`` field is 3 (frozen)
+   * - 0x00B0 + 4·(s − 1)
+     - ``ET_SET`` s, s = 1 to 3
+     - RW
+     - 0
+     - rule settings of section 7.6: [3:0] stall window W, [7:4] frozen count F,
+       [12:8] threshold iteration I_T, [25:16] threshold count T
    * - 0x4000 + 0x400·c
      - ``CODE_HDR`` c
      - RW
@@ -1097,6 +1206,8 @@ The table gives the outcome wherever two requests can meet on one resource.
    * - two frames for one slot
      - the first frame goes to the waiting job, the second waits for the next job of that slot
    * - OFFSET write during a decode
+     - takes effect from the next dispatched job
+   * - ``ET_SET`` write during a decode that uses the set
      - takes effect from the next dispatched job
    * - completion ring HEAD write and a record write
      - the record write uses the head value before the write, up to the edge
