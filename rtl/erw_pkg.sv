@@ -427,15 +427,39 @@ package erw_pkg;
   // Descriptor and completion record
   // ===========================================================================
 
+  // ===========================================================================
+  // Early-termination rules
+  // ===========================================================================
+
+  // Unsatisfied checks of one iteration, at most 960
+  localparam int UNSAT_W = 10;
+  localparam int ET_SETS = 3;
+  localparam int ET_SET_W = 2;
+
   typedef struct packed {
-    logic [15:0]       p;
-    logic [15:0]       s;
-    logic [15:0]       k0;
-    logic [E_W-1:0]    e;
-    logic [2:0]        rsvd2;
-    logic [ITER_W-1:0] cap;
-    logic [5:0]        rsvd1;
-    logic [1:0]        nc;
+    logic [UNSAT_W-1:0] threshold_count;
+    logic [ITER_W-1:0]  threshold_iter;
+    logic [3:0]         frozen_count;
+    logic [3:0]         stall_window;
+  } et_rules_t;
+
+  typedef enum logic [1:0] {
+    RULE_NONE      = 2'd0,
+    RULE_STALL     = 2'd1,
+    RULE_THRESHOLD = 2'd2,
+    RULE_FROZEN    = 2'd3
+  } rule_e;
+
+  typedef struct packed {
+    logic [15:0]         p;
+    logic [15:0]         s;
+    logic [15:0]         k0;
+    logic [E_W-1:0]      e;
+    logic [2:0]          rsvd2;
+    logic [ITER_W-1:0]   cap;
+    logic [3:0]          rsvd1;
+    logic [ET_SET_W-1:0] et_set;
+    logic [1:0]          nc;
     logic              rsvd0;
     logic              et_disable;
     logic              harq_combine;
@@ -452,14 +476,20 @@ package erw_pkg;
     ST_DESC_INVALID  = 8'd2,
     ST_FRAME_LENGTH  = 8'd3,
     ST_FRAME_MISSING = 8'd4,
-    ST_PREEMPTED     = 8'd5
+    ST_PREEMPTED     = 8'd5,
+    ST_STOP_STALL    = 8'd6,
+    ST_STOP_THRESHOLD = 8'd7,
+    ST_STOP_FROZEN   = 8'd8
   } status_e;
 
   typedef struct packed {
-    logic [31:0]       rsvd3;
-    logic [LAT_W-1:0]  latency;
-    logic [8:0]        rsvd1;
-    logic              harq_reset;
+    logic [21:0]        rsvd3;
+    logic [UNSAT_W-1:0] u_last;
+    logic [LAT_W-1:0]   latency;
+    logic [5:0]         rsvd1;
+    rule_e              rule;
+    logic               rsvd0;
+    logic               harq_reset;
     logic              unsat;
     logic [ITER_W-1:0] iters;
     logic [SEQ_W-1:0]  seq;
@@ -497,6 +527,12 @@ package erw_pkg;
   localparam logic [AXIL_ADDR_W-1:0] REG_CNT_LAT_MAX = 16'h008C;
   localparam logic [AXIL_ADDR_W-1:0] REG_CNT_DROPS = 16'h0090;
   localparam logic [AXIL_ADDR_W-1:0] REG_CNT_ERRORS = 16'h0094;
+  localparam logic [AXIL_ADDR_W-1:0] REG_CNT_STOP_STALL = 16'h0098;
+  localparam logic [AXIL_ADDR_W-1:0] REG_CNT_STOP_THRESHOLD = 16'h009C;
+  localparam logic [AXIL_ADDR_W-1:0] REG_CNT_STOP_FROZEN = 16'h00A0;
+  localparam logic [AXIL_ADDR_W-1:0] REG_ET_SET1 = 16'h00B0;
+  localparam logic [AXIL_ADDR_W-1:0] REG_ET_SET2 = 16'h00B4;
+  localparam logic [AXIL_ADDR_W-1:0] REG_ET_SET3 = 16'h00B8;
 
   localparam logic [OFFSET_W-1:0] OFFSET_RESET = 6'd1;
   localparam logic [TIMEOUT_W-1:0] TIMEOUT_RESET = 24'd65536;
@@ -520,6 +556,7 @@ package erw_pkg;
     logic [NUM_RINGS:0]                   ring_reset;
     logic                                 fatal_clear;
     logic [NUM_PROC-1:0]                  harq_clear;
+    et_rules_t [ET_SETS-1:0]              et_sets;
   } csr_cfg_t;
 
   typedef struct packed {
@@ -585,13 +622,17 @@ package erw_pkg;
     logic [ITER_W-1:0]   cap;
     logic                et_disable;
     logic [OFFSET_W-1:0] offset;
+    et_rules_t           rules;
   } dec_cmd_t;
 
+  // A failed decode names the rule that stopped it, or RULE_NONE at the cap
   typedef struct packed {
-    logic              ctx;
-    logic [SLOT_W-1:0] slot;
-    logic [ITER_W-1:0] iters;
-    logic              ok;
+    logic               ctx;
+    logic [SLOT_W-1:0]  slot;
+    logic [ITER_W-1:0]  iters;
+    logic               ok;
+    rule_e              rule;
+    logic [UNSAT_W-1:0] u_last;
   } dec_done_t;
 
   typedef struct packed {
