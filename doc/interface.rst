@@ -445,7 +445,8 @@ descriptor's ``et_set`` field (section 8.2) names one of the three rule sets
 ``ET_SET1`` to ``ET_SET3`` (section 10), or none when it is 0. The set is
 latched when the job is dispatched to the decoder, as ``OFFSET`` is. A set
 holds the settings of three rules, and each rule is off while its setting is
-0, so a job with ``et_set`` = 0, or whose set is all 0, decodes exactly as
+0 (for the threshold rule, its iteration I_T, since T = 0 is a valid count),
+so a job with ``et_set`` = 0, or whose set is all 0, decodes exactly as
 section 7.4 states. Encode jobs ignore ``et_set``.
 
 Iterations are numbered from 1. U_i is the number of checks of iteration i
@@ -1087,7 +1088,7 @@ register map.
      - ``CNT_ITERS``
      - RO, write clears
      - 0
-     - sum of iterations of decoded jobs
+     - sum of iterations of decoded jobs, those that ended with a rule's status included
    * - 0x0088
      - ``CNT_FAILS``
      - RO, write clears
