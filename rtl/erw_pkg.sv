@@ -625,7 +625,7 @@ package erw_pkg;
     et_rules_t           rules;
   } dec_cmd_t;
 
-  // A failed decode names the rule that stopped it, or RULE_NONE at the cap
+  // The rule that stopped the decode, also when its check-only pass succeeded
   typedef struct packed {
     logic               ctx;
     logic [SLOT_W-1:0]  slot;
