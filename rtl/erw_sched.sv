@@ -1,5 +1,5 @@
 // =============================================================================
-// erw_sched.sv : layered schedule, hazard scoreboard and termination
+// erw_sched.sv : layered schedule and hazard scoreboard
 // =============================================================================
 
 `include "erw_assert.svh"
@@ -122,134 +122,112 @@ module erw_sched
   // Declarations
   // ===========================================================================
 
-  front_e                                front_q;
-  logic                                  ready_q;
-  logic                                  ready_d;
-  logic                                  front_idle_d;
-  logic                                  row_rd_valid_q;
-  logic                                  row_rd_valid_d;
-  logic                                  cmd_fire;
+  front_e                    front_q;
+  logic                      ready_q;
+  logic                      ready_d;
+  logic                      front_idle_d;
+  logic                      row_rd_valid_q;
+  logic                      row_rd_valid_d;
+  logic                      cmd_fire;
 
-  logic                                  job_tag_q;
-  logic                                  job_ctx_q;
-  logic       [  CODE_W-1:0]             job_code_q;
-  logic                                  job_q32_q;
-  logic       [   ROW_W-1:0]             job_last_row_q;
-  logic       [  WORD_W-1:0]             job_last_word_q;
-  word_oh_t                              job_last_oh_q;
-  logic       [MAX_COLS-1:0]             job_col_limit_q;
-  logic                                  job_nc2_q;
-  logic       [  ITER_W-1:0]             job_cap_q;
-  logic       [OFFSET_W-1:0]             job_offset_q;
-  logic                                  job_qhold_q;
-  logic                                  last_q32_q;
+  logic                      job_tag_q;
+  logic                      job_ctx_q;
+  logic       [  CODE_W-1:0] job_code_q;
+  logic                      job_q32_q;
+  logic       [   ROW_W-1:0] job_last_row_q;
+  logic       [  WORD_W-1:0] job_last_word_q;
+  word_oh_t                  job_last_oh_q;
+  logic       [MAX_COLS-1:0] job_col_limit_q;
+  logic                      job_nc2_q;
+  logic       [  ITER_W-1:0] job_cap_q;
+  logic       [OFFSET_W-1:0] job_offset_q;
+  logic                      job_qhold_q;
+  logic                      last_q32_q;
 
-  logic       [   ROW_W-1:0]             req_row_q;
-  logic                                  req_done_q;
-  logic                                  rsp_valid_q;
-  logic       [   ROW_W-1:0]             rsp_row_q;
-  logic                                  row_fire;
-  code_row_t  [MAX_ROWS-1:0]             rows_q;
-  code_row_t                             rsp_row;
+  logic       [   ROW_W-1:0] req_row_q;
+  logic                      req_done_q;
+  logic                      rsp_valid_q;
+  logic       [   ROW_W-1:0] rsp_row_q;
+  logic                      row_fire;
+  code_row_t  [MAX_ROWS-1:0] rows_q;
+  code_row_t                 rsp_row;
 
-  logic                                  cand_valid_q;
-  logic       [   ROW_W-1:0]             cand_layer_q;
-  logic       [  WORD_W-1:0]             cand_index_q;
-  logic       [  ITER_W-1:0]             cand_iter_q;
-  logic                                  cand_check_q;
-  logic       [ GROUP_W-1:0]             cand_group_q;
-  app_addr_t                             cand_addr_q;
-  word_oh_t   [ NumCols-1:0]             cand_word_oh_q;
-  word_oh_t   [ NumCols-1:0]             cand_pair_oh_q;
-  lane_mask_t [ NumCols-1:0]             cand_lane_hi_q;
-  logic                                  cand_last_group;
-  logic                                  cand_last_layer;
-  logic                                  cand_last_iter;
-  logic                                  cand_final;
+  logic                      cand_valid_q;
+  logic       [   ROW_W-1:0] cand_layer_q;
+  logic       [  WORD_W-1:0] cand_index_q;
+  logic       [  ITER_W-1:0] cand_iter_q;
+  logic                      cand_check_q;
+  logic       [ GROUP_W-1:0] cand_group_q;
+  app_addr_t                 cand_addr_q;
+  word_oh_t   [ NumCols-1:0] cand_word_oh_q;
+  word_oh_t   [ NumCols-1:0] cand_pair_oh_q;
+  lane_mask_t [ NumCols-1:0] cand_lane_hi_q;
+  logic                      cand_last_group;
+  logic                      cand_last_layer;
+  logic                      cand_last_iter;
+  logic                      cand_final;
 
-  logic       [   ROW_W-1:0]             next_layer;
-  code_row_t                             start_row;
-  logic                                  load_start;
-  app_addr_t                             start_addr;
-  word_oh_t   [ NumCols-1:0]             start_word_oh;
-  word_oh_t   [ NumCols-1:0]             start_pair_oh;
-  lane_mask_t [ NumCols-1:0]             start_lane_hi;
-  app_addr_t                             step_addr;
-  word_oh_t   [ NumCols-1:0]             step_word_oh;
-  word_oh_t   [ NumCols-1:0]             step_pair_oh;
+  logic       [   ROW_W-1:0] next_layer;
+  code_row_t                 start_row;
+  logic                      load_start;
+  app_addr_t                 start_addr;
+  word_oh_t   [ NumCols-1:0] start_word_oh;
+  word_oh_t   [ NumCols-1:0] start_pair_oh;
+  lane_mask_t [ NumCols-1:0] start_lane_hi;
+  app_addr_t                 step_addr;
+  word_oh_t   [ NumCols-1:0] step_word_oh;
+  word_oh_t   [ NumCols-1:0] step_pair_oh;
 
-  col_mask_t  [ NumCols-1:0]             pend_q;
-  col_mask_t  [ NumCols-1:0]             cand_mask;
-  col_mask_t  [ NumCols-1:0]             clear_mask;
-  logic                                  hazard;
-  logic                                  pipe_busy;
-  logic                                  qhold;
-  logic                                  front_stop;
-  logic                                  fire;
+  col_mask_t  [ NumCols-1:0] pend_q;
+  col_mask_t  [ NumCols-1:0] cand_mask;
+  col_mask_t  [ NumCols-1:0] clear_mask;
+  logic                      hazard;
+  logic                      pipe_busy;
+  logic                      qhold;
+  logic                      front_stop;
+  logic                      fire;
 
-  logic       [  PipeLast:0]             pipe_valid_q;
-  stage_t     [  PipeLast:0]             pipe_q;
-  app_addr_t  [  AddrLast:0]             pipe_addr_q;
-  logic       [  PipeLast:0]             pipe_q32;
-  logic       [  PipeLast:0]             pipe_live;
-  logic                                  slot_q;
-  stage_t                                issue;
-  app_addr_t                             issue_addr;
-  logic                                  issue_valid;
-  logic                                  follow;
-  stage_t                                follow_stage;
-  app_addr_t                             clear32_addr;
-  app_addr_t                             wb32_addr;
-  logic                                  wb4_next;
-  logic                                  wb32_next;
-  stage_t                                wb_next;
-  app_addr_t                             wb_next_addr;
-  logic                                  wb4_sel_q;
-  logic                                  wb32_sel_q;
-  logic                                  wb_stop_q;
-  logic                                  wb_valid_q;
-  stage_t                                wb_stage_q;
-  app_addr_t                             wb_addr_q;
-  logic                                  wb_group_end;
-  logic                                  wb_tag;
-  logic                                  wb_last_iter;
-  logic                                  wb_check;
-  logic       [ NumTags-1:0]             tag_in_flight;
+  logic       [  PipeLast:0] pipe_valid_q;
+  stage_t     [  PipeLast:0] pipe_q;
+  app_addr_t  [  AddrLast:0] pipe_addr_q;
+  logic       [  PipeLast:0] pipe_q32;
+  logic       [  PipeLast:0] pipe_live;
+  logic                      slot_q;
+  stage_t                    issue;
+  app_addr_t                 issue_addr;
+  logic                      issue_valid;
+  logic                      follow;
+  stage_t                    follow_stage;
+  app_addr_t                 clear32_addr;
+  app_addr_t                 wb32_addr;
+  logic                      wb4_next;
+  logic                      wb32_next;
+  stage_t                    wb_next;
+  app_addr_t                 wb_next_addr;
+  logic                      wb4_sel_q;
+  logic                      wb32_sel_q;
+  logic                      wb_stop_q;
+  logic                      wb_valid_q;
+  stage_t                    wb_stage_q;
+  app_addr_t                 wb_addr_q;
+  logic                      wb_group_end;
+  logic                      wb_tag;
+  logic                      wb_last_iter;
+  logic                      wb_check;
+  logic       [ NumTags-1:0] pipe_tag_busy;
 
-  logic       [ NumTags-1:0]             acct_busy_q;
-  logic       [ NumTags-1:0]             acct_stop_q;
-  logic       [ NumTags-1:0]             acct_stop_d;
-  logic                                  stop_now;
-  logic       [ NumTags-1:0]             acct_ok_q;
-  logic       [ NumTags-1:0]             acct_sat_q;
-  logic       [ NumTags-1:0]             acct_chg_q;
-  logic       [ NumTags-1:0]             acct_ctx_q;
-  logic       [ NumTags-1:0]             acct_et_dis_q;
-  logic       [ NumTags-1:0][SLOT_W-1:0] acct_slot_q;
-  logic       [ NumTags-1:0][ITER_W-1:0] acct_cap_q;
-  logic       [ NumTags-1:0][ITER_W-1:0] acct_iter_q;
-  logic                                  wb_live;
-  logic                                  bubble;
-  logic                                  flag_valid_q;
-  logic                                  flag_tag_q;
-  logic                                  flag_last_q;
-  logic                                  flag_check_q;
-  logic                                  flag_q32_q;
-  lane_mask_t                            flag_sat4_q;
-  lane_mask_t                            flag_chg4_q;
-  lane_mask_t                            flag_sat32_q;
-  lane_mask_t                            flag_chg32_q;
-  logic                                  grp_sat;
-  logic                                  grp_chg;
-  logic                                  iter_sat;
-  logic                                  iter_chg;
-  logic                                  iter_end;
-  logic                                  iter_at_cap;
-  logic                                  end_check;
-  logic                                  end_clean;
-  logic                                  end_cap;
-  logic       [ NumTags-1:0]             done_ready;
-  logic                                  done_pick;
+  logic                      wb_live;
+  logic                      bubble;
+  logic       [ NumTags-1:0] term_ruled;
+  logic       [ NumTags-1:0] term_stop;
+  logic       [ NumTags-1:0] term_stop_next;
+  logic       [ NumTags-1:0] term_mute;
+  logic       [ NumTags-1:0] term_mute_next;
+  logic       [ NumTags-1:0] term_restart;
+  logic       [ NumTags-1:0] term_busy;
+  logic       [ NumTags-1:0] term_release;
+  logic                      restart;
+  logic                      wb_drop_next;
 
   // ===========================================================================
   // Job intake
@@ -260,8 +238,8 @@ module erw_sched
   // formed from the next state of both and leaves from a flop.
   assign front_idle_d = (front_q == FRONT_IDLE && !cmd_fire)
                      || (front_q == FRONT_RUN && (front_stop || (fire && cand_final)));
-  assign ready_d = !cmd_fire && front_idle_d && !(acct_busy_q[!job_tag_q]
-                && !(done_ready[done_pick] && done_pick == !job_tag_q));
+  assign ready_d = !cmd_fire && front_idle_d
+                && !(term_busy[!job_tag_q] && !term_release[!job_tag_q]);
 
   assign dec_cmd_ready_o = ready_q;
   assign cmd_fire = dec_cmd_valid_i && dec_cmd_ready_o;
@@ -382,11 +360,11 @@ module erw_sched
 
   assign cand_last_group = (cand_index_q == job_last_word_q);
   assign cand_last_layer = (cand_layer_q == job_last_row_q);
-  assign cand_last_iter  = cand_last_group && cand_last_layer;
-  assign cand_final      = cand_last_iter && cand_check_q;
+  assign cand_last_iter = cand_last_group && cand_last_layer;
+  assign cand_final = cand_last_iter && cand_check_q;
 
-  assign load_start      = (front_q == FRONT_START);
-  assign next_layer      = (load_start || cand_last_layer) ? '0 : cand_layer_q + ROW_W'(1);
+  assign load_start = (front_q == FRONT_START);
+  assign next_layer = (load_start || restart || cand_last_layer) ? '0 : cand_layer_q + ROW_W'(1);
 
   // An and-or select over the loaded rows keeps the read inside the array for
   // every value of the 3-bit layer.
@@ -448,17 +426,19 @@ module erw_sched
     end
   end
 
+  // A rule stop with a changed decision restarts the front at the first
+  // group in the check-only pass. The iteration count is no longer read.
   always_ff @(posedge clk_i) begin
-    if (load_start) begin
+    if (load_start || restart) begin
       cand_layer_q   <= '0;
       cand_index_q   <= '0;
-      cand_iter_q    <= ITER_W'(1);
-      cand_check_q   <= 1'b0;
+      cand_check_q   <= restart;
       cand_group_q   <= '0;
       cand_addr_q    <= start_addr;
       cand_word_oh_q <= start_word_oh;
       cand_pair_oh_q <= start_pair_oh;
       cand_lane_hi_q <= start_lane_hi;
+      if (load_start) cand_iter_q <= ITER_W'(1);
     end else if (fire && !cand_last_group) begin
       cand_index_q   <= cand_index_q + WORD_W'(1);
       cand_group_q   <= cand_group_q + GROUP_W'(1);
@@ -585,21 +565,25 @@ module erw_sched
   // The iteration flags are counted FlagLag cycles after the write stage,
   // so the first group of an iteration issues at least FlagLag + 1 cycles
   // after the last group of the previous one. Its writes then always see the
-  // stop.
+  // stop. The rules are decided a cycle later, so a job with a rule on waits
+  // one cycle more, except before the check-only pass, which writes nothing.
   always_comb begin
     bubble = 1'b0;
-    for (int s = 0; s < FlagLag; s++) begin
-      bubble = bubble || (pipe_valid_q[s] && pipe_q[s].last_iter
-             && (!pipe_q32[s] || pipe_q[s].beat == BEAT_W'(BEATS32 - 1)));
+    for (int s = 0; s <= FlagLag; s++) begin
+      if (s < FlagLag || (term_ruled[job_tag_q] && !cand_check_q)) begin
+        bubble = bubble || (pipe_valid_q[s] && pipe_q[s].last_iter
+               && (!pipe_q32[s] || pipe_q[s].beat == BEAT_W'(BEATS32 - 1)));
+      end
     end
   end
 
   // A job whose q differs from the previous job's waits until every write of
   // that job has retired, because the datapaths differ in depth.
-  assign pipe_busy   = |pipe_live;
-  assign qhold       = job_qhold_q && pipe_busy;
-  assign front_stop  = (front_q == FRONT_RUN) && acct_stop_q[job_tag_q];
-  assign fire        = cand_valid_q && !front_stop && !qhold && !hazard && !follow && !bubble;
+  assign pipe_busy = |pipe_live;
+  assign qhold = job_qhold_q && pipe_busy;
+  assign front_stop = (front_q == FRONT_RUN) && term_stop[job_tag_q];
+  assign restart = (front_q == FRONT_RUN) && term_restart[job_tag_q];
+  assign fire = cand_valid_q && !front_stop && !restart && !qhold && !hazard && !follow && !bubble;
   assign issue_valid = fire || follow;
 
   always_comb begin
@@ -751,11 +735,13 @@ module erw_sched
 
   // The write stage is selected a cycle early and registered, so the write
   // port and the APP enables behind it start at flops. Its stop bit is the
-  // next value of the tag's stop.
-  assign wb4_next     = pipe_valid_q[DEC4_WB-1] && !pipe_q32[DEC4_WB-1];
-  assign wb32_next    = pipe_valid_q[Wb32-1] && pipe_q32[Wb32-1];
-  assign wb_next      = wb32_next ? pipe_q[Wb32-1] : pipe_q[DEC4_WB-1];
+  // next value of the tag's stop, or of its mute for a group outside the
+  // check-only pass.
+  assign wb4_next = pipe_valid_q[DEC4_WB-1] && !pipe_q32[DEC4_WB-1];
+  assign wb32_next = pipe_valid_q[Wb32-1] && pipe_q32[Wb32-1];
+  assign wb_next = wb32_next ? pipe_q[Wb32-1] : pipe_q[DEC4_WB-1];
   assign wb_next_addr = wb32_next ? wb32_addr : pipe_addr_q[DEC4_WB-1];
+  assign wb_drop_next = term_stop_next[wb_next.tag] || (term_mute_next[wb_next.tag] && !wb_next.check);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -765,14 +751,14 @@ module erw_sched
     end else begin
       wb4_sel_q  <= wb4_next;
       wb32_sel_q <= wb32_next;
-      wb_valid_q <= (wb4_next || wb32_next) && !acct_stop_d[wb_next.tag] && !wb_next.check;
+      wb_valid_q <= (wb4_next || wb32_next) && !wb_drop_next && !wb_next.check;
     end
   end
 
   always_ff @(posedge clk_i) begin
     wb_stage_q <= wb_next;
     wb_addr_q  <= wb_next_addr;
-    wb_stop_q  <= acct_stop_d[wb_next.tag];
+    wb_stop_q  <= wb_drop_next;
   end
 
   assign wb_tag       = wb_stage_q.tag;
@@ -808,119 +794,44 @@ module erw_sched
   // Termination
   // ===========================================================================
 
-  // Group flags. They arrive late from the check nodes, so they are
-  // registered as they come and reduced over the eight lanes after the flops.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      flag_valid_q <= 1'b0;
-    end else begin
-      flag_valid_q <= wb_group_end;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    flag_tag_q   <= wb_tag;
-    flag_last_q  <= wb_last_iter;
-    flag_check_q <= wb_check;
-    flag_q32_q   <= wb32_sel_q;
-    flag_sat4_q  <= cnu_sat_i;
-    flag_chg4_q  <= cnu_changed_i;
-    flag_sat32_q <= cnu32_sat_i;
-    flag_chg32_q <= cnu32_changed_i;
-  end
-
-  assign grp_sat     = flag_q32_q ? &flag_sat32_q : &flag_sat4_q;
-  assign grp_chg     = flag_q32_q ? |flag_chg32_q : |flag_chg4_q;
-  assign iter_sat    = acct_sat_q[flag_tag_q] && grp_sat;
-  assign iter_chg    = acct_chg_q[flag_tag_q] || grp_chg;
-
-  // Stop conditions
-  assign iter_end    = flag_valid_q && flag_last_q;
-  assign iter_at_cap = (acct_iter_q[flag_tag_q] == acct_cap_q[flag_tag_q]);
-  assign end_check   = flag_check_q;
-  assign end_clean   = !acct_et_dis_q[flag_tag_q] && iter_sat && !iter_chg;
-  assign end_cap     = iter_at_cap && !iter_chg;
-  assign stop_now    = iter_end && (end_check || end_clean || end_cap);
-
   always_comb begin
     for (int t = 0; t < NumTags; t++) begin
-      acct_stop_d[t] = acct_stop_q[t] || (stop_now && flag_tag_q == 1'(t));
-      if (cmd_fire && job_tag_q != 1'(t)) acct_stop_d[t] = 1'b0;
-    end
-  end
-
-  always_comb begin
-    for (int t = 0; t < NumTags; t++) begin
-      tag_in_flight[t] = flag_valid_q && flag_tag_q == 1'(t);
+      pipe_tag_busy[t] = 1'b0;
       for (int s = 0; s <= PipeLast; s++) begin
-        tag_in_flight[t] = tag_in_flight[t] || (pipe_live[s] && pipe_q[s].tag == 1'(t));
-      end
-      done_ready[t] = acct_busy_q[t] && acct_stop_q[t] && !tag_in_flight[t];
-    end
-  end
-
-  // The older job reports first
-  assign done_pick = done_ready[!job_tag_q] ? !job_tag_q : job_tag_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      acct_busy_q      <= '0;
-      acct_stop_q      <= '0;
-      acct_ok_q        <= '0;
-      acct_sat_q       <= '0;
-      acct_chg_q       <= '0;
-      acct_iter_q      <= '0;
-      dec_done_valid_o <= 1'b0;
-      dec_done_o       <= '0;
-    end else begin
-      dec_done_valid_o <= 1'b0;
-      acct_stop_q      <= acct_stop_d;
-
-      // Iteration flags, a cycle after the write stage. A clean iteration
-      // has every check satisfied, so each stop reports its own flag.
-      if (flag_valid_q) begin
-        acct_sat_q[flag_tag_q] <= iter_sat;
-        acct_chg_q[flag_tag_q] <= iter_chg;
-      end
-      if (iter_end) begin
-        acct_sat_q[flag_tag_q] <= 1'b1;
-        acct_chg_q[flag_tag_q] <= 1'b0;
-      end
-      if (stop_now) begin
-        acct_ok_q[flag_tag_q] <= iter_sat;
-      end else if (iter_end && !iter_at_cap) begin
-        acct_iter_q[flag_tag_q] <= acct_iter_q[flag_tag_q] + ITER_W'(1);
-      end
-
-      // Completion after the last write of the job, squashed ones included
-      if (done_ready[done_pick]) begin
-        acct_busy_q[done_pick] <= 1'b0;
-        dec_done_valid_o       <= 1'b1;
-        dec_done_o.ctx         <= acct_ctx_q[done_pick];
-        dec_done_o.slot        <= acct_slot_q[done_pick];
-        dec_done_o.iters       <= acct_iter_q[done_pick];
-        dec_done_o.ok          <= acct_ok_q[done_pick];
-      end
-
-      // New job on the other tag
-      if (cmd_fire) begin
-        acct_busy_q[!job_tag_q] <= 1'b1;
-        acct_ok_q[!job_tag_q]   <= 1'b0;
-        acct_sat_q[!job_tag_q]  <= 1'b1;
-        acct_chg_q[!job_tag_q]  <= 1'b0;
-        acct_iter_q[!job_tag_q] <= ITER_W'(1);
+        pipe_tag_busy[t] = pipe_tag_busy[t] || (pipe_live[s] && pipe_q[s].tag == 1'(t));
       end
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (cmd_fire) begin
-      acct_ctx_q[!job_tag_q]    <= dec_cmd_i.ctx;
-      acct_slot_q[!job_tag_q]   <= dec_cmd_i.slot;
-      acct_cap_q[!job_tag_q]    <= dec_cmd_i.cap;
-      acct_et_dis_q[!job_tag_q] <= dec_cmd_i.et_disable;
-    end
-  end
+  erw_sched_term #(
+    .NumTags(NumTags)
+  ) u_term (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .cmd_fire_i      (cmd_fire),
+    .next_tag_i      (!job_tag_q),
+    .dec_cmd_i       (dec_cmd_i),
+    .wb_group_end_i  (wb_group_end),
+    .wb_tag_i        (wb_tag),
+    .wb_last_iter_i  (wb_last_iter),
+    .wb_check_i      (wb_check),
+    .wb_q32_i        (wb32_sel_q),
+    .cnu_sat_i       (cnu_sat_i),
+    .cnu_changed_i   (cnu_changed_i),
+    .cnu32_sat_i     (cnu32_sat_i),
+    .cnu32_changed_i (cnu32_changed_i),
+    .pipe_busy_i     (pipe_tag_busy),
+    .ruled_o         (term_ruled),
+    .stop_o          (term_stop),
+    .stop_next_o     (term_stop_next),
+    .mute_o          (term_mute),
+    .mute_next_o     (term_mute_next),
+    .restart_o       (term_restart),
+    .busy_o          (term_busy),
+    .release_o       (term_release),
+    .dec_done_valid_o(dec_done_valid_o),
+    .dec_done_o      (dec_done_o)
+  );
 
   // ===========================================================================
   // Assertions
@@ -943,30 +854,38 @@ module erw_sched
   `ERW_ASSERT(a_cnu32_in_step, cnu32_valid_i == {LANES{wb32_sel_q}})
   `ERW_ASSERT(a_one_write_stage, !(wb4_sel_q && wb32_sel_q))
   `ERW_ASSERT(a_follow_clean, follow |-> !fire)
-  `ERW_ASSERT(a_flag_live, flag_valid_q |-> !acct_stop_q[flag_tag_q])
 
   // When the last group of an iteration is in the write stage, no later
   // group of the same job may be within FlagLag stages of the write select,
-  // or its write would pass before the stop. Every write after the stop is
+  // or its write would pass before the stop. In a job with a rule on, no
+  // later writing group may be within FlagLag + 1 stages, or its write would
+  // pass before the rule decision. Every write after the stop or the rule is
   // squashed.
 `ifndef SYNTHESIS
   logic flag_ahead;
+  logic rule_ahead;
 
   always_comb begin
     flag_ahead = 1'b1;
-    for (int d = 1; d <= FlagLag; d++) begin
-      if (pipe_valid_q[DEC4_WB-d] && !pipe_q32[DEC4_WB-d] && pipe_q[DEC4_WB-d].tag == wb_tag) begin
-        flag_ahead = 1'b0;
-      end
-      if (pipe_valid_q[Wb32-d] && pipe_q32[Wb32-d] && pipe_q[Wb32-d].tag == wb_tag) begin
-        flag_ahead = 1'b0;
+    rule_ahead = 1'b1;
+    for (int d = 1; d <= FlagLag + 1; d++) begin
+      logic near4;
+      logic near32;
+      near4  = pipe_valid_q[DEC4_WB-d] && !pipe_q32[DEC4_WB-d] && pipe_q[DEC4_WB-d].tag == wb_tag;
+      near32 = pipe_valid_q[Wb32-d] && pipe_q32[Wb32-d] && pipe_q[Wb32-d].tag == wb_tag;
+      if (d <= FlagLag && (near4 || near32)) flag_ahead = 1'b0;
+      if ((near4 && !pipe_q[DEC4_WB-d].check) || (near32 && !pipe_q[Wb32-d].check)) begin
+        rule_ahead = 1'b0;
       end
     end
   end
 `endif
 
   `ERW_ASSERT(a_flag_before_write, wb_group_end && wb_last_iter |-> flag_ahead)
-  `ERW_ASSERT(a_stop_squash, wb_o.valid |-> !acct_stop_q[wb_tag])
+  `ERW_ASSERT(a_rule_before_write,
+              (wb_group_end && wb_last_iter && !wb_check && term_ruled[wb_tag]) |-> rule_ahead)
+  `ERW_ASSERT(a_stop_squash, wb_o.valid |-> !term_stop[wb_tag])
+  `ERW_ASSERT(a_rule_squash, wb_o.valid |-> !term_mute[wb_tag])
 
   // Ready never waits for valid: it is raised whenever the front is idle and
   // the next tag is free, and held until a command is taken. The request to
@@ -984,9 +903,8 @@ module erw_sched
 `endif
 
   `ERW_ASSERT(a_ready_free,
-              (ready_en_q && front_q == FRONT_IDLE && !acct_busy_q[!job_tag_q]) |-> dec_cmd_ready_o)
-  `ERW_ASSERT(a_ready_exact,
-              dec_cmd_ready_o |-> (front_q == FRONT_IDLE && !acct_busy_q[!job_tag_q]))
+              (ready_en_q && front_q == FRONT_IDLE && !term_busy[!job_tag_q]) |-> dec_cmd_ready_o)
+  `ERW_ASSERT(a_ready_exact, dec_cmd_ready_o |-> (front_q == FRONT_IDLE && !term_busy[!job_tag_q]))
   `ERW_ASSERT(a_row_rd_exact, row_rd_valid_o == (front_q == FRONT_LOAD && !req_done_q))
   `ERW_ASSERT(a_ready_held, (dec_cmd_ready_o && !dec_cmd_valid_i) |=> dec_cmd_ready_o)
   `ERW_ASSERT(a_done_retired, dec_done_valid_o |-> !wb_o.valid || wb_o.ctx != dec_done_o.ctx)
