@@ -26,8 +26,8 @@ module tb;
     int       id;
     dec_cmd_t cmd;
     // flags per iteration, index cap + 1 is the check-only pass
-    bit       sat_all[MAX_ITER+2];
-    int       sat_miss[MAX_ITER+2];
+    int       unsat[MAX_ITER+2];
+    int       unsat_rot[MAX_ITER+2];
     bit       chg_any[MAX_ITER+2];
     int       chg_at[MAX_ITER+2];
     // expected outcome
@@ -36,9 +36,15 @@ module tb;
     bit       exp_ok;
     int       exp_iters;
     bit       exp_check;
+    rule_e    exp_rule;
+    int       exp_u_last;
+    bit       exp_restart;
+    bit       ruled;
     // progress
     int       issued;
     int       written;
+    int       pass_pos;
+    int       pass_run;
     bit       done;
     longint   accept_cycle;
     longint   done_cycle;
@@ -49,6 +55,7 @@ module tb;
     int                             job;
     int                             seq;
     bit                             check;
+    bit                             spec;
     int                             layer;
     int                             index;
     int                             iter;
@@ -180,38 +187,83 @@ module tb;
     return s;
   endfunction
 
-  // Termination rule of the decode rules
+  // Early-termination rules at the end of iteration k, the first that fires
+  // or RULE_NONE
+  function automatic rule_e rule_fired(input job_t jb, input int k);
+    et_rules_t r;
+    int        low;
+    bit        hold;
+    r = jb.cmd.rules;
+    if (r.stall_window != 0 && k > int'(r.stall_window)) begin
+      low = jb.unsat[1];
+      for (int j = 1; j <= k - int'(r.stall_window); j++) if (jb.unsat[j] < low) low = jb.unsat[j];
+      hold = 1'b1;
+      for (int j = k - int'(r.stall_window) + 1; j <= k; j++) if (jb.unsat[j] < low) hold = 1'b0;
+      if (hold) return RULE_STALL;
+    end
+    if (r.threshold_iter != 0 && k == int'(r.threshold_iter)
+        && jb.unsat[k] > int'(r.threshold_count)) begin
+      return RULE_THRESHOLD;
+    end
+    if (r.frozen_count != 0 && k >= int'(r.frozen_count)) begin
+      hold = 1'b1;
+      for (int j = k - int'(r.frozen_count) + 1; j <= k; j++) if (jb.chg_any[j]) hold = 1'b0;
+      if (hold) return RULE_FROZEN;
+    end
+    return RULE_NONE;
+  endfunction
+
+  // Termination of the decode rules: syndrome stop, cap, then the rules
   function automatic void plan_job(ref job_t jb);
     int cap;
     int mb;
     int gpi;
-    cap                = int'(jb.cmd.cap);
-    mb                 = int'(jb.cmd.hdr.mb);
-    gpi                = mb * (int'(jb.cmd.hdr.z) / LANES);
+    cap = int'(jb.cmd.cap);
+    mb = int'(jb.cmd.hdr.mb);
+    gpi = mb * (int'(jb.cmd.hdr.z) / LANES);
     jb.groups_per_iter = gpi;
-    jb.exp_check       = 1'b0;
+    jb.exp_check = 1'b0;
+    jb.exp_rule = RULE_NONE;
+    jb.exp_restart = 1'b0;
+    jb.ruled           = jb.cmd.rules.stall_window != 0 || jb.cmd.rules.frozen_count != 0
+                      || jb.cmd.rules.threshold_iter != 0;
+    jb.pass_pos = gpi - 1;
+    jb.pass_run = 0;
     for (int k = 1; k <= cap; k++) begin
-      if (!jb.cmd.et_disable && jb.sat_all[k] && !jb.chg_any[k]) begin
-        jb.stop_seq  = k * gpi - 1;
-        jb.exp_ok    = 1'b1;
-        jb.exp_iters = k;
+      if (!jb.cmd.et_disable && jb.unsat[k] == 0 && !jb.chg_any[k]) begin
+        jb.stop_seq   = k * gpi - 1;
+        jb.exp_ok     = 1'b1;
+        jb.exp_iters  = k;
+        jb.exp_u_last = 0;
         return;
       end
+      if (k < cap && jb.unsat[k] > 0) begin
+        jb.exp_rule = rule_fired(jb, k);
+        if (jb.exp_rule != RULE_NONE) begin
+          jb.stop_seq    = k * gpi - 1;
+          jb.exp_iters   = k;
+          jb.exp_u_last  = jb.unsat[k];
+          jb.exp_restart = jb.chg_any[k];
+          jb.exp_ok      = jb.chg_any[k] && jb.unsat[cap+1] == 0;
+          return;
+        end
+      end
     end
-    jb.exp_iters = cap;
+    jb.exp_iters  = cap;
+    jb.exp_u_last = jb.unsat[cap];
     if (!jb.chg_any[cap]) begin
       jb.stop_seq = cap * gpi - 1;
-      jb.exp_ok   = jb.sat_all[cap];
+      jb.exp_ok   = jb.unsat[cap] == 0;
     end else begin
       jb.stop_seq  = (cap + 1) * gpi - 1;
-      jb.exp_ok    = jb.sat_all[cap+1];
+      jb.exp_ok    = jb.unsat[cap+1] == 0;
       jb.exp_check = 1'b1;
     end
   endfunction
 
   function automatic int new_job(input int code, input bit ctx, input int cap, input bit et_dis);
     job_t jb;
-    jb                = '{default: 0};
+    jb                = '{default: 0, exp_rule: RULE_NONE};
     jb.id             = jobs.size();
     jb.cmd            = '0;
     jb.cmd.ctx        = ctx;
@@ -223,22 +275,35 @@ module tb;
     jb.cmd.et_disable = et_dis;
     jb.cmd.offset     = OFFSET_W'(jb.id + 3);
     for (int k = 0; k < MAX_ITER + 2; k++) begin
-      jb.sat_all[k]  = 1'b1;
-      jb.chg_any[k]  = 1'b0;
-      jb.sat_miss[k] = 0;
-      jb.chg_at[k]   = 0;
+      jb.unsat[k]     = 0;
+      jb.unsat_rot[k] = 0;
+      jb.chg_any[k]   = 1'b0;
+      jb.chg_at[k]    = 0;
     end
     jobs.push_back(jb);
     return jb.id;
   endfunction
 
-  function automatic void set_iter(input int id, input int k, input bit sat, input bit chg);
+  // Iteration k with u checks unsatisfied, at a random place
+  function automatic void set_unsat(input int id, input int k, input int u, input bit chg);
     int gpi;
-    gpi                  = int'(jobs[id].cmd.hdr.mb) * (int'(jobs[id].cmd.hdr.z) / LANES);
-    jobs[id].sat_all[k]  = sat;
-    jobs[id].chg_any[k]  = chg;
-    jobs[id].sat_miss[k] = $urandom_range(gpi - 1);
-    jobs[id].chg_at[k]   = $urandom_range(gpi - 1);
+    gpi                   = int'(jobs[id].cmd.hdr.mb) * (int'(jobs[id].cmd.hdr.z) / LANES);
+    jobs[id].unsat[k]     = u;
+    jobs[id].unsat_rot[k] = $urandom_range(gpi * LANES - 1);
+    jobs[id].chg_any[k]   = chg;
+    jobs[id].chg_at[k]    = $urandom_range(gpi - 1);
+  endfunction
+
+  function automatic void set_iter(input int id, input int k, input bit sat, input bit chg);
+    set_unsat(id, k, sat ? 0 : 1, chg);
+  endfunction
+
+  function automatic void set_rules(input int id, input int window, input int frozen,
+                                    input int thr_iter, input int thr_count);
+    jobs[id].cmd.rules.stall_window    = 4'(window);
+    jobs[id].cmd.rules.frozen_count    = 4'(frozen);
+    jobs[id].cmd.rules.threshold_iter  = ITER_W'(thr_iter);
+    jobs[id].cmd.rules.threshold_count = UNSAT_W'(thr_count);
   endfunction
 
   function automatic void make_code(input int code, input int z, input int nb, input int mb,
@@ -332,17 +397,29 @@ module tb;
   // ===========================================================================
 
   // Flags of the check whose write stage comes next. GF(32) flags count on
-  // beat 3 only, so the other beats carry random values.
+  // beat 3 only, so the other beats carry random values. Check c of an
+  // iteration, lane l of the group at position p, is c = 8p + l, and the
+  // iteration's unsatisfied checks are those with (c + rot) mod n below U.
+  // After a rule stop every group reads the APP state of the stop, so with a
+  // changed decision each gets the flags of its place in the check-only
+  // pass, and without one random flags, which must not count.
   function automatic void check_flags(input flight_t f, output logic [LANES-1:0] sat,
                                       output logic [LANES-1:0] chg);
     int k;
     int pos;
+    int n;
     k   = f.check ? int'(jobs[f.job].cmd.cap) + 1 : f.iter;
     sat = '1;
     chg = '0;
-    pos = f.seq % jobs[f.job].groups_per_iter;
-    if (!jobs[f.job].sat_all[k] && pos == jobs[f.job].sat_miss[k]) begin
-      sat[f.seq%LANES] = 1'b0;
+    n   = jobs[f.job].groups_per_iter * LANES;
+    pos = f.layer * (int'(jobs[f.job].cmd.hdr.z) / LANES) + f.index;
+    if (f.spec && !jobs[f.job].exp_restart) begin
+      sat = LANES'($urandom);
+      chg = LANES'($urandom);
+      return;
+    end
+    for (int l = 0; l < LANES; l++) begin
+      if ((pos * LANES + l + jobs[f.job].unsat_rot[k]) % n < jobs[f.job].unsat[k]) sat[l] = 1'b0;
     end
     if (jobs[f.job].chg_any[k] && pos == jobs[f.job].chg_at[k]) begin
       chg[(f.seq+3)%LANES] = 1'b1;
@@ -440,7 +517,29 @@ module tb;
         f.layer = (seq % jb.groups_per_iter) / gcount;
         f.index = seq % gcount;
         f.iss   = iss;
-        if (f.iter > int'(jb.cmd.cap) + 1) begin
+
+        // After a rule stop the groups run on in order until the stop takes
+        // hold, and with a changed decision the check-only pass starts over
+        // from the first group, so each is placed by its group number.
+        if (jb.exp_rule != RULE_NONE && seq > jb.stop_seq) begin
+          int pos;
+          pos     = int'(iss.group);
+          f.spec  = 1'b1;
+          f.check = 1'b1;
+          f.iter  = jb.exp_iters + 1;
+          if (pos != 0 && pos != (jb.pass_pos + 1) % jb.groups_per_iter) begin
+            fail($sformatf(
+                 "job %0d seq %0d group %0d out of order after the rule stop", jb.id, seq, pos));
+          end
+          if (pos >= jb.groups_per_iter) pos = 0;
+          f.layer                  = pos / gcount;
+          f.index                  = pos % gcount;
+          jobs[front_job].pass_pos = pos;
+          jobs[front_job].pass_run = (pos == 0) ? 1 : jb.pass_run + 1;
+        end
+
+        if (f.spec ? seq > jb.stop_seq + 3 * jb.groups_per_iter : f.iter > int'(jb.cmd.cap) + 1)
+        begin
           fail($sformatf("job %0d issued past the check-only pass", jb.id));
         end else begin
           // addresses
@@ -478,16 +577,24 @@ module tb;
 
         // a late issue must have had a real hit one cycle earlier: an older
         // GF(32) beat b counts while its beat 0 is within DEC32_WB cycles.
-        // The first group of an iteration may take one cycle more. Groups of
-        // the check-only pass write nothing, so they hold back no group.
-        if (seq > 0 && last_issue_cycle[front_job] != int'(cycle) - (f.q32 ? BEATS32 : 1)
-            - ((f.layer == 0 && f.index == 0) ? 1 : 0)) begin
+        // The first group of an iteration may take one cycle more, and two
+        // in a job with a rule on, except before the check-only pass. Groups
+        // of the check-only pass write nothing, so they hold back no group.
+        // Groups after a rule stop hold their symbols like writing groups,
+        // and the first group after the stop waits for the rule decision.
+        if (seq > 0 && !(f.spec && f.layer == 0 && f.index == 0)
+            && last_issue_cycle[front_job] != int'(cycle) - (f.q32 ? BEATS32 : 1)
+            - ((f.layer == 0 && f.index == 0) ? ((jb.ruled && !f.check) ? 2 : 1) : 0)) begin
           bit hit;
           hit = 1'b0;
           for (int s = 0; s < History; s++) begin
             int distance;
             distance = s + hist[s].beat;
-            if (will_write(hist[s]) && distance >= 1 && distance <= depth_of(hist[s].q32)) begin
+            if ((will_write(
+                hist[s]
+              ) || hist[s].spec) && distance >= 1 && distance <= depth_of(
+                hist[s].q32
+              )) begin
               for (int j = 0; j < MAX_COLS; j++) begin
                 if (|(hist[s].syms[j] & f.syms_all[j])) hit = 1'b1;
               end
@@ -594,14 +701,28 @@ module tb;
           jobs[id].done       = 1'b1;
           jobs[id].done_cycle = cycle;
           if (dec_done.ctx != jobs[id].cmd.ctx || dec_done.slot != jobs[id].cmd.slot
-              || int'(dec_done.iters) != jobs[id].exp_iters || dec_done.ok != jobs[id].exp_ok) begin
+              || int'(dec_done.iters) != jobs[id].exp_iters || dec_done.ok != jobs[id].exp_ok
+              || dec_done.rule != jobs[id].exp_rule
+              || int'(dec_done.u_last) != jobs[id].exp_u_last) begin
             fail($sformatf(
-                 "job %0d completion iters %0d ok %0b, expected %0d %0b",
+                 "job %0d completion iters %0d ok %0b rule %0d U %0d, expected %0d %0b %0d %0d",
                  id,
                  dec_done.iters,
                  dec_done.ok,
+                 dec_done.rule,
+                 dec_done.u_last,
                  jobs[id].exp_iters,
-                 jobs[id].exp_ok
+                 jobs[id].exp_ok,
+                 jobs[id].exp_rule,
+                 jobs[id].exp_u_last
+                 ));
+          end
+          if (jobs[id].exp_restart && jobs[id].pass_run != jobs[id].groups_per_iter) begin
+            fail($sformatf(
+                 "job %0d completed after %0d groups of the check-only pass, needs %0d",
+                 id,
+                 jobs[id].pass_run,
+                 jobs[id].groups_per_iter
                  ));
           end
           if (jobs[id].issued <= jobs[id].stop_seq) begin
@@ -698,6 +819,24 @@ module tb;
     if (!jobs[ids[ids.size()-1]].done) fail("timeout");
     foreach (ids[i]) if (!jobs[ids[i]].done) fail($sformatf("job %0d never completed", ids[i]));
     repeat (History + 2) @(posedge clk);
+  endtask
+
+  // A rule case must reach the stop it was written for
+  task automatic run_rule_job(input int id, input rule_e rule, input bit restart, input bit ok);
+    plan_job(jobs[id]);
+    if (jobs[id].exp_rule != rule || jobs[id].exp_restart != restart || jobs[id].exp_ok != ok) begin
+      fail($sformatf(
+           "job %0d plans rule %0d pass %0b ok %0b, case wants %0d %0b %0b",
+           id,
+           jobs[id].exp_rule,
+           jobs[id].exp_restart,
+           jobs[id].exp_ok,
+           rule,
+           restart,
+           ok
+           ));
+    end
+    run_jobs('{id});
   endtask
 
   task automatic finish_test(input string name, input int errors_before);
@@ -937,11 +1076,204 @@ module tb;
       if (took > bound) fail("decode time above the bound");
     end
     finish_test("decode_time", e);
+
+    // the same with every rule on, none of which can fire by the cap
+    e = errors;
+    ids.delete();
+    for (int n = 0; n < 6; n++) begin
+      id = new_job((n == 2 || n == 3) ? 3 : 7, n[0], 10, 1'b1);
+      set_rules(id, 15, 15, 31, 0);
+      for (int k = 1; k < 10; k++) set_unsat(id, k, 5, 1'b1);
+      set_iter(id, 10, 1'b1, 1'b1);
+      set_iter(id, 11, 1'b1, 1'b0);
+      ids.push_back(id);
+    end
+    run_jobs(ids);
+    foreach (ids[n]) begin
+      longint took;
+      int     bound;
+      bit     q32;
+      bit     after_q32;
+      if (jobs[ids[n]].exp_rule != RULE_NONE || jobs[ids[n]].exp_iters != 10) begin
+        fail($sformatf("job %0d does not run to the cap", ids[n]));
+      end
+      q32       = jobs[ids[n]].cmd.hdr.q32;
+      took      = jobs[ids[n]].done_cycle - jobs[ids[n]].accept_cycle;
+      after_q32 = n > 0 && jobs[ids[n-1]].cmd.hdr.q32 && !q32;
+      bound     = decode_bound(jobs[ids[n]].cmd) + (after_q32 ? DEC32_DEPTH : 0);
+      $display("%s team code, cap 10, rules on: %0d cycles, bound %0d",
+               q32 ? "GF(32)" : after_q32 ? "GF(4) after GF(32)" : "GF(4)", took, bound);
+      if (took > bound) fail("decode time above the bound");
+    end
+    finish_test("decode_time_rules", e);
     row_ready_pct = 70;
     backpressure  = 20;
 
-    // random codes, flags and options
+    // stall window 2: U 10 8 9 8 stays at the lowest U 8 for two iterations
     e             = errors;
+    id            = new_job(0, 1'b0, 8, 1'b0);
+    set_rules(id, 2, 0, 0, 0);
+    set_unsat(id, 1, 10, 1'b1);
+    set_unsat(id, 2, 8, 1'b1);
+    set_unsat(id, 3, 9, 1'b1);
+    set_unsat(id, 4, 8, 1'b0);
+    run_rule_job(id, RULE_STALL, 1'b0, 1'b0);
+    id = new_job(0, 1'b1, 8, 1'b0);
+    set_rules(id, 2, 0, 0, 0);
+    set_unsat(id, 1, 10, 1'b1);
+    set_unsat(id, 2, 8, 1'b1);
+    set_unsat(id, 3, 9, 1'b1);
+    set_unsat(id, 4, 7, 1'b1);
+    set_unsat(id, 5, 9, 1'b1);
+    set_unsat(id, 6, 8, 1'b1);
+    set_unsat(id, 9, 0, 1'b0);
+    run_rule_job(id, RULE_STALL, 1'b1, 1'b1);
+    finish_test("rule_stall", e);
+
+    // threshold at iteration 3: U equal to T goes on, U above T stops, with
+    // a changed decision and a failing check-only pass
+    e  = errors;
+    id = new_job(4, 1'b0, 6, 1'b0);
+    set_rules(id, 0, 0, 3, 6);
+    for (int k = 1; k <= 6; k++) set_unsat(id, k, 6, 1'b1);
+    set_unsat(id, 6, 0, 1'b1);
+    set_unsat(id, 7, 0, 1'b0);
+    run_rule_job(id, RULE_NONE, 1'b0, 1'b1);
+    id = new_job(4, 1'b1, 6, 1'b0);
+    set_rules(id, 0, 0, 3, 5);
+    for (int k = 1; k <= 6; k++) set_unsat(id, k, 6, 1'b1);
+    set_unsat(id, 7, 2, 1'b0);
+    run_rule_job(id, RULE_THRESHOLD, 1'b1, 1'b0);
+    finish_test("rule_threshold", e);
+
+    // frozen count 3: no change in iterations 2 to 4
+    e  = errors;
+    id = new_job(2, 1'b0, 7, 1'b0);
+    set_rules(id, 0, 3, 0, 0);
+    set_unsat(id, 1, 4, 1'b1);
+    set_unsat(id, 2, 4, 1'b0);
+    set_unsat(id, 3, 3, 1'b0);
+    set_unsat(id, 4, 5, 1'b0);
+    run_rule_job(id, RULE_FROZEN, 1'b0, 1'b0);
+    finish_test("rule_frozen", e);
+
+    // no rule with U = 0: frozen count 1 and early termination off, then a
+    // stall window 1 that holds at U = 0 and fires at the next U above 0
+    e  = errors;
+    id = new_job(0, 1'b0, 5, 1'b1);
+    set_rules(id, 0, 1, 0, 0);
+    set_unsat(id, 1, 0, 1'b0);
+    set_unsat(id, 2, 3, 1'b0);
+    run_rule_job(id, RULE_FROZEN, 1'b0, 1'b0);
+    id = new_job(0, 1'b1, 5, 1'b0);
+    set_rules(id, 1, 0, 0, 0);
+    set_unsat(id, 1, 0, 1'b1);
+    set_unsat(id, 2, 0, 1'b1);
+    set_unsat(id, 3, 4, 1'b1);
+    set_unsat(id, 6, 0, 1'b0);
+    run_rule_job(id, RULE_STALL, 1'b1, 1'b1);
+    finish_test("rule_zero_unsat", e);
+
+    // success and a rule in one iteration: the success wins
+    e  = errors;
+    id = new_job(0, 1'b0, 5, 1'b0);
+    set_rules(id, 1, 1, 2, 0);
+    set_unsat(id, 1, 2, 1'b1);
+    set_unsat(id, 2, 0, 1'b0);
+    run_rule_job(id, RULE_NONE, 1'b0, 1'b1);
+    finish_test("rule_vs_success", e);
+
+    // cap and a rule in one iteration: the cap wins, with and without the
+    // check-only pass
+    e  = errors;
+    id = new_job(0, 1'b0, 3, 1'b0);
+    set_rules(id, 1, 1, 3, 0);
+    set_unsat(id, 1, 7, 1'b1);
+    set_unsat(id, 2, 6, 1'b1);
+    set_unsat(id, 3, 6, 1'b0);
+    run_rule_job(id, RULE_NONE, 1'b0, 1'b0);
+    id = new_job(0, 1'b1, 3, 1'b0);
+    set_rules(id, 1, 0, 3, 0);
+    set_unsat(id, 1, 7, 1'b1);
+    set_unsat(id, 2, 6, 1'b1);
+    set_unsat(id, 3, 6, 1'b1);
+    set_unsat(id, 4, 0, 1'b0);
+    run_rule_job(id, RULE_NONE, 1'b0, 1'b1);
+    finish_test("rule_vs_cap", e);
+
+    // several rules at once: stall first, then threshold, then frozen
+    e  = errors;
+    id = new_job(4, 1'b0, 6, 1'b0);
+    set_rules(id, 1, 1, 2, 0);
+    set_unsat(id, 1, 3, 1'b1);
+    set_unsat(id, 2, 3, 1'b0);
+    run_rule_job(id, RULE_STALL, 1'b0, 1'b0);
+    id = new_job(4, 1'b1, 6, 1'b0);
+    set_rules(id, 1, 1, 2, 0);
+    set_unsat(id, 1, 3, 1'b1);
+    set_unsat(id, 2, 2, 1'b0);
+    run_rule_job(id, RULE_THRESHOLD, 1'b0, 1'b0);
+    id = new_job(4, 1'b0, 6, 1'b0);
+    set_rules(id, 1, 1, 2, 9);
+    set_unsat(id, 1, 3, 1'b1);
+    set_unsat(id, 2, 2, 1'b0);
+    run_rule_job(id, RULE_FROZEN, 1'b0, 1'b0);
+    finish_test("rule_several", e);
+
+    // every check of a six-row Z = 160 code unsatisfied: U = 960 is above a
+    // threshold of 959 and not above 960
+    e  = errors;
+    id = new_job(6, 1'b0, 3, 1'b0);
+    set_rules(id, 0, 0, 1, 959);
+    set_unsat(id, 1, 960, 1'b0);
+    run_rule_job(id, RULE_THRESHOLD, 1'b0, 1'b0);
+    id = new_job(6, 1'b1, 2, 1'b0);
+    set_rules(id, 0, 0, 1, 960);
+    set_unsat(id, 1, 960, 1'b1);
+    set_unsat(id, 2, 960, 1'b0);
+    run_rule_job(id, RULE_NONE, 1'b0, 1'b0);
+    finish_test("rule_unsat_max", e);
+
+    // GF(32): a stall with the check-only pass, a threshold stop, and one
+    // block row at Z = 8 with a threshold stop and the check-only pass
+    e  = errors;
+    id = new_job(15, 1'b0, 6, 1'b0);
+    set_rules(id, 1, 0, 0, 0);
+    set_unsat(id, 1, 9, 1'b1);
+    set_unsat(id, 2, 9, 1'b1);
+    set_unsat(id, 7, 0, 1'b0);
+    run_rule_job(id, RULE_STALL, 1'b1, 1'b1);
+    id = new_job(15, 1'b1, 6, 1'b0);
+    set_rules(id, 0, 0, 2, 1);
+    set_unsat(id, 1, 9, 1'b1);
+    set_unsat(id, 2, 2, 1'b0);
+    run_rule_job(id, RULE_THRESHOLD, 1'b0, 1'b0);
+    id = new_job(14, 1'b0, 3, 1'b0);
+    set_rules(id, 0, 0, 2, 0);
+    set_unsat(id, 1, 1, 1'b1);
+    set_unsat(id, 2, 1, 1'b1);
+    set_unsat(id, 4, 0, 1'b0);
+    run_rule_job(id, RULE_THRESHOLD, 1'b1, 1'b1);
+    finish_test("q32_rules", e);
+
+    // one block row at Z = 8, a rule with a change one iteration before the
+    // cap, where the front can reach the check-only pass of the cap first
+    e = errors;
+    for (int n = 0; n < 4; n++) begin
+      id = new_job(n < 2 ? 1 : 2, n[0], 3, 1'b0);
+      set_rules(id, 0, 0, 2, 0);
+      set_unsat(id, 1, 1, 1'b1);
+      set_unsat(id, 2, 1, 1'b1);
+      set_unsat(id, 3, 1, 1'b1);
+      set_unsat(id, 4, n < 2 ? 0 : 1, 1'b0);
+      run_rule_job(id, RULE_THRESHOLD, 1'b1, n < 2);
+    end
+    finish_test("rule_before_cap", e);
+
+    // random codes, flags and options. Jobs in a row alternate contexts,
+    // because a context is handed to the decoder only once its previous job
+    // has completed.
+    e = errors;
     for (int r = 0; r < 6; r++) begin
       int z;
       bit q32;
@@ -954,13 +1286,52 @@ module tb;
     for (int n = 0; n < 24; n++) begin
       int cap;
       cap = $urandom_range(5, 1);
-      id  = new_job(8 + $urandom_range(5), $urandom_range(1), cap, $urandom_range(3) == 0);
+      id  = new_job(8 + $urandom_range(5), n[0], cap, $urandom_range(3) == 0);
       for (int k = 1; k <= cap + 1; k++)
       set_iter(id, k, $urandom_range(2) != 0, $urandom_range(2) == 0);
       ids.push_back(id);
     end
     run_jobs(ids);
     finish_test("random_jobs", e);
+
+    // random rules and counts, rules off in a quarter of the jobs
+    e = errors;
+    ids.delete();
+    for (int n = 0; n < 48; n++) begin
+      int cap;
+      int n_checks;
+      cap      = $urandom_range(8, 1);
+      id       = new_job(8 + $urandom_range(5), n[0], cap, $urandom_range(3) == 0);
+      n_checks = int'(jobs[id].cmd.hdr.mb) * int'(jobs[id].cmd.hdr.z);
+      if ($urandom_range(3) != 0) begin
+        set_rules(id, $urandom_range(3) == 0 ? 0 : $urandom_range(4, 1), $urandom_range(2
+                  ) == 0 ? 0 : $urandom_range(4, 1), $urandom_range(2) == 0 ? 0 : $urandom_range(
+                  cap + 1, 1), $urandom_range(6));
+      end
+      for (int k = 1; k <= cap + 1; k++) begin
+        set_unsat(id, k, $urandom_range(3) == 0 ? 0 : $urandom_range(k > 1 ? 8 : n_checks, 1),
+                  $urandom_range(1) == 0);
+      end
+      ids.push_back(id);
+    end
+    run_jobs(ids);
+    begin
+      int stops  [4];
+      int passes;
+      stops  = '{default: 0};
+      passes = 0;
+      foreach (ids[n]) begin
+        stops[int'(jobs[ids[n]].exp_rule)]++;
+        passes += jobs[ids[n]].exp_restart;
+      end
+      $display("random rule jobs: %0d stall, %0d threshold, %0d frozen, %0d with the pass",
+               stops[RULE_STALL], stops[RULE_THRESHOLD], stops[RULE_FROZEN], passes);
+      if (stops[RULE_STALL] == 0 || stops[RULE_THRESHOLD] == 0 || stops[RULE_FROZEN] == 0
+          || passes == 0) begin
+        fail("a rule or the check-only pass after one never came up");
+      end
+    end
+    finish_test("random_rules", e);
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("scheduler unit test failed");
