@@ -664,70 +664,21 @@ module erw_sched
   // CNU control
   // ===========================================================================
 
-  // Selected from the stage before and registered, so the controls leave
-  // from flops
-  logic                cnu_valid_q;
-  logic [MAX_COLS-1:0] cnu_col_en_q;
-  logic                cnu_nc2_q;
-  logic [OFFSET_W-1:0] cnu_offset_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cnu_valid_q <= 1'b0;
-    end else begin
-      cnu_valid_q <= pipe_valid_q[APP_RD_LAT-1] && !pipe_q32[APP_RD_LAT-1];
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    cnu_col_en_q <= pipe_addr_q[APP_RD_LAT-1].col_en;
-    cnu_nc2_q    <= pipe_q[APP_RD_LAT-1].nc2;
-    cnu_offset_q <= pipe_q[APP_RD_LAT-1].offset;
-  end
-
-  assign cnu_ctl_o.valid  = cnu_valid_q;
-  assign cnu_ctl_o.col_en = cnu_col_en_q;
-  assign cnu_ctl_o.nc2    = cnu_nc2_q;
-  assign cnu_ctl_o.offset = cnu_offset_q;
-
-  if (HAS_GF32) begin : g_cnu32_ctl
-    logic [       BEAT_W-1:0]             beat;
-    logic                                 valid_q;
-    logic [       BEAT_W-1:0]             beat_q;
-    logic [COLS_PER_BEAT-1:0]             col_en_q;
-    logic [COLS_PER_BEAT-1:0][GF32_W-1:0] coef_q;
-    logic                                 nc2_q;
-    logic [     OFFSET_W-1:0]             offset_q;
-
-    assign beat = pipe_q[Rd32-1].beat;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        valid_q <= 1'b0;
-      end else begin
-        valid_q <= pipe_valid_q[Rd32-1] && pipe_q32[Rd32-1];
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      beat_q   <= beat;
-      col_en_q <= pipe_addr_q[Rd32-1].col_en[COLS_PER_BEAT*beat+:COLS_PER_BEAT];
-      nc2_q    <= pipe_q[Rd32-1].nc2;
-      offset_q <= pipe_q[Rd32-1].offset;
-      for (int k = 0; k < COLS_PER_BEAT; k++) begin
-        coef_q[k] <= pipe_addr_q[Rd32-1].coef[COLS_PER_BEAT*beat+k][GF32_W-1:0];
-      end
-    end
-
-    assign cnu32_ctl_o.valid  = valid_q;
-    assign cnu32_ctl_o.beat   = beat_q;
-    assign cnu32_ctl_o.col_en = col_en_q;
-    assign cnu32_ctl_o.coef   = coef_q;
-    assign cnu32_ctl_o.nc2    = nc2_q;
-    assign cnu32_ctl_o.offset = offset_q;
-  end else begin : g_no_cnu32_ctl
-    assign cnu32_ctl_o = '0;
-  end
+  erw_sched_cnu u_cnu (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .rd4_valid_i  (pipe_valid_q[APP_RD_LAT-1] && !pipe_q32[APP_RD_LAT-1]),
+    .rd4_col_en_i (pipe_addr_q[APP_RD_LAT-1].col_en),
+    .rd4_nc2_i    (pipe_q[APP_RD_LAT-1].nc2),
+    .rd4_offset_i (pipe_q[APP_RD_LAT-1].offset),
+    .rd32_valid_i (pipe_valid_q[Rd32-1] && pipe_q32[Rd32-1]),
+    .rd32_beat_i  (pipe_q[Rd32-1].beat),
+    .rd32_addr_i  (pipe_addr_q[Rd32-1]),
+    .rd32_nc2_i   (pipe_q[Rd32-1].nc2),
+    .rd32_offset_i(pipe_q[Rd32-1].offset),
+    .cnu_ctl_o    (cnu_ctl_o),
+    .cnu32_ctl_o  (cnu32_ctl_o)
+  );
 
   // ===========================================================================
   // Write stage

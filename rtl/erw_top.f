@@ -33,6 +33,7 @@ rtl/erw_cnu32_v2c.sv
 rtl/erw_cnu32_cfg.sv
 rtl/erw_cnu32_upd.sv
 rtl/erw_cnu32.sv
+rtl/erw_sched_cnu.sv
 rtl/erw_sched_term.sv
 rtl/erw_sched.sv
 rtl/erw_out.sv

@@ -24,12 +24,13 @@ cover: smtbmc yices
 cover32: smtbmc yices
 
 [script]
-gf4: read_slang -D SYNTHESIS -D FORMAL -I rtl rtl/erw_pkg.sv rtl/erw_rst_sync.sv rtl/erw_sched_term.sv rtl/erw_sched.sv dv/formal/interlock/erw_sched_fv.sv --top erw_sched_fv
-gf32: read_slang -D SYNTHESIS -D FORMAL -I rtl rtl/erw_pkg.sv rtl/erw_rst_sync.sv rtl/erw_sched_term.sv rtl/erw_sched.sv dv/formal/interlock/erw_sched_fv.sv --top erw_sched_fv -G NumCols=3 -G NumWords=1 -G Q32=1
+gf4: read_slang -D SYNTHESIS -D FORMAL -I rtl rtl/erw_pkg.sv rtl/erw_rst_sync.sv rtl/erw_sched_cnu.sv rtl/erw_sched_term.sv rtl/erw_sched.sv dv/formal/interlock/erw_sched_fv.sv --top erw_sched_fv
+gf32: read_slang -D SYNTHESIS -D FORMAL -I rtl rtl/erw_pkg.sv rtl/erw_rst_sync.sv rtl/erw_sched_cnu.sv rtl/erw_sched_term.sv rtl/erw_sched.sv dv/formal/interlock/erw_sched_fv.sv --top erw_sched_fv -G NumCols=3 -G NumWords=1 -G Q32=1
 prep -top erw_sched_fv
 
 [files]
 rtl/erw_pkg.sv ../../../rtl/erw_pkg.sv
+rtl/erw_sched_cnu.sv ../../../rtl/erw_sched_cnu.sv
 rtl/erw_sched_term.sv ../../../rtl/erw_sched_term.sv
 rtl/erw_sched.sv ../../../rtl/erw_sched.sv
 rtl/erw_rst_sync.sv ../../../rtl/erw_rst_sync.sv

@@ -29,7 +29,8 @@ ROWS = {
     "43": ("miter_enc", ["erw_pkg.sv", "erw_rst_sync.sv", "erw_sram_sp_model.sv", "erw_ram_sp.sv",
                          "erw_enc_pack.sv", "erw_enc.sv"],
            ["read_pend_q"], 1, 24),
-    "46": ("miter_sched", ["erw_pkg.sv", "erw_rst_sync.sv", "erw_sched_term.sv", "erw_sched.sv"], [], 1, 24),
+    "46": ("miter_sched", ["erw_pkg.sv", "erw_rst_sync.sv", "erw_sched_cnu.sv", "erw_sched_term.sv",
+                           "erw_sched.sv"], [], 1, 24),
 }
 
 # Rows whose miter is written from the module's ports. An entry holds the

@@ -7,8 +7,8 @@ BUILD           ?= build
 SEED            ?= 1
 SCHED_UNIT_DIR  := dv/unit/sched
 SCHED_UNIT_OUT  := $(BUILD)/unit_sched
-SCHED_UNIT_SRC  := rtl/erw_pkg.sv rtl/erw_rst_sync.sv rtl/erw_sched_term.sv rtl/erw_sched.sv \
-                   $(SCHED_UNIT_DIR)/tb_sched.sv
+SCHED_UNIT_SRC  := rtl/erw_pkg.sv rtl/erw_rst_sync.sv rtl/erw_sched_cnu.sv rtl/erw_sched_term.sv \
+                   rtl/erw_sched.sv $(SCHED_UNIT_DIR)/tb_sched.sv
 
 .PHONY: unit-sched unit-sched-verilator unit-sched-sim
 
