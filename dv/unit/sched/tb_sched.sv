@@ -1270,6 +1270,29 @@ module tb;
     end
     finish_test("rule_before_cap", e);
 
+    // rows whose columns no group of the next layer or iteration shares, so
+    // that no interlock wait covers the iteration boundary, in GF(4) and in
+    // GF(32): the rule decision must reach the squash by the extra cycle
+    e = errors;
+    make_code(12, 160, 2, 1, 1'b1, 1'b0);
+    make_code(13, 32, 4, 2, 1'b1, 1'b1);
+    for (int l = 0; l < MAX_ROWS; l++) begin
+      for (int j = 0; j < MAX_COLS; j++) begin
+        codes[12].rows[l][j].shift   = '0;
+        codes[13].rows[l][j].shift   = '0;
+        codes[13].rows[l][j].present = (l == 0 && j < 2) || (l == 1 && (j == 2 || j == 3));
+      end
+    end
+    for (int n = 0; n < 6; n++) begin
+      id = new_job(n < 3 ? 12 : 13, n[0], 4, 1'b0);
+      set_rules(id, 0, n % 3 == 2 ? 1 : 0, n % 3 == 2 ? 0 : 2, 0);
+      set_unsat(id, 1, 3, 1'b1);
+      set_unsat(id, 2, 3, n % 3 == 0);
+      set_unsat(id, 5, 0, 1'b0);
+      run_rule_job(id, n % 3 == 2 ? RULE_FROZEN : RULE_THRESHOLD, n % 3 == 0, n % 3 == 0);
+    end
+    finish_test("rule_free_boundary", e);
+
     // random codes, flags and options. Jobs in a row alternate contexts,
     // because a context is handed to the decoder only once its previous job
     // has completed.
