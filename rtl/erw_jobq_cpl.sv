@@ -197,7 +197,7 @@ module erw_jobq_cpl
   assign unused_cpl = ^{cfg_i.enable, cfg_i.offset, cfg_i.frame_timeout,
                         cfg_i.ring_base[NUM_RINGS-1:0], cfg_i.ring_size[NUM_RINGS-1:0],
                         cfg_i.desc_tail, cfg_i.ring_reset[NUM_RINGS-1:0], cfg_i.fatal_clear,
-                        cfg_i.harq_clear};
+                        cfg_i.harq_clear, cfg_i.et_sets};
 
   // ===========================================================================
   // Assertions

@@ -10,15 +10,17 @@ module erw_jobq_ctx
   input logic clk_i,
   input logic rst_ni,
 
-  input logic [OFFSET_W-1:0] offset_i,
+  input logic      [OFFSET_W-1:0] offset_i,
+  input et_rules_t [ ET_SETS-1:0] et_sets_i,
 
-  input class_e    [NUM_SLOTS-1:0]             job_class_i,
-  input logic      [NUM_SLOTS-1:0][CODE_W-1:0] job_code_i,
-  input code_hdr_t [NUM_SLOTS-1:0]             job_hdr_i,
-  input logic      [NUM_SLOTS-1:0]             job_nc2_i,
-  input logic      [NUM_SLOTS-1:0][ITER_W-1:0] job_cap_i,
-  input logic      [NUM_SLOTS-1:0]             job_et_disable_i,
-  input logic      [NUM_SLOTS-1:0][ POS_W-1:0] job_n_i,
+  input class_e    [NUM_SLOTS-1:0]               job_class_i,
+  input logic      [NUM_SLOTS-1:0][  CODE_W-1:0] job_code_i,
+  input code_hdr_t [NUM_SLOTS-1:0]               job_hdr_i,
+  input logic      [NUM_SLOTS-1:0]               job_nc2_i,
+  input logic      [NUM_SLOTS-1:0][  ITER_W-1:0] job_cap_i,
+  input logic      [NUM_SLOTS-1:0]               job_et_disable_i,
+  input logic      [NUM_SLOTS-1:0][ET_SET_W-1:0] job_et_set_i,
+  input logic      [NUM_SLOTS-1:0][   POS_W-1:0] job_n_i,
 
   input logic                head_start_i,
   input class_e              head_class_i,
@@ -34,25 +36,27 @@ module erw_jobq_ctx
   input logic   [PROC_W-1:0] sel_proc_i,
   input class_e              sel_class_i,
 
-  output logic                              any_free_o,
-  output logic                              any_preempt_o,
-  output logic                              free_ctx_o,
-  output logic                              victim_ctx_o,
-  output logic                              claim_ready_o,
-  output logic                              claim_preempt_o,
-  output logic                              claim_ctx_o,
-  output logic                              recv_proc_o,
-  output logic                              recv_resv_o,
-  output logic    [ SLOT_W-1:0]             recv_slot_o,
-  output logic                              proc_end_o,
-  output logic    [NUM_CTX-1:0]             ctx_busy_o,
-  output logic    [NUM_CTX-1:0]             ctx_decoding_o,
-  output logic    [NUM_CTX-1:0]             ctx_decoded_o,
-  output logic    [NUM_CTX-1:0]             ctx_finish_o,
-  output logic    [NUM_CTX-1:0][SLOT_W-1:0] ctx_slot_o,
-  output status_e [NUM_CTX-1:0]             ctx_status_o,
-  output logic    [NUM_CTX-1:0][ITER_W-1:0] ctx_iters_o,
-  output logic    [NUM_CTX-1:0][ LAT_W-1:0] ctx_lat_o,
+  output logic                               any_free_o,
+  output logic                               any_preempt_o,
+  output logic                               free_ctx_o,
+  output logic                               victim_ctx_o,
+  output logic                               claim_ready_o,
+  output logic                               claim_preempt_o,
+  output logic                               claim_ctx_o,
+  output logic                               recv_proc_o,
+  output logic                               recv_resv_o,
+  output logic    [ SLOT_W-1:0]              recv_slot_o,
+  output logic                               proc_end_o,
+  output logic    [NUM_CTX-1:0]              ctx_busy_o,
+  output logic    [NUM_CTX-1:0]              ctx_decoding_o,
+  output logic    [NUM_CTX-1:0]              ctx_decoded_o,
+  output logic    [NUM_CTX-1:0]              ctx_finish_o,
+  output logic    [NUM_CTX-1:0][ SLOT_W-1:0] ctx_slot_o,
+  output status_e [NUM_CTX-1:0]              ctx_status_o,
+  output logic    [NUM_CTX-1:0][ ITER_W-1:0] ctx_iters_o,
+  output rule_e   [NUM_CTX-1:0]              ctx_rule_o,
+  output logic    [NUM_CTX-1:0][UNSAT_W-1:0] ctx_u_last_o,
+  output logic    [NUM_CTX-1:0][  LAT_W-1:0] ctx_lat_o,
 
   input logic      frm_last_i,
   input logic      frm_done_valid_i,
@@ -99,34 +103,48 @@ module erw_jobq_ctx
   localparam int LatHalf = LAT_W / 2;
   localparam logic [LatHalf-1:0] HalfNearFull = {{(LatHalf - 1) {1'b1}}, 1'b0};
 
+  // A decode that ends without success carries the status of the rule that
+  // stopped it, or DECODE_FAIL at the cap. A success after a rule stays OK.
+  function automatic status_e decode_status(input logic ok, input rule_e rule);
+    if (ok) return ST_OK;
+    unique case (rule)
+      RULE_STALL:     return ST_STOP_STALL;
+      RULE_THRESHOLD: return ST_STOP_THRESHOLD;
+      RULE_FROZEN:    return ST_STOP_FROZEN;
+      default:        return ST_DECODE_FAIL;
+    endcase
+  endfunction
+
   // ===========================================================================
   // Contexts
   // ===========================================================================
 
-  ctx_state_e [ NUM_CTX-1:0]             ctx_state_q;
-  ctx_state_e [ NUM_CTX-1:0]             ctx_state_d;
-  logic       [ NUM_CTX-1:0][SLOT_W-1:0] ctx_slot_q;
-  class_e     [ NUM_CTX-1:0]             ctx_class_q;
-  status_e    [ NUM_CTX-1:0]             ctx_status_q;
-  logic       [ NUM_CTX-1:0][ITER_W-1:0] ctx_iters_q;
-  logic       [ NUM_CTX-1:0][ LAT_W-1:0] ctx_lat_q;
-  logic       [ NUM_CTX-1:0]             ctx_lat_run_q;
-  logic       [ NUM_CTX-1:0]             ctx_lat_low_full_q;
-  logic       [ NUM_CTX-1:0]             ctx_lat_high_full_q;
-  logic       [ NUM_CTX-1:0]             ctx_lat_load_q;
-  logic       [NUM_PROC-1:0][ LAT_W-1:0] proc_wait_q;
-  logic       [NUM_PROC-1:0]             proc_wait_low_full_q;
-  logic       [NUM_PROC-1:0]             proc_wait_high_full_q;
-  logic                                  recv_proc_q;
-  logic       [  SLOT_W-1:0]             recv_slot_q;
-  logic                                  recv_resv_q;
-  logic                                  load_busy_q;
-  logic                                  load_ctx_q;
-  logic                                  bind_older_q;
-  logic                                  recv_ctx_q;
-  logic       [ NUM_CTX-1:0]             ctx_free;
-  logic       [ NUM_CTX-1:0]             preemptable;
-  logic       [ NUM_CTX-1:0]             dispatch;
+  ctx_state_e [ NUM_CTX-1:0]              ctx_state_q;
+  ctx_state_e [ NUM_CTX-1:0]              ctx_state_d;
+  logic       [ NUM_CTX-1:0][ SLOT_W-1:0] ctx_slot_q;
+  class_e     [ NUM_CTX-1:0]              ctx_class_q;
+  status_e    [ NUM_CTX-1:0]              ctx_status_q;
+  logic       [ NUM_CTX-1:0][ ITER_W-1:0] ctx_iters_q;
+  rule_e      [ NUM_CTX-1:0]              ctx_rule_q;
+  logic       [ NUM_CTX-1:0][UNSAT_W-1:0] ctx_u_last_q;
+  logic       [ NUM_CTX-1:0][  LAT_W-1:0] ctx_lat_q;
+  logic       [ NUM_CTX-1:0]              ctx_lat_run_q;
+  logic       [ NUM_CTX-1:0]              ctx_lat_low_full_q;
+  logic       [ NUM_CTX-1:0]              ctx_lat_high_full_q;
+  logic       [ NUM_CTX-1:0]              ctx_lat_load_q;
+  logic       [NUM_PROC-1:0][  LAT_W-1:0] proc_wait_q;
+  logic       [NUM_PROC-1:0]              proc_wait_low_full_q;
+  logic       [NUM_PROC-1:0]              proc_wait_high_full_q;
+  logic                                   recv_proc_q;
+  logic       [  SLOT_W-1:0]              recv_slot_q;
+  logic                                   recv_resv_q;
+  logic                                   load_busy_q;
+  logic                                   load_ctx_q;
+  logic                                   bind_older_q;
+  logic                                   recv_ctx_q;
+  logic       [ NUM_CTX-1:0]              ctx_free;
+  logic       [ NUM_CTX-1:0]              preemptable;
+  logic       [ NUM_CTX-1:0]              dispatch;
 
   // ===========================================================================
   // Contexts claimed by HARQ jobs
@@ -135,16 +153,16 @@ module erw_jobq_ctx
   // A free context goes first to a reserving urgent frame, then to the first
   // ready job unless a frame of a higher class starts. A ready urgent job
   // without one preempts a loaded job of a lower class.
-  logic       [ NUM_CTX-1:0]             ctx_loaded;
-  logic       [ NUM_CTX-1:0]             ready_victims;
-  logic                                  claim_resv;
-  logic                                  claim_ready;
-  logic                                  claim_preempt;
-  logic                                  claim_ctx;
-  logic       [ NUM_CTX-1:0]             claim_mask;
-  logic                                  ready_victim;
-  logic                                  resv_ctx;
-  logic                                  proc_end;
+  logic       [ NUM_CTX-1:0]              ctx_loaded;
+  logic       [ NUM_CTX-1:0]              ready_victims;
+  logic                                   claim_resv;
+  logic                                   claim_ready;
+  logic                                   claim_preempt;
+  logic                                   claim_ctx;
+  logic       [ NUM_CTX-1:0]              claim_mask;
+  logic                                   ready_victim;
+  logic                                   resv_ctx;
+  logic                                   proc_end;
 
   function automatic logic pick_victim(input logic [NUM_CTX-1:0] cand,
                                        input class_e [NUM_CTX-1:0] cls, input logic older);
@@ -207,14 +225,22 @@ module erw_jobq_ctx
   // Decode dispatch
   // ===========================================================================
 
-  logic     [NUM_CTX-1:0] ctx_ready;
-  logic     [NUM_CTX-1:0] ctx_urgent;
-  logic     [NUM_CTX-1:0] ctx_decoding;
-  logic     [NUM_CTX-1:0] ctx_decoded;
-  logic                   dec_ctx;
-  logic                   dec_offer;
-  logic                   dec_valid_q;
-  dec_cmd_t               dec_cmd_q;
+  logic      [NUM_CTX-1:0] ctx_ready;
+  logic      [NUM_CTX-1:0] ctx_urgent;
+  logic      [NUM_CTX-1:0] ctx_decoding;
+  logic      [NUM_CTX-1:0] ctx_decoded;
+  logic                    dec_ctx;
+  logic                    dec_offer;
+  logic                    dec_valid_q;
+  dec_cmd_t                dec_cmd_q;
+  et_rules_t [NUM_CTX-1:0] ctx_rules;
+
+  // Set 0 names no rule, sets 1 to 3 are ET_SET1 to ET_SET3
+  function automatic et_rules_t pick_rules(input et_rules_t [ET_SETS-1:0] sets,
+                                           input logic [ET_SET_W-1:0] set);
+    if (set == '0) return '0;
+    return sets[set-1'b1];
+  endfunction
 
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_dec
     assign ctx_ready[c]    = ctx_state_q[c] == CTX_READY;
@@ -222,6 +248,7 @@ module erw_jobq_ctx
     assign ctx_decoding[c] = ctx_state_q[c] == CTX_DECODE;
     assign ctx_decoded[c]  = ctx_state_q[c] == CTX_DECODED;
     assign dispatch[c]     = dec_offer && dec_ctx == 1'(c);
+    assign ctx_rules[c]    = pick_rules(et_sets_i, job_et_set_i[ctx_slot_q[c]]);
   end
 
   // Urgent first, then bind order
@@ -255,6 +282,7 @@ module erw_jobq_ctx
       dec_cmd_q.cap        <= job_cap_i[ctx_slot_q[dec_ctx]];
       dec_cmd_q.et_disable <= job_et_disable_i[ctx_slot_q[dec_ctx]];
       dec_cmd_q.offset     <= offset_i;
+      dec_cmd_q.rules      <= ctx_rules[dec_ctx];
     end else if (dec_cmd_ready_i) begin
       dec_valid_q <= 1'b0;
     end
@@ -328,6 +356,8 @@ module erw_jobq_ctx
       ctx_class_q         <= {NUM_CTX{CLASS_URGENT}};
       ctx_status_q        <= {NUM_CTX{ST_OK}};
       ctx_iters_q         <= '0;
+      ctx_rule_q          <= {NUM_CTX{RULE_NONE}};
+      ctx_u_last_q        <= '0;
       ctx_lat_q           <= '0;
       ctx_lat_run_q       <= '0;
       ctx_lat_low_full_q  <= '0;
@@ -382,6 +412,8 @@ module erw_jobq_ctx
         ctx_slot_q[claim_ctx]     <= {1'b0, sel_proc_i};
         ctx_class_q[claim_ctx]    <= sel_class_i;
         ctx_iters_q[claim_ctx]    <= '0;
+        ctx_rule_q[claim_ctx]     <= RULE_NONE;
+        ctx_u_last_q[claim_ctx]   <= '0;
         ctx_lat_load_q[claim_ctx] <= 1'b1;
         ctx_lat_run_q[claim_ctx]  <= 1'b1;
         bind_older_q              <= !claim_ctx;
@@ -393,6 +425,8 @@ module erw_jobq_ctx
         if (recv_resv_q) begin
           if (!frm_done_i.len_err) begin
             ctx_iters_q[resv_ctx]    <= '0;
+            ctx_rule_q[resv_ctx]     <= RULE_NONE;
+            ctx_u_last_q[resv_ctx]   <= '0;
             ctx_lat_load_q[resv_ctx] <= 1'b1;
             ctx_lat_run_q[resv_ctx]  <= 1'b1;
           end
@@ -409,6 +443,8 @@ module erw_jobq_ctx
         ctx_slot_q[head_ctx_i]          <= head_slot_i;
         ctx_class_q[head_ctx_i]         <= head_class_i;
         ctx_iters_q[head_ctx_i]         <= '0;
+        ctx_rule_q[head_ctx_i]          <= RULE_NONE;
+        ctx_u_last_q[head_ctx_i]        <= '0;
         ctx_lat_q[head_ctx_i]           <= '0;
         ctx_lat_low_full_q[head_ctx_i]  <= 1'b0;
         ctx_lat_high_full_q[head_ctx_i] <= 1'b0;
@@ -433,7 +469,9 @@ module erw_jobq_ctx
 
       if (dec_done_valid_i && ctx_state_q[dec_done_i.ctx] == CTX_DECODE) begin
         ctx_iters_q[dec_done_i.ctx]  <= dec_done_i.iters;
-        ctx_status_q[dec_done_i.ctx] <= dec_done_i.ok ? ST_OK : ST_DECODE_FAIL;
+        ctx_status_q[dec_done_i.ctx] <= decode_status(dec_done_i.ok, dec_done_i.rule);
+        ctx_rule_q[dec_done_i.ctx]   <= dec_done_i.rule;
+        ctx_u_last_q[dec_done_i.ctx] <= dec_done_i.u_last;
       end
 
       if (out_done_valid_i && !out_done_i.slot[SLOT_W-1] &&
@@ -499,6 +537,8 @@ module erw_jobq_ctx
   assign ctx_slot_o     = ctx_slot_q;
   assign ctx_status_o   = ctx_status_q;
   assign ctx_iters_o    = ctx_iters_q;
+  assign ctx_rule_o     = ctx_rule_q;
+  assign ctx_u_last_o   = ctx_u_last_q;
   assign ctx_lat_o      = ctx_lat_q;
 
   // ===========================================================================
@@ -630,7 +670,12 @@ module erw_jobq_ctx
     `ERW_ASSERT(a_lat_high_full, ctx_lat_high_full_q[c] == &ctx_lat_q[c][LAT_W-1:LatHalf])
     `ERW_ASSERT(a_lat_load_fill, ctx_lat_load_q[c] |-> ctx_state_q[c] == CTX_FILL)
     `ERW_ASSERT(a_busy_state, ctx_busy_o[c] == (ctx_state_q[c] != CTX_FREE))
-    `ERW_ASSERT(a_status_kind, ctx_status_q[c] inside {ST_OK, ST_DECODE_FAIL, ST_FRAME_LENGTH})
+    `ERW_ASSERT(a_status_kind,
+                ctx_status_q[c] inside {ST_OK, ST_DECODE_FAIL, ST_STOP_STALL, ST_STOP_THRESHOLD,
+                                        ST_STOP_FROZEN, ST_FRAME_LENGTH})
+    `ERW_ASSERT(a_rule_decoded,
+                ctx_rule_q[c] != RULE_NONE |-> ctx_status_q[c] inside {ST_OK, ST_STOP_STALL,
+                                                                       ST_STOP_THRESHOLD, ST_STOP_FROZEN})
   end
   for (genvar p = 0; p < NUM_PROC; p++) begin : g_wait_asserts
     `ERW_ASSERT(a_proc_wait_low_full, proc_wait_low_full_q[p] == &proc_wait_q[p][LatHalf-1:0])

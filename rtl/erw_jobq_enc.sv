@@ -239,6 +239,7 @@ module erw_jobq_enc
   // Context fields of the reports
   logic unused_reports;
   assign unused_reports = ^{frm_done_i.ctx, dec_done_i.slot, dec_done_i.iters, dec_done_i.ok,
+                            dec_done_i.rule, dec_done_i.u_last,
                             out_done_i.ctx};
 
   // ===========================================================================

@@ -360,7 +360,7 @@ module erw_jobq_fetch
   assign unused_fetch = ^{cfg_i.offset, cfg_i.frame_timeout, cfg_i.ring_base[NUM_RINGS],
                           cfg_i.ring_size[NUM_RINGS], cfg_i.cpl_head,
                           cfg_i.ring_reset[NUM_RINGS], cfg_i.fatal_clear, cfg_i.harq_clear,
-                          s1_hdr_q.q32};
+                          cfg_i.et_sets, s1_hdr_q.q32};
 
   // ===========================================================================
   // Assertions

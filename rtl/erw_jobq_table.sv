@@ -111,6 +111,7 @@ module erw_jobq_table
   logic       [NUM_SLOTS-1:0]                job_nc2_q;
   logic       [NUM_SLOTS-1:0][   ITER_W-1:0] job_cap_q;
   logic       [NUM_SLOTS-1:0]                job_et_disable_q;
+  logic       [NUM_SLOTS-1:0][ ET_SET_W-1:0] job_et_set_q;
   logic       [NUM_SLOTS-1:0][      E_W-1:0] job_e_q;
   logic       [NUM_SLOTS-1:0][         15:0] job_k0_q;
   logic       [NUM_SLOTS-1:0][         15:0] job_s_q;
@@ -171,37 +172,40 @@ module erw_jobq_table
   // Contexts and encoder
   // ===========================================================================
 
-  logic                              sel_valid;
-  logic    [ PROC_W-1:0]             sel_proc;
-  class_e                            sel_class;
-  logic                              ready_pend;
-  logic                              choice_wait;
-  logic                              head_start;
-  logic                              accept;
-  logic                              claim_ready;
-  logic                              claim_preempt;
-  logic                              claim_ctx;
-  logic                              recv_proc;
-  logic                              recv_resv;
-  logic    [ SLOT_W-1:0]             recv_slot;
-  logic                              proc_end;
-  logic    [NUM_CTX-1:0]             ctx_busy;
-  logic    [NUM_CTX-1:0]             ctx_decoding;
-  logic    [NUM_CTX-1:0]             ctx_decoded;
-  logic    [NUM_CTX-1:0]             ctx_finish;
-  logic    [NUM_CTX-1:0][SLOT_W-1:0] ctx_slot;
-  status_e [NUM_CTX-1:0]             ctx_status;
-  logic    [NUM_CTX-1:0][ITER_W-1:0] ctx_iters;
-  logic    [NUM_CTX-1:0][ LAT_W-1:0] ctx_lat;
-  logic                              recv_enc;
-  logic                              enc_free;
-  logic                              enc_finish;
-  logic    [ SLOT_W-1:0]             enc_slot;
-  status_e                           enc_status;
-  logic    [  LAT_W-1:0]             enc_lat;
-  logic                              out_fire;
-  logic                              head_enc;
-  logic                              enc_wait;
+  logic                               sel_valid;
+  logic    [ PROC_W-1:0]              sel_proc;
+  class_e                             sel_class;
+  logic                               ready_pend;
+  logic                               choice_wait;
+  logic                               head_start;
+  logic                               accept;
+  logic                               claim_ready;
+  logic                               claim_preempt;
+  logic                               claim_ctx;
+  logic                               recv_proc;
+  logic                               recv_resv;
+  logic    [ SLOT_W-1:0]              recv_slot;
+  logic                               proc_end;
+  logic    [NUM_CTX-1:0]              ctx_busy;
+  logic    [NUM_CTX-1:0]              ctx_decoding;
+  logic    [NUM_CTX-1:0]              ctx_decoded;
+  logic    [NUM_CTX-1:0]              ctx_finish;
+  logic    [NUM_CTX-1:0][ SLOT_W-1:0] ctx_slot;
+  status_e [NUM_CTX-1:0]              ctx_status;
+  logic    [NUM_CTX-1:0][ ITER_W-1:0] ctx_iters;
+  rule_e   [NUM_CTX-1:0]              ctx_rule;
+  logic    [NUM_CTX-1:0][UNSAT_W-1:0] ctx_u_last;
+  logic    [NUM_CTX-1:0][  LAT_W-1:0] ctx_lat;
+  logic    [NUM_CTX-1:0]              ctx_decode_status;
+  logic                               recv_enc;
+  logic                               enc_free;
+  logic                               enc_finish;
+  logic    [ SLOT_W-1:0]              enc_slot;
+  status_e                            enc_status;
+  logic    [  LAT_W-1:0]              enc_lat;
+  logic                               out_fire;
+  logic                               head_enc;
+  logic                               enc_wait;
 
   assign head_start = frm_head_valid_i && !frm_act_valid_o && head_matched && !head_bad;
 
@@ -422,6 +426,12 @@ module erw_jobq_table
     end
   end
 
+  // Statuses of a decode that ran, whose output is delivered
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_decode_status
+    assign ctx_decode_status[c] = ctx_status[c] inside {ST_OK, ST_DECODE_FAIL, ST_STOP_STALL,
+                                                        ST_STOP_THRESHOLD, ST_STOP_FROZEN};
+  end
+
   always_comb begin
     push_o      = '0;
     push_o.tag  = job_tag_q[push_slot];
@@ -430,12 +440,13 @@ module erw_jobq_table
     if (push_head) begin
       push_o.status = head_status;
     end else if (push_ctx) begin
-      push_o.status = ctx_status[push_ctx_sel];
-      push_o.iters = ctx_iters[push_ctx_sel];
-      push_o.unsat = ctx_status[push_ctx_sel] == ST_DECODE_FAIL;
+      push_o.status     = ctx_status[push_ctx_sel];
+      push_o.iters      = ctx_iters[push_ctx_sel];
+      push_o.unsat      = ctx_decode_status[push_ctx_sel] && ctx_status[push_ctx_sel] != ST_OK;
       push_o.harq_reset = job_harq_reset_q[push_slot];
-      push_o.latency = ctx_status[push_ctx_sel] inside {ST_OK, ST_DECODE_FAIL} ?
-                       ctx_lat[push_ctx_sel] : '0;
+      push_o.rule       = ctx_rule[push_ctx_sel];
+      push_o.u_last     = ctx_u_last[push_ctx_sel];
+      push_o.latency    = ctx_decode_status[push_ctx_sel] ? ctx_lat[push_ctx_sel] : '0;
     end else if (push_enc) begin
       push_o.status  = enc_status;
       push_o.latency = enc_status == ST_OK ? enc_lat : '0;
@@ -568,6 +579,7 @@ module erw_jobq_table
       job_nc2_q            <= '0;
       job_cap_q            <= '0;
       job_et_disable_q     <= '0;
+      job_et_set_q         <= '0;
       job_e_q              <= '0;
       job_k0_q             <= '0;
       job_s_q              <= '0;
@@ -603,6 +615,7 @@ module erw_jobq_table
         job_nc2_q[new_desc_i.slot]        <= new_desc_i.nc == 2'd2;
         job_cap_q[new_desc_i.slot]        <= new_desc_i.cap;
         job_et_disable_q[new_desc_i.slot] <= new_desc_i.et_disable;
+        job_et_set_q[new_desc_i.slot]     <= new_desc_i.et_set;
         job_e_q[new_desc_i.slot]          <= new_desc_i.e;
         job_k0_q[new_desc_i.slot]         <= new_desc_i.k0;
         job_s_q[new_desc_i.slot]          <= new_desc_i.s;
@@ -633,12 +646,14 @@ module erw_jobq_table
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
     .offset_i        (cfg_i.offset),
+    .et_sets_i       (cfg_i.et_sets),
     .job_class_i     (job_class_q),
     .job_code_i      (job_code_q),
     .job_hdr_i       (job_hdr_q),
     .job_nc2_i       (job_nc2_q),
     .job_cap_i       (job_cap_q),
     .job_et_disable_i(job_et_disable_q),
+    .job_et_set_i    (job_et_set_q),
     .job_n_i         (job_n_q),
     .head_start_i    (head_start),
     .head_class_i    (head_class),
@@ -671,6 +686,8 @@ module erw_jobq_table
     .ctx_slot_o      (ctx_slot),
     .ctx_status_o    (ctx_status),
     .ctx_iters_o     (ctx_iters),
+    .ctx_rule_o      (ctx_rule),
+    .ctx_u_last_o    (ctx_u_last),
     .ctx_lat_o       (ctx_lat),
     .frm_last_i      (frm_last_i),
     .frm_done_valid_i(frm_done_valid_i),
