@@ -33,6 +33,7 @@ module erw_csr
   output csr_cfg_t   cfg_o,
   input  jobq_stat_t stat_i,
   input  jobq_evt_t  evt_i,
+  input  rule_e      evt_rule_i,
   input  logic       ct_refused_i,
 
   output logic    ct_req_valid_o,
@@ -80,6 +81,14 @@ module erw_csr
   localparam int FATAL_INFO_W = 6;
   localparam logic [FATAL_INFO_W-1:0] FATAL_INFO_MASK = 6'h37;
 
+  // ET_SET fields
+  localparam int ET_STALL_LSB = 0;
+  localparam int ET_STALL_W = 4;
+  localparam int ET_FROZEN_LSB = 4;
+  localparam int ET_FROZEN_W = 4;
+  localparam int ET_ITER_LSB = 8;
+  localparam int ET_COUNT_LSB = 16;
+
   localparam int CntHalf = CNT_W / 2;
   localparam logic [CntHalf-1:0] HalfNearFull = {{(CntHalf - 1) {1'b1}}, 1'b0};
 
@@ -105,6 +114,16 @@ module erw_csr
       return {high + 1'b1, low_sum, &low_sum[CntHalf-1:ITER_W], high == HalfNearFull};
     end
     return {high, low_sum, &low_sum[CntHalf-1:ITER_W], high_full};
+  endfunction
+
+  function automatic logic [AXIL_DATA_W-1:0] et_word(input et_rules_t rules);
+    logic [AXIL_DATA_W-1:0] word;
+    word                             = '0;
+    word[ET_STALL_LSB+:ET_STALL_W]   = rules.stall_window;
+    word[ET_FROZEN_LSB+:ET_FROZEN_W] = rules.frozen_count;
+    word[ET_ITER_LSB+:ITER_W]        = rules.threshold_iter;
+    word[ET_COUNT_LSB+:UNSAT_W]      = rules.threshold_count;
+    return word;
   endfunction
 
   // ===========================================================================
@@ -266,39 +285,47 @@ module erw_csr
   // Register write decode
   // ===========================================================================
 
-  logic                     ctrl_enable_q;
-  logic [     OFFSET_W-1:0] offset_q;
-  logic [    TIMEOUT_W-1:0] frame_timeout_q;
-  logic [        IRQ_W-1:0] irq_status_q;
-  logic [        IRQ_W-1:0] irq_enable_q;
-  logic [   AXI_ADDR_W-1:4] ring_base_q     [NUM_RING_REGS];
-  logic [   RING_PTR_W-1:0] ring_size_q     [NUM_RING_REGS];
-  logic [   RING_PTR_W-1:0] sw_ptr_q        [NUM_RING_REGS];
-  logic [NUM_RING_REGS-1:0] ring_reset_q;
-  logic                     fatal_clear_q;
-  logic [     NUM_PROC-1:0] harq_clear_q;
+  logic                          ctrl_enable_q;
+  logic      [     OFFSET_W-1:0] offset_q;
+  logic      [    TIMEOUT_W-1:0] frame_timeout_q;
+  logic      [        IRQ_W-1:0] irq_status_q;
+  logic      [        IRQ_W-1:0] irq_enable_q;
+  logic      [   AXI_ADDR_W-1:4] ring_base_q        [NUM_RING_REGS];
+  logic      [   RING_PTR_W-1:0] ring_size_q        [NUM_RING_REGS];
+  logic      [   RING_PTR_W-1:0] sw_ptr_q           [NUM_RING_REGS];
+  logic      [NUM_RING_REGS-1:0] ring_reset_q;
+  logic                          fatal_clear_q;
+  logic      [     NUM_PROC-1:0] harq_clear_q;
 
-  logic [  AXIL_ADDR_W-1:0] wr_addr;
-  logic [              1:0] wr_ring;
-  logic [              1:0] wr_field;
-  logic                     wr_ring_page;
-  logic                     wr_ptr_bad;
-  logic                     wr_err;
-  logic                     we_ctrl;
-  logic                     we_offset;
-  logic                     we_timeout;
-  logic                     we_irq_status;
-  logic                     we_irq_enable;
-  logic                     we_ring_base;
-  logic                     we_ring_size;
-  logic                     we_ring_ptr;
-  logic                     we_harq_clear;
-  logic                     clr_frames;
-  logic                     clr_iters;
-  logic                     clr_fails;
-  logic                     clr_lat_max;
-  logic                     clr_drops;
-  logic                     clr_errors;
+  logic      [  AXIL_ADDR_W-1:0] wr_addr;
+  logic      [              1:0] wr_ring;
+  logic      [              1:0] wr_field;
+  logic                          wr_ring_page;
+  logic                          wr_ptr_bad;
+  logic                          wr_err;
+  logic                          we_ctrl;
+  logic                          we_offset;
+  logic                          we_timeout;
+  logic                          we_irq_status;
+  logic                          we_irq_enable;
+  logic                          we_ring_base;
+  logic                          we_ring_size;
+  logic                          we_ring_ptr;
+  logic                          we_harq_clear;
+  logic                          we_et_set;
+  logic                          clr_frames;
+  logic                          clr_iters;
+  logic                          clr_fails;
+  logic                          clr_lat_max;
+  logic                          clr_drops;
+  logic                          clr_errors;
+  logic                          clr_stop_stall;
+  logic                          clr_stop_threshold;
+  logic                          clr_stop_frozen;
+
+  // Early-termination rule sets
+  et_rules_t [      ET_SETS-1:0] et_set_q;
+  logic      [     ET_SET_W-1:0] wr_et_set;
 
   assign wr_addr      = {aw_addr_q[AXIL_ADDR_W-1:2], 2'b00};
   assign wr_ring      = aw_addr_q[5:4];
@@ -306,23 +333,30 @@ module erw_csr
   assign wr_ring_page = aw_addr_q[AXIL_ADDR_W-1:6] == RING_PAGE;
   assign wr_ptr_bad   = w_data_q >= AXIL_DATA_W'(ring_size_q[wr_ring]);
 
+  // ET_SET1 to ET_SET3 sit at 0x00B0, 0x00B4 and 0x00B8
+  assign wr_et_set    = aw_addr_q[3:2];
+
   always_comb begin
-    wr_err        = 1'b0;
-    we_ctrl       = 1'b0;
-    we_offset     = 1'b0;
-    we_timeout    = 1'b0;
-    we_irq_status = 1'b0;
-    we_irq_enable = 1'b0;
-    we_ring_base  = 1'b0;
-    we_ring_size  = 1'b0;
-    we_ring_ptr   = 1'b0;
-    we_harq_clear = 1'b0;
-    clr_frames    = 1'b0;
-    clr_iters     = 1'b0;
-    clr_fails     = 1'b0;
-    clr_lat_max   = 1'b0;
-    clr_drops     = 1'b0;
-    clr_errors    = 1'b0;
+    wr_err             = 1'b0;
+    we_ctrl            = 1'b0;
+    we_offset          = 1'b0;
+    we_timeout         = 1'b0;
+    we_irq_status      = 1'b0;
+    we_irq_enable      = 1'b0;
+    we_ring_base       = 1'b0;
+    we_ring_size       = 1'b0;
+    we_ring_ptr        = 1'b0;
+    we_harq_clear      = 1'b0;
+    we_et_set          = 1'b0;
+    clr_frames         = 1'b0;
+    clr_iters          = 1'b0;
+    clr_fails          = 1'b0;
+    clr_lat_max        = 1'b0;
+    clr_drops          = 1'b0;
+    clr_errors         = 1'b0;
+    clr_stop_stall     = 1'b0;
+    clr_stop_threshold = 1'b0;
+    clr_stop_frozen    = 1'b0;
 
     if (wr_ring_page) begin
       unique case (wr_field)
@@ -345,23 +379,27 @@ module erw_csr
       endcase
     end else begin
       unique case (wr_addr)
-        REG_CTRL:          we_ctrl = 1'b1;
-        REG_OFFSET:        we_offset = 1'b1;
-        REG_FRAME_TIMEOUT: we_timeout = 1'b1;
-        REG_IRQ_STATUS:    we_irq_status = 1'b1;
-        REG_IRQ_ENABLE:    we_irq_enable = 1'b1;
+        REG_CTRL:                              we_ctrl = 1'b1;
+        REG_OFFSET:                            we_offset = 1'b1;
+        REG_FRAME_TIMEOUT:                     we_timeout = 1'b1;
+        REG_IRQ_STATUS:                        we_irq_status = 1'b1;
+        REG_IRQ_ENABLE:                        we_irq_enable = 1'b1;
         // A process under a live job cannot be cleared
         REG_HARQ_CLEAR: begin
           wr_err        = HAS_HARQ && |(w_data_q[NUM_PROC-1:0] & stat_i.slot_live);
           we_harq_clear = HAS_HARQ && !wr_err;
         end
-        REG_CNT_FRAMES:    clr_frames = 1'b1;
-        REG_CNT_ITERS:     clr_iters = 1'b1;
-        REG_CNT_FAILS:     clr_fails = 1'b1;
-        REG_CNT_LAT_MAX:   clr_lat_max = 1'b1;
-        REG_CNT_DROPS:     clr_drops = 1'b1;
-        REG_CNT_ERRORS:    clr_errors = 1'b1;
-        default:           wr_err = 1'b1;
+        REG_CNT_FRAMES:                        clr_frames = 1'b1;
+        REG_CNT_ITERS:                         clr_iters = 1'b1;
+        REG_CNT_FAILS:                         clr_fails = 1'b1;
+        REG_CNT_LAT_MAX:                       clr_lat_max = 1'b1;
+        REG_CNT_DROPS:                         clr_drops = 1'b1;
+        REG_CNT_ERRORS:                        clr_errors = 1'b1;
+        REG_CNT_STOP_STALL:                    clr_stop_stall = 1'b1;
+        REG_CNT_STOP_THRESHOLD:                clr_stop_threshold = 1'b1;
+        REG_CNT_STOP_FROZEN:                   clr_stop_frozen = 1'b1;
+        REG_ET_SET1, REG_ET_SET2, REG_ET_SET3: we_et_set = 1'b1;
+        default:                               wr_err = 1'b1;
       endcase
     end
   end
@@ -379,6 +417,7 @@ module erw_csr
       ring_reset_q    <= '0;
       fatal_clear_q   <= 1'b0;
       harq_clear_q    <= '0;
+      et_set_q        <= '0;
       for (int r = 0; r < NUM_RING_REGS; r++) begin
         ring_base_q[r] <= '0;
         ring_size_q[r] <= '0;
@@ -405,6 +444,12 @@ module erw_csr
         if (we_ring_base) begin
           ring_base_q[wr_ring] <= w_data_q[AXI_ADDR_W-1:4];
         end
+        if (we_et_set) begin
+          et_set_q[wr_et_set].stall_window    <= w_data_q[ET_STALL_LSB+:ET_STALL_W];
+          et_set_q[wr_et_set].frozen_count    <= w_data_q[ET_FROZEN_LSB+:ET_FROZEN_W];
+          et_set_q[wr_et_set].threshold_iter  <= w_data_q[ET_ITER_LSB+:ITER_W];
+          et_set_q[wr_et_set].threshold_count <= w_data_q[ET_COUNT_LSB+:UNSAT_W];
+        end
 
         // A new size empties the ring
         if (we_ring_size) begin
@@ -428,6 +473,7 @@ module erw_csr
     cfg_o.ring_reset    = ring_reset_q;
     cfg_o.fatal_clear   = fatal_clear_q;
     cfg_o.harq_clear    = harq_clear_q;
+    cfg_o.et_sets       = et_set_q;
     for (int r = 0; r < NUM_RING_REGS; r++) begin
       cfg_o.ring_base[r] = {ring_base_q[r], 4'b0000};
       cfg_o.ring_size[r] = ring_size_q[r];
@@ -443,12 +489,16 @@ module erw_csr
 
   // The event record is registered before the counter adders for timing
   jobq_evt_t             evt_q;
+  rule_e                 evt_rule_q;
   logic      [CNT_W-1:0] cnt_frames_q;
   logic      [CNT_W-1:0] cnt_iters_q;
   logic      [CNT_W-1:0] cnt_fails_q;
   logic      [CNT_W-1:0] cnt_lat_max_q;
   logic      [CNT_W-1:0] cnt_drops_q;
   logic      [CNT_W-1:0] cnt_errors_q;
+  logic      [CNT_W-1:0] cnt_stop_stall_q;
+  logic      [CNT_W-1:0] cnt_stop_threshold_q;
+  logic      [CNT_W-1:0] cnt_stop_frozen_q;
   logic                  cnt_frames_top_q;
   logic                  cnt_frames_full_q;
   logic                  cnt_iters_top_q;
@@ -459,13 +509,27 @@ module erw_csr
   logic                  cnt_drops_full_q;
   logic                  cnt_errors_top_q;
   logic                  cnt_errors_full_q;
+  logic                  cnt_stop_stall_top_q;
+  logic                  cnt_stop_stall_full_q;
+  logic                  cnt_stop_threshold_top_q;
+  logic                  cnt_stop_threshold_full_q;
+  logic                  cnt_stop_frozen_top_q;
+  logic                  cnt_stop_frozen_full_q;
   logic                  lat_above;
   logic      [IRQ_W-1:0] irq_set;
   logic      [IRQ_W-1:0] irq_clear;
   logic                  irq_q;
   logic                  decoded;
+  logic                  stop_stall;
+  logic                  stop_threshold;
+  logic                  stop_frozen;
 
-  assign decoded = evt_q.cpl && evt_q.decoded;
+  assign decoded        = evt_q.cpl && evt_q.decoded;
+
+  // Rule counts follow the record's rule field, also under status OK
+  assign stop_stall     = evt_q.cpl && evt_rule_q == RULE_STALL;
+  assign stop_threshold = evt_q.cpl && evt_rule_q == RULE_THRESHOLD;
+  assign stop_frozen    = evt_q.cpl && evt_rule_q == RULE_FROZEN;
 
   // Worst latency compare, by halves
   logic lat_high_above;
@@ -490,22 +554,31 @@ module erw_csr
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      evt_q                                 <= '0;
-      cnt_frames_q                          <= '0;
-      cnt_iters_q                           <= '0;
-      cnt_fails_q                           <= '0;
-      cnt_lat_max_q                         <= '0;
-      cnt_drops_q                           <= '0;
-      cnt_errors_q                          <= '0;
-      {cnt_frames_top_q, cnt_frames_full_q} <= '0;
-      {cnt_iters_top_q, cnt_iters_full_q}   <= '0;
-      {cnt_fails_top_q, cnt_fails_full_q}   <= '0;
-      {cnt_drops_top_q, cnt_drops_full_q}   <= '0;
-      {cnt_errors_top_q, cnt_errors_full_q} <= '0;
-      irq_status_q                          <= '0;
-      irq_q                                 <= 1'b0;
+      evt_q                                                 <= '0;
+      evt_rule_q                                            <= RULE_NONE;
+      cnt_frames_q                                          <= '0;
+      cnt_iters_q                                           <= '0;
+      cnt_fails_q                                           <= '0;
+      cnt_lat_max_q                                         <= '0;
+      cnt_drops_q                                           <= '0;
+      cnt_errors_q                                          <= '0;
+      {cnt_frames_top_q, cnt_frames_full_q}                 <= '0;
+      {cnt_iters_top_q, cnt_iters_full_q}                   <= '0;
+      {cnt_fails_top_q, cnt_fails_full_q}                   <= '0;
+      {cnt_drops_top_q, cnt_drops_full_q}                   <= '0;
+      {cnt_errors_top_q, cnt_errors_full_q}                 <= '0;
+      irq_status_q                                          <= '0;
+      irq_q                                                 <= 1'b0;
+
+      cnt_stop_stall_q                                      <= '0;
+      cnt_stop_threshold_q                                  <= '0;
+      cnt_stop_frozen_q                                     <= '0;
+      {cnt_stop_stall_top_q, cnt_stop_stall_full_q}         <= '0;
+      {cnt_stop_threshold_top_q, cnt_stop_threshold_full_q} <= '0;
+      {cnt_stop_frozen_top_q, cnt_stop_frozen_full_q}       <= '0;
     end else begin
       evt_q        <= evt_i;
+      evt_rule_q   <= evt_rule_i;
       irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
       irq_q        <= |(irq_status_q & irq_enable_q);
 
@@ -544,6 +617,26 @@ module erw_csr
       end else if (evt_q.err) begin
         {cnt_errors_q, cnt_errors_top_q, cnt_errors_full_q} <=
           sat_step(cnt_errors_q, cnt_errors_top_q, cnt_errors_full_q, ITER_W'(1));
+      end
+
+      // Early-termination rules
+      if (wr_reg_go && clr_stop_stall) begin
+        {cnt_stop_stall_q, cnt_stop_stall_top_q, cnt_stop_stall_full_q} <= '0;
+      end else if (stop_stall) begin
+        {cnt_stop_stall_q, cnt_stop_stall_top_q, cnt_stop_stall_full_q} <=
+          sat_step(cnt_stop_stall_q, cnt_stop_stall_top_q, cnt_stop_stall_full_q, ITER_W'(1));
+      end
+      if (wr_reg_go && clr_stop_threshold) begin
+        {cnt_stop_threshold_q, cnt_stop_threshold_top_q, cnt_stop_threshold_full_q} <= '0;
+      end else if (stop_threshold) begin
+        {cnt_stop_threshold_q, cnt_stop_threshold_top_q, cnt_stop_threshold_full_q} <= sat_step(
+          cnt_stop_threshold_q, cnt_stop_threshold_top_q, cnt_stop_threshold_full_q, ITER_W'(1));
+      end
+      if (wr_reg_go && clr_stop_frozen) begin
+        {cnt_stop_frozen_q, cnt_stop_frozen_top_q, cnt_stop_frozen_full_q} <= '0;
+      end else if (stop_frozen) begin
+        {cnt_stop_frozen_q, cnt_stop_frozen_top_q, cnt_stop_frozen_full_q} <=
+          sat_step(cnt_stop_frozen_q, cnt_stop_frozen_top_q, cnt_stop_frozen_full_q, ITER_W'(1));
       end
     end
   end
@@ -608,6 +701,12 @@ module erw_csr
         REG_CNT_LAT_MAX: rd_data = cnt_lat_max_q;
         REG_CNT_DROPS: rd_data = cnt_drops_q;
         REG_CNT_ERRORS: rd_data = cnt_errors_q;
+        REG_CNT_STOP_STALL: rd_data = cnt_stop_stall_q;
+        REG_CNT_STOP_THRESHOLD: rd_data = cnt_stop_threshold_q;
+        REG_CNT_STOP_FROZEN: rd_data = cnt_stop_frozen_q;
+        REG_ET_SET1: rd_data = et_word(et_set_q[0]);
+        REG_ET_SET2: rd_data = et_word(et_set_q[1]);
+        REG_ET_SET3: rd_data = et_word(et_set_q[2]);
         default: rd_err = 1'b1;
       endcase
     end
@@ -697,5 +796,15 @@ module erw_csr
   `ERW_ASSERT(a_drops_full, cnt_drops_full_q == &cnt_drops_q[CNT_W-1:CntHalf])
   `ERW_ASSERT(a_errors_top, cnt_errors_top_q == &cnt_errors_q[CntHalf-1:ITER_W])
   `ERW_ASSERT(a_errors_full, cnt_errors_full_q == &cnt_errors_q[CNT_W-1:CntHalf])
+  `ERW_ASSERT(a_stop_stall_top, cnt_stop_stall_top_q == &cnt_stop_stall_q[CntHalf-1:ITER_W])
+  `ERW_ASSERT(a_stop_stall_full, cnt_stop_stall_full_q == &cnt_stop_stall_q[CNT_W-1:CntHalf])
+  `ERW_ASSERT(a_stop_threshold_top,
+              cnt_stop_threshold_top_q == &cnt_stop_threshold_q[CntHalf-1:ITER_W])
+  `ERW_ASSERT(a_stop_threshold_full,
+              cnt_stop_threshold_full_q == &cnt_stop_threshold_q[CNT_W-1:CntHalf])
+  `ERW_ASSERT(a_stop_frozen_top, cnt_stop_frozen_top_q == &cnt_stop_frozen_q[CntHalf-1:ITER_W])
+  `ERW_ASSERT(a_stop_frozen_full, cnt_stop_frozen_full_q == &cnt_stop_frozen_q[CNT_W-1:CntHalf])
+  `ERW_ASSERT_KNOWN(a_evt_rule_known, 1'b1, evt_rule_i)
+  `ERW_ASSERT(a_rule_on_record, evt_rule_i != RULE_NONE |-> evt_i.cpl && evt_i.decoded)
 
 endmodule

@@ -47,6 +47,7 @@ module erw_jobq
   input  csr_cfg_t   cfg_i,
   output jobq_stat_t stat_o,
   output jobq_evt_t  evt_o,
+  output rule_e      evt_rule_o,
 
   input  logic      [NUM_CODES-1:0] code_valid_i,
   input  code_hdr_t [NUM_CODES-1:0] code_hdr_i,
@@ -409,24 +410,32 @@ module erw_jobq
 
   logic      [15:0] err_info_q;
   jobq_evt_t        evt_q;
+  rule_e            evt_rule_q;
   logic             rec_error;
+  logic             rec_failed;
   logic             rec_decoded;
 
-  assign rec_error   = written_rec.status >= ST_DESC_INVALID;
-  assign rec_decoded = written_rec.status inside {ST_OK, ST_DECODE_FAIL};
+  // A decode stopped by a rule fails like DECODE_FAIL and is no error
+  assign rec_error = written_rec.status inside {ST_DESC_INVALID, ST_FRAME_LENGTH,
+                                                ST_FRAME_MISSING, ST_PREEMPTED};
+  assign rec_failed = written_rec.status inside {ST_DECODE_FAIL, ST_STOP_STALL,
+                                                 ST_STOP_THRESHOLD, ST_STOP_FROZEN};
+  assign rec_decoded = written_rec.status == ST_OK || rec_failed;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       err_info_q <= '0;
       evt_q      <= '0;
+      evt_rule_q <= RULE_NONE;
     end else begin
       evt_q         <= '0;
       evt_q.cpl     <= written;
       evt_q.err     <= written && rec_error;
-      evt_q.fail    <= written && written_rec.status == ST_DECODE_FAIL;
+      evt_q.fail    <= written && rec_failed;
       evt_q.drop    <= drop;
       evt_q.fatal   <= fatal;
       evt_q.decoded <= written && rec_decoded;
+      evt_rule_q    <= written ? written_rec.rule : RULE_NONE;
       if (written && rec_decoded) begin
         evt_q.iters   <= written_rec.iters;
         evt_q.latency <= written_rec.latency;
@@ -437,11 +446,12 @@ module erw_jobq
     end
   end
 
-  assign evt_o = evt_q;
+  assign evt_o      = evt_q;
+  assign evt_rule_o = evt_rule_q;
 
   logic unused_rec;
-  assign unused_rec = ^{written_rec.tag, written_rec.rsvd1, written_rec.rsvd3,
-                        written_rec.harq_reset, written_rec.unsat};
+  assign unused_rec = ^{written_rec.tag, written_rec.rsvd0, written_rec.rsvd1, written_rec.rsvd3,
+                        written_rec.harq_reset, written_rec.unsat, written_rec.u_last};
 
   // Tail, idle and error info are delayed to change at the edge where the
   // counters and IRQ_STATUS change, two edges after the write response.
@@ -489,5 +499,6 @@ module erw_jobq
   `ERW_ASSERT(a_halt_shown, fatal_late_q[1] && halted_q && !cfg_i.fatal_clear |=> stat_o.halted)
   `ERW_ASSERT(a_halt_late, $rose(stat_o.halted) |-> $past(fatal_late_q[1]))
   `ERW_ASSERT(a_fatal_resp, fatal |-> (rd_err ? rd_err_resp : wr_err_resp) != RespOkay)
+  `ERW_ASSERT(a_rule_decoded, written && written_rec.rule != RULE_NONE |-> rec_decoded)
 
 endmodule
