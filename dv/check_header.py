@@ -53,6 +53,20 @@ ERW_RING_BASE_MASK                          RING_BASE_MASK
 ERW_RING_PTR_MASK                           ones_below(RING_PTR_W)
 ERW_RING_SIZE_MAX                           ones_below(RING_PTR_W)
 ERW_RING_ENTRY_BYTES                        AXI_DATA_W // 8
+ERW_NUM_ET_SETS                             ET_SETS
+ERW_REG_ET_SET(1)                           REG_ET_SET1
+ERW_REG_ET_SET(2)                           REG_ET_SET2
+ERW_REG_ET_SET(3)                           REG_ET_SET3
+ERW_ET_SET_STALL_WINDOW_MASK                ones_below(ET_STALL_W) << ET_STALL_LSB
+ERW_ET_SET_FROZEN_COUNT_MASK                ones_below(ET_FROZEN_W) << ET_FROZEN_LSB
+ERW_ET_SET_THRESHOLD_ITER_MASK              ones_below(ITER_W) << ET_ITER_LSB
+ERW_ET_SET_THRESHOLD_COUNT_MASK             ones_below(UNSAT_W) << ET_COUNT_LSB
+width(ERW_ET_SET_STALL_WINDOW_MASK)         width(et_rules_t['stall_window'])
+width(ERW_ET_SET_FROZEN_COUNT_MASK)         width(et_rules_t['frozen_count'])
+width(ERW_ET_SET_THRESHOLD_ITER_MASK)       width(et_rules_t['threshold_iter'])
+width(ERW_ET_SET_THRESHOLD_COUNT_MASK)      width(et_rules_t['threshold_count'])
+ERW_ET_SET_WORD(15, 15, 31, 1023)           0x03FF1FFF
+ERW_ET_SET_WORD(1, 2, 3, 4)                 0x00040321
 ERW_NUM_CODES                               NUM_CODES
 ERW_CODE_MAX_ROWS                           MAX_ROWS
 ERW_CODE_MAX_COLS                           MAX_COLS
@@ -81,7 +95,8 @@ at(erw_desc['code_flags'], ERW_DESC_CODE_MASK)           desc_t['code']
 at(erw_desc['code_flags'], ERW_DESC_ENCODE)              desc_t['encode']
 at(erw_desc['code_flags'], ERW_DESC_HARQ_COMBINE)        desc_t['harq_combine']
 at(erw_desc['code_flags'], ERW_DESC_ET_DISABLE)          desc_t['et_disable']
-at(erw_desc['nc'], ERW_DESC_NC_MASK)                     desc_t['nc']
+at(erw_desc['nc_set'], ERW_DESC_NC_MASK)                 desc_t['nc']
+at(erw_desc['nc_set'], ERW_DESC_ET_SET_MASK)             desc_t['et_set']
 at(erw_desc['cap'], ERW_DESC_CAP_MASK)                   desc_t['cap']
 erw_cpl['tag']                              cpl_t['tag']
 erw_cpl['status']                           cpl_t['status']
@@ -91,6 +106,8 @@ at(erw_cpl['slot_seq'], ERW_CPL_SEQ_MASK)                cpl_t['seq']
 at(erw_cpl['iter_flags'], ERW_CPL_ITERS_MASK)            cpl_t['iters']
 at(erw_cpl['iter_flags'], ERW_CPL_UNSAT)                 cpl_t['unsat']
 at(erw_cpl['iter_flags'], ERW_CPL_HARQ_RESET)            cpl_t['harq_reset']
+at(erw_cpl['rule'], ERW_CPL_RULE_MASK)                   cpl_t['rule']
+at(erw_cpl['u_last'], ERW_CPL_U_LAST_MASK)               cpl_t['u_last']
 """
 
 HELPERS = {"ones_below": lambda size: (1 << size) - 1, "width": lambda value: bin(value).count("1"),
@@ -226,7 +243,7 @@ def compare():
     pairs = [re.split(r"\s{2,}", row) for row in PAIRS.strip().splitlines()]
 
     # Names that either side holds
-    for group, skip in (("REG_", {"REG_RING_BASE"}), ("ST_", set())):
+    for group, skip in (("REG_", {"REG_RING_BASE"}), ("ST_", set()), ("RULE_", set())):
         names = {n for n in rtl if n.startswith(group)}
         names |= {n[4:] for n in header if n.startswith("ERW_" + group)}
         pairs += [(f"ERW_{n}", n) for n in sorted(names - skip)
