@@ -45,6 +45,7 @@ module tb;
   csr_cfg_t                     cfg;
   jobq_stat_t                   stat;
   jobq_evt_t                    evt;
+  rule_e                        evt_rule;
   logic                         irq;
 
   logic                         ct_req_valid;
@@ -92,6 +93,7 @@ module tb;
     .cfg_o           (cfg),
     .stat_i          (stat),
     .evt_i           (evt),
+    .evt_rule_i      (evt_rule),
     .ct_refused_i    (ct_refused),
     .ct_req_valid_o  (ct_req_valid),
     .ct_req_ready_i  (ct_req_ready),
@@ -159,6 +161,7 @@ module tb;
   int                  refused_seen = 0;
   int                  irq_set_clear_hits = 0;
   int                  cnt_clear_hits = 0;
+  int                  stop_clear_hits = 0;
 
   // Sampled mid-cycle so that counts are current when a task resumes at an edge
   always @(negedge clk) begin
@@ -174,6 +177,7 @@ module tb;
       if (ct_refused) refused_seen++;
       if (u_csr.wr_reg_go && u_csr.we_irq_status && u_csr.evt_q.cpl) irq_set_clear_hits++;
       if (u_csr.wr_reg_go && u_csr.clr_frames && u_csr.decoded) cnt_clear_hits++;
+      if (u_csr.wr_reg_go && u_csr.clr_stop_stall && u_csr.stop_stall) stop_clear_hits++;
     end
   end
 
@@ -260,10 +264,12 @@ module tb;
   // Job queue and scheduler models
   // ===========================================================================
 
-  task automatic pulse_evt(input jobq_evt_t e);
-    evt <= e;
+  task automatic pulse_evt(input jobq_evt_t e, input rule_e rule = RULE_NONE);
+    evt      <= e;
+    evt_rule <= rule;
     @(posedge clk);
-    evt <= '0;
+    evt      <= '0;
+    evt_rule <= RULE_NONE;
     @(posedge clk);
   endtask
 
@@ -361,6 +367,26 @@ module tb;
   endfunction
 
   // ===========================================================================
+  // Rule set registers
+  // ===========================================================================
+
+  // Fields of section 10: [3:0] W, [7:4] F, [12:8] I_T, [25:16] T
+  localparam logic [31:0] EtSetUsed = 32'h03FF_1FFF;
+
+  function automatic logic [15:0] et_set_addr(input int s);
+    return 16'(16'h00B0 + 4 * (s - 1));
+  endfunction
+
+  function automatic et_rules_t et_set_rules(input logic [31:0] word);
+    et_rules_t rules;
+    rules.stall_window    = word[3:0];
+    rules.frozen_count    = word[7:4];
+    rules.threshold_iter  = word[12:8];
+    rules.threshold_count = word[25:16];
+    return rules;
+  endfunction
+
+  // ===========================================================================
   // Tests
   // ===========================================================================
 
@@ -381,9 +407,10 @@ module tb;
         rd(16'(int'(REG_RING_BASE) + RING_STRIDE * r + 4 * f), 32'h0, OKAY, "reset ring register");
       end
     end
-    for (int a = int'(REG_CNT_FRAMES); a <= int'(REG_CNT_ERRORS); a += 4) begin
+    for (int a = int'(REG_CNT_FRAMES); a <= int'(REG_CNT_STOP_FROZEN); a += 4) begin
       rd(16'(a), 32'h0, OKAY, "reset counter");
     end
+    for (int s = 1; s <= 3; s++) rd(et_set_addr(s), 32'h0, OKAY, "reset ET_SET");
     for (int c = 0; c < NUM_CODES; c += 5) begin
       rd(hdr_addr(c), 32'h0, OKAY, "reset CODE_HDR");
       rd(cmd_addr(c), 32'h0, OKAY, "reset CODE_CMD");
@@ -395,6 +422,7 @@ module tb;
     check(cfg.ring_base == '0 && cfg.ring_size == '0 && cfg.desc_tail == '0 && cfg.cpl_head == '0,
           "reset cfg rings");
     check(code_valid == '0 && irq == 1'b0, "reset valid_o and irq");
+    check(cfg.et_sets == '0, "reset cfg rule sets");
   endtask
 
   task automatic test_rw_registers();
@@ -527,7 +555,10 @@ module tb;
     logic [15:0] unmapped[$] = '{
       16'h002C,
       16'h003C,
-      16'h0080 + 16'h18,
+      16'h00A4,
+      16'h00A8,
+      16'h00AC,
+      16'h00BC,
       16'h00FC,
       16'h1000,
       16'h3FFC,
@@ -633,14 +664,20 @@ module tb;
   localparam int CountFails = 2;
   localparam int CountDrops = 3;
   localparam int CountErrors = 4;
-  localparam int NumCounts = 5;
+  localparam int CountStall = 5;
+  localparam int CountThreshold = 6;
+  localparam int CountFrozen = 7;
+  localparam int NumCounts = 8;
 
   localparam logic [15:0] CountAddr[NumCounts] = '{
     REG_CNT_FRAMES,
     REG_CNT_ITERS,
     REG_CNT_FAILS,
     REG_CNT_DROPS,
-    REG_CNT_ERRORS
+    REG_CNT_ERRORS,
+    REG_CNT_STOP_STALL,
+    REG_CNT_STOP_THRESHOLD,
+    REG_CNT_STOP_FROZEN
   };
 
   localparam logic [31:0] CountMax = 32'hFFFF_FFFF;
@@ -670,7 +707,17 @@ module tb;
     return e;
   endfunction
 
-  task automatic model_evt(input jobq_evt_t e);
+  // Counters of single steps that the mixed event stream moves
+  function automatic bit stream_count(input int which);
+    return which inside {CountFrames, CountFails, CountDrops, CountErrors};
+  endfunction
+
+  function automatic bit rule_count(input int which);
+    return which inside {CountStall, CountThreshold, CountFrozen};
+  endfunction
+
+  // A rule count follows the record's rule field, whatever its status
+  task automatic model_evt(input jobq_evt_t e, input rule_e rule = RULE_NONE);
     if (e.cpl && e.decoded) begin
       count_model[CountFrames] = sat_add(count_model[CountFrames], 1);
       count_model[CountIters]  = sat_add(count_model[CountIters], int'(e.iters));
@@ -678,6 +725,15 @@ module tb;
     if (e.fail) count_model[CountFails] = sat_add(count_model[CountFails], 1);
     if (e.drop) count_model[CountDrops] = sat_add(count_model[CountDrops], 1);
     if (e.err) count_model[CountErrors] = sat_add(count_model[CountErrors], 1);
+    if (e.cpl && rule == RULE_STALL) begin
+      count_model[CountStall] = sat_add(count_model[CountStall], 1);
+    end
+    if (e.cpl && rule == RULE_THRESHOLD) begin
+      count_model[CountThreshold] = sat_add(count_model[CountThreshold], 1);
+    end
+    if (e.cpl && rule == RULE_FROZEN) begin
+      count_model[CountFrozen] = sat_add(count_model[CountFrozen], 1);
+    end
   endtask
 
   // Events on consecutive edges, decode and error completions in turn
@@ -724,11 +780,14 @@ module tb;
   task preset_count(input int which, input logic [31:0] value);
     @(negedge clk);
     case (which)
-      CountFrames: `TB_PRESET(frames)
-      CountIters:  `TB_PRESET(iters)
-      CountFails:  `TB_PRESET(fails)
-      CountDrops:  `TB_PRESET(drops)
-      default:     `TB_PRESET(errors)
+      CountFrames:    `TB_PRESET(frames)
+      CountIters:     `TB_PRESET(iters)
+      CountFails:     `TB_PRESET(fails)
+      CountDrops:     `TB_PRESET(drops)
+      CountErrors:    `TB_PRESET(errors)
+      CountStall:     `TB_PRESET(stop_stall)
+      CountThreshold: `TB_PRESET(stop_threshold)
+      default:        `TB_PRESET(stop_frozen)
     endcase
     count_model[which] = value;
     rd(CountAddr[which], value, OKAY, $sformatf("preset of counter 0x%04h", CountAddr[which]));
@@ -738,7 +797,7 @@ module tb;
 
   task automatic preset_single(input logic [31:0] value);
     foreach (CountAddr[k]) begin
-      if (k != CountIters) preset_count(k, value);
+      if (stream_count(k)) preset_count(k, value);
     end
   endtask
 
@@ -754,7 +813,7 @@ module tb;
     stream_evts(2 * 65535, 0);
     check_counts("below the carry");
     for (int k = 0; k < NumCounts; k++) begin
-      if (k != CountIters) check_eq(count_model[k], 32'h0000_FFFF, "model below the carry");
+      if (stream_count(k)) check_eq(count_model[k], 32'h0000_FFFF, "model below the carry");
     end
     stream_evts(2, 0);
     check_counts("at the carry");
@@ -777,7 +836,7 @@ module tb;
     stream_evts(4, 0);
     check_counts("at saturation");
     foreach (CountAddr[k]) begin
-      if (k != CountIters) check_eq(count_model[k], CountMax, "model at saturation");
+      if (stream_count(k)) check_eq(count_model[k], CountMax, "model at saturation");
     end
     stream_evts(6, 0);
     check_counts("past saturation");
@@ -804,6 +863,157 @@ module tb;
     pulse_count_evt(1'b0, 0);
     check_counts("after a clear from saturation");
     clear_counts();
+  endtask
+
+  // ===========================================================================
+  // Early-termination rule counters
+  // ===========================================================================
+
+  localparam rule_e StopRules[3] = '{RULE_STALL, RULE_THRESHOLD, RULE_FROZEN};
+
+  // A decode stopped by a rule, failed or passed by its check-only pass
+  function automatic jobq_evt_t rule_evt(input bit fail, input int iters);
+    jobq_evt_t e;
+    e         = '0;
+    e.cpl     = 1'b1;
+    e.decoded = 1'b1;
+    e.iters   = ITER_W'(iters);
+    e.fail    = fail;
+    return e;
+  endfunction
+
+  task automatic pulse_rule_evt(input rule_e rule, input bit fail, input int iters);
+    model_evt(rule_evt(fail, iters), rule);
+    pulse_evt(rule_evt(fail, iters), rule);
+  endtask
+
+  // Events on consecutive edges, the three rules in turn and every fourth
+  // one passed by its check-only pass
+  task automatic stream_rule_evts(input int count, input int first);
+    for (int i = 0; i < count; i++) begin
+      jobq_evt_t e;
+      rule_e     rule;
+      e    = rule_evt((first + i) % 4 != 3, (5 * (first + i) + 1) % 32);
+      rule = StopRules[(first+i)%3];
+      model_evt(e, rule);
+      evt      <= e;
+      evt_rule <= rule;
+      @(posedge clk);
+    end
+    evt      <= '0;
+    evt_rule <= RULE_NONE;
+    @(posedge clk);
+  endtask
+
+  task automatic test_rule_counters();
+    clear_counts();
+
+    // One stop, one success after a rule and one failure at the cap
+    pulse_rule_evt(RULE_STALL, 1'b1, 9);
+    pulse_rule_evt(RULE_FROZEN, 1'b0, 4);
+    pulse_rule_evt(RULE_NONE, 1'b1, 20);
+    check_counts("rule events");
+    check_eq(count_model[CountStall], 32'd1, "model stall count");
+    check_eq(count_model[CountFrozen], 32'd1, "model frozen count of a success");
+    check_eq(count_model[CountThreshold], 32'd0, "model threshold count");
+    check_eq(count_model[CountFails], 32'd2, "model fails");
+
+    // Each write clears its own counter only
+    stream_rule_evts(12, 0);
+    check_counts("before the clears");
+    foreach (CountAddr[k]) begin
+      if (rule_count(k)) begin
+        wr(CountAddr[k], 32'hFFFF_FFFF, OKAY, "rule counter clear");
+        count_model[k] = '0;
+        check_counts($sformatf("after the clear of 0x%04h", CountAddr[k]));
+      end
+    end
+
+    // A clear in the cycle of an increment leaves zero
+    pulse_rule_evt(RULE_STALL, 1'b1, 3);
+    rd(REG_CNT_STOP_STALL, 32'd1, OKAY, "CNT_STOP_STALL before race");
+    begin
+      int         hits;
+      logic [1:0] resp;
+      hits = stop_clear_hits;
+      awvalid  <= 1'b1;
+      awaddr   <= REG_CNT_STOP_STALL;
+      wvalid   <= 1'b1;
+      wdata    <= 32'h0;
+      evt      <= rule_evt(1'b1, 3);
+      evt_rule <= RULE_STALL;
+      model_evt(rule_evt(1'b1, 3), RULE_STALL);
+      count_model[CountStall] = '0;
+      @(posedge clk);
+      awvalid  <= 1'b0;
+      wvalid   <= 1'b0;
+      evt      <= '0;
+      evt_rule <= RULE_NONE;
+      take_b(resp);
+      check(hits + 1 == stop_clear_hits, "rule clear and increment met in one cycle");
+      check_eq(32'(resp), 32'(OKAY), "rule counter clear resp");
+    end
+    check_counts("after the rule clear race");
+
+    // Each counts on from below the point where its low half fills, across
+    // the carry into the upper half
+    foreach (CountAddr[k]) begin
+      if (rule_count(k)) preset_count(k, 32'h0000_FF00);
+    end
+    stream_rule_evts(3 * 255, 0);
+    check_counts("rule counters below the carry");
+    foreach (CountAddr[k]) begin
+      if (rule_count(k)) check_eq(count_model[k], 32'h0000_FFFF, "model below the carry");
+    end
+    stream_rule_evts(3, 0);
+    check_counts("rule counters at the carry");
+    foreach (CountAddr[k]) begin
+      if (rule_count(k)) check_eq(count_model[k], 32'h0001_0000, "model at the carry");
+    end
+    stream_rule_evts(6, 0);
+    check_counts("rule counters past the carry");
+
+    // Saturation from presets near the top
+    foreach (CountAddr[k]) begin
+      if (rule_count(k)) preset_count(k, 32'hFFFE_FFFE);
+    end
+    stream_rule_evts(6, 0);
+    check_counts("rule counters across the carry below the top");
+    foreach (CountAddr[k]) begin
+      if (rule_count(k)) preset_count(k, 32'hFFFF_FFFD);
+    end
+    stream_rule_evts(9, 0);
+    check_counts("rule counters at saturation");
+    foreach (CountAddr[k]) begin
+      if (rule_count(k)) check_eq(count_model[k], CountMax, "model at saturation");
+    end
+    stream_rule_evts(9, 1);
+    check_counts("rule counters past saturation");
+    clear_counts();
+    stream_rule_evts(3, 0);
+    check_counts("rule counters after a clear from saturation");
+    clear_counts();
+  endtask
+
+  // Reserved bits read as 0 and every set reaches the job queue on its own
+  task automatic test_et_sets();
+    logic [31:0] words[3];
+    words = '{32'hFFFF_FFFF, 32'h0155_0A5A, 32'hFC00_E000};
+    for (int s = 1; s <= 3; s++) begin
+      wr(et_set_addr(s), words[s-1], OKAY, "ET_SET write");
+    end
+    for (int s = 1; s <= 3; s++) begin
+      rd(et_set_addr(s), words[s-1] & EtSetUsed, OKAY, $sformatf("ET_SET%0d read back", s));
+      check(cfg.et_sets[s-1] == et_set_rules(words[s-1]), $sformatf("cfg ET_SET%0d", s));
+    end
+    check_eq(words[2] & EtSetUsed, 32'h0, "third word holds reserved bits only");
+    wr(et_set_addr(2), 32'h0000_0001, OKAY, "ET_SET2 stall window only");
+    rd(et_set_addr(1), EtSetUsed, OKAY, "ET_SET1 kept");
+    rd(et_set_addr(2), 32'h0000_0001, OKAY, "ET_SET2 rewritten");
+    check(cfg.et_sets[1] == et_set_rules(32'h1) && cfg.et_sets[0] == et_set_rules(EtSetUsed),
+          "cfg after a rewrite");
+    for (int s = 1; s <= 3; s++) wr(et_set_addr(s), 32'h0, OKAY, "ET_SET clear");
+    check(cfg.et_sets == '0, "cfg rule sets cleared");
   endtask
 
   // The worst latency is compared by halves, so the cases differ in one
@@ -911,6 +1121,15 @@ module tb;
     repeat (2) @(posedge clk);
     check(irq == 1'b0, "irq drops after W1C");
     wr(REG_IRQ_ENABLE, 32'h0, OKAY, "IRQ_ENABLE off");
+
+    // A success after a rule is no failure, a stop by a rule is one
+    wr(REG_IRQ_STATUS, 32'h3F, OKAY, "IRQ_STATUS clear all");
+    pulse_evt(rule_evt(1'b0, 6), RULE_THRESHOLD);
+    rd(REG_IRQ_STATUS, 32'h1, OKAY, "IRQ_STATUS after a success after a rule");
+    pulse_evt(rule_evt(1'b1, 6), RULE_THRESHOLD);
+    rd(REG_IRQ_STATUS, 32'h5, OKAY, "IRQ_STATUS after a stop");
+    wr(REG_IRQ_STATUS, 32'h3F, OKAY, "IRQ_STATUS clear all");
+    clear_counts();
   endtask
 
   task automatic test_code_rw();
@@ -1315,6 +1534,7 @@ module tb;
     stat      = '0;
     stat.idle = 1'b1;
     evt       = '0;
+    evt_rule  = RULE_NONE;
     for (int c = 0; c < NUM_CODES; c++) begin
       for (int l = 0; l < MAX_ROWS; l++) begin
         for (int j = 0; j < MAX_COLS; j++) blk_model[c][l][j] = '0;
@@ -1348,6 +1568,10 @@ module tb;
     report("counter_carry");
     test_counter_saturation();
     report("counter_saturation");
+    test_rule_counters();
+    report("rule_counters");
+    test_et_sets();
+    report("et_sets");
     test_latency_max();
     report("latency_max");
     test_irq();
