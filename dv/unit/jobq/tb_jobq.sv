@@ -64,6 +64,7 @@ module tb;
   csr_cfg_t                    cfg_dut;
   jobq_stat_t                  stat;
   jobq_evt_t                   evt;
+  rule_e                       evt_rule;
   logic       [ NUM_CODES-1:0] code_valid;
   code_hdr_t  [ NUM_CODES-1:0] code_hdr;
   logic       [ NUM_CODES-1:0] code_enc_ok;
@@ -131,6 +132,7 @@ module tb;
     .cfg_i           (cfg_dut),
     .stat_o          (stat),
     .evt_o           (evt),
+    .evt_rule_o      (evt_rule),
     .code_valid_i    (dut_code_valid),
     .code_hdr_i      (dut_code_hdr),
     .code_enc_ok_i   (dut_code_enc_ok),
@@ -495,15 +497,18 @@ module tb;
   // Decoder stand-in
   // ===========================================================================
 
-  bit       dec_enable = 1'b1;
-  int       dec_time = 20;
-  bit       dec_busy;
-  int       dec_left;
-  dec_cmd_t dec_cur;
-  int       dec_log           [        $];
-  int       dec_cycle         [        $];
-  bit       dec_fail          [NUM_SLOTS];
-  int       dec_iters         [NUM_SLOTS];
+  bit        dec_enable = 1'b1;
+  int        dec_time = 20;
+  bit        dec_busy;
+  int        dec_left;
+  dec_cmd_t  dec_cur;
+  int        dec_log           [        $];
+  int        dec_cycle         [        $];
+  bit        dec_fail          [NUM_SLOTS];
+  int        dec_iters         [NUM_SLOTS];
+  rule_e     dec_rule          [NUM_SLOTS];
+  int        dec_u_last        [NUM_SLOTS];
+  et_rules_t dec_rules_log     [        $];
 
   assign dec_cmd_ready = rst_ni && dec_enable && !dec_busy;
 
@@ -518,18 +523,21 @@ module tb;
         if (dec_left > 1) begin
           dec_left <= dec_left - 1;
         end else begin
-          dec_busy       <= 1'b0;
-          dec_done_valid <= 1'b1;
-          dec_done.ctx   <= dec_cur.ctx;
-          dec_done.slot  <= dec_cur.slot;
-          dec_done.iters <= ITER_W'(dec_iters[dec_cur.slot]);
-          dec_done.ok    <= !dec_fail[dec_cur.slot];
+          dec_busy        <= 1'b0;
+          dec_done_valid  <= 1'b1;
+          dec_done.ctx    <= dec_cur.ctx;
+          dec_done.slot   <= dec_cur.slot;
+          dec_done.iters  <= ITER_W'(dec_iters[dec_cur.slot]);
+          dec_done.ok     <= !dec_fail[dec_cur.slot];
+          dec_done.rule   <= dec_rule[dec_cur.slot];
+          dec_done.u_last <= UNSAT_W'(dec_u_last[dec_cur.slot]);
         end
       end else if (dec_cmd_valid && dec_cmd_ready) begin
         dec_busy <= 1'b1;
         dec_left <= dec_time;
         dec_cur  <= dec_cmd;
         dec_log.push_back(int'(dec_cmd.slot));
+        dec_rules_log.push_back(dec_cmd.rules);
         if (verbose) begin
           $display("[%0d] decode slot %0d context %0d", cycle, dec_cmd.slot, dec_cmd.ctx);
         end
@@ -612,7 +620,7 @@ module tb;
   task automatic put_desc(input int ring, input int slot, input int seq, input int tag,
                           input int code = 0, input int nc = 1, input int cap = 5,
                           input int e = 128, input int k0 = 0, input int s = 0, input int p = 0,
-                          input bit encode = 1'b0, input bit combine = 1'b0);
+                          input bit encode = 1'b0, input bit combine = 1'b0, input int et_set = 0);
     desc_t                  d;
     logic  [RING_PTR_W-1:0] tail;
     d                                         = '0;
@@ -623,6 +631,7 @@ module tb;
     d.encode                                  = encode;
     d.harq_combine                            = combine;
     d.nc                                      = 2'(nc);
+    d.et_set                                  = ET_SET_W'(et_set);
     d.cap                                     = ITER_W'(cap);
     d.e                                       = E_W'(e);
     d.k0                                      = 16'(k0);
@@ -738,6 +747,7 @@ module tb;
     .cfg_o           (csr_cfg),
     .stat_i          (stat),
     .evt_i           (evt),
+    .evt_rule_i      (evt_rule),
     .ct_refused_i    (ct_refused),
     .ct_req_valid_o  (ct_req_valid),
     .ct_req_ready_i  (ct_req_ready),
@@ -1175,6 +1185,7 @@ module tb;
     cpl_cycle.delete();
     ar_log.delete();
     dec_log.delete();
+    dec_rules_log.delete();
     dec_cycle.delete();
     out_log.delete();
     act_log.delete();
@@ -1203,6 +1214,8 @@ module tb;
     fatal_seen   = 0;
     foreach (dec_fail[i]) dec_fail[i] = 1'b0;
     foreach (dec_iters[i]) dec_iters[i] = 3;
+    foreach (dec_rule[i]) dec_rule[i] = RULE_NONE;
+    foreach (dec_u_last[i]) dec_u_last[i] = 0;
     cycles(4);
     @(negedge clk_i);
     rst_ni = 1'b1;
@@ -1643,6 +1656,350 @@ module tb;
     expect_cpl(3, ST_OK);
     check(load_log.size() == (HAS_HARQ ? 1 : 0), "only the ready decode job loaded");
     code_enc_ok = '0;
+    wait_idle();
+    end_test();
+  endtask
+
+  // ===========================================================================
+  // Early-termination rules
+  // ===========================================================================
+
+  // Rule settings as the register block holds them
+  function automatic et_rules_t rules_of(input int window, input int frozen, input int iter,
+                                         input int count);
+    et_rules_t rules;
+    rules.stall_window    = 4'(window);
+    rules.frozen_count    = 4'(frozen);
+    rules.threshold_iter  = ITER_W'(iter);
+    rules.threshold_count = UNSAT_W'(count);
+    return rules;
+  endfunction
+
+  // The set named by a descriptor, none for 0
+  function automatic et_rules_t named_rules(input int et_set);
+    if (et_set == 0) return '0;
+    return cfg.et_sets[et_set-1];
+  endfunction
+
+  // Record status of a decode from the decoder's report
+  function automatic status_e rule_status(input bit ok, input rule_e rule);
+    if (ok) return ST_OK;
+    case (rule)
+      RULE_STALL:     return ST_STOP_STALL;
+      RULE_THRESHOLD: return ST_STOP_THRESHOLD;
+      RULE_FROZEN:    return ST_STOP_FROZEN;
+      default:        return ST_DECODE_FAIL;
+    endcase
+  endfunction
+
+  function automatic int dec_index(input int slot, input int nth = 0);
+    int seen;
+    seen = 0;
+    foreach (dec_log[i]) begin
+      if (dec_log[i] == slot) begin
+        if (seen == nth) return i;
+        seen++;
+      end
+    end
+    return -1;
+  endfunction
+
+  task automatic expect_rules(input int slot, input et_rules_t want, input string what,
+                              input int nth = 0);
+    int i;
+    i = dec_index(slot, nth);
+    check(i >= 0, $sformatf("%s: slot %0d not decoded", what, slot));
+    if (i >= 0) begin
+      check(dec_rules_log[i] == want, $sformatf(
+            "%s: slot %0d rules %h, expected %h", what, slot, dec_rules_log[i], want));
+    end
+  endtask
+
+  task automatic wait_decodes(input int n, input int limit = 2000);
+    int t;
+    t = 0;
+    while (dec_log.size() < n && t < limit) begin
+      @(posedge clk_i);
+      t++;
+    end
+    check(dec_log.size() >= n, $sformatf("expected %0d decodes, saw %0d", n, dec_log.size()));
+  endtask
+
+  task automatic wait_offer(input int slot, input int limit = 2000);
+    int t;
+    t = 0;
+    while (!(dec_cmd_valid && dec_cmd.slot == SLOT_W'(slot)) && t < limit) begin
+      @(posedge clk_i);
+      t++;
+    end
+    check(dec_cmd_valid && dec_cmd.slot == SLOT_W'(slot), $sformatf("slot %0d not offered", slot));
+  endtask
+
+  task automatic test_rule_sets();
+    et_rules_t want      [NUM_SLOTS];
+    et_rules_t old_rules;
+    begin_test("rule sets latched into the decode command");
+    do_reset();
+    enable();
+    @(negedge clk_i);
+    cfg.et_sets[0] = rules_of(3, 0, 0, 0);
+    cfg.et_sets[1] = rules_of(0, 5, 7, 700);
+    cfg.et_sets[2] = rules_of(15, 15, 31, 1023);
+
+    // Slot s names set s, slot 4 set 0 with every set in use
+    for (int s = 0; s < 5; s++) begin
+      put_desc(1, s, 0, 400 + s, .et_set(s % 4));
+      want[s] = named_rules(s % 4);
+    end
+    for (int s = 0; s < 5; s++) send_frame(s, 0);
+    wait_cpl(5);
+    for (int s = 0; s < 5; s++) expect_rules(s, want[s], "named set");
+    check(want[4] == '0 && want[3] != '0, "sets of the first jobs");
+
+    // A set written while its job decodes stays with that job, and the next
+    // job of the set, offered after the write, takes the new value
+    dec_time = 150;
+    put_desc(1, 5, 0, 405, .et_set(2));
+    put_desc(1, 6, 0, 406, .et_set(2));
+    send_frame(5, 0);
+    send_frame(6, 0);
+    wait_decodes(6);
+    check(dec_log[5] == 5, "slot 5 decodes first");
+    old_rules = cfg.et_sets[1];
+    cycles(20);
+    @(negedge clk_i);
+    cfg.et_sets[1] = rules_of(9, 2, 30, 17);
+    check(dec_busy && dec_cur.slot == 5, "set written during the decode");
+    wait_cpl(7, 2000);
+    expect_rules(5, old_rules, "set written during the decode");
+    expect_rules(6, cfg.et_sets[1], "job offered after the write");
+
+    // The command keeps its set while it waits for the decoder
+    dec_time = 20;
+    set_dec(1'b0);
+    put_desc(1, 7, 0, 407, .et_set(3));
+    send_frame(7, 0);
+    wait_offer(7);
+    old_rules = cfg.et_sets[2];
+    @(negedge clk_i);
+    cfg.et_sets[2] = rules_of(1, 1, 1, 1);
+    cycles(10);
+    set_dec(1'b1);
+    wait_cpl(8);
+    expect_rules(7, old_rules, "set written while the command waits");
+
+    // A job of the same slot later takes the set as it is then
+    put_desc(1, 7, 1, 408, .et_set(3));
+    send_frame(7, 1);
+    wait_cpl(9);
+    expect_rules(7, rules_of(1, 1, 1, 1), "set of the next job", 1);
+    for (int i = 0; i < cpl_log.size(); i++) begin
+      check(cpl_log[i].status == ST_OK && cpl_log[i].rule == RULE_NONE, $sformatf(
+            "tag %0d status %0d rule %0d", cpl_log[i].tag, cpl_log[i].status, cpl_log[i].rule));
+    end
+    wait_idle();
+    end_test();
+  endtask
+
+  // Encode jobs ignore their set, and their records name no rule
+  task automatic test_rule_set_encode();
+    begin_test("encode jobs ignore the rule set");
+    do_reset();
+    enable();
+    code_enc_ok[0] = 1'b1;
+    @(negedge clk_i);
+    cfg.et_sets[2] = rules_of(4, 4, 4, 4);
+    put_desc(1, 9, 0, 509, .encode(1'b1), .et_set(3));
+    put_desc(1, 1, 0, 501, .et_set(3));
+    send_frame(9, 0);
+    send_frame(1, 0);
+    wait_cpl(2);
+    expect_cpl(509, HAS_ENC ? ST_OK : ST_DESC_INVALID, 9);
+    expect_cpl(501, ST_OK, 1);
+    check(dec_log.size() == 1 && dec_log[0] == 1, "only the decode job decoded");
+    expect_rules(1, rules_of(4, 4, 4, 4), "decode job beside an encode job");
+    if (find_cpl(509) >= 0) begin
+      cpl_t rec;
+      rec = cpl_log[find_cpl(509)];
+      check(rec.rule == RULE_NONE && rec.u_last == '0 && rec.iters == '0 && !rec.unsat,
+            "encode record fields");
+    end
+    code_enc_ok = '0;
+    wait_idle();
+    end_test();
+  endtask
+
+  // Expected counters, ERR_INFO and interrupt causes of a list of records,
+  // by the status and rule rules of the specification
+  typedef struct {
+    int          frames;
+    int          iters;
+    int          fails;
+    int          errors;
+    int          stops[4];
+    logic [15:0] err_info;
+    bit          err;
+    bit          fail;
+  } rec_sum_t;
+
+  function automatic rec_sum_t sum_records(input int first);
+    rec_sum_t sum;
+    sum = '{default: 0};
+    for (int i = first; i < cpl_log.size(); i++) begin
+      int st;
+      st = int'(cpl_log[i].status);
+      if (st inside {0, 1, 6, 7, 8}) begin
+        sum.frames++;
+        sum.iters += int'(cpl_log[i].iters);
+      end
+      if (st inside {1, 6, 7, 8}) begin
+        sum.fails++;
+        sum.fail = 1'b1;
+      end
+      if (st inside {[2 : 5]}) begin
+        sum.errors++;
+        sum.err      = 1'b1;
+        sum.err_info = {cpl_log[i].seq, cpl_log[i].slot, cpl_log[i].status};
+      end
+      sum.stops[int'(cpl_log[i].rule)]++;
+    end
+    return sum;
+  endfunction
+
+  // Records are logged when their data is taken, ahead of their responses
+  task automatic check_sum(input rec_sum_t sum, input string what);
+    cycles(30);
+    check(u_csr.cnt_frames_q == 32'(sum.frames), $sformatf(
+          "%s: CNT_FRAMES %0d, expected %0d", what, u_csr.cnt_frames_q, sum.frames));
+    check(u_csr.cnt_iters_q == 32'(sum.iters), $sformatf(
+          "%s: CNT_ITERS %0d, expected %0d", what, u_csr.cnt_iters_q, sum.iters));
+    check(u_csr.cnt_fails_q == 32'(sum.fails), $sformatf(
+          "%s: CNT_FAILS %0d, expected %0d", what, u_csr.cnt_fails_q, sum.fails));
+    check(u_csr.cnt_errors_q == 32'(sum.errors), $sformatf(
+          "%s: CNT_ERRORS %0d, expected %0d", what, u_csr.cnt_errors_q, sum.errors));
+    check(u_csr.cnt_stop_stall_q == 32'(sum.stops[1]), $sformatf(
+          "%s: CNT_STOP_STALL %0d, expected %0d", what, u_csr.cnt_stop_stall_q, sum.stops[1]));
+    check(u_csr.cnt_stop_threshold_q == 32'(sum.stops[2]), $sformatf(
+          "%s: CNT_STOP_THRESHOLD %0d, expected %0d", what, u_csr.cnt_stop_threshold_q, sum.stops[2]
+          ));
+    check(u_csr.cnt_stop_frozen_q == 32'(sum.stops[3]), $sformatf(
+          "%s: CNT_STOP_FROZEN %0d, expected %0d", what, u_csr.cnt_stop_frozen_q, sum.stops[3]));
+    check(stat.err_info == sum.err_info, $sformatf(
+          "%s: ERR_INFO %h, expected %h", what, stat.err_info, sum.err_info));
+    check(u_csr.irq_status_q[IRQ_ERR] == sum.err && u_csr.irq_status_q[IRQ_FAIL] == sum.fail,
+          $sformatf("%s: IRQ_STATUS %b", what, u_csr.irq_status_q));
+  endtask
+
+  // Record of a decode, as section 8.5 builds it from the decoder's report
+  task automatic end_decode(input int slot, input bit ok, input rule_e rule, input int iters,
+                            input int u_last);
+    dec_fail[slot]   = !ok;
+    dec_rule[slot]   = rule;
+    dec_iters[slot]  = iters;
+    dec_u_last[slot] = u_last;
+  endtask
+
+  task automatic expect_rule_record(input int tag, input int slot, input int seq = 0);
+    int   i;
+    cpl_t want;
+    i = find_cpl(tag);
+    check(i >= 0, $sformatf("no record for tag %0d", tag));
+    if (i >= 0) begin
+      want         = '0;
+      want.tag     = 32'(tag);
+      want.slot    = SLOT_W'(slot);
+      want.seq     = SEQ_W'(seq);
+      want.status  = rule_status(!dec_fail[slot], dec_rule[slot]);
+      want.rule    = dec_rule[slot];
+      want.u_last  = UNSAT_W'(dec_u_last[slot]);
+      want.iters   = ITER_W'(dec_iters[slot]);
+      want.unsat   = dec_fail[slot];
+      want.latency = LAT_W'(lat_expect[slot]);
+      check(cpl_log[i] == want, $sformatf("tag %0d record %h, expected %h", tag, cpl_log[i], want));
+    end
+  endtask
+
+  task automatic test_rule_records();
+    int       reps;
+    rec_sum_t sum;
+    begin_test("records of decodes stopped by a rule");
+    do_reset();
+    set_timeout(200);
+    enable();
+
+    // Every ending the decoder can report. The jobs overlap, so both
+    // contexts end with a job that a rule stopped or that passed after one.
+    end_decode(0, 1'b0, RULE_NONE, 5, 33);
+    end_decode(1, 1'b1, RULE_NONE, 2, 0);
+    end_decode(2, 1'b0, RULE_STALL, 6, 17);
+    end_decode(3, 1'b0, RULE_THRESHOLD, 4, 960);
+    end_decode(4, 1'b0, RULE_FROZEN, 9, 1);
+    end_decode(5, 1'b1, RULE_STALL, 7, 5);
+    end_decode(6, 1'b1, RULE_FROZEN, 31, 511);
+    for (int s = 0; s < 7; s++) begin
+      put_desc(1, s, 0, 600 + s, .cap(31), .et_set(1 + s % 3));
+      send_frame(s, 0);
+    end
+    wait_cpl(7);
+    for (int s = 0; s < 7; s++) expect_rule_record(600 + s, s);
+    check(out_log.size() == 7, "every decode delivers its output");
+    sum = sum_records(0);
+    check(sum.stops[1] == 2 && sum.stops[2] == 1 && sum.stops[3] == 2 && sum.fails == 4,
+          "rule counts of the decode records");
+    check_sum(sum, "after the decodes");
+
+    // Records of jobs that were not decoded name no rule, also in a context
+    // that last held a job with one
+    cycles(10);
+    check(
+      u_dut.u_table.u_ctx.ctx_rule_q[0] != RULE_NONE &&
+          u_dut.u_table.u_ctx.ctx_rule_q[1] != RULE_NONE,
+      "contexts left with a rule");
+    put_desc(1, 7, 0, 607, .et_set(1));
+    send_frame(7, 0, 4, 1'b1);
+    put_desc(1, 3, 1, 608, .nc(3), .et_set(2));
+    send_frame(3, 1);
+    put_desc(1, 4, 1, 609, .et_set(3));
+    wait_cpl(10, 1000);
+    expect_cpl(607, ST_FRAME_LENGTH, 7);
+    expect_cpl(608, ST_DESC_INVALID, 3);
+    expect_cpl(609, ST_FRAME_MISSING, 4);
+    for (int i = 7; i < cpl_log.size(); i++) begin
+      check(cpl_log[i].rule == RULE_NONE && cpl_log[i].u_last == '0 && cpl_log[i].iters == '0,
+            $sformatf("tag %0d names a rule or U", cpl_log[i].tag));
+    end
+    check_sum(sum_records(0), "after the errors");
+
+    // After a clear of the causes, a success after a rule raises CPL only,
+    // and a stop raises FAIL but not ERR, and leaves ERR_INFO alone
+    lite_write(16'h0014, 32'h7);
+    reps = cpl_log.size();
+    end_decode(2, 1'b1, RULE_THRESHOLD, 8, 3);
+    put_desc(1, 2, 1, 612, .et_set(2));
+    send_frame(2, 1);
+    wait_cpl(reps + 1);
+    cycles(30);
+    check(u_csr.irq_status_q[IRQ_FAIL:IRQ_CPL] == 3'b001, $sformatf(
+          "IRQ_STATUS %b after a success after a rule", u_csr.irq_status_q));
+    end_decode(2, 1'b0, RULE_FROZEN, 12, 40);
+    put_desc(1, 2, 2, 613, .et_set(2));
+    send_frame(2, 2);
+    wait_cpl(reps + 2);
+    cycles(30);
+    check(u_csr.irq_status_q[IRQ_FAIL:IRQ_CPL] == 3'b101, $sformatf(
+          "IRQ_STATUS %b after a stop", u_csr.irq_status_q));
+    expect_rule_record(613, 2, 2);
+    expect_cpl(612, ST_OK, 2);
+    expect_cpl(613, ST_STOP_FROZEN, 2);
+    if (find_cpl(612) >= 0) begin
+      check(cpl_log[find_cpl(612)].rule == RULE_THRESHOLD && cpl_log[find_cpl(612)].u_last == 3,
+            "success after a rule names the rule");
+    end
+    sum = sum_records(0);
+    check(sum.err_info == 16'h1404 && stat.err_info == 16'h1404, $sformatf(
+          "ERR_INFO %h of the frame-missing job", stat.err_info));
+    sum.err = 1'b0;
+    check_sum(sum, "after the last stop");
     wait_idle();
     end_test();
   endtask
@@ -3137,6 +3494,9 @@ module tb;
     test_preempt();
     test_urgent_wait();
     test_enc_slot();
+    test_rule_sets();
+    test_rule_set_encode();
+    test_rule_records();
     if (HAS_HARQ) begin
       test_harq_ready();
       test_harq_reserve();
