@@ -158,6 +158,7 @@ module jobq_formal
     .cfg_i           (cfg),
     .stat_o          (stat),
     .evt_o           (evt),
+    .evt_rule_o      (),
     .code_valid_i    (code_valid_i),
     .code_hdr_i      (code_hdr_i),
     .code_enc_ok_i   (code_enc_ok_i),
@@ -650,7 +651,8 @@ module jobq_formal
     // claim from a process does not write it
     for (int c = 0; c < NUM_CTX; c++) begin
       inv_record &= u_dut.u_table.u_ctx.ctx_status_q[c] inside
-                    {ST_OK, ST_DECODE_FAIL, ST_FRAME_LENGTH};
+                    {ST_OK, ST_DECODE_FAIL, ST_STOP_STALL, ST_STOP_THRESHOLD, ST_STOP_FROZEN,
+                     ST_FRAME_LENGTH};
     end
     for (int i = 0; i < 4; i++) begin
       if (2'(i - u_dut.u_cpl.fifo_rd_q) < u_dut.u_cpl.fifo_count_q) begin
@@ -720,6 +722,7 @@ module jobq_formal
   logic [NUM_SLOTS-1:0] inv_open;
   logic [NUM_SLOTS-1:0] inv_harq;
   logic                 inv_load;
+  logic                 inv_rule;
   logic                 inv;
   logic                 hl_ctx_q;
   logic                 act_open;
@@ -834,8 +837,33 @@ module jobq_formal
                     (!open_q[s] || open_tag_q[s] == u_dut.u_table.job_tag_q[s]);
     end
 
+    // A rule stays only with the result of a decode, in a context and in
+    // the records queued and written. A context that loads, fills, waits or
+    // decodes holds none.
+    inv_rule = 1'b1;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (u_dut.u_table.u_ctx.ctx_rule_q[c] != RULE_NONE) begin
+        inv_rule &= u_dut.u_table.u_ctx.ctx_status_q[c] inside
+                    {ST_OK, ST_STOP_STALL, ST_STOP_THRESHOLD, ST_STOP_FROZEN};
+      end
+      if (u_dut.u_table.u_ctx.ctx_state_q[c] inside {4'd1, 4'd2, 4'd3, 4'd8}) begin
+        inv_rule &= u_dut.u_table.u_ctx.ctx_rule_q[c] == RULE_NONE;
+      end
+    end
+    for (int i = 0; i < 4; i++) begin
+      if (2'(i - u_dut.u_cpl.fifo_rd_q) < u_dut.u_cpl.fifo_count_q &&
+          u_dut.u_cpl.fifo_q[i].rule != RULE_NONE) begin
+        inv_rule &= u_dut.u_cpl.fifo_q[i].status inside
+                    {ST_OK, ST_STOP_STALL, ST_STOP_THRESHOLD, ST_STOP_FROZEN};
+      end
+    end
+    if (u_dut.u_cpl.wr_state_q != 2'd0 && u_dut.u_cpl.rec_q.rule != RULE_NONE) begin
+      inv_rule &= u_dut.u_cpl.rec_q.status inside
+                  {ST_OK, ST_STOP_STALL, ST_STOP_THRESHOLD, ST_STOP_FROZEN};
+    end
+
     inv = inv_queue && inv_writer && &inv_pipe && &inv_ctx && &inv_cpl && &inv_open && &inv_harq &&
-          inv_load;
+          inv_load && inv_rule;
   end
 
 `ifdef JOBQ_ACCOUNT
