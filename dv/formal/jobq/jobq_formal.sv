@@ -72,52 +72,52 @@ module jobq_formal
   // Design under proof
   // ===========================================================================
 
-  logic                        awvalid;
-  logic       [  AXI_ID_W-1:0] awid;
-  logic       [AXI_ADDR_W-1:0] awaddr;
-  logic       [           7:0] awlen;
-  logic       [           2:0] awsize;
-  logic       [           1:0] awburst;
-  logic       [           3:0] awcache;
-  logic       [           2:0] awprot;
-  logic                        wvalid;
-  logic       [AXI_DATA_W-1:0] wdata;
-  logic       [AXI_STRB_W-1:0] wstrb;
-  logic                        wlast;
-  logic                        bready;
-  logic                        arvalid;
-  logic       [  AXI_ID_W-1:0] arid;
-  logic       [AXI_ADDR_W-1:0] araddr;
-  logic       [           7:0] arlen;
-  logic       [           2:0] arsize;
-  logic       [           1:0] arburst;
-  logic       [           3:0] arcache;
-  logic       [           2:0] arprot;
-  logic                        rready;
-  csr_cfg_t                    cfg;
-  jobq_stat_t                  stat;
-  jobq_evt_t                   evt;
-  logic       [ NUM_CODES-1:0] code_lock;
-  logic                        frm_act_valid;
-  frm_act_t                    frm_act;
-  logic                        dec_cmd_valid;
-  dec_cmd_t                    dec_cmd;
-  logic                        out_cmd_valid;
-  out_cmd_t                    out_cmd;
-  logic                        hl_start;
-  logic       [    PROC_W-1:0] hl_proc;
-  logic                        hl_ctx;
-  logic                        harq_end;
-  logic       [    PROC_W-1:0] harq_end_proc;
-  logic                        harq_end_ok;
-  logic                        harq_end_q32;
-  logic       [       Z_W-1:0] harq_end_z;
-  logic       [     POS_W-1:0] harq_end_n;
-  logic       [  NUM_PROC-1:0] proc_valid;
-  logic       [  NUM_PROC-1:0] proc_q32;
-  logic       [  NUM_PROC-1:0] harq_clear;
-  logic [NUM_PROC-1:0][  Z_W-1:0] proc_z;
-  logic [NUM_PROC-1:0][POS_W-1:0] proc_n;
+  logic                                   awvalid;
+  logic       [  AXI_ID_W-1:0]            awid;
+  logic       [AXI_ADDR_W-1:0]            awaddr;
+  logic       [           7:0]            awlen;
+  logic       [           2:0]            awsize;
+  logic       [           1:0]            awburst;
+  logic       [           3:0]            awcache;
+  logic       [           2:0]            awprot;
+  logic                                   wvalid;
+  logic       [AXI_DATA_W-1:0]            wdata;
+  logic       [AXI_STRB_W-1:0]            wstrb;
+  logic                                   wlast;
+  logic                                   bready;
+  logic                                   arvalid;
+  logic       [  AXI_ID_W-1:0]            arid;
+  logic       [AXI_ADDR_W-1:0]            araddr;
+  logic       [           7:0]            arlen;
+  logic       [           2:0]            arsize;
+  logic       [           1:0]            arburst;
+  logic       [           3:0]            arcache;
+  logic       [           2:0]            arprot;
+  logic                                   rready;
+  csr_cfg_t                               cfg;
+  jobq_stat_t                             stat;
+  jobq_evt_t                              evt;
+  logic       [ NUM_CODES-1:0]            code_lock;
+  logic                                   frm_act_valid;
+  frm_act_t                               frm_act;
+  logic                                   dec_cmd_valid;
+  dec_cmd_t                               dec_cmd;
+  logic                                   out_cmd_valid;
+  out_cmd_t                               out_cmd;
+  logic                                   hl_start;
+  logic       [    PROC_W-1:0]            hl_proc;
+  logic                                   hl_ctx;
+  logic                                   harq_end;
+  logic       [    PROC_W-1:0]            harq_end_proc;
+  logic                                   harq_end_ok;
+  logic                                   harq_end_q32;
+  logic       [       Z_W-1:0]            harq_end_z;
+  logic       [     POS_W-1:0]            harq_end_n;
+  logic       [  NUM_PROC-1:0]            proc_valid;
+  logic       [  NUM_PROC-1:0]            proc_q32;
+  logic       [  NUM_PROC-1:0]            harq_clear;
+  logic       [  NUM_PROC-1:0][  Z_W-1:0] proc_z;
+  logic       [  NUM_PROC-1:0][POS_W-1:0] proc_n;
 
   erw_jobq u_dut (
     .clk_i           (clk_i),
@@ -391,8 +391,8 @@ module jobq_formal
   logic                  cpl_full;
 
   function automatic logic [RING_PTR_W-1:0] ring_distance(input logic [RING_PTR_W-1:0] from,
-                                                        input logic [RING_PTR_W-1:0] to,
-                                                        input logic [RING_PTR_W-1:0] size);
+                                                          input logic [RING_PTR_W-1:0] to,
+                                                          input logic [RING_PTR_W-1:0] size);
     return to >= from ? to - from : to + size - from;
   endfunction
 
@@ -417,8 +417,11 @@ module jobq_formal
       assume (cpl_head_i == '0);
     end else begin
       assume (cpl_head_i < cpl_size);
-      assume (ring_distance(cpl_head_q, cpl_head_i, cpl_size) <=
-              ring_distance(cpl_head_q, cpl_tail_q, cpl_size));
+      assume (ring_distance(
+        cpl_head_q, cpl_head_i, cpl_size
+      ) <= ring_distance(
+        cpl_head_q, cpl_tail_q, cpl_size
+      ));
     end
   end
 
@@ -475,25 +478,25 @@ module jobq_formal
   // entry. The code table is held from the first cycle, which the lock of an
   // entry in use allows, because the descriptor check reads the header after
   // the entry.
-  localparam int MaxN4  = 3888;
+  localparam int MaxN4 = 3888;
   localparam int MaxN32 = 1024;
 
-  code_hdr_t [NUM_SLOTS-1:0]           job_hdr_q;
-  logic      [NUM_SLOTS-1:0]           job_combine_q;
-  logic      [NUM_SLOTS-1:0]           job_reset_q;
-  logic      [NUM_SLOTS-1:0]           job_taken_q;
-  logic [NUM_SLOTS-1:0][CODE_W-1:0]    job_code_q;
-  code_hdr_t [NUM_CODES-1:0]           code_hdr_q;
-  logic      [ NUM_PROC-1:0]           store_valid_q;
-  logic      [ NUM_PROC-1:0]           store_q32_q;
-  logic      [ NUM_PROC-1:0][  Z_W-1:0] store_z_q;
-  logic      [ NUM_PROC-1:0][POS_W-1:0] store_n_q;
-  logic                                frame_accept;
-  code_hdr_t                           frame_hdr;
-  logic      [         13:0]           frame_n;
-  logic                                frame_match;
-  logic                                frame_combine;
-  logic      [   PROC_W-1:0]           frame_proc;
+  code_hdr_t [NUM_SLOTS-1:0]             job_hdr_q;
+  logic      [NUM_SLOTS-1:0]             job_combine_q;
+  logic      [NUM_SLOTS-1:0]             job_reset_q;
+  logic      [NUM_SLOTS-1:0]             job_taken_q;
+  logic      [NUM_SLOTS-1:0][CODE_W-1:0] job_code_q;
+  code_hdr_t [NUM_CODES-1:0]             code_hdr_q;
+  logic      [ NUM_PROC-1:0]             store_valid_q;
+  logic      [ NUM_PROC-1:0]             store_q32_q;
+  logic      [ NUM_PROC-1:0][   Z_W-1:0] store_z_q;
+  logic      [ NUM_PROC-1:0][ POS_W-1:0] store_n_q;
+  logic                                  frame_accept;
+  code_hdr_t                             frame_hdr;
+  logic      [         13:0]             frame_n;
+  logic                                  frame_match;
+  logic                                  frame_combine;
+  logic      [   PROC_W-1:0]             frame_proc;
 
   function automatic logic [13:0] code_length(input code_hdr_t hdr);
     return 14'(hdr.nb) * 14'(hdr.z);
@@ -513,10 +516,10 @@ module jobq_formal
   assign proc_n     = '0;
 `endif
 
-  assign frame_accept  = frm_act_valid && frm_act.act == FRM_ACCEPT && !frm_act.enc;
-  assign frame_proc    = frm_slot_i[PROC_W-1:0];
-  assign frame_hdr     = job_hdr_q[frm_slot_i];
-  assign frame_n       = code_length(frame_hdr);
+  assign frame_accept = frm_act_valid && frm_act.act == FRM_ACCEPT && !frm_act.enc;
+  assign frame_proc = frm_slot_i[PROC_W-1:0];
+  assign frame_hdr = job_hdr_q[frm_slot_i];
+  assign frame_n = code_length(frame_hdr);
   assign frame_match   = store_valid_q[frame_proc] && store_q32_q[frame_proc] == frame_hdr.q32 &&
                          store_z_q[frame_proc] == frame_hdr.z &&
                          14'(store_n_q[frame_proc]) == frame_n;
@@ -672,8 +675,11 @@ module jobq_formal
 `ifdef JOBQ_COMBINE
   always_comb begin
     for (int c = 0; c < NUM_CODES; c++) begin
-      assume (code_hdr_i[c].q32 ? code_length(code_hdr_i[c]) <= 14'(MaxN32) :
-                                  code_length(code_hdr_i[c]) <= 14'(MaxN4));
+      assume (code_hdr_i[c].q32 ? code_length(
+        code_hdr_i[c]
+      ) <= 14'(MaxN32) : code_length(
+        code_hdr_i[c]
+      ) <= 14'(MaxN4));
       if (!init_q) assume (code_hdr_i[c] == code_hdr_q[c]);
     end
   end
