@@ -620,18 +620,24 @@ module tb;
   task automatic put_desc(input int ring, input int slot, input int seq, input int tag,
                           input int code = 0, input int nc = 1, input int cap = 5,
                           input int e = 128, input int k0 = 0, input int s = 0, input int p = 0,
-                          input bit encode = 1'b0, input bit combine = 1'b0, input int et_set = 0);
+                          input bit encode = 1'b0, input bit combine = 1'b0, input int et_set = 0,
+                          input bit rsvd = 1'b0);
     desc_t                  d;
     logic  [RING_PTR_W-1:0] tail;
-    d                                         = '0;
-    d.tag                                     = 32'(tag);
-    d.slot                                    = SLOT_W'(slot);
-    d.seq                                     = SEQ_W'(seq);
-    d.code                                    = CODE_W'(code);
-    d.encode                                  = encode;
-    d.harq_combine                            = combine;
-    d.nc                                      = 2'(nc);
-    d.et_set                                  = ET_SET_W'(et_set);
+    d              = '0;
+    d.tag          = 32'(tag);
+    d.slot         = SLOT_W'(slot);
+    d.seq          = SEQ_W'(seq);
+    d.code         = CODE_W'(code);
+    d.encode       = encode;
+    d.harq_combine = combine;
+    d.nc           = 2'(nc);
+    d.et_set       = ET_SET_W'(et_set);
+    if (rsvd) begin
+      d.rsvd0 = '1;
+      d.rsvd1 = '1;
+      d.rsvd2 = '1;
+    end
     d.cap                                     = ITER_W'(cap);
     d.e                                       = E_W'(e);
     d.k0                                      = 16'(k0);
@@ -1746,9 +1752,10 @@ module tb;
     cfg.et_sets[1] = rules_of(0, 5, 7, 700);
     cfg.et_sets[2] = rules_of(15, 15, 31, 1023);
 
-    // Slot s names set s, slot 4 set 0 with every set in use
+    // Slot s names set s, slot 4 set 0 with every set in use. The
+    // reserved bits are set in the descriptors of slots 2 and 4.
     for (int s = 0; s < 5; s++) begin
-      put_desc(1, s, 0, 400 + s, .et_set(s % 4));
+      put_desc(1, s, 0, 400 + s, .et_set(s % 4), .rsvd(s == 2 || s == 4));
       want[s] = named_rules(s % 4);
     end
     for (int s = 0; s < 5; s++) send_frame(s, 0);
