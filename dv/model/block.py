@@ -4,7 +4,7 @@
 
 from dataclasses import dataclass
 
-from .decoder import decode
+from .decoder import NO_RULES, RULE_NONE, EtRules, decode
 from .ratematch import buffer_length, recover
 
 # Status codes
@@ -14,6 +14,15 @@ DESC_INVALID = 2
 FRAME_LENGTH = 3
 FRAME_MISSING = 4
 PREEMPTED = 5
+STOP_STALL = 6
+STOP_THRESHOLD = 7
+STOP_FROZEN = 8
+
+# Status of a decode stopped by rule r (1 to 3) with some check unsatisfied
+RULE_STATUS_BASE = STOP_STALL - 1
+DECODED = (OK, DECODE_FAIL, STOP_STALL, STOP_THRESHOLD, STOP_FROZEN)
+FAILED = (DECODE_FAIL, STOP_STALL, STOP_THRESHOLD, STOP_FROZEN)
+ERRORS = (DESC_INVALID, FRAME_LENGTH, FRAME_MISSING, PREEMPTED)
 
 # Identification register, release 1.0
 ID_MAGIC = 0xE7
@@ -61,6 +70,7 @@ class Descriptor:
     et_disable: bool = False
     encode: bool = False
     harq_combine: bool = False
+    et_set: int = 0
 
     def pack(self):
         return (self.tag & 0xFFFFFFFF
@@ -71,6 +81,7 @@ class Descriptor:
                 | int(self.harq_combine) << 45
                 | int(self.et_disable) << 46
                 | (self.nc & 0x3) << 48
+                | (self.et_set & 0x3) << 50
                 | (self.cap & 0x1F) << 56
                 | (self.e & 0xFFFF) << 64
                 | (self.k0 & 0xFFFF) << 80
@@ -82,7 +93,7 @@ class Descriptor:
         return cls(tag=value & 0xFFFFFFFF, slot=value >> 32 & 0xF, seq=value >> 36 & 0xF,
                    code=value >> 40 & 0xF, encode=bool(value >> 44 & 1),
                    harq_combine=bool(value >> 45 & 1), et_disable=bool(value >> 46 & 1),
-                   nc=value >> 48 & 0x3, cap=value >> 56 & 0x1F, e=value >> 64 & 0xFFFF,
+                   nc=value >> 48 & 0x3, et_set=value >> 50 & 0x3, cap=value >> 56 & 0x1F, e=value >> 64 & 0xFFFF,
                    k0=value >> 80 & 0xFFFF, s=value >> 96 & 0xFFFF, p=value >> 112 & 0xFFFF)
 
     @property
@@ -164,11 +175,33 @@ class Completion:
     unsat: bool = False
     harq_reset: bool = False
     latency: int = 0
+    rule: int = RULE_NONE
+    u_last: int = 0
 
     def pack(self):
         return (self.tag & 0xFFFFFFFF | (self.status & 0xFF) << 32 | (self.slot & 0xF) << 40
                 | (self.seq & 0xF) << 44 | (self.iters & 0x1F) << 48 | int(self.unsat) << 53
-                | int(self.harq_reset) << 54 | (self.latency & 0xFFFFFFFF) << 64)
+                | int(self.harq_reset) << 54 | (self.rule & 0x3) << 56
+                | (self.latency & 0xFFFFFFFF) << 64 | (self.u_last & 0x3FF) << 96)
+
+
+def job_rules(desc, et_sets):
+    """Rules of the set the descriptor names, from the three ET_SET words."""
+    if not desc.et_set:
+        return NO_RULES
+    return EtRules.from_word(et_sets[desc.et_set - 1])
+
+
+def decoded_completion(desc, result, **fields):
+    """Record of a decode that ran, from the decoder's result."""
+    if result.ok:
+        status = OK
+    elif result.rule:
+        status = RULE_STATUS_BASE + result.rule
+    else:
+        status = DECODE_FAIL
+    return Completion(desc.tag, status, desc.slot, desc.seq, iters=result.iters,
+                      unsat=not result.ok, rule=result.rule, u_last=result.u_last, **fields)
 
 
 @dataclass
@@ -179,8 +212,10 @@ class JobResult:
     decode: object = None
 
 
-def run_job(desc, code, valid, frame, offset, build=DEFAULT_BUILD, check=True):
-    """Completion record and output packet of one job whose frame arrives whole."""
+def run_job(desc, code, valid, frame, offset, build=DEFAULT_BUILD, check=True,
+            et_sets=(0, 0, 0)):
+    """Completion record and output packet of one job whose frame arrives whole.
+    et_sets holds ET_SET1 to ET_SET3 as latched at dispatch."""
     def done(status, **kw):
         return JobResult(Completion(desc.tag, status, desc.slot, desc.seq, **kw), [])
 
@@ -189,13 +224,12 @@ def run_job(desc, code, valid, frame, offset, build=DEFAULT_BUILD, check=True):
     if len(frame) != desc.e:
         return done(FRAME_LENGTH)
     app = recover(code, frame, desc.k0, desc.s, desc.p)
-    result = decode(code, app, desc.nc, desc.cap, desc.et_disable, offset)
+    result = decode(code, app, desc.nc, desc.cap, desc.et_disable, offset,
+                    rules=job_rules(desc, et_sets))
     if check and result.ok:
         if not code.galois_check(result.decisions):
             raise AssertionError("decode reported success on a word that is not a codeword")
     k = code.km - desc.s
     decisions = result.decisions[:k]
-    status = OK if result.ok else DECODE_FAIL
-    cpl = Completion(desc.tag, status, desc.slot, desc.seq, iters=result.iters,
-                     unsat=not result.ok)
+    cpl = decoded_completion(desc, result)
     return JobResult(cpl, output_beats(code.q, decisions), decisions, result)

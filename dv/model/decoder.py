@@ -10,6 +10,56 @@ from .checknode import C2V_MAX, COST_MAX, OFFSET_MAX, UNSET, ModelError, Stats, 
 from .gf import field
 
 
+# Rules of a set, numbered as in the record's rule field
+RULE_NONE = 0
+RULE_STALL = 1
+RULE_THRESHOLD = 2
+RULE_FROZEN = 3
+RULE_NAMES = {RULE_NONE: "none", RULE_STALL: "stall", RULE_THRESHOLD: "threshold",
+              RULE_FROZEN: "frozen"}
+
+
+@dataclass
+class EtRules:
+    """One ET_SET register: every rule is off while its setting is 0."""
+    stall: int = 0              # window W
+    frozen: int = 0             # count F
+    threshold_iter: int = 0     # iteration I_T
+    threshold_count: int = 0    # count T
+
+    @classmethod
+    def from_word(cls, word):
+        return cls(stall=word & 0xF, frozen=word >> 4 & 0xF, threshold_iter=word >> 8 & 0x1F,
+                   threshold_count=word >> 16 & 0x3FF)
+
+    def word(self):
+        return (self.stall & 0xF | (self.frozen & 0xF) << 4 | (self.threshold_iter & 0x1F) << 8
+                | (self.threshold_count & 0x3FF) << 16)
+
+    def conditions(self, unsat, changed):
+        """Rules whose condition holds at the end of the last iteration of the
+        lists, in precedence order, whatever U_i. unsat and changed hold U_j
+        and C_j from j = 1."""
+        i = len(unsat)
+        held = []
+        w = self.stall
+        if w and i > w and all(u >= min(unsat[:i - w]) for u in unsat[i - w:]):
+            held.append(RULE_STALL)
+        if self.threshold_iter and i == self.threshold_iter and unsat[-1] > self.threshold_count:
+            held.append(RULE_THRESHOLD)
+        f = self.frozen
+        if f and i >= f and not any(changed[i - f:]):
+            held.append(RULE_FROZEN)
+        return held
+
+    def __str__(self):
+        return (f"W {self.stall} F {self.frozen} I_T {self.threshold_iter} "
+                f"T {self.threshold_count}")
+
+
+NO_RULES = EtRules()
+
+
 @dataclass
 class DecodeResult:
     decisions: list
@@ -19,6 +69,13 @@ class DecodeResult:
     check_pass: bool
     history: list = dc_field(default_factory=list)   # (all satisfied, any changed) per iteration
     stats: Stats = dc_field(default_factory=Stats)
+    unsat: list = dc_field(default_factory=list)     # U_i per iteration
+    rule: int = RULE_NONE
+    events: set = dc_field(default_factory=set)      # ET_EVENTS met on the way
+
+    @property
+    def u_last(self):
+        return self.unsat[-1] if self.unsat else 0
 
 
 def permute(gf, coef, sym):
@@ -45,29 +102,89 @@ def checks_satisfied(code, app):
     return True
 
 
-def decode(code, app, nc, cap, et_disable, offset, trace=None):
+def decode(code, app, nc, cap, et_disable, offset, trace=None, rules=NO_RULES):
     """Run the layered decode on a list of (z, costs) symbols, updated in place."""
     if trace is not None:
-        return decode_checks(code, app, nc, cap, et_disable, offset, trace)
-    return decode_layers(code, app, nc, cap, et_disable, offset)
+        return decode_checks(code, app, nc, cap, et_disable, offset, trace, rules)
+    return decode_layers(code, app, nc, cap, et_disable, offset, rules)
+
+
+# =============================================================================
+# Termination
+# =============================================================================
+
+# Outcomes that the record does not show, in the bit order of the
+# testbench's et_cover command
+ET_EVENTS = ("rule_check_pass_fail", "success_over_rule", "cap_over_rule", "rules_at_once",
+             "rule_u_zero")
+
+
+class Stop:
+    """Iteration outcomes and the decision taken at the end of each."""
+
+    def __init__(self, cap, et_disable, rules):
+        self.cap = cap
+        self.et_disable = et_disable
+        self.rules = rules or NO_RULES
+        self.history = []
+        self.unsat = []
+        self.changed = []
+        self.rule = RULE_NONE
+        self.events = set()
+
+    def end_iteration(self, unsat, changed):
+        """'success', 'cap', 'rule' or None to go on."""
+        self.history.append((unsat == 0, changed))
+        self.unsat.append(unsat)
+        self.changed.append(changed)
+        held = self.rules.conditions(self.unsat, self.changed)
+        if not self.et_disable and unsat == 0 and not changed:
+            if held:
+                self.events.add("success_over_rule")
+            return "success"
+        if len(self.unsat) == self.cap:
+            if held and unsat:
+                self.events.add("cap_over_rule")
+            return "cap"
+        if held and not unsat:
+            self.events.add("rule_u_zero")
+            return None
+        if len(held) > 1:
+            self.events.add("rules_at_once")
+        self.rule = held[0] if held else RULE_NONE
+        return "rule" if self.rule else None
+
+    def result(self, outcome, decisions, code, app, stats):
+        """Result after the iteration that ended with `outcome`. The
+        check-only pass runs when a decision changed in that iteration."""
+        iters = len(self.unsat)
+        changed = self.changed[-1]
+        if outcome == "success":
+            ok, check_pass = True, False
+        elif not changed:
+            ok, check_pass = self.unsat[-1] == 0, False
+        else:
+            ok, check_pass = checks_satisfied(code, app), True
+        if outcome == "rule" and check_pass and not ok:
+            self.events.add("rule_check_pass_fail")
+        return DecodeResult(decisions, iters, ok, outcome == "success", check_pass, self.history,
+                            stats, self.unsat, self.rule, self.events)
 
 
 # =============================================================================
 # One check at a time, with a trace of every check
 # =============================================================================
 
-def decode_checks(code, app, nc, cap, et_disable, offset, trace=None):
+def decode_checks(code, app, nc, cap, et_disable, offset, trace=None, rules=NO_RULES):
     gf = field(code.q)
     layers = [[code.check_symbols(row, r) for r in range(code.z)] for row in range(code.mb)]
     records = {}
     sent = {}
     stats = Stats()
-    history = []
-    any_changed = False
-    all_sat = True
+    stop = Stop(cap, et_disable, rules)
 
     for k in range(1, cap + 1):
-        all_sat = True
+        unsat = 0
         any_changed = False
         for row, checks in enumerate(layers):
             for r, edges in enumerate(checks):
@@ -86,23 +203,16 @@ def decode_checks(code, app, nc, cap, et_disable, offset, trace=None):
                 stats.add(res.stats)
                 records[(row, r)] = res.record
                 sent[(row, r)] = res.c2v
-                all_sat &= res.sat
+                unsat += not res.sat
                 any_changed |= res.changed
                 for (_, n, coef), sym in zip(edges, res.app):
                     app[n] = unpermute(gf, coef, sym)
                     if app[n][1].index(0) != app[n][0]:
                         stats.z_not_lowest += 1
-        history.append((all_sat, any_changed))
-        if not et_disable and all_sat and not any_changed:
-            return DecodeResult([z for z, _ in app], k, True, True, False, history, stats)
-
-    if not any_changed:
-        ok = all_sat
-        check_pass = False
-    else:
-        ok = checks_satisfied(code, app)
-        check_pass = True
-    return DecodeResult([z for z, _ in app], cap, ok, False, check_pass, history, stats)
+        outcome = stop.end_iteration(unsat, any_changed)
+        if outcome:
+            return stop.result(outcome, [z for z, _ in app], code, app, stats)
+    raise ModelError("decode ran past its cap")
 
 
 # =============================================================================
@@ -197,8 +307,8 @@ def regen_layer(record, q, offset):
 
 def layer_update(tables, layer, costs, decisions, old, q, nc, offset, stats):
     """Update the costs (N, q) and decisions (N,) through one layer. Returns the
-    C2V sent, the C2V regenerated from the record, whether every check held as
-    read and whether any decision changed."""
+    C2V sent, the C2V regenerated from the record, the number of checks not
+    satisfied as read and whether any decision changed."""
     symbols = layer.symbols
     checks, dc = symbols.shape
     stats.checks += checks
@@ -314,7 +424,7 @@ def layer_update(tables, layer, costs, decisions, old, q, nc, offset, stats):
     total = v2c8 + c2v
     u_new = np.minimum(total - total.min(axis=2, keepdims=True), COST_MAX)
     z_new = u_new.argmin(axis=2)
-    satisfied = not np.bitwise_xor.reduce(z_read, axis=1).any()
+    unsat = count(np.bitwise_xor.reduce(z_read, axis=1))
     changed = bool((z_new != z_read).any())
     regenerated = regen_layer(record, q, offset)
     if not np.array_equal(regenerated, c2v):
@@ -325,10 +435,10 @@ def layer_update(tables, layer, costs, decisions, old, q, nc, offset, stats):
     costs[symbols] = stored
     decisions[symbols] = z_stored
     stats.z_not_lowest += count(stored.argmin(axis=2) != z_stored)
-    return c2v, regenerated, satisfied, changed
+    return c2v, regenerated, unsat, changed
 
 
-def decode_layers(code, app, nc, cap, et_disable, offset):
+def decode_layers(code, app, nc, cap, et_disable, offset, rules=NO_RULES):
     if nc not in (1, 2):
         raise ModelError(f"nc {nc}")
     if not 0 <= offset <= OFFSET_MAX:
@@ -343,9 +453,7 @@ def decode_layers(code, app, nc, cap, et_disable, offset):
     regenerated = [None] * len(tables.layers)
     sent = [None] * len(tables.layers)
     stats = Stats()
-    history = []
-    any_changed = False
-    all_sat = True
+    stop = Stop(cap, et_disable, rules)
 
     def write_back():
         for n, (z, vec) in enumerate(zip(decisions.tolist(), costs.tolist())):
@@ -353,7 +461,7 @@ def decode_layers(code, app, nc, cap, et_disable, offset):
         return [z for z, _ in app]
 
     for k in range(1, cap + 1):
-        all_sat = True
+        unsat = 0
         any_changed = False
         for number, layer in enumerate(tables.layers):
             if k == 1:
@@ -362,19 +470,11 @@ def decode_layers(code, app, nc, cap, et_disable, offset):
                 old = regenerated[number]
                 if not np.array_equal(old, sent[number]):
                     raise AssertionError(f"old C2V of block row {number} is not the one sent")
-            sent[number], regenerated[number], satisfied, changed = layer_update(
+            sent[number], regenerated[number], layer_unsat, changed = layer_update(
                 tables, layer, costs, decisions, old, q, nc, offset, stats)
-            all_sat &= satisfied
+            unsat += layer_unsat
             any_changed |= changed
-        history.append((all_sat, any_changed))
-        if not et_disable and all_sat and not any_changed:
-            return DecodeResult(write_back(), k, True, True, False, history, stats)
-
-    decided = write_back()
-    if not any_changed:
-        ok = all_sat
-        check_pass = False
-    else:
-        ok = checks_satisfied(code, app)
-        check_pass = True
-    return DecodeResult(decided, cap, ok, False, check_pass, history, stats)
+        outcome = stop.end_iteration(unsat, any_changed)
+        if outcome:
+            return stop.result(outcome, write_back(), code, app, stats)
+    raise ModelError("decode ran past its cap")

@@ -4,8 +4,8 @@
 
 from dataclasses import dataclass, field as dc_field
 
-from .block import (DECODE_FAIL, DEFAULT_BUILD, DESC_INVALID, FRAME_LENGTH, OK,
-                    VECTORS_PER_BEAT, Completion, JobResult, descriptor_refusal, output_beats,
+from .block import (DEFAULT_BUILD, DESC_INVALID, FRAME_LENGTH, VECTORS_PER_BEAT, Completion,
+                    JobResult, decoded_completion, descriptor_refusal, job_rules, output_beats,
                     run_job)
 from .checknode import COST_MAX, normalize
 from .decoder import decode
@@ -68,10 +68,11 @@ def frame_length_ok(q, desc, frame):
     return -(-len(frame) // per_beat) == -(-desc.e // per_beat)
 
 
-def run_harq_job(desc, code, valid, frame, offset, store, build=DEFAULT_BUILD, check=True):
+def run_harq_job(desc, code, valid, frame, offset, store, build=DEFAULT_BUILD, check=True,
+                 et_sets=(0, 0, 0)):
     """One decode job of the default build, reading and writing its process."""
     if not build.has_harq:
-        return run_job(desc, code, valid, frame, offset, build, check)
+        return run_job(desc, code, valid, frame, offset, build, check, et_sets)
     if descriptor_refusal(desc, code, valid, build) is not None:
         return JobResult(Completion(desc.tag, DESC_INVALID, desc.slot, desc.seq), [])
 
@@ -86,10 +87,10 @@ def run_harq_job(desc, code, valid, frame, offset, store, build=DEFAULT_BUILD, c
     store.processes[desc.slot] = Process(True, code.q, code.z, code.n, [list(v) for v in vectors])
 
     app = [symbol(list(v)) for v in vectors]
-    result = decode(code, app, desc.nc, desc.cap, desc.et_disable, offset)
+    result = decode(code, app, desc.nc, desc.cap, desc.et_disable, offset,
+                    rules=job_rules(desc, et_sets))
     if check and result.ok and not code.galois_check(result.decisions):
         raise AssertionError("decode reported success on a word that is not a codeword")
     decisions = result.decisions[:code.km - desc.s]
-    cpl = Completion(desc.tag, OK if result.ok else DECODE_FAIL, desc.slot, desc.seq,
-                     iters=result.iters, unsat=not result.ok, harq_reset=harq_reset)
+    cpl = decoded_completion(desc, result, harq_reset=harq_reset)
     return JobResult(cpl, output_beats(code.q, decisions), decisions, result)
