@@ -500,7 +500,7 @@ module tb;
   // Completion probe
   // ===========================================================================
 
-  localparam int PROBE_OTHERS = 10;
+  localparam int PROBE_OTHERS = 13;
   localparam logic [15:0] PROBE_REGS[PROBE_OTHERS+1] = '{
     16'h007C,
     REG_IRQ_STATUS,
@@ -512,6 +512,9 @@ module tb;
     REG_STATUS,
     REG_FATAL_INFO,
     REG_CNT_FAILS,
+    REG_CNT_STOP_STALL,
+    REG_CNT_STOP_THRESHOLD,
+    REG_CNT_STOP_FROZEN,
     REG_HARQ_STATUS
   };
 
@@ -1389,13 +1392,18 @@ module tb;
         logic    [31:0] harq;
         logic    [31:0] slot;
         logic    [31:0] seq;
-        harq = 0;
-        n = $sscanf(text, "%s %h %h %h %h %h %h %h %h", word, a, b, c, d, slot, seq, count, harq);
-        if (n != 9) begin
-          harq = 0;
-          n    = $sscanf(text, "%s %h %h %h %h %h %h %h", word, a, b, c, d, slot, seq, count);
+        logic    [31:0] rule;
+        logic    [31:0] u_last;
+        harq   = 0;
+        rule   = 0;
+        u_last = 0;
+        n = $sscanf(text, "%s %h %h %h %h %h %h %h %h %h %h", word, a, b, c, d, slot, seq, count,
+                    harq, rule, u_last);
+        if (n != 11) begin
+          rule   = 0;
+          u_last = 0;
         end
-        if (n != 8 && n != 9) bad_line(text);
+        if (n != 8 && n != 9 && n != 11) bad_line(text);
         else begin
           if (find_tag(a) >= 0) fail($sformatf("line %0d: tag %0h expected twice", line_no, a));
           entry.tag         = a;
@@ -1403,6 +1411,9 @@ module tb;
           entry.iters       = c[4:0];
           entry.unsat       = d[0];
           entry.harq_reset  = harq[0];
+          entry.rule        = rule[1:0];
+          entry.u_last      = u_last[9:0];
+          entry.et_events   = '0;
           entry.slot        = slot[3:0];
           entry.seq         = seq[3:0];
           entry.nbeats      = count;
@@ -1420,6 +1431,15 @@ module tb;
             exp_beats.push_back(value);
           end
           exps.push_back(entry);
+        end
+      end
+
+      "et_cover": begin
+        if ($sscanf(text, "%s %h %h", word, a, b) != 3) bad_line(text);
+        else begin
+          n = find_tag(a);
+          if (n < 0) fail($sformatf("line %0d: et_cover of tag %0h without expect", line_no, a));
+          else exps[n].et_events = b[7:0];
         end
       end
 

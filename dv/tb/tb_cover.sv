@@ -46,6 +46,18 @@ module tb_cover
   `TB_COVER(cover_shared_output, COVER_SHARED_OUTPUT)
   `TB_COVER(cover_shared_input, COVER_SHARED_INPUT)
   `TB_COVER(cover_shared_row_read, COVER_SHARED_ROW_READ)
+  `TB_COVER(cover_status_stop_stall, COVER_STATUS_STOP_STALL)
+  `TB_COVER(cover_status_stop_threshold, COVER_STATUS_STOP_THRESHOLD)
+  `TB_COVER(cover_status_stop_frozen, COVER_STATUS_STOP_FROZEN)
+  `TB_COVER(cover_rule_stall, COVER_RULE_STALL)
+  `TB_COVER(cover_rule_threshold, COVER_RULE_THRESHOLD)
+  `TB_COVER(cover_rule_frozen, COVER_RULE_FROZEN)
+  `TB_COVER(cover_rule_check_pass_ok, COVER_RULE_CHECK_PASS_OK)
+  `TB_COVER(cover_rule_check_pass_fail, COVER_RULE_CHECK_PASS_FAIL)
+  `TB_COVER(cover_success_over_rule, COVER_SUCCESS_OVER_RULE)
+  `TB_COVER(cover_cap_over_rule, COVER_CAP_OVER_RULE)
+  `TB_COVER(cover_rules_at_once, COVER_RULES_AT_ONCE)
+  `TB_COVER(cover_rule_u_zero, COVER_RULE_U_ZERO)
 
   `undef TB_COVER
 

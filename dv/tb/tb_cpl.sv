@@ -42,7 +42,7 @@ module tb_cpl
   // Registers followed
   // ===========================================================================
 
-  localparam int NREGS = 10;
+  localparam int NREGS = 13;
   localparam int TAIL = 0;
   localparam int IRQ = 1;
   localparam int FRAMES = 2;
@@ -53,6 +53,9 @@ module tb_cpl
   localparam int INFO = 7;
   localparam int STAT = 8;
   localparam int FATAL = 9;
+  localparam int STOP_STALL = 10;
+  localparam int STOP_THRESHOLD = 11;
+  localparam int STOP_FROZEN = 12;
 
   // Bits 3 and 5 of IRQ_STATUS are set by events other than completions and
   // AXI errors, and the context busy bits of STATUS are not followed.
@@ -66,7 +69,10 @@ module tb_cpl
     32'hFFFF_FFFF,
     32'h0000_FFFF,
     32'h0000_0003,
-    32'h0000_0037
+    32'h0000_0037,
+    32'hFFFF_FFFF,
+    32'hFFFF_FFFF,
+    32'hFFFF_FFFF
   };
 
   localparam logic [31:0] IRQ_FATAL = 32'h10;
@@ -79,32 +85,38 @@ module tb_cpl
     case ({
       addr[15:2], 2'b00
     })
-      16'h007C:        return TAIL;
-      REG_IRQ_STATUS:  return IRQ;
-      REG_CNT_FRAMES:  return FRAMES;
-      REG_CNT_ITERS:   return ITERS;
-      REG_CNT_FAILS:   return FAILS;
-      REG_CNT_LAT_MAX: return LAT_MAX;
-      REG_CNT_ERRORS:  return ERRORS;
-      REG_ERR_INFO:    return INFO;
-      REG_STATUS:      return STAT;
-      REG_FATAL_INFO:  return FATAL;
-      default:         return -1;
+      16'h007C:               return TAIL;
+      REG_IRQ_STATUS:         return IRQ;
+      REG_CNT_FRAMES:         return FRAMES;
+      REG_CNT_ITERS:          return ITERS;
+      REG_CNT_FAILS:          return FAILS;
+      REG_CNT_LAT_MAX:        return LAT_MAX;
+      REG_CNT_ERRORS:         return ERRORS;
+      REG_ERR_INFO:           return INFO;
+      REG_STATUS:             return STAT;
+      REG_FATAL_INFO:         return FATAL;
+      REG_CNT_STOP_STALL:     return STOP_STALL;
+      REG_CNT_STOP_THRESHOLD: return STOP_THRESHOLD;
+      REG_CNT_STOP_FROZEN:    return STOP_FROZEN;
+      default:                return -1;
     endcase
   endfunction
 
   function automatic string reg_name(input int index);
     case (index)
-      TAIL:    return "completion RING_TAIL";
-      IRQ:     return "IRQ_STATUS";
-      FRAMES:  return "CNT_FRAMES";
-      ITERS:   return "CNT_ITERS";
-      FAILS:   return "CNT_FAILS";
-      LAT_MAX: return "CNT_LAT_MAX";
-      ERRORS:  return "CNT_ERRORS";
-      INFO:    return "ERR_INFO";
-      FATAL:   return "FATAL_INFO";
-      default: return "STATUS";
+      TAIL:           return "completion RING_TAIL";
+      IRQ:            return "IRQ_STATUS";
+      FRAMES:         return "CNT_FRAMES";
+      ITERS:          return "CNT_ITERS";
+      FAILS:          return "CNT_FAILS";
+      LAT_MAX:        return "CNT_LAT_MAX";
+      ERRORS:         return "CNT_ERRORS";
+      INFO:           return "ERR_INFO";
+      FATAL:          return "FATAL_INFO";
+      STOP_STALL:     return "CNT_STOP_STALL";
+      STOP_THRESHOLD: return "CNT_STOP_THRESHOLD";
+      STOP_FROZEN:    return "CNT_STOP_FROZEN";
+      default:        return "STATUS";
     endcase
   endfunction
 
@@ -163,11 +175,17 @@ module tb_cpl
   function automatic void apply_record(input logic [127:0] rec, input int number);
     logic [ 7:0] status;
     logic [ 4:0] iters;
+    logic [ 1:0] rule;
     logic [31:0] latency;
     logic [31:0] changed [NREGS];
+    bit          error;
+    bit          failed;
     status  = rec[39:32];
     iters   = rec[52:48];
+    rule    = rec[57:56];
     latency = rec[95:64];
+    error   = status >= 8'd2 && status <= 8'd5;
+    failed  = status == 8'd1 || (status >= 8'd6 && status <= 8'd8);
     foreach (changed[i]) changed[i] = '0;
 
     if (number >= size_first && number <= size_last) begin
@@ -176,20 +194,24 @@ module tb_cpl
       changed[TAIL] = '1;
       value[TAIL]   = 32'(next_index(3, value[TAIL][15:0]));
     end
-    changed[IRQ] = 32'h1 | (status == 8'd1 ? 32'h4 : 0) | (status >= 8'd2 ? 32'h2 : 0);
+    changed[IRQ] = 32'h1 | (failed ? 32'h4 : 0) | (error ? 32'h2 : 0);
     value[IRQ] |= changed[IRQ];
     if (window_bits[IRQ] == 0) known[IRQ] |= changed[IRQ];
-    if (status <= 8'd1) begin
+    if (!error) begin
       changed[FRAMES] = '1;
       value[FRAMES]++;
       changed[ITERS] = '1;
       value[ITERS] += 32'(iters);
     end
-    if (status == 8'd1) begin
+    if (failed) begin
       changed[FAILS] = '1;
       value[FAILS]++;
     end
-    if (status >= 8'd2) begin
+    if (rule != 2'd0) begin
+      changed[STOP_STALL+int'(rule)-1] = '1;
+      value[STOP_STALL+int'(rule)-1]++;
+    end
+    if (error) begin
       changed[ERRORS] = '1;
       value[ERRORS]++;
       changed[INFO] = '1;

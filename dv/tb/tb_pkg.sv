@@ -68,6 +68,9 @@ package tb_pkg;
     logic [4:0]      iters;
     logic            unsat;
     logic            harq_reset;
+    logic [1:0]      rule;
+    logic [9:0]      u_last;
+    logic [7:0]      et_events;
     logic [3:0]      slot;
     logic [3:0]      seq;
     int              nbeats;
@@ -268,8 +271,30 @@ package tb_pkg;
     COVER_SHARED_OUTPUT,
     COVER_SHARED_INPUT,
     COVER_SHARED_ROW_READ,
+    COVER_STATUS_STOP_STALL,
+    COVER_STATUS_STOP_THRESHOLD,
+    COVER_STATUS_STOP_FROZEN,
+    COVER_RULE_STALL,
+    COVER_RULE_THRESHOLD,
+    COVER_RULE_FROZEN,
+    COVER_RULE_CHECK_PASS_OK,
+    COVER_RULE_CHECK_PASS_FAIL,
+    COVER_SUCCESS_OVER_RULE,
+    COVER_CAP_OVER_RULE,
+    COVER_RULES_AT_ONCE,
+    COVER_RULE_U_ZERO,
     COVER_COUNT
   } cover_t;
+
+  // Outcomes that only the model sees, given per job by et_cover, in bit order
+  localparam int ET_EVENTS = 5;
+  localparam cover_t ET_EVENT_COVER[ET_EVENTS] = '{
+    COVER_RULE_CHECK_PASS_FAIL,
+    COVER_SUCCESS_OVER_RULE,
+    COVER_CAP_OVER_RULE,
+    COVER_RULES_AT_ONCE,
+    COVER_RULE_U_ZERO
+  };
 
   localparam string COVER_NAMES[COVER_COUNT] = '{
     "status_ok",
@@ -284,7 +309,19 @@ package tb_pkg;
     "q_switch",
     "shared_output",
     "shared_input",
-    "shared_row_read"
+    "shared_row_read",
+    "status_stop_stall",
+    "status_stop_threshold",
+    "status_stop_frozen",
+    "rule_stall",
+    "rule_threshold",
+    "rule_frozen",
+    "rule_check_pass_ok",
+    "rule_check_pass_fail",
+    "success_over_rule",
+    "cap_over_rule",
+    "rules_at_once",
+    "rule_u_zero"
   };
 
   int cover_events[COVER_COUNT];
@@ -320,10 +357,18 @@ package tb_pkg;
     jobs_by_tag[desc[31:0]] = job;
   endfunction
 
+  function automatic bit decoded_status(input logic [7:0] status);
+    return status <= 8'd1 || (status >= 8'd6 && status <= 8'd8);
+  endfunction
+
   // An urgent record ahead of a lower-class decode whose frame ended first
-  function automatic void cover_record(input logic [31:0] tag, input logic [7:0] status);
+  function automatic void cover_record(input logic [31:0] tag, input logic [7:0] status,
+                                       input logic [1:0] rule);
     job_t job;
     if (status <= 8'd5) cover_events[status]++;
+    if (status >= 8'd6 && status <= 8'd8) cover_events[COVER_STATUS_STOP_STALL+int'(status)-6]++;
+    if (rule != 2'd0) cover_events[COVER_RULE_STALL+int'(rule)-1]++;
+    if (rule != 2'd0 && status == 8'd0) cover_events[COVER_RULE_CHECK_PASS_OK]++;
     if (!jobs_by_tag.exists(tag)) return;
     job = jobs_by_tag[tag];
     if (job.ring == 0 && !job.encode && frame_done.exists(job.tuser)) begin
@@ -337,7 +382,7 @@ package tb_pkg;
         end
       end
     end
-    if (status <= 8'd1 && !job.encode) begin
+    if (decoded_status(status) && !job.encode) begin
       if (last_q_valid && code_q32[job.code] != last_q32) cover_events[COVER_Q_SWITCH]++;
       last_q32     = code_q32[job.code];
       last_q_valid = 1'b1;
@@ -399,8 +444,11 @@ package tb_pkg;
     logic  [ 4:0] iters;
     logic         unsat;
     logic         harq_reset;
+    logic  [ 1:0] rule;
+    logic  [ 9:0] u_last;
     logic  [31:0] latency;
     int           index;
+    int           errors_before;
     string        where;
 
     tag        = rec[31:0];
@@ -410,18 +458,22 @@ package tb_pkg;
     iters      = rec[52:48];
     unsat      = rec[53];
     harq_reset = rec[54];
+    rule       = rec[57:56];
     latency    = rec[95:64];
+    u_last     = rec[105:96];
     records_seen++;
-    where = $sformatf("record %0d at %08h tag %0h", records_seen, addr, tag);
-    $display("INFO cycle %0d: %s status %0d iters %0d unsat %0d slot %0d seq %0d latency %0d",
-             cycle, where, status, iters, unsat, slot, seq, latency);
+    errors_before = errors;
+    where         = $sformatf("record %0d at %08h tag %0h", records_seen, addr, tag);
+    $display(
+      "INFO cycle %0d: %s status %0d iters %0d unsat %0d rule %0d u_last %0d slot %0d seq %0d latency %0d",
+      cycle, where, status, iters, unsat, rule, u_last, slot, seq, latency);
 
     if ($isunknown(rec)) fail($sformatf("%s has unknown bits %032h", where, rec));
-    if (rec[63:55] != '0 || rec[127:96] != '0) begin
+    if (rec[55] != '0 || rec[63:58] != '0 || rec[127:106] != '0) begin
       fail($sformatf("%s reserved bits not zero %032h", where, rec));
     end
 
-    cover_record(tag, status);
+    cover_record(tag, status, rule);
 
     index = -1;
     for (int i = 0; i < exps.size(); i++) begin
@@ -455,6 +507,12 @@ package tb_pkg;
     if (harq_reset != exps[index].harq_reset) begin
       fail($sformatf("%s harq_reset %0d, expected %0d", where, harq_reset, exps[index].harq_reset));
     end
+    if (rule != exps[index].rule) begin
+      fail($sformatf("%s rule %0d, expected %0d", where, rule, exps[index].rule));
+    end
+    if (u_last != exps[index].u_last) begin
+      fail($sformatf("%s u_last %0d, expected %0d", where, u_last, exps[index].u_last));
+    end
     if (slot != exps[index].slot || seq != exps[index].seq) begin
       fail($sformatf(
            "%s slot %0d seq %0d, expected slot %0d seq %0d",
@@ -470,6 +528,13 @@ package tb_pkg;
     end
     if (exps[index].nbeats == 0 && latency != 0) begin
       fail($sformatf("%s latency %0d for a job without output", where, latency));
+    end
+
+    // Outcomes the model saw count only for a record that matches it
+    if (errors == errors_before) begin
+      for (int i = 0; i < ET_EVENTS; i++) begin
+        if (exps[index].et_events[i]) cover_events[ET_EVENT_COVER[i]]++;
+      end
     end
   endfunction
 
