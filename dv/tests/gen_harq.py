@@ -18,6 +18,7 @@ from model.channel import make_frame  # noqa: E402
 from model.code import Code  # noqa: E402
 from model.construct import staircase_pattern  # noqa: E402
 from model.encode import info_beats, run_encode_job  # noqa: E402
+from model.decoder import ET_EVENTS  # noqa: E402
 from model.harq import HarqStore, combine, run_harq_job  # noqa: E402
 from model.ratematch import buffer_length, frame_positions  # noqa: E402
 
@@ -44,6 +45,8 @@ REG_CNT_FAILS     = 0x0088
 REG_CNT_LAT_MAX   = 0x008C
 REG_CNT_DROPS     = 0x0090
 REG_CNT_ERRORS    = 0x0094
+REG_CNT_STOP      = [0x0098, 0x009C, 0x00A0]
+REG_ET_SET        = [0x00B0, 0x00B4, 0x00B8]
 
 # Reset value of FRAME_TIMEOUT
 DEFAULT_TIMEOUT = 65536
@@ -157,12 +160,33 @@ def pattern_vector(q, symbol, pattern):
 # Stimulus helpers
 # =============================================================================
 
-def expect(stim, result):
+def expect_fields(result, harq_field):
+    """Fields of an expect line. The rule and u_last go last, only where
+    either is not 0, and harq_reset comes before them."""
     cpl = result.completion
-    stim.cmd("expect", f"{cpl.tag:08X}", f"{cpl.status:X}", f"{cpl.iters:X}", int(cpl.unsat),
-             f"{cpl.slot:X}", f"{cpl.seq:X}", f"{len(result.beats):X}", int(cpl.harq_reset))
+    fields = ["expect", f"{cpl.tag:08X}", f"{cpl.status:X}", f"{cpl.iters:X}", int(cpl.unsat),
+              f"{cpl.slot:X}", f"{cpl.seq:X}", f"{len(result.beats):X}"]
+    if harq_field or cpl.rule or cpl.u_last:
+        fields.append(int(cpl.harq_reset))
+    if cpl.rule or cpl.u_last:
+        fields += [cpl.rule, f"{cpl.u_last:X}"]
+    return fields
+
+
+def et_cover(stim, result):
+    """Rule outcomes of the model that the record does not show, for the
+    testbench's cover points."""
+    events = result.decode.events if result.decode is not None else set()
+    mask = sum(1 << bit for bit, name in enumerate(ET_EVENTS) if name in events)
+    if mask:
+        stim.cmd("et_cover", f"{result.completion.tag:08X}", f"{mask:X}")
+
+
+def expect(stim, result):
+    stim.cmd(*expect_fields(result, True))
     for beat in result.beats:
         stim.cmd(f"{beat:064X}")
+    et_cover(stim, result)
     stim.note_expect(result)
     stim.jobs += 1
     stim.results.append(result)
@@ -173,7 +197,8 @@ def describe(stim, desc, result, note):
     kind = "encode" if desc.encode else (f"E {desc.e} k0 {desc.k0} S {desc.s} P {desc.p} nc "
                                          f"{desc.nc} cap {desc.cap} combine "
                                          f"{int(desc.harq_combine)}")
-    stim.comment(f"job {desc.tag:08X} slot {desc.slot} code {desc.code} {kind}: status "
+    rules = f" et_set {desc.et_set}, rule {cpl.rule} u_last {cpl.u_last}" if desc.et_set else ""
+    stim.comment(f"job {desc.tag:08X} slot {desc.slot} code {desc.code} {kind}{rules}: status "
                  f"{cpl.status} iters {cpl.iters} harq_reset {int(cpl.harq_reset)} {note}")
 
 
@@ -185,7 +210,8 @@ def send(stim, desc, frame, q, ring=NORMAL):
 def harq_job(stim, store, desc, frame, ring=NORMAL, note="", send_frame=True):
     """Decode job of the default build against the process store."""
     code, valid = stim.codes[desc.code]
-    result = run_harq_job(desc, code, valid, frame, stim.offset, store, stim.build)
+    result = run_harq_job(desc, code, valid, frame, stim.offset, store, stim.build,
+                          et_sets=stim.et_sets)
     describe(stim, desc, result, note)
     if send_frame:
         send(stim, desc, frame, code.q, ring)
@@ -198,7 +224,8 @@ def plain_job(stim, desc, frame, ring=NORMAL, note="", status=None):
     cannot see from one job alone, such as a preemption."""
     code, valid = stim.codes[desc.code]
     if status is None:
-        result = run_job(desc, code, valid, frame, stim.offset, stim.build)
+        result = run_job(desc, code, valid, frame, stim.offset, stim.build,
+                         et_sets=stim.et_sets)
     else:
         result = JobResult(Completion(desc.tag, status, desc.slot, desc.seq), [])
     describe(stim, desc, result, note)

@@ -15,9 +15,9 @@ import numpy as np
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(HERE, ".."))
 
-from model.block import (DEFAULT_BUILD, DESC_INVALID, MIN_BUILD, OK, DECODE_FAIL,  # noqa: E402
-                         PREEMPTED, Completion, Descriptor, JobResult,
-                         frame_beats, output_beats, run_job)
+from model.block import (DECODED, DEFAULT_BUILD, DESC_INVALID, ERRORS, FAILED,  # noqa: E402
+                         MIN_BUILD, OK, DECODE_FAIL, PREEMPTED, Completion, Descriptor,
+                         JobResult, frame_beats, output_beats, run_job)
 from model.channel import COST_SCALE, make_frame  # noqa: E402
 from model.checknode import Stats  # noqa: E402
 from model.code import Code  # noqa: E402
@@ -27,9 +27,10 @@ from model.ratematch import buffer_length, frame_positions  # noqa: E402
 from model.harq import HarqStore  # noqa: E402
 from gen_harq import (CPL_BASE, CPL_RING, CPL_RING_SIZE, DECERR, DESC_BASE,  # noqa: E402
                       DESC_RING_SIZE, HARQ_TESTS, IRQ_COMPLETION_BITS, IRQ_FATAL, REG_CNT_ERRORS,
-                      REG_CNT_FAILS, REG_CNT_FRAMES, REG_CNT_ITERS, REG_CTRL, REG_ERR_INFO,
-                      REG_FATAL_INFO, REG_FRAME_TIMEOUT, REG_ID, REG_IRQ_ENABLE, REG_IRQ_STATUS,
-                      REG_OFFSET, REG_STATUS, RING_BASE, RING_HEAD, RING_SIZE, RING_TAIL, SLVERR,
+                      REG_CNT_FAILS, REG_CNT_FRAMES, REG_CNT_ITERS, REG_CNT_STOP, REG_CTRL,
+                      REG_ERR_INFO, REG_ET_SET, REG_FATAL_INFO, REG_FRAME_TIMEOUT, REG_ID,
+                      REG_IRQ_ENABLE, REG_IRQ_STATUS, REG_OFFSET, REG_STATUS, RING_BASE,
+                      RING_HEAD, RING_SIZE, RING_TAIL, SLVERR, et_cover, expect_fields,
                       fatal_info, harq_job, load_code, read_fatal_info, ring_reg)
 from gen_directed import DIRECTED_TESTS  # noqa: E402
 from gen_rings import RING_TESTS  # noqa: E402
@@ -84,6 +85,8 @@ class Stim:
         self.open_bound = None
         self.bounded = []
         self.backpressure = False
+        self.et_sets = [0, 0, 0]
+        self.et_counters = False
 
     def comment(self, text):
         self.lines.append("# " + text)
@@ -157,6 +160,7 @@ class Stim:
     def reset(self, cycles):
         self.cmd("reset", cycles)
         self.counted_from = len(self.results)
+        self.et_sets = [0, 0, 0]
 
     def setup(self, codes, reset=10):
         if reset:
@@ -193,6 +197,13 @@ class Stim:
         self.offset = offset
         self.wr(REG_OFFSET, offset)
 
+    def set_rules(self, number, rules):
+        """Write ET_SET number (1 to 3). The model takes it for every job
+        predicted after this."""
+        self.et_sets[number - 1] = rules.word()
+        self.et_counters = True
+        self.wr(REG_ET_SET[number - 1], rules.word())
+
     # -------------------------------------------------------------------------
     # Jobs
     # -------------------------------------------------------------------------
@@ -212,19 +223,18 @@ class Stim:
             self.cmd(int(i == len(beats) - 1), f"{beat:0128X}")
 
     def expect(self, result):
-        cpl = result.completion
-        self.cmd("expect", f"{cpl.tag:08X}", f"{cpl.status:X}", f"{cpl.iters:X}",
-                 int(cpl.unsat), f"{cpl.slot:X}", f"{cpl.seq:X}", f"{len(result.beats):X}")
+        self.cmd(*expect_fields(result, False))
         for beat in result.beats:
             self.cmd(f"{beat:064X}")
+        et_cover(self, result)
         self.note_expect(result)
         self.jobs += 1
 
-    def predict(self, desc, frame, offset=None, note=""):
+    def predict(self, desc, frame, offset=None, note="", et_sets=None):
         """Model result of a job, with the decoded word checked by galois."""
         code, valid = self.codes.get(desc.code, (None, False))
         result = run_job(desc, code, valid, frame, self.offset if offset is None else offset,
-                         self.build)
+                         self.build, et_sets=self.et_sets if et_sets is None else et_sets)
         cpl = result.completion
         if cpl.status == OK:
             if not code.galois_check(result.decode.decisions):
@@ -232,29 +242,30 @@ class Stim:
             self.galois_words += 1
         self.comment(f"job {desc.tag:08X} slot {desc.slot} code {desc.code} E {desc.e} k0 "
                      f"{desc.k0} S {desc.s} P {desc.p} nc {desc.nc} cap {desc.cap} et_disable "
-                     f"{int(desc.et_disable)}: status {cpl.status} iters {cpl.iters} {note}")
+                     f"{int(desc.et_disable)}{rule_note(desc, cpl)}: status {cpl.status} iters "
+                     f"{cpl.iters} {note}")
         return result
 
     def send(self, desc, frame):
         code, _ = self.codes.get(desc.code, (None, False))
         self.frame(desc, frame, code.q if code else 4)
 
-    def job(self, desc, frame, ring=1, offset=None, note="", expect=True):
+    def job(self, desc, frame, ring=1, offset=None, note="", expect=True, et_sets=None):
         if not expect:
             self.comment(f"job {desc.tag:08X} slot {desc.slot} code {desc.code} E {desc.e}, "
                          f"no record expected: {note}")
             self.post(desc, ring)
             self.send(desc, frame)
             return None
-        result = self.predict(desc, frame, offset, note)
+        result = self.predict(desc, frame, offset, note, et_sets)
         self.post(desc, ring)
         self.send(desc, frame)
         self.expect(result)
         self.results.append(result)
         return result
 
-    def expect_job(self, desc, frame, offset=None, note=""):
-        result = self.predict(desc, frame, offset, note)
+    def expect_job(self, desc, frame, offset=None, note="", et_sets=None):
+        result = self.predict(desc, frame, offset, note, et_sets)
         self.expect(result)
         self.results.append(result)
         return result
@@ -307,12 +318,16 @@ class Stim:
         """Counter reads after the last completion."""
         counted = self.results[self.counted_from:]
         statuses = [r.completion.status for r in counted]
-        decoded = [r for r in counted if r.completion.status in (OK, DECODE_FAIL)]
+        decoded = [r for r in counted if r.completion.status in DECODED]
+        reads = [(REG_CNT_FRAMES, len(decoded)),
+                 (REG_CNT_ITERS, sum(r.completion.iters for r in decoded)),
+                 (REG_CNT_FAILS, sum(s in FAILED for s in statuses)),
+                 (REG_CNT_ERRORS, sum(s in ERRORS for s in statuses))]
+        if self.et_counters:
+            rules = [r.completion.rule for r in counted]
+            reads += [(addr, rules.count(rule)) for rule, addr in enumerate(REG_CNT_STOP, 1)]
         self.final.append("wait 20")
-        for addr, value in [(REG_CNT_FRAMES, len(decoded)),
-                            (REG_CNT_ITERS, sum(r.completion.iters for r in decoded)),
-                            (REG_CNT_FAILS, statuses.count(DECODE_FAIL)),
-                            (REG_CNT_ERRORS, sum(s >= DESC_INVALID for s in statuses))]:
+        for addr, value in reads:
             self.final.append(f"rd {addr:04X} {value:08X} FFFFFFFF 0")
 
     def end(self, path):
@@ -336,6 +351,12 @@ class Stim:
 # =============================================================================
 # Frame helpers
 # =============================================================================
+
+def rule_note(desc, cpl):
+    if not desc.et_set:
+        return ""
+    return f" et_set {desc.et_set}, rule {cpl.rule} u_last {cpl.u_last}"
+
 
 def galois_sanity(code):
     """galois must accept the zero word and refuse a word with one nonzero symbol."""
