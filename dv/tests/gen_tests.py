@@ -33,6 +33,7 @@ from gen_harq import (CPL_BASE, CPL_RING, CPL_RING_SIZE, DECERR, DESC_BASE,  # n
                       RING_HEAD, RING_SIZE, RING_TAIL, SLVERR, et_cover, expect_fields,
                       fatal_info, harq_job, load_code, read_fatal_info, ring_reg)
 from gen_directed import DIRECTED_TESTS  # noqa: E402
+from gen_et import ET_TESTS  # noqa: E402
 from gen_rings import RING_TESTS  # noqa: E402
 from gen_soak import SOAK_TESTS  # noqa: E402
 from gen_soak2 import SOAK2_TESTS  # noqa: E402
@@ -1491,6 +1492,7 @@ TESTS = {
     **SOAK3_TESTS,
     **RING_TESTS,
     **DIRECTED_TESTS,
+    **ET_TESTS,
 }
 
 
