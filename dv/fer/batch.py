@@ -7,6 +7,7 @@ from dataclasses import dataclass
 import numpy as np
 
 from model.checknode import C2V_MAX, COST_MAX
+from model.decoder import NO_RULES, RULE_FROZEN, RULE_NONE, RULE_STALL, RULE_THRESHOLD
 from model.gf import field
 from model.ratematch import buffer_length, buffer_position
 
@@ -141,7 +142,7 @@ def recover(code, frames, k0, s, p, fmt):
 
 def layer_update(layout, layer, app, decisions, old, nc, fmt):
     """Update every check of one layer for all frames. Returns the new C2V
-    messages, the satisfied-as-read flags (B,) and the changed flags (B,)."""
+    messages, the checks not satisfied as read (B,) and the changed flags (B,)."""
     q = layout.q
     batch = app.shape[0]
     flat = app.reshape(batch, -1)
@@ -211,9 +212,9 @@ def layer_update(layout, layer, app, decisions, old, nc, fmt):
     flat[:, layer.scatter] = stored
     decisions[:, layer.symbols] = layer.mul_inv[columns[None, None, :], z_new]
 
-    satisfied = (np.bitwise_xor.reduce(read, axis=2) == 0).all(axis=1)
+    unsat = np.count_nonzero(np.bitwise_xor.reduce(read, axis=2), axis=1)
     changed = (z_new != read).any(axis=(1, 2))
-    return c2v, satisfied, changed
+    return c2v, unsat, changed
 
 
 def checks_satisfied(layout, decisions):
@@ -234,51 +235,80 @@ class BatchResult:
     decisions: np.ndarray   # (B, N)
     iters: np.ndarray       # (B,)
     ok: np.ndarray          # (B,)
+    rule: np.ndarray        # (B,) rule that stopped the frame, RULE_NONE for none
+    u_last: np.ndarray      # (B,) U of the last iteration run
 
 
-def decode(layout, app, decisions, nc, cap, fmt, et_disable=False):
+def rule_fired(rules, unsat, changed):
+    """First rule whose condition holds after the last iteration of the
+    histories (frames, i) of U_j and C_j, per frame, whatever U_i."""
+    frames, i = unsat.shape
+    rule = np.full(frames, RULE_NONE)
+
+    # Written in reverse precedence so that the first rule that holds is kept
+    if rules.frozen and i >= rules.frozen:
+        rule[~changed[:, i - rules.frozen:].any(axis=1)] = RULE_FROZEN
+    if rules.threshold_iter == i:
+        rule[unsat[:, -1] > rules.threshold_count] = RULE_THRESHOLD
+    if rules.stall and i > rules.stall:
+        window = unsat[:, i - rules.stall:].min(axis=1)
+        rule[window >= unsat[:, :i - rules.stall].min(axis=1)] = RULE_STALL
+    return rule
+
+
+def decode(layout, app, decisions, nc, cap, fmt, et_disable=False, rules=NO_RULES):
     """Layered decode of B frames. Frames that stop early leave the batch, so
     the rest of the work shrinks as the frames converge."""
     batch = app.shape[0]
     result = BatchResult(decisions=decisions.copy(), iters=np.full(batch, cap),
-                         ok=np.zeros(batch, dtype=bool))
+                         ok=np.zeros(batch, dtype=bool), rule=np.full(batch, RULE_NONE),
+                         u_last=np.zeros(batch, dtype=np.int64))
+    unsat_seen = np.zeros((batch, cap), dtype=np.int64)
+    changed_seen = np.zeros((batch, cap), dtype=bool)
     live = np.arange(batch)
     app = app.copy()
     decisions = decisions.copy()
     old = [None] * len(layout.layers)
-    all_sat = np.ones(batch, dtype=bool)
-    any_changed = np.zeros(batch, dtype=bool)
 
     for k in range(1, cap + 1):
-        all_sat = np.ones(live.size, dtype=bool)
+        unsat = np.zeros(live.size, dtype=np.int64)
         any_changed = np.zeros(live.size, dtype=bool)
         for number, layer in enumerate(layout.layers):
-            old[number], satisfied, changed = layer_update(layout, layer, app, decisions,
-                                                           old[number], nc, fmt)
-            all_sat &= satisfied
+            old[number], layer_unsat, changed = layer_update(layout, layer, app, decisions,
+                                                             old[number], nc, fmt)
+            unsat += layer_unsat
             any_changed |= changed
-        if et_disable:
-            continue
+        unsat_seen[live, k - 1] = unsat
+        changed_seen[live, k - 1] = any_changed
+        result.u_last[live] = unsat
+        if k == cap:
+            break
 
-        # Retire converged frames
-        done = all_sat & ~any_changed
+        # Syndrome stop, then a rule while some check fails
+        success = (unsat == 0) & ~any_changed & (not et_disable)
+        rule = rule_fired(rules, unsat_seen[live, :k], changed_seen[live, :k])
+        rule[unsat == 0] = RULE_NONE
+        done = success | (rule != RULE_NONE)
         if done.any():
-            result.decisions[live[done]] = decisions[done]
-            result.iters[live[done]] = k
-            result.ok[live[done]] = True
+            where = live[done]
+            result.decisions[where] = decisions[done]
+            result.iters[where] = k
+            result.rule[where] = rule[done]
+            passed = checks_satisfied(layout, decisions[done])
+            result.ok[where] = success[done] | (any_changed[done] & passed)
             keep = ~done
             live = live[keep]
             app = app[keep]
             decisions = decisions[keep]
-            old = [message[keep] if message is not None else None for message in old]
-            all_sat = all_sat[keep]
+            old = [message[keep] for message in old]
+            unsat = unsat[keep]
             any_changed = any_changed[keep]
         if live.size == 0:
             return result
 
     # Iteration cap, with the check-only pass after a change
     result.decisions[live] = decisions
-    result.ok[live] = np.where(any_changed, checks_satisfied(layout, decisions), all_sat)
+    result.ok[live] = np.where(any_changed, checks_satisfied(layout, decisions), unsat == 0)
     return result
 
 
