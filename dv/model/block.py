@@ -93,8 +93,9 @@ class Descriptor:
         return cls(tag=value & 0xFFFFFFFF, slot=value >> 32 & 0xF, seq=value >> 36 & 0xF,
                    code=value >> 40 & 0xF, encode=bool(value >> 44 & 1),
                    harq_combine=bool(value >> 45 & 1), et_disable=bool(value >> 46 & 1),
-                   nc=value >> 48 & 0x3, et_set=value >> 50 & 0x3, cap=value >> 56 & 0x1F, e=value >> 64 & 0xFFFF,
-                   k0=value >> 80 & 0xFFFF, s=value >> 96 & 0xFFFF, p=value >> 112 & 0xFFFF)
+                   nc=value >> 48 & 0x3, et_set=value >> 50 & 0x3, cap=value >> 56 & 0x1F,
+                   e=value >> 64 & 0xFFFF, k0=value >> 80 & 0xFFFF, s=value >> 96 & 0xFFFF,
+                   p=value >> 112 & 0xFFFF)
 
     @property
     def tuser(self):

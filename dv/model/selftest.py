@@ -13,6 +13,8 @@ from .block import Descriptor, run_job
 from .channel import make_frame
 from .checknode import Stats, check_node, normalize
 from .code import Code
+from .decoder import RULE_FROZEN, RULE_STALL, RULE_THRESHOLD, EtRules, decode
+from .ratematch import recover
 
 CODE_DIR = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases", "codes")
 
@@ -77,9 +79,65 @@ def main():
           f"{gf32.select_agree}, shared states {gf32.shared_state}, pair wins {gf32.pair_wins}")
     if gf32.select_agree != gf32.checks:
         failures += 1
+    failures += rule_examples()
+    failures += rule_forms(nrng)
     print(f"galois checks {galois_checks}")
     print(f"{failures} failed")
     return 1 if failures else 0
+
+
+# =============================================================================
+# Early-termination rules
+# =============================================================================
+
+# U and C sequences with the rules that hold at their last iteration, worked
+# by hand from the rule table of the specification
+RULE_EXAMPLES = [
+    (EtRules(stall=1), [50, 50], [1, 1], [RULE_STALL]),
+    (EtRules(stall=1), [50, 49], [1, 1], []),
+    (EtRules(stall=2), [50, 40, 45], [1, 1, 1], []),
+    (EtRules(stall=2), [50, 40, 45, 41], [1, 1, 1, 1], [RULE_STALL]),
+    (EtRules(stall=2), [50, 40, 45, 39], [1, 1, 1, 1], []),
+    (EtRules(stall=3), [7, 7, 7], [1, 1, 1], []),
+    (EtRules(threshold_iter=2, threshold_count=30), [50, 31], [1, 1], [RULE_THRESHOLD]),
+    (EtRules(threshold_iter=2, threshold_count=31), [50, 31], [1, 1], []),
+    (EtRules(threshold_iter=2), [50, 31, 31], [1, 1, 1], []),
+    (EtRules(frozen=2), [9, 9], [1, 0], []),
+    (EtRules(frozen=2), [9, 9, 9], [1, 0, 0], [RULE_FROZEN]),
+    (EtRules(stall=1, frozen=1, threshold_iter=2), [9, 9], [0, 0],
+     [RULE_STALL, RULE_THRESHOLD, RULE_FROZEN]),
+]
+
+
+def rule_examples():
+    failures = 0
+    for rules, unsat, changed, held in RULE_EXAMPLES:
+        if rules.conditions(unsat, changed) != held:
+            print(f"FAIL rules {rules} on U {unsat} C {changed}: expected {held}")
+            failures += 1
+        if EtRules.from_word(rules.word()) != rules:
+            print(f"FAIL rules {rules}: ET_SET word {rules.word():08X} does not read back")
+            failures += 1
+    print(f"rule examples {len(RULE_EXAMPLES)}, {failures} failed")
+    return failures
+
+
+def rule_forms(nrng):
+    """Both forms of decode give the same U sequence, rule and decisions."""
+    failures = 0
+    code = Code.load(os.path.join(CODE_DIR, "gf4_z16_mb2.txt"))
+    for trial in range(6):
+        word = code.encode([0] * code.km)
+        frame = make_frame(code, word, code.n, 0, 0, 0, 2.0, nrng)
+        rules = EtRules(stall=1 + trial % 3, frozen=trial % 2, threshold_iter=trial)
+        results = [decode(code, recover(code, frame, 0, 0, 0), 1, 12, False, 1, trace, rules)
+                   for trace in (None, lambda *args: None)]
+        seen = [(r.unsat, r.rule, r.iters, r.ok, r.decisions) for r in results]
+        if seen[0] != seen[1]:
+            print(f"FAIL rule forms trial {trial}: {seen[0][:4]} against {seen[1][:4]}")
+            failures += 1
+    print(f"rule forms 6, {failures} failed")
+    return failures
 
 
 if __name__ == "__main__":
