@@ -1394,6 +1394,8 @@ module tb;
         logic    [31:0] seq;
         logic    [31:0] rule;
         logic    [31:0] u_last;
+        // A scan past the end of the line does not return the count of the
+        // fields read, so the shorter forms are scanned again
         harq   = 0;
         rule   = 0;
         u_last = 0;
@@ -1402,6 +1404,11 @@ module tb;
         if (n != 11) begin
           rule   = 0;
           u_last = 0;
+          n = $sscanf(text, "%s %h %h %h %h %h %h %h %h", word, a, b, c, d, slot, seq, count, harq);
+        end
+        if (n != 9 && n != 11) begin
+          harq = 0;
+          n    = $sscanf(text, "%s %h %h %h %h %h %h %h", word, a, b, c, d, slot, seq, count);
         end
         if (n != 8 && n != 9 && n != 11) bad_line(text);
         else begin
