@@ -274,12 +274,17 @@ def differs_after(stim, entry, desc, frame, iters):
     return words[0] != words[1]
 
 
+# Cycles for the end of the intake and a readout of at most five beats, small
+# enough that a decode which runs on to its cap of 31 fails the bound
+G20_READOUT = 40
+
+
 def g20_bound(stim, desc, result):
     code = stim.codes[desc.code][0]
     iters = result.completion.iters
-    limit = decode_time(code, iters) + iters - 1 + ALLOWANCE
+    limit = decode_time(code, iters) + iters - 1 + G20_READOUT
     stim.comment(f"decode time of {iters} iterations {decode_time(code, iters)}, "
-                 f"{iters - 1} cycles for the rule decision, allowance {ALLOWANCE}")
+                 f"{iters - 1} cycles for the rule decision, readout {G20_READOUT}")
     stim.cmd("latency_bound", f"{desc.tag:08X}", limit)
 
 
