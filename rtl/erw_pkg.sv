@@ -461,26 +461,26 @@ package erw_pkg;
     logic [3:0]          rsvd1;
     logic [ET_SET_W-1:0] et_set;
     logic [1:0]          nc;
-    logic              rsvd0;
-    logic              et_disable;
-    logic              harq_combine;
-    logic              encode;
-    logic [CODE_W-1:0] code;
-    logic [SEQ_W-1:0]  seq;
-    logic [SLOT_W-1:0] slot;
-    logic [31:0]       tag;
+    logic                rsvd0;
+    logic                et_disable;
+    logic                harq_combine;
+    logic                encode;
+    logic [CODE_W-1:0]   code;
+    logic [SEQ_W-1:0]    seq;
+    logic [SLOT_W-1:0]   slot;
+    logic [31:0]         tag;
   } desc_t;
 
   typedef enum logic [7:0] {
-    ST_OK            = 8'd0,
-    ST_DECODE_FAIL   = 8'd1,
-    ST_DESC_INVALID  = 8'd2,
-    ST_FRAME_LENGTH  = 8'd3,
-    ST_FRAME_MISSING = 8'd4,
-    ST_PREEMPTED     = 8'd5,
-    ST_STOP_STALL    = 8'd6,
+    ST_OK             = 8'd0,
+    ST_DECODE_FAIL    = 8'd1,
+    ST_DESC_INVALID   = 8'd2,
+    ST_FRAME_LENGTH   = 8'd3,
+    ST_FRAME_MISSING  = 8'd4,
+    ST_PREEMPTED      = 8'd5,
+    ST_STOP_STALL     = 8'd6,
     ST_STOP_THRESHOLD = 8'd7,
-    ST_STOP_FROZEN   = 8'd8
+    ST_STOP_FROZEN    = 8'd8
   } status_e;
 
   typedef struct packed {
@@ -491,12 +491,12 @@ package erw_pkg;
     rule_e              rule;
     logic               rsvd0;
     logic               harq_reset;
-    logic              unsat;
-    logic [ITER_W-1:0] iters;
-    logic [SEQ_W-1:0]  seq;
-    logic [SLOT_W-1:0] slot;
-    status_e           status;
-    logic [31:0]       tag;
+    logic               unsat;
+    logic [ITER_W-1:0]  iters;
+    logic [SEQ_W-1:0]   seq;
+    logic [SLOT_W-1:0]  slot;
+    status_e            status;
+    logic [31:0]        tag;
   } cpl_t;
 
   typedef enum logic [1:0] {

@@ -1591,13 +1591,26 @@ module tb;
         logic    [31:0] u_last;
         // A scan past the end of the line does not return the count of the
         // fields read, so the shorter forms are scanned again
-        harq   = 0;
-        rule   = 0;
+        harq = 0;
+        rule = 0;
         u_last = 0;
-        n = $sscanf(text, "%s %h %h %h %h %h %h %h %h %h %h", word, a, b, c, d, slot, seq, count,
-                    harq, rule, u_last);
+        n = $sscanf(
+          text,
+          "%s %h %h %h %h %h %h %h %h %h %h",
+          word,
+          a,
+          b,
+          c,
+          d,
+          slot,
+          seq,
+          count,
+          harq,
+          rule,
+          u_last
+        );
         if (n != 11) begin
-          rule   = 0;
+          rule = 0;
           u_last = 0;
           n = $sscanf(text, "%s %h %h %h %h %h %h %h %h", word, a, b, c, d, slot, seq, count, harq);
         end
