@@ -59,6 +59,7 @@ module erw_jobq
   output logic                   frm_act_valid_o,
   output frm_act_t               frm_act_o,
   input  logic                   frm_last_i,
+  input  logic      [ LAT_W-1:0] frm_last_lat_i,
   input  logic                   frm_done_valid_i,
   input  frm_done_t              frm_done_i,
 
@@ -242,6 +243,7 @@ module erw_jobq
     .frm_act_valid_o (frm_act_valid_o),
     .frm_act_o       (frm_act_o),
     .frm_last_i      (frm_last_i),
+    .frm_last_lat_i  (frm_last_lat_i),
     .frm_done_valid_i(frm_done_valid_i),
     .frm_done_i      (frm_done_i),
     .dec_cmd_valid_o (dec_cmd_valid_o),

@@ -54,9 +54,10 @@ module erw_jobq_ctx
   output logic    [NUM_CTX-1:0][ITER_W-1:0] ctx_iters_o,
   output logic    [NUM_CTX-1:0][ LAT_W-1:0] ctx_lat_o,
 
-  input logic      frm_last_i,
-  input logic      frm_done_valid_i,
-  input frm_done_t frm_done_i,
+  input logic                  frm_last_i,
+  input logic      [LAT_W-1:0] frm_last_lat_i,
+  input logic                  frm_done_valid_i,
+  input frm_done_t             frm_done_i,
 
   output logic      dec_cmd_valid_o,
   input  logic      dec_cmd_ready_i,
@@ -321,6 +322,31 @@ module erw_jobq_ctx
     end
   end
 
+  // Latency at the end of the last beat's report, and one count ahead of it
+  // for the wait of a process. Both take their flags from the value.
+  logic             last_lat_low_full;
+  logic             last_lat_high_full;
+  logic [LAT_W-1:0] last_wait;
+  logic             last_wait_low_full;
+  logic             last_wait_high_full;
+
+  assign last_lat_low_full  = &frm_last_lat_i[LatHalf-1:0];
+  assign last_lat_high_full = &frm_last_lat_i[LAT_W-1:LatHalf];
+
+  always_comb begin
+    last_wait           = frm_last_lat_i;
+    last_wait_low_full  = last_lat_low_full;
+    last_wait_high_full = last_lat_high_full;
+    if (!(last_lat_low_full && last_lat_high_full)) begin
+      last_wait[LatHalf-1:0] = frm_last_lat_i[LatHalf-1:0] + 1'b1;
+      last_wait_low_full     = frm_last_lat_i[LatHalf-1:0] == HalfNearFull;
+      if (last_lat_low_full) begin
+        last_wait[LAT_W-1:LatHalf] = frm_last_lat_i[LAT_W-1:LatHalf] + 1'b1;
+        last_wait_high_full        = frm_last_lat_i[LAT_W-1:LatHalf] == HalfNearFull;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ctx_state_q         <= {NUM_CTX{CTX_FREE}};
@@ -361,11 +387,11 @@ module erw_jobq_ctx
         end
       end
 
-      // frm_last_i comes one cycle after the edge that took the last beat
+      // The last beat's report carries the latency at its end
       if (frm_last_i && !recv_proc_q && !recv_enc_i) begin
-        ctx_lat_q[recv_ctx_q]           <= LAT_W'(1);
-        ctx_lat_low_full_q[recv_ctx_q]  <= 1'b0;
-        ctx_lat_high_full_q[recv_ctx_q] <= 1'b0;
+        ctx_lat_q[recv_ctx_q]           <= frm_last_lat_i;
+        ctx_lat_low_full_q[recv_ctx_q]  <= last_lat_low_full;
+        ctx_lat_high_full_q[recv_ctx_q] <= last_lat_high_full;
         ctx_lat_load_q[recv_ctx_q]      <= 1'b0;
         ctx_lat_run_q[recv_ctx_q]       <= 1'b1;
       end
@@ -444,10 +470,8 @@ module erw_jobq_ctx
   end
 
   // Wait of each decode slot from the last input beat of its frame, counted
-  // like the latency. frm_last_i comes one cycle after the edge that took the
-  // last beat, so the wait starts at 2 there, where a frame written into a
-  // context starts at 1, because the context takes it one cycle after the
-  // claim.
+  // like the latency. It starts one count ahead of the latency, because a
+  // context takes it one cycle after the claim.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       proc_wait_q           <= '0;
@@ -456,9 +480,9 @@ module erw_jobq_ctx
     end else begin
       for (int p = 0; p < NUM_PROC; p++) begin
         if (frm_last_i && !recv_slot_q[SLOT_W-1] && recv_slot_q[PROC_W-1:0] == PROC_W'(p)) begin
-          proc_wait_q[p]           <= LAT_W'(2);
-          proc_wait_low_full_q[p]  <= 1'b0;
-          proc_wait_high_full_q[p] <= 1'b0;
+          proc_wait_q[p]           <= last_wait;
+          proc_wait_low_full_q[p]  <= last_wait_low_full;
+          proc_wait_high_full_q[p] <= last_wait_high_full;
         end else if (!(proc_wait_low_full_q[p] && proc_wait_high_full_q[p])) begin
           proc_wait_q[p][LatHalf-1:0] <= proc_wait_q[p][LatHalf-1:0] + 1'b1;
           proc_wait_low_full_q[p]     <= proc_wait_q[p][LatHalf-1:0] == HalfNearFull;
@@ -625,6 +649,11 @@ module erw_jobq_ctx
   `ERW_ASSERT(
     a_frm_done_loading,
     frm_done_valid_i && !frm_done_i.dropped && !recv_proc_q && !frm_done_i.enc |-> ctx_state_q[frm_done_i.ctx] == CTX_LOAD)
+  `ERW_ASSERT_KNOWN(a_last_lat_known, frm_last_i, frm_last_lat_i)
+  `ERW_ASSERT(a_last_lat_counted, frm_last_i |-> frm_last_lat_i != '0)
+  `ERW_ASSERT(
+    a_last_wait_ahead,
+    frm_last_i |-> frm_last_lat_i == '1 ? last_wait == '1 : last_wait == frm_last_lat_i + 1'b1)
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_lat_asserts
     `ERW_ASSERT(a_lat_low_full, ctx_lat_low_full_q[c] == &ctx_lat_q[c][LatHalf-1:0])
     `ERW_ASSERT(a_lat_high_full, ctx_lat_high_full_q[c] == &ctx_lat_q[c][LAT_W-1:LatHalf])

@@ -31,12 +31,13 @@ module erw_jobq_enc
   input logic [NUM_CTX-1:0]             ctx_decoded_i,
   input logic [NUM_CTX-1:0][SLOT_W-1:0] ctx_slot_i,
 
-  input logic      frm_last_i,
-  input logic      frm_done_valid_i,
-  input frm_done_t frm_done_i,
-  input logic      dec_done_valid_i,
-  input dec_done_t dec_done_i,
-  input logic      enc_ready_i,
+  input logic                  frm_last_i,
+  input logic      [LAT_W-1:0] frm_last_lat_i,
+  input logic                  frm_done_valid_i,
+  input frm_done_t             frm_done_i,
+  input logic                  dec_done_valid_i,
+  input dec_done_t             dec_done_i,
+  input logic                  enc_ready_i,
 
   output logic      out_cmd_valid_o,
   input  logic      out_cmd_ready_i,
@@ -193,11 +194,11 @@ module erw_jobq_enc
         end
       end
 
-      // frm_last_i comes one cycle after the edge that took the last beat
+      // The last beat's report carries the latency at its end
       if (frm_last_i && recv_enc_q) begin
-        enc_lat_q           <= LAT_W'(1);
-        enc_lat_low_full_q  <= 1'b0;
-        enc_lat_high_full_q <= 1'b0;
+        enc_lat_q           <= frm_last_lat_i;
+        enc_lat_low_full_q  <= &frm_last_lat_i[LatHalf-1:0];
+        enc_lat_high_full_q <= &frm_last_lat_i[LAT_W-1:LatHalf];
         enc_lat_run_q       <= 1'b1;
       end
 
@@ -252,6 +253,7 @@ module erw_jobq_enc
               out_done_valid_i && out_done_i.slot[SLOT_W-1] |-> enc_state_q == ENC_OUTPUT)
   `ERW_ASSERT(a_out_done_slot,
               out_done_valid_i && out_done_i.slot[SLOT_W-1] |-> out_done_i.slot == enc_slot_q)
+  `ERW_ASSERT(a_last_lat_counted, frm_last_i && recv_enc_q |-> frm_last_lat_i != '0)
   `ERW_ASSERT(a_lat_low_full, enc_lat_low_full_q == &enc_lat_q[LatHalf-1:0])
   `ERW_ASSERT(a_lat_high_full, enc_lat_high_full_q == &enc_lat_q[LAT_W-1:LatHalf])
   `ERW_ASSERT_HANDSHAKE(a_out_cmd_stable, out_cmd_valid_o, out_cmd_ready_i, out_cmd_o)

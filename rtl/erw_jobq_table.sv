@@ -33,6 +33,7 @@ module erw_jobq_table
   output logic                   frm_act_valid_o,
   output frm_act_t               frm_act_o,
   input  logic                   frm_last_i,
+  input  logic      [ LAT_W-1:0] frm_last_lat_i,
   input  logic                   frm_done_valid_i,
   input  frm_done_t              frm_done_i,
 
@@ -673,6 +674,7 @@ module erw_jobq_table
     .ctx_iters_o     (ctx_iters),
     .ctx_lat_o       (ctx_lat),
     .frm_last_i      (frm_last_i),
+    .frm_last_lat_i  (frm_last_lat_i),
     .frm_done_valid_i(frm_done_valid_i),
     .frm_done_i      (frm_done_i),
     .dec_cmd_valid_o (dec_cmd_valid_o),
@@ -721,6 +723,7 @@ module erw_jobq_table
     .ctx_decoded_i   (ctx_decoded),
     .ctx_slot_i      (ctx_slot),
     .frm_last_i      (frm_last_i),
+    .frm_last_lat_i  (frm_last_lat_i),
     .frm_done_valid_i(frm_done_valid_i),
     .frm_done_i      (frm_done_i),
     .dec_done_valid_i(dec_done_valid_i),

@@ -22,6 +22,7 @@ module erw_llrin
   input  logic                   frm_act_valid_i,
   input  frm_act_t               frm_act_i,
   output logic                   frm_last_o,
+  output logic      [ LAT_W-1:0] frm_last_lat_o,
   output logic                   frm_done_valid_o,
   output frm_done_t              frm_done_o,
 
@@ -68,6 +69,9 @@ module erw_llrin
   // At q = 32 the same ring flops hold four 256-bit symbols
   localparam int RING32_DEPTH = RING_DEPTH * SYM4_W / SYM32_W;
   localparam int RING32_W = $clog2(RING32_DEPTH);
+
+  localparam int LatHalf = LAT_W / 2;
+  localparam logic [LatHalf-1:0] HalfNearFull = {{(LatHalf - 1) {1'b1}}, 1'b0};
 
   logic rst_ni;
 
@@ -134,6 +138,34 @@ module erw_llrin
   end
 
   assign s_axis_tready_o = tready_q;
+
+  // Latency of the skid beat from the port edge that took it, counted like
+  // the job queue's latency. It reads 2 in the first cycle of the wait,
+  // because a beat that leaves at the next edge is reported in the cycle
+  // after that, and the job queue's count takes the value at the end of the
+  // report.
+  logic [LAT_W-1:0] skid_lat_q;
+  logic             skid_lat_low_full_q;
+  logic             skid_lat_high_full_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skid_lat_q           <= LAT_W'(2);
+      skid_lat_low_full_q  <= 1'b0;
+      skid_lat_high_full_q <= 1'b0;
+    end else if (!skid_valid_q) begin
+      skid_lat_q           <= LAT_W'(2);
+      skid_lat_low_full_q  <= 1'b0;
+      skid_lat_high_full_q <= 1'b0;
+    end else if (!(skid_lat_low_full_q && skid_lat_high_full_q)) begin
+      skid_lat_q[LatHalf-1:0] <= skid_lat_q[LatHalf-1:0] + 1'b1;
+      skid_lat_low_full_q     <= skid_lat_q[LatHalf-1:0] == HalfNearFull;
+      if (skid_lat_low_full_q) begin
+        skid_lat_q[LAT_W-1:LatHalf] <= skid_lat_q[LAT_W-1:LatHalf] + 1'b1;
+        skid_lat_high_full_q        <= skid_lat_q[LAT_W-1:LatHalf] == HalfNearFull;
+      end
+    end
+  end
 
   // ===========================================================================
   // Frame control
@@ -291,14 +323,25 @@ module erw_llrin
     end
   end
 
-  // The last beat is reported the cycle after the port takes it, so that
+  // The last beat is reported the cycle after the intake takes it, so that
   // neither the stream valid nor the encoder ready runs through to the job
-  // queue. The job queue counts the frame latency from one cycle earlier.
+  // queue. The report carries the frame latency at its own end, counted from
+  // the port edge that took the beat, which is 1 for a beat taken straight
+  // from the port.
+  logic             last_take;
+  logic [LAT_W-1:0] last_lat_q;
+
+  assign last_take = beat && in_last && (state_q inside {ST_RUN, ST_DRAIN, ST_ENC});
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      last_q <= 1'b0;
+      last_q     <= 1'b0;
+      last_lat_q <= LAT_W'(1);
     end else begin
-      last_q <= beat && in_last && (state_q inside {ST_RUN, ST_DRAIN, ST_ENC});
+      last_q <= last_take;
+      if (last_take) begin
+        last_lat_q <= skid_valid_q ? skid_lat_q : LAT_W'(1);
+      end
     end
   end
 
@@ -306,6 +349,7 @@ module erw_llrin
   assign frm_slot_o       = slot_q;
   assign frm_seq_o        = seq_q;
   assign frm_last_o       = last_q;
+  assign frm_last_lat_o   = last_lat_q;
   assign frm_done_valid_o = done_valid_q;
   assign frm_done_o       = done_q;
 
@@ -812,6 +856,13 @@ module erw_llrin
   `ERW_ASSERT(a_llr_pop_counted, pop_q <= count_q)
   `ERW_ASSERT(a_llr_pop_bound, pop_q <= CNT_W'(BEAT_SYMS))
   `ERW_ASSERT(a_llr_skid_room, port_beat |-> !skid_valid_q)
+  `ERW_ASSERT(a_llr_skid_lat_low_full, skid_lat_low_full_q == &skid_lat_q[LatHalf-1:0])
+  `ERW_ASSERT(a_llr_skid_lat_high_full, skid_lat_high_full_q == &skid_lat_q[LAT_W-1:LatHalf])
+  `ERW_ASSERT(a_llr_skid_lat_start, $rose(skid_valid_q) |-> skid_lat_q == LAT_W'(2))
+  `ERW_ASSERT_KNOWN(a_llr_last_lat_known, frm_last_o, frm_last_lat_o)
+  `ERW_ASSERT(a_llr_last_lat_min, frm_last_o |-> frm_last_lat_o != '0)
+  `ERW_ASSERT(a_llr_last_lat_port, last_take && !skid_valid_q |=> frm_last_lat_o == LAT_W'(1))
+  `ERW_ASSERT(a_llr_last_lat_skid, last_take && skid_valid_q |=> frm_last_lat_o > LAT_W'(1))
   `ERW_ASSERT(a_llr_ring_order, ring_tail_q == ring_head_q + ring_used[RING_W-1:0])
   `ERW_ASSERT_KNOWN(a_llr_ring_known, 1'b1, {hold_valid_q, count_q, pop_q, ring_head_q, ring_tail_q
                     })

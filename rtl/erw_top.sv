@@ -158,6 +158,7 @@ module erw_top
   logic                                                     frm_act_valid;
   frm_act_t                                                 frm_act;
   logic                                                     frm_last;
+  logic       [      LAT_W-1:0]                             frm_last_lat;
   logic                                                     frm_done_valid;
   frm_done_t                                                frm_done;
 
@@ -374,6 +375,7 @@ module erw_top
     .frm_act_valid_o (frm_act_valid),
     .frm_act_o       (frm_act),
     .frm_last_i      (frm_last),
+    .frm_last_lat_i  (frm_last_lat),
     .frm_done_valid_i(frm_done_valid),
     .frm_done_i      (frm_done),
     .dec_cmd_valid_o (dec_cmd_valid),
@@ -423,6 +425,7 @@ module erw_top
     .frm_act_valid_i (frm_act_valid),
     .frm_act_i       (frm_act),
     .frm_last_o      (frm_last),
+    .frm_last_lat_o  (frm_last_lat),
     .frm_done_valid_o(frm_done_valid),
     .frm_done_o      (frm_done),
     .ld_valid_o      (ld_valid),

@@ -33,6 +33,7 @@ module jobq_formal
   input logic      [  SLOT_W-1:0] frm_slot_i,
   input logic      [   SEQ_W-1:0] frm_seq_i,
   input logic                     frm_last_i,
+  input logic      [   LAT_W-1:0] frm_last_lat_i,
   input logic                     frm_done_valid_i,
   input frm_done_t                frm_done_i,
   input logic                     dec_cmd_ready_i,
@@ -168,6 +169,7 @@ module jobq_formal
     .frm_act_valid_o (frm_act_valid),
     .frm_act_o       (frm_act),
     .frm_last_i      (frm_last_i),
+    .frm_last_lat_i  (frm_last_lat_i),
     .frm_done_valid_i(frm_done_valid_i),
     .frm_done_i      (frm_done_i),
     .dec_cmd_valid_o (dec_cmd_valid),
@@ -332,6 +334,7 @@ module jobq_formal
     end
     assume (!frm_head_valid_i || !open_frame_q || head_wait_q);
     assume (!frm_last_i || open_frame_q);
+    assume (!frm_last_i || frm_last_lat_i != '0);
     if (frm_done_valid_i) begin
       assume (!frm_done_i.dropped && open_frame_q && frm_done_i.enc == open_enc_q);
       assume (frm_done_i.enc ? u_dut.u_table.u_enc.enc_state_q == 3'd1 :

@@ -25,6 +25,7 @@ module fv_llrin
   logic      [SLOT_W-1:0]                        head_slot;
   logic      [ SEQ_W-1:0]                        head_seq;
   logic                                          frm_last;
+  logic      [ LAT_W-1:0]                        frm_last_lat;
   logic                                          done_valid;
   frm_done_t                                     done;
   logic      [       1:0]                        ld_valid;
@@ -53,6 +54,7 @@ module fv_llrin
     .frm_act_valid_i (frm_act_valid_i),
     .frm_act_i       (frm_act_i),
     .frm_last_o      (frm_last),
+    .frm_last_lat_o  (frm_last_lat),
     .frm_done_valid_o(done_valid),
     .frm_done_o      (done),
     .ld_valid_o      (ld_valid),
@@ -156,6 +158,21 @@ module fv_llrin
     end
   end
 
+  // Cycles since the port edge that took the latest last beat, held at the
+  // top. At the end of a last-beat report the job queue's latency must equal
+  // it, whatever the beat waited in the skid register.
+  logic [LAT_W-1:0] port_age_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_age_q <= '0;
+    end else if (port_beat && s_axis_tlast_i) begin
+      port_age_q <= LAT_W'(1);
+    end else if (port_age_q != '1) begin
+      port_age_q <= port_age_q + 1'b1;
+    end
+  end
+
   always_comb begin
     if (!rst_ni) begin
       p_reset_quiet :
@@ -195,6 +212,15 @@ module fv_llrin
       p_walk_done :
       assert (!in_frame || u_llrin.u_walk.state_q != 2'd0 || u_llrin.u_walk.data_left_q == '0);
       p_chunk_run : assert (!u_llrin.u_walk.chunk_valid_q || u_llrin.u_walk.state_q != 2'd1);
+
+      // The last beat's report carries its latency from the port edge
+      p_last_lat : assert (!frm_last || frm_last_lat == port_age_q);
+      p_skid_lat :
+      assert (!u_llrin.skid_valid_q || !u_llrin.skid_last_q ||
+              u_llrin.skid_lat_q == (port_age_q == '1 ? port_age_q : port_age_q + 1'b1));
+      p_skid_lat_low : assert (u_llrin.skid_lat_low_full_q == &u_llrin.skid_lat_q[LAT_W/2-1:0]);
+      p_skid_lat_high :
+      assert (u_llrin.skid_lat_high_full_q == &u_llrin.skid_lat_q[LAT_W-1:LAT_W/2]);
     end
   end
 
