@@ -42,6 +42,7 @@ module tb;
   logic                                              act_valid = 1'b0;
   frm_act_t                                          act = '0;
   logic                                              frm_last;
+  logic      [     LAT_W-1:0]                        frm_last_lat;
   logic                                              done_valid;
   frm_done_t                                         done;
   logic      [           1:0]                        dut_ld_valid;
@@ -104,6 +105,7 @@ module tb;
     .frm_act_valid_i (act_valid),
     .frm_act_i       (act),
     .frm_last_o      (frm_last),
+    .frm_last_lat_o  (frm_last_lat),
     .frm_done_valid_o(done_valid),
     .frm_done_o      (done),
     .ld_valid_o      (dut_ld_valid),
@@ -526,6 +528,7 @@ module tb;
   // ===========================================================================
 
   int act_delay_max = 4;
+  int act_delay_fixed = -1;
   int head_errors;
 
   initial begin
@@ -537,7 +540,11 @@ module tb;
                    seq_p);
           head_errors++;
         end
-        repeat ($urandom_range(act_delay_max)) @(posedge clk);
+        repeat (act_delay_fixed >= 0 ? act_delay_fixed : $urandom_range(
+          act_delay_max
+        )) begin
+          @(posedge clk);
+        end
         @(negedge clk);
         act_valid   = 1'b1;
         act.act     = drop_p ? FRM_DROP : FRM_ACCEPT;
@@ -570,6 +577,49 @@ module tb;
       dones      <= dones + 1;
       done_seen  <= done;
       done_cycle <= cycle;
+    end
+  end
+
+  // ===========================================================================
+  // Latency of the last beat
+  // ===========================================================================
+
+  // Every last-beat report must carry the cycles from the port edge that
+  // took the beat to the edge that ends the report, held at the top of the
+  // count. A preset of the intake's count adds lat_shift cycles of wait.
+  localparam logic [LAT_W-1:0] LatMax = '1;
+
+  longint port_last_edge = -1;
+  int     port_beats;
+  int     port_last_beats;
+  longint lat_shift = 0;
+  longint lat_want;
+  int     lat_reports;
+  int     lat_waits;
+  int     lat_waits_multi;
+
+  always @(posedge clk) begin
+    if (rst_n && frm_last) begin
+      lat_want = longint'(cycle) - port_last_edge + lat_shift;
+      if (lat_want > longint'(LatMax)) lat_want = longint'(LatMax);
+      lat_reports++;
+      if (lat_want > 1) lat_waits++;
+      if (lat_want > 1 && port_last_beats > 1) lat_waits_multi++;
+      if (port_last_edge < 0 || frm_last_lat !== LAT_W'(lat_want)) begin
+        $display("ERROR: last beat reported with latency %0d, the port gives %0d", frm_last_lat,
+                 lat_want);
+        errors_mon++;
+      end
+    end
+    if (!rst_n) begin
+      port_beats = 0;
+    end else if (s_tvalid && s_tready) begin
+      port_beats++;
+      if (s_tlast) begin
+        port_last_edge  = longint'(cycle);
+        port_last_beats = port_beats;
+        port_beats      = 0;
+      end
     end
   end
 
@@ -662,8 +712,10 @@ module tb;
     if (e_p > E_MAX) e_p = E_MAX;
   endtask
 
-  // Runs one frame; beats_delta moves TLAST off the expected beat
-  task automatic run_frame(string name, int beats_delta, bit drop);
+  // Runs one frame; beats_delta moves TLAST off the expected beat. A case
+  // that makes the last beat wait gives the range its latency must reach.
+  task automatic run_frame(string name, int beats_delta, bit drop, longint lat_low = 0,
+                           longint lat_high = -1);
     int beats = (e_p + 15) / 16;
     int sent = beats + beats_delta;
     int bad = 0;
@@ -691,7 +743,7 @@ module tb;
     mem_fill(SENTINEL);
     no_write_window = drop;
     send_beats(sent, sent - 1);
-    wait_done(20000);
+    wait_done(20000 + (act_delay_fixed > 0 ? act_delay_fixed : 0));
     @(posedge clk);
     if (dones != d0 + 1) begin
       $display("  no frame done");
@@ -709,6 +761,11 @@ module tb;
       bad++;
     end
     if (!drop && beats_delta == 0) bad += mem_check();
+    if (lat_want < lat_low || (lat_high >= 0 && lat_want > lat_high)) begin
+      $display("  last beat reported %0d cycles after the port, outside %0d to %0d", lat_want,
+               lat_low, lat_high);
+      bad++;
+    end
     no_write_window = 0;
     if (bad != 0 || head_errors != 0 || errors_mon != 0) begin
       $display("FAIL %s: Z %0d nb %0d mb %0d S %0d P %0d k0 %0d E %0d L %0d", name, z_p, nb_p,
@@ -889,6 +946,115 @@ module tb;
     end else begin
       passed++;
     end
+  endtask
+
+  // ===========================================================================
+  // Last beats held in the skid register
+  // ===========================================================================
+
+  // Two one-beat frames back to back into one context. The second beat
+  // waits in the skid register while the fill of the first frame is written.
+  // Both frames carry the same symbols, so the context ends as the reference.
+  task automatic run_pair(string name, int min_wait);
+    int bad = 0;
+    int d0 = dones;
+    int l0 = last_pulses;
+    drop_p = 0;
+    ctx_p  = 1'($urandom());
+    slot_p = SLOT_W'($urandom());
+    seq_p  = SEQ_W'($urandom());
+    for (int f = 0; f < e_p; f++) frame[f] = $urandom();
+    reference();
+    mem_fill(SENTINEL);
+    send_beats(1, 0);
+    send_beats(1, 0);
+    for (int t = 0; t < 20000 && dones < d0 + 2; t++) @(posedge clk);
+    @(posedge clk);
+    if (dones != d0 + 2 || done_seen.len_err || done_seen.dropped || last_pulses != l0 + 2) begin
+      $display("  %0d frames done, %0d last pulses", dones - d0, last_pulses - l0);
+      bad++;
+    end
+    bad += mem_check();
+    if (lat_want < min_wait) begin
+      $display("  second last beat waited %0d cycles, below %0d", lat_want, min_wait);
+      bad++;
+    end
+    if (bad != 0 || head_errors != 0 || errors_mon != 0) begin
+      $display("FAIL %s: Z %0d nb %0d mb %0d S %0d P %0d k0 %0d E %0d L %0d", name, z_p, nb_p,
+               mb_p, s_p, p_p, k0_p, e_p, l_p);
+      failed++;
+      head_errors = 0;
+      errors_mon  = 0;
+    end else begin
+      passed++;
+    end
+  endtask
+
+  // The preset is deposited at a falling edge with force and release in one
+  // step, while the beat waits in the skid register, and stands for a longer
+  // wait. The task is static, because a force may not name an automatic
+  // variable.
+  task preset_skid_lat(input logic [LAT_W-1:0] value);
+    @(negedge clk);
+    if (!u_llrin.skid_valid_q) begin
+      $display("ERROR: no beat in the skid register at the preset");
+      errors_mon++;
+    end
+    lat_shift = longint'(value) - longint'(u_llrin.skid_lat_q);
+    force u_llrin.skid_lat_q = value;
+    force u_llrin.skid_lat_low_full_q = &value[LAT_W/2-1:0];
+    force u_llrin.skid_lat_high_full_q = &value[LAT_W-1:LAT_W/2];
+    release u_llrin.skid_lat_q;
+    release u_llrin.skid_lat_low_full_q;
+    release u_llrin.skid_lat_high_full_q;
+  endtask
+
+  task automatic run_preset(string name, logic [LAT_W-1:0] value, longint lat_low,
+                            longint lat_high);
+    act_delay_fixed = 100;
+    fork
+      run_frame(name, 0, 0, lat_low, lat_high);
+      begin
+        wait (u_llrin.skid_valid_q);
+        repeat (20) @(posedge clk);
+        preset_skid_lat(value);
+      end
+    join
+    act_delay_fixed = -1;
+    lat_shift       = 0;
+  endtask
+
+  task automatic skid_cases();
+    // One-beat frame, waiting only for its head to be answered
+    pick_code(1);
+    s_p             = 0;
+    p_p             = 2 * z_p;
+    l_p             = n_p - p_p;
+    k0_p            = 0;
+    e_p             = 16;
+    gap_pct         = 0;
+    act_delay_fixed = 3;
+    run_frame("one-beat frame, short wait", 0, 0, 4, 20);
+    $display("intake: one-beat frame, last beat reported %0d cycles after the port", lat_want);
+
+    // One-beat frame behind the fill of another
+    act_delay_fixed = 0;
+    run_pair("one-beat frame behind fill", n_p / (2 * LANES));
+    $display("intake: one-beat frame behind the fill of %0d positions, reported %0d cycles %s",
+             n_p, lat_want, "after the port");
+
+    // Head answered past the carry of the count into its upper half
+    act_delay_fixed = 70000;
+    run_frame("one-beat frame, long head wait", 0, 0, 70000, 70100);
+    $display("intake: one-beat frame, long head wait, reported %0d cycles after the port",
+             lat_want);
+    act_delay_fixed = -1;
+
+    // Presets across the carry, below the top and past it
+    run_preset("skid count across its carry", 32'h0000_FFF0, 32'h0001_0000, 32'h0001_0100);
+    run_preset("skid count near the top", LatMax - 32'd300, longint'(LatMax) - 299,
+               longint'(LatMax) - 1);
+    run_preset("skid count past the top", LatMax - 32'd40, longint'(LatMax), longint'(LatMax));
   endtask
 
   // ===========================================================================
@@ -1107,6 +1273,15 @@ module tb;
         end
         q32_p = 1'b0;
       end
+    end
+
+    // Last beats held in the skid register, and every report of the run
+    skid_cases();
+    $display("intake: %0d last-beat reports, %0d after a wait, %0d of them ending longer frames",
+             lat_reports, lat_waits, lat_waits_multi);
+    if (lat_waits_multi == 0) begin
+      $display("FAIL: no last beat of a longer frame waited in the skid register");
+      failed++;
     end
 
     $display("%0d passed, %0d failed", passed, failed);
