@@ -79,6 +79,7 @@ module tb;
   logic                        frm_act_valid;
   frm_act_t                    frm_act;
   logic                        frm_last;
+  logic       [     LAT_W-1:0] frm_last_lat;
   logic                        frm_done_valid;
   frm_done_t                   frm_done;
   logic                        dec_cmd_valid;
@@ -141,6 +142,7 @@ module tb;
     .frm_act_valid_o (frm_act_valid),
     .frm_act_o       (frm_act),
     .frm_last_i      (frm_last),
+    .frm_last_lat_i  (frm_last_lat),
     .frm_done_valid_i(frm_done_valid),
     .frm_done_i      (frm_done),
     .dec_cmd_valid_o (dec_cmd_valid),
@@ -315,10 +317,11 @@ module tb;
   // ===========================================================================
 
   typedef struct {
-    int slot;
-    int seq;
-    int beats;
-    bit len_err;
+    int     slot;
+    int     seq;
+    int     beats;
+    bit     len_err;
+    longint last_wait;
   } frame_t;
 
   frame_t   frame_q             [        $];
@@ -336,7 +339,8 @@ module tb;
   int       acts_accept = 0;
   int       acts_drop = 0;
   int       drops_seen = 0;
-  int       last_cycle          [NUM_SLOTS];
+  longint   last_cycle          [NUM_SLOTS];
+  longint   frm_wait;
   int       frm_slot_cur;
   frm_act_t act_log             [        $];
 
@@ -346,6 +350,7 @@ module tb;
       frm_slot       <= '0;
       frm_seq        <= '0;
       frm_last       <= 1'b0;
+      frm_last_lat   <= '0;
       frm_done_valid <= 1'b0;
       frm_done       <= '0;
       frm_state = 0;
@@ -355,6 +360,7 @@ module tb;
       done_err.delete();
     end else begin
       frm_last       <= 1'b0;
+      frm_last_lat   <= LAT_W'($urandom());
       frm_done_valid <= 1'b0;
       if (evt.drop) drops_seen++;
 
@@ -384,6 +390,7 @@ module tb;
             frm_slot_cur = f.slot;
             frm_len_err  = f.len_err;
             frm_count    = f.beats;
+            frm_wait     = f.last_wait;
             if (frm_accepted) acts_accept++;
             else acts_drop++;
             frm_state = 2;
@@ -394,10 +401,13 @@ module tb;
             frm_count--;
           end else begin
             if (frm_accepted) begin
-              // The intake raises frm_last in the cycle after the edge that
-              // took the last beat, where the latency already counts one
-              frm_last <= 1'b1;
-              last_cycle[frm_slot_cur] = cycle - 1;
+              // The intake raises frm_last in the cycle after it took the
+              // last beat, where the latency already counts one. A beat that
+              // waited in the skid register came through the port frm_wait
+              // cycles earlier, which the report adds.
+              frm_last     <= 1'b1;
+              frm_last_lat <= lat_sat(frm_wait + 1);
+              last_cycle[frm_slot_cur] = longint'(cycle) - 1 - frm_wait;
               done_delay.push_back(cycle + 4);
               done_ctx.push_back(frm_ctx);
               done_enc.push_back(frm_enc);
@@ -420,12 +430,13 @@ module tb;
   end
 
   task automatic send_frame(input int slot, input int seq, input int beats = 4,
-                            input bit len_err = 1'b0);
+                            input bit len_err = 1'b0, input longint last_wait = 0);
     frame_t f;
-    f.slot    = slot;
-    f.seq     = seq;
-    f.beats   = beats;
-    f.len_err = len_err;
+    f.slot      = slot;
+    f.seq       = seq;
+    f.beats     = beats;
+    f.len_err   = len_err;
+    f.last_wait = last_wait;
     frame_q.push_back(f);
   endtask
 
@@ -548,7 +559,7 @@ module tb;
   int       out_left;
   out_cmd_t out_cur;
   int       out_log           [        $];
-  int       lat_expect        [NUM_SLOTS];
+  longint   lat_expect        [NUM_SLOTS];
 
   assign out_cmd_ready = rst_ni && out_enable && !out_busy;
 
@@ -567,7 +578,7 @@ module tb;
           out_done_valid <= 1'b1;
           out_done.ctx   <= out_cur.ctx;
           out_done.slot  <= out_cur.slot;
-          lat_expect[out_cur.slot] = cycle - last_cycle[out_cur.slot];
+          lat_expect[out_cur.slot] = longint'(cycle) - last_cycle[out_cur.slot];
         end
       end else if (out_cmd_valid && out_cmd_ready) begin
         out_busy <= 1'b1;
@@ -3099,6 +3110,93 @@ module tb;
     end_test();
   endtask
 
+  // ===========================================================================
+  // Last beats that waited in the skid register
+  // ===========================================================================
+
+  // The stand-in reports each last beat as if it had waited the given number
+  // of cycles in the intake's skid register. Every latency is expected from
+  // the port edge, held at the top.
+  task automatic expect_port_latency(input int tag, input int slot);
+    check(cpl_latency(tag) == lat_sat(lat_expect[slot]), $sformatf(
+          "latency of tag %0d 0x%08h, expected 0x%08h from the port",
+          tag,
+          cpl_latency(
+            tag
+          ),
+          lat_sat(
+            lat_expect[slot]
+          )
+          ));
+  endtask
+
+  task automatic skid_round(input longint ctx_wait, input longint proc_wait, input longint enc_wait,
+                            input int tag);
+    int records;
+    int acts;
+    records = cpl_log.size();
+    acts    = act_log.size();
+    set_dec(1'b0);
+    enc_ready = 1'b0;
+    put_desc(1, 1, tag % 16, tag + 1);
+    put_desc(1, 2, tag % 16, tag + 2);
+    if (HAS_HARQ) put_desc(1, 3, tag % 16, tag + 3);
+    if (HAS_ENC) put_desc(1, 8, tag % 16, tag + 8, .encode(1'b1));
+    send_frame(1, tag % 16, 4, 1'b0, ctx_wait);
+    send_frame(2, tag % 16, 1, 1'b0, ctx_wait + 1);
+    cycles(60);
+    if (HAS_HARQ) send_frame(3, tag % 16, 4, 1'b0, proc_wait);
+    if (HAS_ENC) send_frame(8, tag % 16, 1, 1'b0, enc_wait);
+    cycles(60);
+    check(act_log.size() == acts + 2 + (HAS_HARQ ? 1 : 0) + (HAS_ENC ? 1 : 0), "every frame taken");
+    if (HAS_HARQ && act_log.size() > acts + 2) begin
+      check(act_log[acts+2].ctx_off, "third decode frame into its process only");
+    end
+    set_dec(1'b1);
+    enc_ready = 1'b1;
+    wait_cpl(records + 2 + (HAS_HARQ ? 1 : 0) + (HAS_ENC ? 1 : 0), 4000);
+    cycles(8);
+
+    expect_cpl(tag + 1, ST_OK, 1);
+    expect_cpl(tag + 2, ST_OK, 2);
+    expect_port_latency(tag + 1, 1);
+    expect_port_latency(tag + 2, 2);
+    if (HAS_HARQ) begin
+      expect_cpl(tag + 3, ST_OK, 3);
+      expect_port_latency(tag + 3, 3);
+      check(load_log.size() > 0 && load_log[load_log.size()-1] == 3, "job loaded from its process");
+    end
+    if (HAS_ENC) begin
+      expect_cpl(tag + 8, ST_OK, 8);
+      expect_port_latency(tag + 8, 8);
+    end
+    wait_idle();
+  endtask
+
+  // Short waits, waits whose report or process wait fills the lower half of
+  // the count, and waits at and past the top
+  task automatic test_skid_wait();
+    begin_test("latency and HARQ wait from the port edge of a last beat that waited");
+    do_reset();
+    set_timeout(0);
+    enable();
+    code_enc_ok[0] = 1'b1;
+    skid_round(1, 65533, 500, 32);
+    check(lat_expect[1] > 20 && cpl_latency(33) == LAT_W'(lat_expect[1]), "short wait counted");
+    skid_round(65534, 65534, 65534, 48);
+    check(cpl_latency(49) > 32'h0001_0000 && cpl_latency(50) > 32'h0001_0000,
+          "decode latencies past the carry");
+    if (HAS_HARQ) check(cpl_latency(51) > 32'h0001_0000, "HARQ wait past the carry");
+    if (HAS_ENC) check(cpl_latency(56) > 32'h0001_0000, "encode latency past the carry");
+    skid_round(longint'(LatMax) - 2, longint'(LatMax) - 3, longint'(LatMax) + 100, 64);
+    check(cpl_latency(65) == LatMax && cpl_latency(66) == LatMax, "decode latencies saturated");
+    if (HAS_HARQ) check(cpl_latency(67) == LatMax, "HARQ wait saturated");
+    if (HAS_ENC) check(cpl_latency(72) == LatMax, "encode latency saturated");
+    check(u_csr.cnt_lat_max_q == LatMax, "CNT_LAT_MAX saturated");
+    code_enc_ok = '0;
+    end_test();
+  endtask
+
   // The reset falls after time 0 so that the unit's release register sees an
   // edge, whatever value it starts with
   initial begin
@@ -3161,6 +3259,7 @@ module tb;
     test_latency_carry();
     test_latency_saturation();
     if (HAS_HARQ) test_harq_wait_saturation();
+    test_skid_wait();
 
     begin_test("no AXI attribute or lock error");
     check(attr_errors == 0, "AXI attributes");
