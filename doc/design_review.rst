@@ -705,3 +705,60 @@ fault in the data. The table gives the findings.
      - low
      - The bound is eight rows a cycle plus a start of 8 cycles.
      - ``make test-harq`` (64 cycles measured)
+
+9. Later review: early-termination rules
+========================================
+
+The rules of section 7.6 of the interface specification were reviewed in the
+plan, before they were built. The reviewer worked U and change sequences
+through the precedence of the rules, the cap and the syndrome stop, and the
+timing of the rule decision against the write squash. The descriptor had
+only 10 reserved bits for the 23 bits of rule settings, so the descriptor
+names one of three rule sets held in registers (``et_set``, bits 51:50, and
+``ET_SET1`` to ``ET_SET3``), each latched when the job is dispatched. The
+table gives the findings.
+
+.. list-table:: Findings of the early-termination review
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 42
+     - Stall rule, W = 2, early termination off, U = 5, 0, 0, 0 and no
+       decision changing from iteration 2: at the end of iteration 4 no new
+       minimum was reached for two iterations, so the rule fired and a
+       converged frame was reported as a stall failure with U = 0.
+     - high
+     - No rule fires in an iteration with U_i = 0.
+     - top-level ``et_stall`` (a frame that converges with early
+       termination off and the stall rule on, against the model); unit
+       ``sched`` case ``rule_zero_unsat``
+   * - 43
+     - Threshold rule, I_T = 3, T = 0: layer 0 reads two unsatisfied checks
+       in iteration 3 and its writes correct them, so the APP at the end of
+       the iteration is a codeword, but U_3 = 2 and the rule reported a
+       failure that the same frame avoids with the rule off.
+     - medium
+     - When a rule fires in an iteration in which a decision changed, the
+       check-only pass decides the status, as at the cap, and a pass reports
+       success with the rule named in the record.
+     - top-level ``et_threshold`` and ``et_gf32`` (threshold at iteration 1
+       with the check-only pass succeeding and failing, against the model);
+       unit ``sched`` cases ``rule_threshold`` and ``rule_before_cap``
+   * - 44
+     - The plan said a decode with a rule on is never longer than with it
+       off. With the rule's decision one register after the success flag,
+       GF(4) with mb = 1, nb = 2, Z = 160 and cap 31 gains one cycle at each
+       of 30 iteration boundaries.
+     - low
+     - Restated: a job with a rule on may issue the first group of each
+       iteration one cycle later where no interlock wait covers it, at most
+       cap − 1 cycles, and every decode stays within the formula of section
+       7.5 at its cap (section 7.6).
+     - unit ``sched`` cases ``decode_time_rules`` and ``rule_free_boundary``;
+       top-level ``et_g20_rules``, whose jobs carry a latency bound from the
+       decode time of the iterations they ran
