@@ -3118,16 +3118,11 @@ module tb;
   // of cycles in the intake's skid register. Every latency is expected from
   // the port edge, held at the top.
   task automatic expect_port_latency(input int tag, input int slot);
-    check(cpl_latency(tag) == lat_sat(lat_expect[slot]), $sformatf(
-          "latency of tag %0d 0x%08h, expected 0x%08h from the port",
-          tag,
-          cpl_latency(
-            tag
-          ),
-          lat_sat(
-            lat_expect[slot]
-          )
-          ));
+    logic [LAT_W-1:0] got;
+    logic [LAT_W-1:0] want;
+    got  = cpl_latency(tag);
+    want = lat_sat(lat_expect[slot]);
+    check(got == want, $sformatf("tag %0d latency 0x%08h, port 0x%08h", tag, got, want));
   endtask
 
   task automatic skid_round(input longint ctx_wait, input longint proc_wait, input longint enc_wait,
