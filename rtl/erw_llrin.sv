@@ -150,7 +150,7 @@ module erw_llrin
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      skid_lat_q           <= LAT_W'(2);
+      skid_lat_q           <= '0;
       skid_lat_low_full_q  <= 1'b0;
       skid_lat_high_full_q <= 1'b0;
     end else if (!skid_valid_q) begin
@@ -336,7 +336,7 @@ module erw_llrin
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       last_q     <= 1'b0;
-      last_lat_q <= LAT_W'(1);
+      last_lat_q <= '0;
     end else begin
       last_q <= last_take;
       if (last_take) begin
