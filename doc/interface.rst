@@ -911,7 +911,8 @@ of the packet is accepted.
 
 The completion record of an encode job is written after its last output
 beat is accepted, with status ``OK``, ``iters`` 0, ``unsat`` 0,
-``harq_reset`` 0, and the latency defined for decode jobs. An encode frame
+``harq_reset`` 0, ``rule`` 0, ``u_last`` 0, and the latency defined for decode
+jobs. An encode frame
 with a length error completes with ``FRAME_LENGTH`` and sends no packet.
 
 8.9 Output stream order
