@@ -28,7 +28,7 @@ ROWS = {
     "40": ("miter_harq_comb", ["erw_pkg.sv", "erw_harq_comb.sv"], ["s3_z4_q"], 1, 8),
     "43": ("miter_enc", ["erw_pkg.sv", "erw_rst_sync.sv", "erw_sram_sp_model.sv", "erw_ram_sp.sv",
                          "erw_enc_pack.sv", "erw_enc.sv"],
-           ["read_pend_q"], 1, 24),
+           ["read_pend_q"], 1, 28),
     "46": ("miter_sched", ["erw_pkg.sv", "erw_rst_sync.sv", "erw_sched_cnu.sv", "erw_sched_term.sv",
                            "erw_sched.sv"], [], 1, 24),
 }
