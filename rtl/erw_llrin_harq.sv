@@ -310,8 +310,20 @@ module erw_llrin_harq
     end
   end
 
-  assign side_head[0] = side_q[0][side_rd_q[0]];
-  assign side_head[1] = side_q[1][side_rd_q[1]];
+  // The read pointer has spare codes past SIDE_DEPTH - 1 that the reset never
+  // reaches. They select no entry and read 0, because a read past the end
+  // would leave the port undefined there and the equivalence step cannot
+  // pair the load registers behind it.
+  always_comb begin
+    side_head = '0;
+    for (int k = 0; k < 2; k++) begin
+      for (int i = 0; i < SIDE_DEPTH; i++) begin
+        if (side_rd_q[k] == SIDE_PTR_W'(i)) begin
+          side_head[k] = side_q[k][i];
+        end
+      end
+    end
+  end
 
   // ===========================================================================
   // Context writes
