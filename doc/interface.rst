@@ -906,8 +906,9 @@ The encoder takes the information symbols one block column at a time and
 adds each block of the column to the info syndrome of its block row. After
 the last information block column it solves the parity of section 5.3 one
 block row per cycle. The job is then ready for output, and its packet is
-sent as section 8.9 orders it. The encoder is free again after the last beat
-of the packet is accepted.
+sent as section 8.9 orders it. The encoder is free again in the cycle that
+writes the completion record of the job, which is at the earliest the second
+cycle after the edge that takes the last beat of the packet.
 
 The completion record of an encode job is written after its last output
 beat is accepted, with status ``OK``, ``iters`` 0, ``unsat`` 0,
@@ -929,19 +930,64 @@ only while the internal completion queue has room for its record.
 -----------------------
 
 With the input stream and the output stream always ready, one encode job
-occupies the encoder for
+takes
 
-  T_enc = (nb − mb)·mb + 2·mb + ceil((N − S)·w / 256) + 16 cycles
+  T_enc = (nb − mb)·mb + 2·mb + ceil((N − S)·w / 256) + 24 cycles
 
-at most, counted from the edge that takes the first beat of its frame to
-the edge that takes the last output beat, while no decode reads code table rows. The code table
-serves a decode's row reads first, so a decode that starts its row reads
-during an encode job delays that job by at most its mb rows plus one cycle. The first term is one cycle per block of the information
-part, present or absent. The team's GF(4) code (S = 0) takes at most 125
-cycles per codeword and the team's GF(32) code (S = 91) at most 141, which
-is 31.8 Gb/s and 14.5 Gb/s of information at 575 MHz. A frame waiting at the
-stream head for the encoder delays every frame behind it by up to the rest
-of T_enc, or longer under output backpressure.
+at most, counted from the edge that takes the first beat of its frame to the
+edge that takes the last beat of its packet, while no decode reads code table
+rows. The first term is one cycle per block of the information part, present
+or absent. Eight cycles of the constant are the stages between the encoder
+and the ports listed below. Without them, T_enc bounds the encoder alone from
+its first input beat to its last output beat.
+
+.. list-table:: Port stages of T_enc
+   :header-rows: 1
+
+   * - Stage
+     - Cycles
+     - Description
+   * - Head decision
+     - 1
+     - The job queue answers the frame head in the cycle after the edge that
+       takes its first beat.
+   * - Encoder start
+     - 1
+     - The intake registers the encoder start from the answer.
+   * - Start taken
+     - 1
+     - The encoder registers the code header of the start.
+   * - Setup
+     - 2
+     - The encoder computes the number of information symbols and then the
+       frame length in beats.
+   * - Input ready
+     - 1
+     - The encoder's input ready leaves a register, so the first beat, held
+       in the intake, is taken one cycle after setup.
+   * - Output FIFO
+     - 1
+     - Every beat of the packet passes the output stream's FIFO before the
+       port.
+   * - Packet end
+     - 1
+     - The job queue registers the end of the packet and writes the
+       completion record in the next cycle, in which the next encode frame
+       can be taken.
+
+A job alone does not spend the packet end stage. Under the same conditions,
+back-to-back encode jobs, whose frames wait at the stream head for the
+encoder, end their packets no more than T_enc apart, counted from the edge
+that takes the last beat of one packet to the edge that takes the last beat
+of the next.
+
+The team's GF(4) code (S = 0) takes at most 133 cycles per codeword and the
+team's GF(32) code (S = 91) at most 149, which is 29.9 Gb/s and 13.7 Gb/s of
+information at 575 MHz. The code table serves a decode's row reads first, so
+a decode that starts its row reads during an encode job delays that job by
+at most its mb rows plus one cycle. A frame waiting at the stream head for the
+encoder delays every frame behind it by up to the rest of T_enc, or longer
+under output backpressure.
 
 9. Errors
 =========
