@@ -224,7 +224,7 @@ module erw_jobq_enc
         enc_lat_run_q <= 1'b0;
       end
 
-      if (push_enc_i) begin
+      if (push_enc_i && !(accept_i && head_enc_i)) begin
         enc_state_q <= ENC_FREE;
       end
     end
@@ -254,6 +254,9 @@ module erw_jobq_enc
               out_done_valid_i && out_done_i.slot[SLOT_W-1] |-> enc_state_q == ENC_OUTPUT)
   `ERW_ASSERT(a_out_done_slot,
               out_done_valid_i && out_done_i.slot[SLOT_W-1] |-> out_done_i.slot == enc_slot_q)
+  `ERW_ASSERT(
+    a_enc_take,
+    accept_i && head_enc_i |-> enc_state_q == ENC_FREE || (enc_state_q == ENC_FINISH && push_enc_i))
   `ERW_ASSERT(a_last_lat_counted, frm_last_i && recv_enc_q |-> frm_last_lat_i != '0)
   `ERW_ASSERT(a_lat_low_full, enc_lat_low_full_q == &enc_lat_q[LatHalf-1:0])
   `ERW_ASSERT(a_lat_high_full, enc_lat_high_full_q == &enc_lat_q[LAT_W-1:LatHalf])

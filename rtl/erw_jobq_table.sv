@@ -206,6 +206,7 @@ module erw_jobq_table
   logic    [  LAT_W-1:0]              enc_lat;
   logic                               out_fire;
   logic                               head_enc;
+  logic                               enc_take;
   logic                               enc_wait;
 
   assign head_start = frm_head_valid_i && !frm_act_valid_o && head_matched && !head_bad;
@@ -221,8 +222,12 @@ module erw_jobq_table
                           job_seq_q[s] == frm_seq_i && !job_bad_q[s];
   end
 
+  // The next encode frame is taken in the cycle that writes the record of the
+  // job before. A record written then cannot lose to a context, and a head
+  // that pushes a record of its own is no encode frame.
   assign head_enc = frm_slot_i[SLOT_W-1];
-  assign enc_wait = frm_head_valid_i && |slot_head[NUM_SLOTS-1:NUM_SLOTS/2] && !enc_free;
+  assign enc_take = enc_free || (enc_finish && push_ready_i && !(|ctx_finish));
+  assign enc_wait = frm_head_valid_i && |slot_head[NUM_SLOTS-1:NUM_SLOTS/2] && !enc_take;
   assign ctx_wait = !HAS_HARQ && frm_head_valid_i && |slot_head[NUM_SLOTS/2-1:0] &&
                     !any_free && !any_preempt &&
                     !(head_class != CLASS_URGENT && |urgent_waiting);
@@ -279,7 +284,7 @@ module erw_jobq_table
         head_act  = HEAD_DROP;
         head_push = 1'b1;
       end else if (head_enc) begin
-        if (HAS_ENC && enc_free) begin
+        if (HAS_ENC && enc_take) begin
           head_act = HEAD_ACCEPT;
         end
       end else if (HAS_HARQ && ready_pend) begin
