@@ -559,8 +559,14 @@ module tb_enc;
 
   int load_code_entry[LoadCodes];
 
+  // T_enc less its eight port stages, because the count here starts at the
+  // encoder's own first input beat. The count takes in the cycles of both end
+  // beats, one more than the edges between them that T_enc counts.
+  localparam int PortStages = 8;
+
   function automatic int enc_bound();
-    return (nb - mb) * mb + 2 * mb + ((nb * z - s) * (q == 32 ? 5 : 2) + 255) / 256 + 16;
+    return (nb - mb) * mb + 2 * mb + ((nb * z - s) * (q == 32 ? 5 : 2) + 255) / 256 + 24 -
+      PortStages;
   endfunction
 
   // Armed before the start, which the load counts from. No rows, no load.
