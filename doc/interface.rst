@@ -1014,8 +1014,8 @@ register map.
    * - 0x0000
      - ``ID``
      - RO
-     - 0xE7100007, minimum build 0xE7100000
-     - [31:24] 0xE7, [23:16] version 0x10, [2] ``HAS_ENC``, [1] ``HAS_HARQ``, [0] ``HAS_GF32``
+     - 0xE7110007, minimum build 0xE7110000
+     - [31:24] 0xE7, [23:16] version 0x11, [2] ``HAS_ENC``, [1] ``HAS_HARQ``, [0] ``HAS_GF32``
    * - 0x0004
      - ``CTRL``
      - RW
@@ -1154,8 +1154,9 @@ register map.
      - [7:0] shift, [12:8] coefficient, [15] present
 
 The version field of ``ID`` holds the major release in bits [23:20] and the
-minor release in bits [19:16], so release 1.0 reads 0x10 (``ERW_ID_VERSION``
-in the header).
+minor release in bits [19:16], so release 1.1 reads 0x11 (``ERW_ID_VERSION``
+in the header). Release 1.1 adds the early-termination rules of section 7.6
+and their registers to release 1.0.
 
 Ring index r is 0 urgent, 1 normal, 2 background and 3 completion. A write to
 ``RING_BASE`` or ``RING_SIZE`` while ``CTRL.ENABLE`` is set gets SLVERR and

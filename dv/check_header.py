@@ -10,12 +10,12 @@ import sys
 
 PKG, CSR, HEADER = "rtl/erw_pkg.sv", "rtl/erw_csr.sv", "include/erw_regs.h"
 
-# Header expression and RTL expression of each pair. Release 1.0 and the ID
+# Header expression and RTL expression of each pair. Release 1.1 and the ID
 # words of both builds are those of the interface specification, section 10.
 PAIRS = """
 ERW_ID_MAGIC                                ID_MAGIC
 ERW_ID_VERSION                              ID_VERSION
-ERW_ID_VERSION                              0x10
+ERW_ID_VERSION                              0x11
 ERW_ID_MAGIC_MASK                           ID['ID_MAGIC']
 ERW_ID_VERSION_MASK                         ID['ID_VERSION']
 ERW_ID_MAJOR_MASK                           ID['ID_VERSION'] & ID['ID_VERSION'] << 4
@@ -24,9 +24,9 @@ ERW_ID_HAS_GF32                             ID['HAS_GF32']
 ERW_ID_HAS_HARQ                             ID['HAS_HARQ']
 ERW_ID_HAS_ENC                              ID['HAS_ENC']
 id_word(ERW_ID_HAS_GF32 | ERW_ID_HAS_HARQ | ERW_ID_HAS_ENC)   ID_WORD
-id_word(ERW_ID_HAS_GF32 | ERW_ID_HAS_HARQ | ERW_ID_HAS_ENC)   0xE7100007
+id_word(ERW_ID_HAS_GF32 | ERW_ID_HAS_HARQ | ERW_ID_HAS_ENC)   0xE7110007
 id_word(0)                                  ID_WORD_MIN
-id_word(0)                                  0xE7100000
+id_word(0)                                  0xE7110000
 ERW_CTRL_ENABLE                             1 << ENABLE_BIT
 ERW_STATUS_HALTED                           STATUS['halted']
 ERW_STATUS_IDLE                             STATUS['idle']

@@ -64,7 +64,7 @@
 #define ERW_ID_MAJOR_MASK         0x00F00000u
 #define ERW_ID_MINOR_SHIFT        16u
 #define ERW_ID_MINOR_MASK         0x000F0000u
-#define ERW_ID_VERSION            0x10u
+#define ERW_ID_VERSION            0x11u
 #define ERW_ID_HAS_GF32           0x00000001u
 #define ERW_ID_HAS_HARQ           0x00000002u
 #define ERW_ID_HAS_ENC            0x00000004u

@@ -21,8 +21,8 @@ package erw_pkg;
 `endif
 
   localparam logic [7:0] ID_MAGIC = 8'hE7;
-  // Release 1.0, major in the upper nibble and minor in the lower
-  localparam logic [7:0] ID_VERSION = 8'h10;
+  // Release 1.1, major in the upper nibble and minor in the lower
+  localparam logic [7:0] ID_VERSION = 8'h11;
 
   // ===========================================================================
   // External interface widths

@@ -13,7 +13,7 @@ module tb;
   localparam logic [1:0] SLVERR = 2'b10;
 
   // Identification word of release 1.0, written out apart from the package
-  localparam logic [15:0] ID_RELEASE = 16'hE710;
+  localparam logic [15:0] ID_RELEASE = 16'hE711;
 
   // Code table controller states, as encoded in erw_codetab
   localparam logic [2:0] CT_DECODE = 3'd1;
