@@ -33,7 +33,6 @@ module erw_csr
   output csr_cfg_t   cfg_o,
   input  jobq_stat_t stat_i,
   input  jobq_evt_t  evt_i,
-  input  rule_e      evt_rule_i,
   input  logic       ct_refused_i,
 
   output logic    ct_req_valid_o,
@@ -489,7 +488,6 @@ module erw_csr
 
   // The event record is registered before the counter adders for timing
   jobq_evt_t             evt_q;
-  rule_e                 evt_rule_q;
   logic      [CNT_W-1:0] cnt_frames_q;
   logic      [CNT_W-1:0] cnt_iters_q;
   logic      [CNT_W-1:0] cnt_fails_q;
@@ -527,9 +525,9 @@ module erw_csr
   assign decoded        = evt_q.cpl && evt_q.decoded;
 
   // Rule counts follow the record's rule field, also under status OK
-  assign stop_stall     = evt_q.cpl && evt_rule_q == RULE_STALL;
-  assign stop_threshold = evt_q.cpl && evt_rule_q == RULE_THRESHOLD;
-  assign stop_frozen    = evt_q.cpl && evt_rule_q == RULE_FROZEN;
+  assign stop_stall     = evt_q.cpl && evt_q.rule == RULE_STALL;
+  assign stop_threshold = evt_q.cpl && evt_q.rule == RULE_THRESHOLD;
+  assign stop_frozen    = evt_q.cpl && evt_q.rule == RULE_FROZEN;
 
   // Worst latency compare, by halves
   logic lat_high_above;
@@ -555,7 +553,6 @@ module erw_csr
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       evt_q                                                 <= '0;
-      evt_rule_q                                            <= RULE_NONE;
       cnt_frames_q                                          <= '0;
       cnt_iters_q                                           <= '0;
       cnt_fails_q                                           <= '0;
@@ -578,7 +575,6 @@ module erw_csr
       {cnt_stop_frozen_top_q, cnt_stop_frozen_full_q}       <= '0;
     end else begin
       evt_q        <= evt_i;
-      evt_rule_q   <= evt_rule_i;
       irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
       irq_q        <= |(irq_status_q & irq_enable_q);
 
@@ -804,7 +800,7 @@ module erw_csr
               cnt_stop_threshold_full_q == &cnt_stop_threshold_q[CNT_W-1:CntHalf])
   `ERW_ASSERT(a_stop_frozen_top, cnt_stop_frozen_top_q == &cnt_stop_frozen_q[CntHalf-1:ITER_W])
   `ERW_ASSERT(a_stop_frozen_full, cnt_stop_frozen_full_q == &cnt_stop_frozen_q[CNT_W-1:CntHalf])
-  `ERW_ASSERT_KNOWN(a_evt_rule_known, 1'b1, evt_rule_i)
-  `ERW_ASSERT(a_rule_on_record, evt_rule_i != RULE_NONE |-> evt_i.cpl && evt_i.decoded)
+  `ERW_ASSERT_KNOWN(a_evt_rule_known, 1'b1, evt_i.rule)
+  `ERW_ASSERT(a_rule_on_record, evt_i.rule != RULE_NONE |-> evt_i.cpl && evt_i.decoded)
 
 endmodule

@@ -47,7 +47,6 @@ module erw_jobq
   input  csr_cfg_t   cfg_i,
   output jobq_stat_t stat_o,
   output jobq_evt_t  evt_o,
-  output rule_e      evt_rule_o,
 
   input  logic      [NUM_CODES-1:0] code_valid_i,
   input  code_hdr_t [NUM_CODES-1:0] code_hdr_i,
@@ -412,7 +411,6 @@ module erw_jobq
 
   logic      [15:0] err_info_q;
   jobq_evt_t        evt_q;
-  rule_e            evt_rule_q;
   logic             rec_error;
   logic             rec_failed;
   logic             rec_decoded;
@@ -428,7 +426,6 @@ module erw_jobq
     if (!rst_ni) begin
       err_info_q <= '0;
       evt_q      <= '0;
-      evt_rule_q <= RULE_NONE;
     end else begin
       evt_q         <= '0;
       evt_q.cpl     <= written;
@@ -437,7 +434,7 @@ module erw_jobq
       evt_q.drop    <= drop;
       evt_q.fatal   <= fatal;
       evt_q.decoded <= written && rec_decoded;
-      evt_rule_q    <= written ? written_rec.rule : RULE_NONE;
+      evt_q.rule    <= written ? written_rec.rule : RULE_NONE;
       if (written && rec_decoded) begin
         evt_q.iters   <= written_rec.iters;
         evt_q.latency <= written_rec.latency;
@@ -448,8 +445,7 @@ module erw_jobq
     end
   end
 
-  assign evt_o      = evt_q;
-  assign evt_rule_o = evt_rule_q;
+  assign evt_o = evt_q;
 
   logic unused_rec;
   assign unused_rec = ^{written_rec.tag, written_rec.rsvd0, written_rec.rsvd1, written_rec.rsvd3,

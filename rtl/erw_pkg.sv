@@ -580,6 +580,7 @@ package erw_pkg;
     logic              drop;
     logic              fatal;
     logic              decoded;
+    rule_e             rule;
     logic [ITER_W-1:0] iters;
     logic [LAT_W-1:0]  latency;
   } jobq_evt_t;

@@ -115,7 +115,6 @@ module erw_top
   jobq_stat_t                                               csr_stat;
   logic       [   NUM_PROC-1:0]                             unused_stat;
   jobq_evt_t                                                jobq_evt;
-  rule_e                                                    jobq_evt_rule;
 
   logic                                                     ct_req_valid;
   logic                                                     ct_req_ready;
@@ -289,7 +288,6 @@ module erw_top
     .cfg_o           (csr_cfg),
     .stat_i          (csr_stat),
     .evt_i           (jobq_evt),
-    .evt_rule_i      (jobq_evt_rule),
     .ct_refused_i    (ct_refused),
     .ct_req_valid_o  (ct_req_valid),
     .ct_req_ready_i  (ct_req_ready),
@@ -367,7 +365,6 @@ module erw_top
     .cfg_i           (csr_cfg),
     .stat_o          (jobq_stat),
     .evt_o           (jobq_evt),
-    .evt_rule_o      (jobq_evt_rule),
     .code_valid_i    (code_valid),
     .code_hdr_i      (code_hdr),
     .code_enc_ok_i   (code_enc_ok),

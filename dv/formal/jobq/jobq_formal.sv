@@ -159,7 +159,6 @@ module jobq_formal
     .cfg_i           (cfg),
     .stat_o          (stat),
     .evt_o           (evt),
-    .evt_rule_o      (),
     .code_valid_i    (code_valid_i),
     .code_hdr_i      (code_hdr_i),
     .code_enc_ok_i   (code_enc_ok_i),

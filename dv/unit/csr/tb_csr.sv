@@ -45,7 +45,6 @@ module tb;
   csr_cfg_t                     cfg;
   jobq_stat_t                   stat;
   jobq_evt_t                    evt;
-  rule_e                        evt_rule;
   logic                         irq;
 
   logic                         ct_req_valid;
@@ -93,7 +92,6 @@ module tb;
     .cfg_o           (cfg),
     .stat_i          (stat),
     .evt_i           (evt),
-    .evt_rule_i      (evt_rule),
     .ct_refused_i    (ct_refused),
     .ct_req_valid_o  (ct_req_valid),
     .ct_req_ready_i  (ct_req_ready),
@@ -264,12 +262,10 @@ module tb;
   // Job queue and scheduler models
   // ===========================================================================
 
-  task automatic pulse_evt(input jobq_evt_t e, input rule_e rule = RULE_NONE);
-    evt      <= e;
-    evt_rule <= rule;
+  task automatic pulse_evt(input jobq_evt_t e);
+    evt <= e;
     @(posedge clk);
-    evt      <= '0;
-    evt_rule <= RULE_NONE;
+    evt <= '0;
     @(posedge clk);
   endtask
 
@@ -717,7 +713,7 @@ module tb;
   endfunction
 
   // A rule count follows the record's rule field, whatever its status
-  task automatic model_evt(input jobq_evt_t e, input rule_e rule = RULE_NONE);
+  task automatic model_evt(input jobq_evt_t e);
     if (e.cpl && e.decoded) begin
       count_model[CountFrames] = sat_add(count_model[CountFrames], 1);
       count_model[CountIters]  = sat_add(count_model[CountIters], int'(e.iters));
@@ -725,13 +721,13 @@ module tb;
     if (e.fail) count_model[CountFails] = sat_add(count_model[CountFails], 1);
     if (e.drop) count_model[CountDrops] = sat_add(count_model[CountDrops], 1);
     if (e.err) count_model[CountErrors] = sat_add(count_model[CountErrors], 1);
-    if (e.cpl && rule == RULE_STALL) begin
+    if (e.cpl && e.rule == RULE_STALL) begin
       count_model[CountStall] = sat_add(count_model[CountStall], 1);
     end
-    if (e.cpl && rule == RULE_THRESHOLD) begin
+    if (e.cpl && e.rule == RULE_THRESHOLD) begin
       count_model[CountThreshold] = sat_add(count_model[CountThreshold], 1);
     end
-    if (e.cpl && rule == RULE_FROZEN) begin
+    if (e.cpl && e.rule == RULE_FROZEN) begin
       count_model[CountFrozen] = sat_add(count_model[CountFrozen], 1);
     end
   endtask
@@ -872,19 +868,20 @@ module tb;
   localparam rule_e StopRules[3] = '{RULE_STALL, RULE_THRESHOLD, RULE_FROZEN};
 
   // A decode stopped by a rule, failed or passed by its check-only pass
-  function automatic jobq_evt_t rule_evt(input bit fail, input int iters);
+  function automatic jobq_evt_t rule_evt(input rule_e rule, input bit fail, input int iters);
     jobq_evt_t e;
     e         = '0;
     e.cpl     = 1'b1;
     e.decoded = 1'b1;
+    e.rule    = rule;
     e.iters   = ITER_W'(iters);
     e.fail    = fail;
     return e;
   endfunction
 
   task automatic pulse_rule_evt(input rule_e rule, input bit fail, input int iters);
-    model_evt(rule_evt(fail, iters), rule);
-    pulse_evt(rule_evt(fail, iters), rule);
+    model_evt(rule_evt(rule, fail, iters));
+    pulse_evt(rule_evt(rule, fail, iters));
   endtask
 
   // Events on consecutive edges, the three rules in turn and every fourth
@@ -892,16 +889,12 @@ module tb;
   task automatic stream_rule_evts(input int count, input int first);
     for (int i = 0; i < count; i++) begin
       jobq_evt_t e;
-      rule_e     rule;
-      e    = rule_evt((first + i) % 4 != 3, (5 * (first + i) + 1) % 32);
-      rule = StopRules[(first+i)%3];
-      model_evt(e, rule);
-      evt      <= e;
-      evt_rule <= rule;
+      e = rule_evt(StopRules[(first+i)%3], (first + i) % 4 != 3, (5 * (first + i) + 1) % 32);
+      model_evt(e);
+      evt <= e;
       @(posedge clk);
     end
-    evt      <= '0;
-    evt_rule <= RULE_NONE;
+    evt <= '0;
     @(posedge clk);
   endtask
 
@@ -936,19 +929,17 @@ module tb;
       int         hits;
       logic [1:0] resp;
       hits = stop_clear_hits;
-      awvalid  <= 1'b1;
-      awaddr   <= REG_CNT_STOP_STALL;
-      wvalid   <= 1'b1;
-      wdata    <= 32'h0;
-      evt      <= rule_evt(1'b1, 3);
-      evt_rule <= RULE_STALL;
-      model_evt(rule_evt(1'b1, 3), RULE_STALL);
+      awvalid <= 1'b1;
+      awaddr  <= REG_CNT_STOP_STALL;
+      wvalid  <= 1'b1;
+      wdata   <= 32'h0;
+      evt     <= rule_evt(RULE_STALL, 1'b1, 3);
+      model_evt(rule_evt(RULE_STALL, 1'b1, 3));
       count_model[CountStall] = '0;
       @(posedge clk);
-      awvalid  <= 1'b0;
-      wvalid   <= 1'b0;
-      evt      <= '0;
-      evt_rule <= RULE_NONE;
+      awvalid <= 1'b0;
+      wvalid  <= 1'b0;
+      evt     <= '0;
       take_b(resp);
       check(hits + 1 == stop_clear_hits, "rule clear and increment met in one cycle");
       check_eq(32'(resp), 32'(OKAY), "rule counter clear resp");
@@ -1124,9 +1115,9 @@ module tb;
 
     // A success after a rule is no failure, a stop by a rule is one
     wr(REG_IRQ_STATUS, 32'h3F, OKAY, "IRQ_STATUS clear all");
-    pulse_evt(rule_evt(1'b0, 6), RULE_THRESHOLD);
+    pulse_evt(rule_evt(RULE_THRESHOLD, 1'b0, 6));
     rd(REG_IRQ_STATUS, 32'h1, OKAY, "IRQ_STATUS after a success after a rule");
-    pulse_evt(rule_evt(1'b1, 6), RULE_THRESHOLD);
+    pulse_evt(rule_evt(RULE_THRESHOLD, 1'b1, 6));
     rd(REG_IRQ_STATUS, 32'h5, OKAY, "IRQ_STATUS after a stop");
     wr(REG_IRQ_STATUS, 32'h3F, OKAY, "IRQ_STATUS clear all");
     clear_counts();
@@ -1534,7 +1525,6 @@ module tb;
     stat      = '0;
     stat.idle = 1'b1;
     evt       = '0;
-    evt_rule  = RULE_NONE;
     for (int c = 0; c < NUM_CODES; c++) begin
       for (int l = 0; l < MAX_ROWS; l++) begin
         for (int j = 0; j < MAX_COLS; j++) blk_model[c][l][j] = '0;

@@ -64,7 +64,6 @@ module tb;
   csr_cfg_t                    cfg_dut;
   jobq_stat_t                  stat;
   jobq_evt_t                   evt;
-  rule_e                       evt_rule;
   logic       [ NUM_CODES-1:0] code_valid;
   code_hdr_t  [ NUM_CODES-1:0] code_hdr;
   logic       [ NUM_CODES-1:0] code_enc_ok;
@@ -133,7 +132,6 @@ module tb;
     .cfg_i           (cfg_dut),
     .stat_o          (stat),
     .evt_o           (evt),
-    .evt_rule_o      (evt_rule),
     .code_valid_i    (dut_code_valid),
     .code_hdr_i      (dut_code_hdr),
     .code_enc_ok_i   (dut_code_enc_ok),
@@ -764,7 +762,6 @@ module tb;
     .cfg_o           (csr_cfg),
     .stat_i          (stat),
     .evt_i           (evt),
-    .evt_rule_i      (evt_rule),
     .ct_refused_i    (ct_refused),
     .ct_req_valid_o  (ct_req_valid),
     .ct_req_ready_i  (ct_req_ready),
