@@ -101,9 +101,6 @@ module erw_jobq_ctx
     CTX_FILL
   } ctx_state_e;
 
-  localparam int LatHalf = LAT_W / 2;
-  localparam logic [LatHalf-1:0] HalfNearFull = {{(LatHalf - 1) {1'b1}}, 1'b0};
-
   // A decode that ends without success carries the status of the rule that
   // stopped it, or DECODE_FAIL at the cap. A success after a rule stays OK.
   function automatic status_e decode_status(input logic ok, input rule_e rule);
@@ -358,21 +355,12 @@ module erw_jobq_ctx
   logic             last_wait_low_full;
   logic             last_wait_high_full;
 
-  assign last_lat_low_full  = &frm_last_lat_i[LatHalf-1:0];
-  assign last_lat_high_full = &frm_last_lat_i[LAT_W-1:LatHalf];
+  assign last_lat_low_full  = &frm_last_lat_i[LAT_HALF-1:0];
+  assign last_lat_high_full = &frm_last_lat_i[LAT_W-1:LAT_HALF];
 
   always_comb begin
-    last_wait           = frm_last_lat_i;
-    last_wait_low_full  = last_lat_low_full;
-    last_wait_high_full = last_lat_high_full;
-    if (!(last_lat_low_full && last_lat_high_full)) begin
-      last_wait[LatHalf-1:0] = frm_last_lat_i[LatHalf-1:0] + 1'b1;
-      last_wait_low_full     = frm_last_lat_i[LatHalf-1:0] == HalfNearFull;
-      if (last_lat_low_full) begin
-        last_wait[LAT_W-1:LatHalf] = frm_last_lat_i[LAT_W-1:LatHalf] + 1'b1;
-        last_wait_high_full        = frm_last_lat_i[LAT_W-1:LatHalf] == HalfNearFull;
-      end
-    end
+    {last_wait, last_wait_low_full, last_wait_high_full} =
+      lat_step(frm_last_lat_i, last_lat_low_full, last_lat_high_full);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -397,9 +385,7 @@ module erw_jobq_ctx
     end else begin
       ctx_state_q <= ctx_state_d;
 
-      // Latency counts. The high half takes its carry from a registered
-      // all-ones flag of the low half, and the two flags together mark
-      // saturation, so no carry or compare spans the whole count.
+      // Latency counts
       for (int c = 0; c < NUM_CTX; c++) begin
         ctx_lat_load_q[c] <= 1'b0;
 
@@ -407,13 +393,9 @@ module erw_jobq_ctx
           ctx_lat_q[c]           <= proc_wait_q[ctx_slot_q[c][PROC_W-1:0]];
           ctx_lat_low_full_q[c]  <= proc_wait_low_full_q[ctx_slot_q[c][PROC_W-1:0]];
           ctx_lat_high_full_q[c] <= proc_wait_high_full_q[ctx_slot_q[c][PROC_W-1:0]];
-        end else if (ctx_lat_run_q[c] && !(ctx_lat_low_full_q[c] && ctx_lat_high_full_q[c])) begin
-          ctx_lat_q[c][LatHalf-1:0] <= ctx_lat_q[c][LatHalf-1:0] + 1'b1;
-          ctx_lat_low_full_q[c]     <= ctx_lat_q[c][LatHalf-1:0] == HalfNearFull;
-          if (ctx_lat_low_full_q[c]) begin
-            ctx_lat_q[c][LAT_W-1:LatHalf] <= ctx_lat_q[c][LAT_W-1:LatHalf] + 1'b1;
-            ctx_lat_high_full_q[c]        <= ctx_lat_q[c][LAT_W-1:LatHalf] == HalfNearFull;
-          end
+        end else if (ctx_lat_run_q[c]) begin
+          {ctx_lat_q[c], ctx_lat_low_full_q[c], ctx_lat_high_full_q[c]} <=
+            lat_step(ctx_lat_q[c], ctx_lat_low_full_q[c], ctx_lat_high_full_q[c]);
         end
       end
 
@@ -521,13 +503,9 @@ module erw_jobq_ctx
           proc_wait_q[p]           <= last_wait;
           proc_wait_low_full_q[p]  <= last_wait_low_full;
           proc_wait_high_full_q[p] <= last_wait_high_full;
-        end else if (!(proc_wait_low_full_q[p] && proc_wait_high_full_q[p])) begin
-          proc_wait_q[p][LatHalf-1:0] <= proc_wait_q[p][LatHalf-1:0] + 1'b1;
-          proc_wait_low_full_q[p]     <= proc_wait_q[p][LatHalf-1:0] == HalfNearFull;
-          if (proc_wait_low_full_q[p]) begin
-            proc_wait_q[p][LAT_W-1:LatHalf] <= proc_wait_q[p][LAT_W-1:LatHalf] + 1'b1;
-            proc_wait_high_full_q[p]        <= proc_wait_q[p][LAT_W-1:LatHalf] == HalfNearFull;
-          end
+        end else begin
+          {proc_wait_q[p], proc_wait_low_full_q[p], proc_wait_high_full_q[p]} <=
+            lat_step(proc_wait_q[p], proc_wait_low_full_q[p], proc_wait_high_full_q[p]);
         end
       end
     end
@@ -695,8 +673,8 @@ module erw_jobq_ctx
     a_last_wait_ahead,
     frm_last_i |-> frm_last_lat_i == '1 ? last_wait == '1 : last_wait == frm_last_lat_i + 1'b1)
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_lat_asserts
-    `ERW_ASSERT(a_lat_low_full, ctx_lat_low_full_q[c] == &ctx_lat_q[c][LatHalf-1:0])
-    `ERW_ASSERT(a_lat_high_full, ctx_lat_high_full_q[c] == &ctx_lat_q[c][LAT_W-1:LatHalf])
+    `ERW_ASSERT(a_lat_low_full, ctx_lat_low_full_q[c] == &ctx_lat_q[c][LAT_HALF-1:0])
+    `ERW_ASSERT(a_lat_high_full, ctx_lat_high_full_q[c] == &ctx_lat_q[c][LAT_W-1:LAT_HALF])
     `ERW_ASSERT(a_lat_load_fill, ctx_lat_load_q[c] |-> ctx_state_q[c] == CTX_FILL)
     `ERW_ASSERT(a_busy_state, ctx_busy_o[c] == (ctx_state_q[c] != CTX_FREE))
     `ERW_ASSERT(a_status_kind,
@@ -707,8 +685,9 @@ module erw_jobq_ctx
                                                                        ST_STOP_THRESHOLD, ST_STOP_FROZEN})
   end
   for (genvar p = 0; p < NUM_PROC; p++) begin : g_wait_asserts
-    `ERW_ASSERT(a_proc_wait_low_full, proc_wait_low_full_q[p] == &proc_wait_q[p][LatHalf-1:0])
-    `ERW_ASSERT(a_proc_wait_high_full, proc_wait_high_full_q[p] == &proc_wait_q[p][LAT_W-1:LatHalf])
+    `ERW_ASSERT(a_proc_wait_low_full, proc_wait_low_full_q[p] == &proc_wait_q[p][LAT_HALF-1:0])
+    `ERW_ASSERT(a_proc_wait_high_full,
+                proc_wait_high_full_q[p] == &proc_wait_q[p][LAT_W-1:LAT_HALF])
   end
   `ERW_ASSERT(a_one_reserve, !(ctx_state_q[0] == CTX_RESERVE && ctx_state_q[1] == CTX_RESERVE))
   `ERW_ASSERT(a_reserve_proc, ctx_state_q[resv_ctx] == CTX_RESERVE |-> recv_proc_q && recv_resv_q)

@@ -55,9 +55,6 @@ module erw_jobq_enc
     ENC_FINISH
   } enc_state_e;
 
-  localparam int LatHalf = LAT_W / 2;
-  localparam logic [LatHalf-1:0] HalfNearFull = {{(LatHalf - 1) {1'b1}}, 1'b0};
-
   // ===========================================================================
   // Encoder
   // ===========================================================================
@@ -171,14 +168,10 @@ module erw_jobq_enc
       enc_lat_high_full_q <= 1'b0;
       recv_enc_q          <= 1'b0;
     end else begin
-      // Latency count, carried into the high half from a registered flag
-      if (enc_lat_run_q && !(enc_lat_low_full_q && enc_lat_high_full_q)) begin
-        enc_lat_q[LatHalf-1:0] <= enc_lat_q[LatHalf-1:0] + 1'b1;
-        enc_lat_low_full_q     <= enc_lat_q[LatHalf-1:0] == HalfNearFull;
-        if (enc_lat_low_full_q) begin
-          enc_lat_q[LAT_W-1:LatHalf] <= enc_lat_q[LAT_W-1:LatHalf] + 1'b1;
-          enc_lat_high_full_q        <= enc_lat_q[LAT_W-1:LatHalf] == HalfNearFull;
-        end
+      // Latency count
+      if (enc_lat_run_q) begin
+        {enc_lat_q, enc_lat_low_full_q, enc_lat_high_full_q} <=
+          lat_step(enc_lat_q, enc_lat_low_full_q, enc_lat_high_full_q);
       end
 
       if (accept_i) begin
@@ -197,8 +190,8 @@ module erw_jobq_enc
       // The last beat's report carries the latency at its end
       if (frm_last_i && recv_enc_q) begin
         enc_lat_q           <= frm_last_lat_i;
-        enc_lat_low_full_q  <= &frm_last_lat_i[LatHalf-1:0];
-        enc_lat_high_full_q <= &frm_last_lat_i[LAT_W-1:LatHalf];
+        enc_lat_low_full_q  <= &frm_last_lat_i[LAT_HALF-1:0];
+        enc_lat_high_full_q <= &frm_last_lat_i[LAT_W-1:LAT_HALF];
         enc_lat_run_q       <= 1'b1;
       end
 
@@ -255,8 +248,8 @@ module erw_jobq_enc
   `ERW_ASSERT(a_out_done_slot,
               out_done_valid_i && out_done_i.slot[SLOT_W-1] |-> out_done_i.slot == enc_slot_q)
   `ERW_ASSERT(a_last_lat_counted, frm_last_i && recv_enc_q |-> frm_last_lat_i != '0)
-  `ERW_ASSERT(a_lat_low_full, enc_lat_low_full_q == &enc_lat_q[LatHalf-1:0])
-  `ERW_ASSERT(a_lat_high_full, enc_lat_high_full_q == &enc_lat_q[LAT_W-1:LatHalf])
+  `ERW_ASSERT(a_lat_low_full, enc_lat_low_full_q == &enc_lat_q[LAT_HALF-1:0])
+  `ERW_ASSERT(a_lat_high_full, enc_lat_high_full_q == &enc_lat_q[LAT_W-1:LAT_HALF])
   `ERW_ASSERT_HANDSHAKE(a_out_cmd_stable, out_cmd_valid_o, out_cmd_ready_i, out_cmd_o)
 
 endmodule

@@ -70,9 +70,6 @@ module erw_llrin
   localparam int RING32_DEPTH = RING_DEPTH * SYM4_W / SYM32_W;
   localparam int RING32_W = $clog2(RING32_DEPTH);
 
-  localparam int LatHalf = LAT_W / 2;
-  localparam logic [LatHalf-1:0] HalfNearFull = {{(LatHalf - 1) {1'b1}}, 1'b0};
-
   logic rst_ni;
 
   erw_rst_sync #(
@@ -157,13 +154,9 @@ module erw_llrin
       skid_lat_q           <= LAT_W'(2);
       skid_lat_low_full_q  <= 1'b0;
       skid_lat_high_full_q <= 1'b0;
-    end else if (!(skid_lat_low_full_q && skid_lat_high_full_q)) begin
-      skid_lat_q[LatHalf-1:0] <= skid_lat_q[LatHalf-1:0] + 1'b1;
-      skid_lat_low_full_q     <= skid_lat_q[LatHalf-1:0] == HalfNearFull;
-      if (skid_lat_low_full_q) begin
-        skid_lat_q[LAT_W-1:LatHalf] <= skid_lat_q[LAT_W-1:LatHalf] + 1'b1;
-        skid_lat_high_full_q        <= skid_lat_q[LAT_W-1:LatHalf] == HalfNearFull;
-      end
+    end else begin
+      {skid_lat_q, skid_lat_low_full_q, skid_lat_high_full_q} <=
+        lat_step(skid_lat_q, skid_lat_low_full_q, skid_lat_high_full_q);
     end
   end
 
@@ -856,8 +849,8 @@ module erw_llrin
   `ERW_ASSERT(a_llr_pop_counted, pop_q <= count_q)
   `ERW_ASSERT(a_llr_pop_bound, pop_q <= CNT_W'(BEAT_SYMS))
   `ERW_ASSERT(a_llr_skid_room, port_beat |-> !skid_valid_q)
-  `ERW_ASSERT(a_llr_skid_lat_low_full, skid_lat_low_full_q == &skid_lat_q[LatHalf-1:0])
-  `ERW_ASSERT(a_llr_skid_lat_high_full, skid_lat_high_full_q == &skid_lat_q[LAT_W-1:LatHalf])
+  `ERW_ASSERT(a_llr_skid_lat_low_full, skid_lat_low_full_q == &skid_lat_q[LAT_HALF-1:0])
+  `ERW_ASSERT(a_llr_skid_lat_high_full, skid_lat_high_full_q == &skid_lat_q[LAT_W-1:LAT_HALF])
   `ERW_ASSERT(a_llr_skid_lat_start, $rose(skid_valid_q) |-> skid_lat_q == LAT_W'(2))
   `ERW_ASSERT_KNOWN(a_llr_last_lat_known, frm_last_o, frm_last_lat_o)
   `ERW_ASSERT(a_llr_last_lat_min, frm_last_o |-> frm_last_lat_o != '0)

@@ -586,6 +586,38 @@ package erw_pkg;
   } jobq_evt_t;
 
   // ===========================================================================
+  // Latency counts
+  // ===========================================================================
+
+  // Latency and wait counts step in halves. The high half takes its carry
+  // from the registered all-ones flag of the low half, and both flags set
+  // mark saturation, so no carry or compare spans the whole count.
+  localparam int LAT_HALF = LAT_W / 2;
+  localparam logic [LAT_HALF-1:0] LAT_HALF_NEAR_FULL = {{(LAT_HALF - 1) {1'b1}}, 1'b0};
+
+  // Count after one step, returned as {count, low full flag, high full flag}
+  function automatic logic [LAT_W+1:0] lat_step(input logic [LAT_W-1:0] count, input logic low_full,
+                                                input logic high_full);
+    logic [LAT_HALF-1:0] low;
+    logic [LAT_HALF-1:0] high;
+    logic                low_full_next;
+    logic                high_full_next;
+    low            = count[LAT_HALF-1:0];
+    high           = count[LAT_W-1:LAT_HALF];
+    low_full_next  = low_full;
+    high_full_next = high_full;
+    if (!(low_full && high_full)) begin
+      low           = count[LAT_HALF-1:0] + 1'b1;
+      low_full_next = count[LAT_HALF-1:0] == LAT_HALF_NEAR_FULL;
+      if (low_full) begin
+        high           = count[LAT_W-1:LAT_HALF] + 1'b1;
+        high_full_next = count[LAT_W-1:LAT_HALF] == LAT_HALF_NEAR_FULL;
+      end
+    end
+    return {high, low, low_full_next, high_full_next};
+  endfunction
+
+  // ===========================================================================
   // Job commands between units
   // ===========================================================================
 
