@@ -204,28 +204,28 @@ module erw_qmem_bank
     end
   end
 
+  // The data registers of the decode read and write, the word writes and the
+  // process loads take their inputs in every cycle, and the registered valid
+  // beside them qualifies every use. With an input valid as their enable, one
+  // register of another unit would drive the enables of every tile.
   always_ff @(posedge clk_i) begin
-    if (iss_valid_i) begin
-      rd_rot_q  <= iss_rot_i[iss_pick];
-      rd_coef_q <= iss_coef_i;
-    end
+    rd_rot_q  <= iss_rot_i[iss_pick];
+    rd_coef_q <= iss_coef_i;
   end
 
   // The rows are held per context, so that each array has its own copy near
   // its cells
   always_ff @(posedge clk_i) begin
     for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
-      if (iss_valid_i && iss_ctx_i == 1'(ctx)) begin
-        for (int slot = 0; slot < LANES; slot++) begin
-          rd_row_q[ctx][slot] <= slot_row(
-            iss_q32,
-            iss_beat_i,
-            iss_word_i[iss_pick],
-            iss_rot_i[iss_pick],
-            iss_last_word_i,
-            LANE_W'(slot)
-          );
-        end
+      for (int slot = 0; slot < LANES; slot++) begin
+        rd_row_q[ctx][slot] <= slot_row(
+          iss_q32,
+          iss_beat_i,
+          iss_word_i[iss_pick],
+          iss_rot_i[iss_pick],
+          iss_last_word_i,
+          LANE_W'(slot)
+        );
       end
     end
   end
@@ -283,11 +283,9 @@ module erw_qmem_bank
   end
 
   always_ff @(posedge clk_i) begin
-    if (wb_hit) begin
-      wr_q32_q  <= wb_q32;
-      wr_row_q  <= wb_row;
-      wr_data_q <= wb_data;
-    end
+    wr_q32_q  <= wb_q32;
+    wr_row_q  <= wb_row;
+    wr_data_q <= wb_data;
   end
 
   // ===========================================================================
@@ -342,16 +340,12 @@ module erw_qmem_bank
 
   always_ff @(posedge clk_i) begin
     for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
-      if (|ld_valid_i && ld_ctx_i == 1'(ctx)) begin
-        load_bank_q[ctx]    <= ld_bank_i;
-        load_word_q[ctx]    <= ld_word_i;
-        load_lane_en_q[ctx] <= ld_lane_en_i;
-      end
+      load_bank_q[ctx]    <= ld_bank_i;
+      load_word_q[ctx]    <= ld_word_i;
+      load_lane_en_q[ctx] <= ld_lane_en_i;
     end
-    if (|ld_valid_i) begin
-      load_data_q <= ld_data_i;
-      load_part_q <= ld_part_i;
-    end
+    load_data_q <= ld_data_i;
+    load_part_q <= ld_part_i;
   end
 
   // ===========================================================================
@@ -378,11 +372,9 @@ module erw_qmem_bank
     end
 
     always_ff @(posedge clk_i) begin
-      if (hl_valid_i) begin
-        hl_group_q  <= hl_group_i;
-        hl_row_en_q <= hl_row_en_i;
-        hl_data_q   <= hl_data_i;
-      end
+      hl_group_q  <= hl_group_i;
+      hl_row_en_q <= hl_row_en_i;
+      hl_data_q   <= hl_data_i;
     end
   end else begin : g_no_hl
     assign hl_valid_q  = '0;
