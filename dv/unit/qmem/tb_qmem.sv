@@ -624,6 +624,14 @@ module tb;
       ld_word[port]    = WORD_W'(ld_req_word[port]);
       ld_lane_en[port] = ld_req_en[port];
       ld_data[port]    = ld_req_data[port];
+      if (!ld_req[port]) begin
+        ld_bank[port]    = COL_W'($urandom());
+        ld_word[port]    = WORD_W'($urandom());
+        ld_lane_en[port] = LANES'($urandom());
+        for (int slot = 0; slot < LANES; slot++) begin
+          ld_data[port][slot] = rand_slot();
+        end
+      end
       lr_bank[port]    = COL_W'(lr_req_bank[port]);
       lr_word[port]    = WORD_W'(lr_req_word[port]);
       lr_pend[0][port] = lr_req[port];
@@ -637,17 +645,26 @@ module tb;
     end
 
     // Process load
-    hl_valid       = hl_req;
-    hl_ctx         = hl_req_ctx;
-    hl_q32         = q32_mode;
-    hl_group       = HARQ_GROUP_W'(hl_req_group);
-    hl_row_en      = hl_req_en;
-    hl_data        = hl_req_data;
-    hlq_valid      = hl_req;
-    hlq_ctx        = hl_req_ctx;
-    hlq_group      = hl_req_group;
-    hlq_en         = hl_req_en;
-    hlq_data       = hl_req_data;
+    hl_valid  = hl_req;
+    hl_ctx    = hl_req_ctx;
+    hl_q32    = q32_mode;
+    hl_group  = HARQ_GROUP_W'(hl_req_group);
+    hl_row_en = hl_req_en;
+    hl_data   = hl_req_data;
+    hlq_valid = hl_req;
+    hlq_ctx   = hl_req_ctx;
+    hlq_group = hl_req_group;
+    hlq_en    = hl_req_en;
+    hlq_data  = hl_req_data;
+    if (!hl_req) begin
+      hl_group  = HARQ_GROUP_W'($urandom());
+      hl_row_en = HARQ_MACROS'($urandom());
+      for (int m = 0; m < HARQ_MACROS; m++) begin
+        for (int i = 0; i < HARQ_ROW_W / 32; i++) begin
+          hl_data[m][32*i+:32] = $urandom();
+        end
+      end
+    end
 
     // Drain
     dr_valid       = dr_req;
