@@ -175,15 +175,15 @@ module erw_qmem_bank
   // ===========================================================================
 
   // GF(4) takes this bank's own column, GF(32) the column of the beat
-  logic                                         iss_q32;
-  logic [ BEAT_W-1:0]                           iss_pick;
-  logic                                         rd4_q;
-  logic                                         rd32_q;
-  logic                                         rd_col_q;
-  logic                                         rd_ctx_q;
-  logic [ LANE_W-1:0]                           rd_rot_q;
-  logic [  GF4_W-1:0]                           rd_coef_q;
-  logic [NUM_CTX-1:0][LANES-1:0][APP_ROW_W-1:0] rd_row_q;
+  logic                             iss_q32;
+  logic [BEAT_W-1:0]                iss_pick;
+  logic                             rd4_q;
+  logic                             rd32_q;
+  logic                             rd_col_q;
+  logic                             rd_ctx_q;
+  logic [LANE_W-1:0]                rd_rot_q;
+  logic [ GF4_W-1:0]                rd_coef_q;
+  logic [ LANES-1:0][APP_ROW_W-1:0] rd_row_q;
 
   assign iss_q32  = HAS_GF32 && iss_q32_i;
   assign iss_pick = iss_q32 ? iss_beat_i : BEAT_W'(QUARTER);
@@ -213,20 +213,18 @@ module erw_qmem_bank
     rd_coef_q <= iss_coef_i;
   end
 
-  // The rows are held per context, so that each array has its own copy near
-  // its cells
+  // One copy of the rows serves both arrays. A copy per context would take
+  // the same value in every cycle, and synthesis merges such registers.
   always_ff @(posedge clk_i) begin
-    for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
-      for (int slot = 0; slot < LANES; slot++) begin
-        rd_row_q[ctx][slot] <= slot_row(
-          iss_q32,
-          iss_beat_i,
-          iss_word_i[iss_pick],
-          iss_rot_i[iss_pick],
-          iss_last_word_i,
-          LANE_W'(slot)
-        );
-      end
+    for (int slot = 0; slot < LANES; slot++) begin
+      rd_row_q[slot] <= slot_row(
+        iss_q32,
+        iss_beat_i,
+        iss_word_i[iss_pick],
+        iss_rot_i[iss_pick],
+        iss_last_word_i,
+        LANE_W'(slot)
+      );
     end
   end
 
@@ -318,15 +316,14 @@ module erw_qmem_bank
   // Word write register
   // ===========================================================================
 
-  // Each context gets its own valid and address copy, so the cell enables
-  // start at flops next to that array. The intake counts this cycle in its
-  // write history.
-  logic [NUM_CTX-1:0][      1:0]                 load_valid_q;
-  logic [NUM_CTX-1:0][      1:0][     COL_W-1:0] load_bank_q;
-  logic [NUM_CTX-1:0][      1:0][    WORD_W-1:0] load_word_q;
-  logic [NUM_CTX-1:0][      1:0][     LANES-1:0] load_lane_en_q;
-  logic [        1:0][LANES-1:0][APP_SLOT_W-1:0] load_data_q;
-  logic [        1:0][LANES-1:0][APP_PART_W-1:0] load_part_q;
+  // Each context gets its own valid copy, so the cell enables start at flops
+  // next to that array. The intake counts this cycle in its write history.
+  logic [NUM_CTX-1:0][       1:0]                 load_valid_q;
+  logic [        1:0][ COL_W-1:0]                 load_bank_q;
+  logic [        1:0][WORD_W-1:0]                 load_word_q;
+  logic [        1:0][ LANES-1:0]                 load_lane_en_q;
+  logic [        1:0][ LANES-1:0][APP_SLOT_W-1:0] load_data_q;
+  logic [        1:0][ LANES-1:0][APP_PART_W-1:0] load_part_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -339,13 +336,11 @@ module erw_qmem_bank
   end
 
   always_ff @(posedge clk_i) begin
-    for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
-      load_bank_q[ctx]    <= ld_bank_i;
-      load_word_q[ctx]    <= ld_word_i;
-      load_lane_en_q[ctx] <= ld_lane_en_i;
-    end
-    load_data_q <= ld_data_i;
-    load_part_q <= ld_part_i;
+    load_bank_q    <= ld_bank_i;
+    load_word_q    <= ld_word_i;
+    load_lane_en_q <= ld_lane_en_i;
+    load_data_q    <= ld_data_i;
+    load_part_q    <= ld_part_i;
   end
 
   // ===========================================================================
@@ -439,7 +434,7 @@ module erw_qmem_bank
       .clk_i       (clk_i),
       .rd_valid_i  ((rd4_q || rd32_q) && rd_col_q && rd_ctx_q == 1'(ctx)),
       .rd_q32_i    (rd32_q),
-      .rd_row_i    (rd_row_q[ctx]),
+      .rd_row_i    (rd_row_q),
       .rd_data_o   (arr_rd_data[ctx]),
       .wr_en_i     (wr_en_q[ctx]),
       .wr_q32_i    (wr_q32_q),
@@ -447,9 +442,9 @@ module erw_qmem_bank
       .wr_data_i   (wr_data_q),
       .ld_valid_i  (load_valid_q[ctx]),
       .ld_q32_i    (ld_q32_q[ctx]),
-      .ld_bank_i   (load_bank_q[ctx]),
-      .ld_word_i   (load_word_q[ctx]),
-      .ld_lane_en_i(load_lane_en_q[ctx]),
+      .ld_bank_i   (load_bank_q),
+      .ld_word_i   (load_word_q),
+      .ld_lane_en_i(load_lane_en_q),
       .ld_data_i   (load_data_q),
       .ld_part_i   (load_part_q),
       .hl_valid_i  (hl_valid_q[ctx]),
