@@ -906,9 +906,11 @@ The encoder takes the information symbols one block column at a time and
 adds each block of the column to the info syndrome of its block row. After
 the last information block column it solves the parity of section 5.3 one
 block row per cycle. The job is then ready for output, and its packet is
-sent as section 8.9 orders it. The encoder is free again in the cycle that
-writes the completion record of the job, which is at the earliest the second
-cycle after the edge that takes the last beat of the packet.
+sent as section 8.9 orders it. The encoder is free again in the cycle in
+which the completion record of the job enters the internal completion queue,
+which is at the earliest the second cycle after the edge that takes the last
+beat of the packet. The record is written to the completion ring from that
+queue (section 8.5).
 
 The completion record of an encode job is written after its last output
 beat is accepted, with status ``OK``, ``iters`` 0, ``unsat`` 0,
@@ -934,9 +936,12 @@ takes
 
   T_enc = (nb − mb)·mb + 2·mb + ceil((N − S)·w / 256) + 24 cycles
 
-at most, counted from the edge that takes the first beat of its frame to the
-edge that takes the last beat of its packet, while no decode reads code table
-rows. The first term is one cycle per block of the information part, present
+at most, counted to the edge that takes the last beat of its packet, while
+no decode reads code table rows. The count starts at the edge that takes the
+first beat of its frame, or at the second edge after the one at which its
+descriptor is taken into the job table (section 8.1) when that is later,
+because the job queue checks a new descriptor for two cycles before it
+answers a frame head for it. The first term is one cycle per block of the information part, present
 or absent. Eight cycles of the constant are the stages between the encoder
 and the ports listed below. Without them, T_enc bounds the encoder alone from
 its first input beat to its last output beat.
@@ -971,9 +976,9 @@ its first input beat to its last output beat.
        port.
    * - Packet end
      - 1
-     - The job queue registers the end of the packet and writes the
-       completion record in the next cycle, in which the next encode frame
-       can be taken.
+     - The job queue registers the end of the packet and puts the
+       completion record into the internal completion queue in the next
+       cycle, in which the next encode frame can be taken.
 
 A job alone does not spend the packet end stage. Under the same conditions,
 back-to-back encode jobs, whose frames wait at the stream head for the
