@@ -529,7 +529,10 @@ whose slot is still held by a live job waits at its ring head, and the lower
 rings may be served meanwhile.
 
 A descriptor is taken into the job table at the rising edge at which
-``RING_HEAD`` moves past it, and only a taken descriptor is run. A descriptor
+``RING_HEAD`` moves past it, and only a taken descriptor is run. While
+fetching runs, no ring of higher priority is non-empty and no live job holds
+its slot, that is the edge after the one at which its read data beat is
+accepted. A descriptor
 read is open from the rising edge that raises ``ARVALID`` up to and including
 the edge at which its data beat is accepted. The block keeps at most one
 descriptor read open at a time. A descriptor read that is open
