@@ -941,13 +941,14 @@ takes
 
 at most, counted to the edge that takes the last beat of its packet, while
 no decode reads code table rows. The count starts at the edge that takes the
-first beat of its frame, or at the second edge after the one at which its
-descriptor is taken into the job table (section 8.1) when that is later,
-because the job queue checks a new descriptor for two cycles before it
-answers a frame head for it. The first term is one cycle per block of the information part, present
-or absent. Eight cycles of the constant are the stages between the encoder
-and the ports listed below. Without them, T_enc bounds the encoder alone from
-its first input beat to its last output beat.
+first beat of its frame, or at the third edge after the one at which its
+descriptor is taken into the job table (section 8.1) when that is later. The
+job queue checks a new descriptor in the cycles up to that edge and answers a
+frame head for it only then, as for a first beat taken at that edge. The
+first term is one cycle per block of the information part, present or
+absent. Eight cycles of the constant are the stages between the encoder and
+the ports listed below. Without them, T_enc bounds the encoder alone from its
+first input beat to its last output beat.
 
 .. list-table:: Port stages of T_enc
    :header-rows: 1
