@@ -762,3 +762,129 @@ table gives the findings.
      - unit ``sched`` cases ``decode_time_rules`` and ``rule_free_boundary``;
        top-level ``et_g20_rules``, whose jobs carry a latency bound from the
        decode time of the iterations they ran
+
+10. Later review: release 1.1 changes
+=====================================
+
+The changes of release 1.1 were reviewed after they were built by a reviewer
+who had no part in them. They are the bank tile's input registers taken
+without the input valid as enable, the encoder bound T_enc counted at the
+ports with the next encode frame taken in the cycle of the encoder's record,
+the testbench's encoder measures at the ports, the identification register
+at version 1.1 with the rule carried in the job queue's event and one
+package function for the latency step, and the read of the HARQ tap's side
+queue. The changes were merged on one copy of the tree and run there. The
+table gives the findings.
+
+.. list-table:: Findings of the release 1.1 review
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 45
+     - The top-level case ``enc_tput`` now measures jobs alone, and for each
+       code it sends the frame of the first such job as soon as the read data
+       of its descriptor is taken. The first beat is taken at the edge at which
+       the descriptor enters the job table, and the frame head is answered
+       after the descriptor check, two cycles later than for a job that already
+       awaits its frame. The GF(4) code with Z = 16, nb = 6 and mb = 2
+       (T_enc = 37) then takes 38 cycles, the team GF(32) code at S = 91 takes
+       149 against 149 and the team GF(4) code 132 against 133. The jobs whose
+       frames come 32 cycles after the read take 36, 147 and 130. Section 8.10
+       of the interface specification puts no condition on the descriptor, so
+       the bound fails. The list run counts the case as a known failure only
+       because the list of known failures still holds it for the old question
+       of which edges T_enc counts.
+     - medium
+     - Section 8.10 to count from the later of the edge that takes the first
+       beat and the edge at which the job awaits its frame, and ``enc_tput`` to
+       send the frame of a job alone only after that edge. The other choice is
+       a constant two cycles larger. The README row on the encoder's throughput
+       at the ports (section 5) and the entry of ``enc_tput`` in the list of
+       known failures still give 125 and 141 cycles and the old reason, and the
+       README row on the row port still calls 141 cycles the specification's
+       bound. They must follow either choice.
+     - top-level ``enc_tput`` on the simulator with all changes merged,
+       ``MEASURE enc_gf4_z16_alone0 38 bound 37``. A probe of the job table
+       showed slot 8 in its check state for the two cycles after the edge that
+       took the first beat.
+   * - 46
+     - Section 8.8 now says that the encoder is free again in the cycle that
+       writes the completion record of its job, and the packet end stage of
+       section 8.10 says that the job queue writes the record in the cycle
+       after the packet end. The encoder is freed, and the next encode frame
+       taken, in the cycle in which the record enters the four-entry completion
+       queue. In ``enc_tput`` the next frame of the Z = 16 code was answered in
+       the cycle of that push, ``AWVALID`` of the record rose two cycles later
+       and ``BVALID`` nine cycles after that. While the completion ring is full
+       the record stays in the queue and the next encode job runs.
+     - low
+     - Sections 8.8 and 8.10 to say that the record is queued, with a reference
+       to the internal completion queue of section 8.5.
+     - top-level ``enc_tput`` on the simulator with a probe of the record push,
+       ``AWVALID`` and ``BVALID`` of the first back-to-back job of the Z = 16
+       code
+   * - 47
+     - The bank tile now takes the process load, word write, decode write and
+       issue data in every cycle, but three strobes of other units still enable
+       registers in each of the 32 tiles. ``iss_valid_i`` enables ``rd_ctx_q``,
+       ``lr_valid_i`` enables ``lr_ctx_q``, ``lr_q32_q`` and the two read rows
+       ``lr_row_q``, and ``dr_valid_i`` enables ``dr_ctx_q``, ``dr_q32_q`` and
+       ``dr_beat_q``, 17 flip-flops per tile in all. The aim that no strobe
+       fans out across all tiles in one cycle is therefore not met, although
+       the large loads are gone.
+     - low
+     - Take these registers in every cycle as well, because the read stage and
+       the select shells use them only under their own registered valids, or
+       name the remaining enables in section 1.1 of the README. No timing run
+       was made, so it is not known whether these paths matter.
+     - reading of ``erw_qmem_bank`` after the change, not run
+
+The reviewer also worked the cases below through the changes and found them
+consistent. In the bank tile every data register that lost its enable, and the
+single copy of the read rows and word write addresses that replaced the copies
+per context, is read only in the cycle after its input valid and beside the
+valid registered in that cycle. A block reset in the cycle a load's data
+arrives clears the valids, a process load into one context while the other
+decodes meets its own valid only, and a GF(32) load right after a GF(4) load
+still takes the load mode flags, which the change left alone. In the job queue
+the next encode frame is taken while the encoder finishes only when no context
+pushes a record and the completion queue has room, so the encoder's record is
+pushed in that cycle, and a head that pushes a record of its own is never
+taken as an encode frame. Back-to-back jobs of different codes, an encode
+frame behind a decode frame and a length error followed by a new encode job
+start the encoder in its idle state. The team codes give
+T_enc = 72 + 6 + 31 + 24 = 133 cycles for GF(4) and 100 + 8 + 17 + 24 = 149
+for GF(32) at S = 91, which is 29.9 Gb/s and 13.7 Gb/s of information at
+575 MHz, and the eight port stages add up to the constant's growth from 16.
+Back-to-back packets ended 131, 148, 37 and 29 cycles apart against 133, 149,
+37 and 30. The package function ``lat_step`` was proved equal to the step it
+replaces for every count and flag value by a SAT check of a miter, which
+covers the carry into the upper half and saturation, and each of its five uses
+keeps its own run and load conditions. The rule leaves the job queue in the
+event record on the same edge and from the same record as the separate
+register did, so a rule and the completion it belongs to arrive together. The
+identification word 0xE7110007 (0xE7110000 in the minimum build) agrees
+between the package, the header, its check, the model and the hand-written
+cases. The new read of the HARQ tap's side queue selects the same entry as
+before for every pointer value from 0 to 11, which are all that the pointer
+reaches, and reads 0 for the others. No mutant row names a line that the
+changes removed or moved.
+
+The changes were run on the simulator and in the unit tests, on one tree that
+holds all of them. On the first merge 48 top-level cases of the default build
+(the encoder, HARQ load, GF(32) switch, reset, latency, rule and register
+cases) passed except ``enc_tput``, and ``make test-jobq``, ``test-qmem``,
+``test-enc``, ``test-llrin`` and the four proofs of ``formal-jobq`` passed.
+After the last changes of the tile and of ``enc_tput``, 26 of these cases and
+``make test-qmem`` were run again with the same results, and 9 cases of the
+minimum build (identification, registers, resets, latency and rules) passed.
+``make test-csr`` and ``test-jobq`` passed on the change of the identification
+register and the event alone. The other top-level cases, the Verilator
+top-level lists, coverage, mutants, the other proofs, synthesis, layout and
+the equivalence step were not run, so the intake's routed netlist was not
+checked.
