@@ -795,36 +795,36 @@ table gives the findings.
        (T_enc = 37) then takes 38 cycles, the team GF(32) code at S = 91 takes
        149 against 149 and the team GF(4) code 132 against 133. The jobs whose
        frames come 32 cycles after the read take 36, 147 and 130. Section 8.10
-       of the interface specification puts no condition on the descriptor, so
-       the bound fails. The list run counts the case as a known failure only
+       of the interface specification put no condition on the descriptor, so
+       the bound failed. The list run counts the case as a known failure only
        because the list of known failures still holds it for the old question
        of which edges T_enc counts.
      - medium
-     - Section 8.10 to count from the later of the edge that takes the first
-       beat and the edge at which the job awaits its frame, and ``enc_tput`` to
-       send the frame of a job alone only after that edge. The other choice is
-       a constant two cycles larger. The README row on the encoder's throughput
-       at the ports (section 5) and the entry of ``enc_tput`` in the list of
-       known failures still give 125 and 141 cycles and the old reason, and the
-       README row on the row port still calls 141 cycles the specification's
-       bound. They must follow either choice.
+     - Section 8.10 now starts the count at the first beat, or at the second
+       edge after the one at which the descriptor is taken into the job table
+       when that is later. ``enc_tput`` must start its count of a job alone at
+       the same edge. The README row on the encoder's throughput at the ports
+       (section 5) and the entry of ``enc_tput`` in the list of known failures
+       still give 125 and 141 cycles and the old reason, and the README row on
+       the row port still calls 141 cycles the specification's bound.
      - top-level ``enc_tput`` on the simulator with all changes merged,
        ``MEASURE enc_gf4_z16_alone0 38 bound 37``. A probe of the job table
        showed slot 8 in its check state for the two cycles after the edge that
-       took the first beat.
+       took the first beat. Counted from the second edge after that edge, the
+       job takes 36 cycles.
    * - 46
-     - Section 8.8 now says that the encoder is free again in the cycle that
-       writes the completion record of its job, and the packet end stage of
-       section 8.10 says that the job queue writes the record in the cycle
-       after the packet end. The encoder is freed, and the next encode frame
-       taken, in the cycle in which the record enters the four-entry completion
-       queue. In ``enc_tput`` the next frame of the Z = 16 code was answered in
-       the cycle of that push, ``AWVALID`` of the record rose two cycles later
-       and ``BVALID`` nine cycles after that. While the completion ring is full
-       the record stays in the queue and the next encode job runs.
+     - Section 8.8 said that the encoder is free again in the cycle that writes
+       the completion record of its job, and the packet end stage of section
+       8.10 said that the job queue writes the record in the cycle after the
+       packet end. The encoder is freed, and the next encode frame taken, in
+       the cycle in which the record enters the four-entry completion queue. In
+       ``enc_tput`` the next frame of the Z = 16 code was answered in the cycle
+       of that push, ``AWVALID`` of the record rose two cycles later and
+       ``BVALID`` nine cycles after that. While the completion ring is full the
+       record stays in the queue and the next encode job runs.
      - low
-     - Sections 8.8 and 8.10 to say that the record is queued, with a reference
-       to the internal completion queue of section 8.5.
+     - Sections 8.8 and 8.10 now say that the record enters the internal
+       completion queue, from which it is written to the ring.
      - top-level ``enc_tput`` on the simulator with a probe of the record push,
        ``AWVALID`` and ``BVALID`` of the first back-to-back job of the Z = 16
        code
