@@ -788,30 +788,36 @@ table gives the findings.
    * - 45
      - The top-level case ``enc_tput`` now measures jobs alone, and for each
        code it sends the frame of the first such job as soon as the read data
-       of its descriptor is taken. The first beat is taken at the edge at which
-       the descriptor enters the job table, and the frame head is answered
-       after the descriptor check, two cycles later than for a job that already
-       awaits its frame. The GF(4) code with Z = 16, nb = 6 and mb = 2
-       (T_enc = 37) then takes 38 cycles, the team GF(32) code at S = 91 takes
-       149 against 149 and the team GF(4) code 132 against 133. The jobs whose
-       frames come 32 cycles after the read take 36, 147 and 130. Section 8.10
-       of the interface specification put no condition on the descriptor, so
-       the bound failed. The list run counts the case as a known failure only
-       because the list of known failures still holds it for the old question
-       of which edges T_enc counts.
+       of its descriptor is taken. The first beat is taken at the edge after
+       the one at which the descriptor is taken into the job table, and the
+       frame head is answered after the descriptor check, two cycles later than
+       for a job that already awaits its frame. The GF(4) code with Z = 16,
+       nb = 6 and mb = 2 (T_enc = 37) then takes 38 cycles, the team GF(32)
+       code at S = 91 takes 149 against 149 and the team GF(4) code 132 against
+       133. The jobs whose frames come 32 cycles after the read take 36, 147
+       and 130. Section 8.10 of the interface specification put no condition on
+       the descriptor, so the bound failed. The list run counts the case as a
+       known failure only because the list of known failures still holds it for
+       the old question of which edges T_enc counts.
      - medium
      - Section 8.10 now starts the count at the first beat, or at the second
        edge after the one at which the descriptor is taken into the job table
-       when that is later. ``enc_tput`` must start its count of a job alone at
-       the same edge. The README row on the encoder's throughput at the ports
-       (section 5) and the entry of ``enc_tput`` in the list of known failures
-       still give 125 and 141 cycles and the old reason, and the README row on
-       the row port still calls 141 cycles the specification's bound.
+       when that is later. The job answers its frame only after the third such
+       edge, so this start uses the cycle that a job alone keeps at the packet
+       end stage and leaves the Z = 16 code no margin. Starting at the third
+       edge would state the delay exactly. ``enc_tput`` must start its count of
+       a job alone at the same edge. The README row on the encoder's throughput
+       at the ports (section 5) and the entry of ``enc_tput`` in the list of
+       known failures still give 125 and 141 cycles and the old reason, and the
+       README row on the row port still calls 141 cycles the specification's
+       bound.
      - top-level ``enc_tput`` on the simulator with all changes merged,
-       ``MEASURE enc_gf4_z16_alone0 38 bound 37``. A probe of the job table
-       showed slot 8 in its check state for the two cycles after the edge that
-       took the first beat. Counted from the second edge after that edge, the
-       job takes 36 cycles.
+       ``MEASURE enc_gf4_z16_alone0 38 bound 37``. A probe of the fetch unit
+       and the job table showed the descriptor taken at edge 4612, the first
+       beat at 4613, slot 8 in its check state from 4613 to 4615 and the answer
+       in the cycle after 4615. Counted from the second edge after the one that
+       took the descriptor, as section 8.10 now states, the job takes 37 cycles
+       against 37, and the team codes 148 and 131 against 149 and 133.
    * - 46
      - Section 8.8 said that the encoder is free again in the cycle that writes
        the completion record of its job, and the packet end stage of section
