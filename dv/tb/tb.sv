@@ -1124,6 +1124,10 @@ module tb;
   logic  [31:0] enc_tag           [$];
   string        enc_label         [$];
   int           enc_bound         [$];
+  logic  [31:0] pairs_first       [$];
+  logic  [31:0] pairs_last        [$];
+  string        pairs_label       [$];
+  int           pairs_bound       [$];
   logic  [31:0] after_first       [$];
   logic  [31:0] after_next        [$];
   int           after_checked = 0;
@@ -1297,8 +1301,20 @@ module tb;
          ));
   endfunction
 
+  // A job is in flight at an edge from the first beat of its frame until its
+  // record. A job whose frame is not known counts as in flight until its
+  // record, because its frame may have started before the edge.
+  function automatic bit in_flight(input int index, input longint edge_cycle);
+    if (exps[index].rec_seen && exps[index].rec_cycle >= 0 &&
+        exps[index].rec_cycle <= edge_cycle) begin
+      return 1'b0;
+    end
+    return exps[index].in_cycle < 0 || exps[index].in_cycle < edge_cycle;
+  endfunction
+
   // From the edge that takes the first beat of the frame to the edge that
-  // takes the last output beat
+  // takes the last output beat. The job must be alone, its frame offered
+  // without gaps and the sink ready at every edge of the count.
   function automatic void check_enc_time(input string label, input logic [31:0] tag,
                                          input int bound);
     int     index;
@@ -1309,7 +1325,44 @@ module tb;
       return;
     end
     taken = longint'(exps[index].pkt_cycle) - exps[index].in_cycle;
-    $display("MEASURE %s %0d", label, taken);
+    $display("MEASURE %s %0d bound %0d", label, taken, bound);
+    info($sformatf(
+         "%s: tag %0h first input beat at %0d, last output beat at %0d",
+         label,
+         tag,
+         exps[index].in_cycle,
+         exps[index].pkt_cycle
+         ));
+
+    // Condition of the count
+    foreach (exps[i]) begin
+      if (i != index && in_flight(i, exps[index].in_cycle)) begin
+        fail($sformatf(
+             "measure_enc %s: tag %0h in flight at the first input beat of tag %0h (edge %0d)",
+             label,
+             exps[i].tag,
+             tag,
+             exps[index].in_cycle
+             ));
+      end
+    end
+    if (exps[index].in_gaps > 0) begin
+      fail($sformatf(
+           "measure_enc %s: the frame of tag %0h has %0d edges without a beat offered",
+           label,
+           tag,
+           exps[index].in_gaps
+           ));
+    end
+    if (longint'(exps[index].pkt_sink_low) > exps[index].in_cycle) begin
+      fail($sformatf(
+           "measure_enc %s: sink not ready at edge %0d, inside the count of tag %0h",
+           label,
+           exps[index].pkt_sink_low,
+           tag
+           ));
+    end
+
     if (taken > longint'(bound)) begin
       fail($sformatf(
            "measure_enc %s: tag %0h took %0d cycles from its first input beat to its last output beat, bound %0d",
@@ -1318,6 +1371,95 @@ module tb;
            taken,
            bound
            ));
+    end
+  endfunction
+
+  // Consecutive jobs from a to b, each packet the next on the stream. Each
+  // frame after the first must be waiting at the stream head when the packet
+  // before it ends, its first beat offered before that edge, and both
+  // streams must be ready from the first beat of the earlier frame on.
+  function automatic void check_enc_pairs(input string label, input logic [31:0] first_tag,
+                                          input logic [31:0] last_tag, input int bound);
+    int     first;
+    int     last;
+    longint apart;
+    longint longest;
+    first = find_tag(first_tag);
+    last  = find_tag(last_tag);
+    if (first < 0 || last <= first) begin
+      fail(
+        $sformatf(
+        "measure_enc_pairs %s: tags %0h and %0h not two jobs in order", label, first_tag, last_tag
+        ));
+      return;
+    end
+    for (int i = first; i <= last; i++) begin
+      if (!exps[i].pkt_seen || exps[i].in_cycle < 0) begin
+        fail($sformatf("measure_enc_pairs %s: no frame and packet for tag %0h", label, exps[i].tag
+             ));
+        return;
+      end
+    end
+
+    longest = 0;
+    for (int i = first + 1; i <= last; i++) begin
+      apart = longint'(exps[i].pkt_cycle) - longint'(exps[i-1].pkt_cycle);
+      if (apart > longest) longest = apart;
+      info($sformatf(
+           "%s: tag %0h first beat offered at %0d and taken at %0d, last output beat at %0d, %0d cycles after tag %0h",
+           label,
+           exps[i].tag,
+           exps[i].in_offer_cycle,
+           exps[i].in_cycle,
+           exps[i].pkt_cycle,
+           apart,
+           exps[i-1].tag
+           ));
+
+      // Condition of the pair
+      if (exps[i].pkt_index != exps[i-1].pkt_index + 1) begin
+        fail($sformatf(
+             "measure_enc_pairs %s: the packet of tag %0h is not the next after that of tag %0h",
+             label,
+             exps[i].tag,
+             exps[i-1].tag
+             ));
+      end
+      if (exps[i].in_offer_cycle >= longint'(exps[i-1].pkt_cycle)) begin
+        fail($sformatf(
+             "measure_enc_pairs %s: first beat of tag %0h offered from edge %0d, not waiting at edge %0d that took the last output beat of tag %0h",
+             label,
+             exps[i].tag,
+             exps[i].in_offer_cycle,
+             exps[i-1].pkt_cycle,
+             exps[i-1].tag
+             ));
+      end
+      if (exps[i].in_gaps > 0 || exps[i-1].in_gaps > 0) begin
+        fail($sformatf(
+             "measure_enc_pairs %s: the frames of tags %0h and %0h have %0d and %0d edges without a beat offered",
+             label,
+             exps[i-1].tag,
+             exps[i].tag,
+             exps[i-1].in_gaps,
+             exps[i].in_gaps
+             ));
+      end
+      if (longint'(exps[i].pkt_sink_low) > exps[i-1].in_cycle) begin
+        fail($sformatf(
+             "measure_enc_pairs %s: sink not ready at edge %0d, between the first input beat of tag %0h and the last output beat of tag %0h",
+             label,
+             exps[i].pkt_sink_low,
+             exps[i-1].tag,
+             exps[i].tag
+             ));
+      end
+    end
+
+    $display("MEASURE %s %0d bound %0d", label, longest, bound);
+    if (longest > longint'(bound)) begin
+      fail($sformatf(
+           "measure_enc_pairs %s: packet ends %0d cycles apart, bound %0d", label, longest, bound));
     end
   endfunction
 
@@ -1428,6 +1570,9 @@ module tb;
     info($sformatf("%0d frames met the frame before at the border", border_prev.size()));
     foreach (adjacent_prev[i]) check_adjacent(adjacent_prev[i], adjacent_next[i]);
     foreach (enc_tag[i]) check_enc_time(enc_label[i], enc_tag[i], enc_bound[i]);
+    foreach (pairs_first[i]) begin
+      check_enc_pairs(pairs_label[i], pairs_first[i], pairs_last[i], pairs_bound[i]);
+    end
     foreach (after_first[i]) check_after(after_first[i], after_next[i]);
     if (after_first.size() > 0 && after_checked == 0) begin
       fail("frame_after: no frame of two beats or more was checked");
@@ -1636,10 +1781,15 @@ module tb;
           entry.rec_seen        = 1'b0;
           entry.pkt_seen        = 1'b0;
           entry.pkt_cycle       = 0;
+          entry.pkt_index       = 0;
+          entry.pkt_sink_low    = 0;
           entry.latency         = -1;
+          entry.in_offer_cycle  = -1;
           entry.in_cycle        = -1;
           entry.in_second_cycle = -1;
+          entry.in_gaps         = 0;
           entry.rec_latency     = -1;
+          entry.rec_cycle       = -1;
           entry.held_before     = 0;
           entry.held_after      = 0;
           for (int i = 0; i < count; i++) begin
@@ -1793,6 +1943,16 @@ module tb;
           enc_label.push_back(label);
           enc_tag.push_back(a);
           enc_bound.push_back(n);
+        end
+      end
+
+      "measure_enc_pairs": begin
+        if ($sscanf(text, "%s %s %h %h %d", word, label, a, b, n) != 5 || n <= 0) bad_line(text);
+        else begin
+          pairs_label.push_back(label);
+          pairs_first.push_back(a);
+          pairs_last.push_back(b);
+          pairs_bound.push_back(n);
         end
       end
 

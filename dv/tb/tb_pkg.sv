@@ -61,15 +61,18 @@ package tb_pkg;
   // Last beat of each sent frame, for the latency measurement. The beat is
   // held before the edge that takes it while it is offered and not taken,
   // and after that edge while the next beat is offered and not taken, up to
-  // the first edge at which the stream is ready again.
+  // the first edge at which the stream is ready again. The gaps are the edges
+  // inside the frame at which the source offered no beat.
   typedef struct {
     logic [7:0]      tuser;
     longint unsigned cycle;
     longint unsigned id;
     int              held_before;
     int              held_after;
+    longint unsigned offer_cycle;
     longint unsigned start_cycle;
     longint          second_cycle;
+    int              gaps;
   } frame_end_t;
 
   frame_end_t frame_ends[$];
@@ -104,10 +107,15 @@ package tb_pkg;
     logic            rec_seen;
     logic            pkt_seen;
     longint unsigned pkt_cycle;
+    int              pkt_index;
+    longint unsigned pkt_sink_low;
+    longint          in_offer_cycle;
     longint          in_cycle;
     longint          in_second_cycle;
+    int              in_gaps;
     longint          latency;
     longint          rec_latency;
+    longint          rec_cycle;
     int              held_before;
     int              held_after;
   } expect_t;
@@ -117,6 +125,9 @@ package tb_pkg;
   bit in_order = 1'b0;
   int records_seen = 0;
   int packets_seen = 0;
+
+  // Last edge at which the output sink was not ready
+  longint unsigned sink_low_cycle = 0;
 
   function automatic int find_tag(input logic [31:0] tag);
     for (int i = 0; i < exps.size(); i++) begin
@@ -573,6 +584,7 @@ package tb_pkg;
 
     exps[index].rec_seen    = 1'b1;
     exps[index].rec_latency = longint'(latency);
+    exps[index].rec_cycle   = longint'(cycle);
     if (status != exps[index].status) begin
       fail($sformatf("%s status %0d, expected %0d", where, status, exps[index].status));
     end
@@ -680,7 +692,10 @@ package tb_pkg;
 
     exps[index].pkt_seen        = 1'b1;
     exps[index].pkt_cycle       = cycle;
+    exps[index].pkt_index       = packets_seen;
+    exps[index].pkt_sink_low    = sink_low_cycle;
     exps[index].latency         = -1;
+    exps[index].in_offer_cycle  = -1;
     exps[index].in_cycle        = -1;
     exps[index].in_second_cycle = -1;
 
@@ -694,8 +709,10 @@ package tb_pkg;
       exps[index].latency         = longint'(cycle - frame_ends[frame].cycle);
       exps[index].held_before     = frame_ends[frame].held_before;
       exps[index].held_after      = frame_ends[frame].held_after;
+      exps[index].in_offer_cycle  = longint'(frame_ends[frame].offer_cycle);
       exps[index].in_cycle        = longint'(frame_ends[frame].start_cycle);
       exps[index].in_second_cycle = frame_ends[frame].second_cycle;
+      exps[index].in_gaps         = frame_ends[frame].gaps;
       for (int i = frame; i >= 0; i--) begin
         if (frame_ends[i].tuser == tuser) frame_ends.delete(i);
       end

@@ -27,6 +27,7 @@ module tb_sink
       beats.delete();
       tready_o <= 1'b0;
     end else begin
+      if (!tready_o) sink_low_cycle = cycle;
       if (tvalid_i && tready_o) begin
         if ($isunknown({tuser_i, tlast_i})) fail("output beat with unknown TUSER or TLAST");
         if (beats.size() > 0 && tuser_i != packet_tuser) begin

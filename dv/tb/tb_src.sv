@@ -20,8 +20,10 @@ module tb_src
   bit              offered = 1'b0;
   bit              in_frame = 1'b0;
   bit              ended;
+  longint unsigned offer_cycle = 0;
   longint unsigned start_cycle;
   longint          second_cycle;
+  int              gaps = 0;
 
   // Hold of the current beat and of the last frame end
   int              held = 0;
@@ -76,12 +78,14 @@ module tb_src
     end else begin
       ended = 1'b0;
       note_after_hold();
+      if (in_frame && !offered) gaps++;
       if (offered && !tready_i) held++;
       if (offered && tready_i) begin
         beats_sent++;
         if (!in_frame) begin
           start_cycle  = cycle;
           second_cycle = -1;
+          gaps         = 0;
         end else if (second_cycle < 0) begin
           second_cycle = longint'(cycle);
         end
@@ -95,8 +99,10 @@ module tb_src
           entry.id           = frame_end_count++;
           entry.held_before  = held;
           entry.held_after   = 0;
+          entry.offer_cycle  = offer_cycle;
           entry.start_cycle  = start_cycle;
           entry.second_cycle = second_cycle;
+          entry.gaps         = gaps;
           frame_ends.push_back(entry);
           after_open = 1'b1;
           after_id   = entry.id;
@@ -116,6 +122,7 @@ module tb_src
           end
           current = src_beats.pop_front();
           offered = 1'b1;
+          if (!in_frame) offer_cycle = cycle;
           tvalid_o <= 1'b1;
           tdata_o  <= current.data;
           tuser_o  <= current.tuser;
