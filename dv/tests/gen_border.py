@@ -26,10 +26,10 @@ def small_gf32():
 
 
 def enc_time(code, s):
-    """Encoder occupancy bound of the specification, in cycles."""
+    """T_enc of the specification, in cycles at the ports."""
     width = {4: 2, 32: 5}[code.q]
     out_beats = -(-(code.n - s) * width // 256)
-    return (code.nb - code.mb) * code.mb + 2 * code.mb + out_beats + 16
+    return (code.nb - code.mb) * code.mb + 2 * code.mb + out_beats + 24
 
 
 # =============================================================================
@@ -282,9 +282,10 @@ def test_enc_border_random_gf32(stim):
 # =============================================================================
 
 def test_enc_tput(stim):
-    """Encode frames back to back with both streams always ready and no
-    decode. The first job of each code runs alone on the encoder, and every
-    later one must end within the bound of the one before."""
+    """Encode jobs with both streams always ready and no decode. Two jobs
+    of each code run alone, then a batch runs back to back, whose first job
+    is alone too. Each job alone and each packet end after the one before
+    must be within T_enc."""
     if only(stim, "default"):
         return
     batch = border_setup(stim, ["gf4_n3888", "gf32_n928", "gf4_z16_mb2", "gf4_z8_mb1"], 0xB300)
@@ -294,15 +295,29 @@ def test_enc_tput(stim):
                                    (SMALL, 0, 4, "enc_gf4_z16"), (TINY, 0, 4, "enc_gf4_z8")]:
         code = stim.codes[entry][0]
         bound = enc_time(code, s)
-        stim.comment(f"{label}: at most {bound} cycles per codeword")
+        stim.comment(f"{label}: T_enc {bound} cycles")
+
+        # Jobs alone
+        alone = []
+        for _ in range(2):
+            result = batch.encode(entry, s, note=f"alone, at most {bound} cycles")
+            assert result.completion.status == OK
+            alone.append(result.completion.tag)
+            batch.flush()
+
+        # Back to back
         tags = []
         for _ in range(count):
-            result = batch.encode(entry, s, note=f"at most {bound} cycles")
+            result = batch.encode(entry, s, note=f"back to back, at most {bound} cycles apart")
             assert result.completion.status == OK
             tags.append(result.completion.tag)
         batch.flush()
-        stim.cmd("measure_enc", label, f"{tags[0]:08X}", bound)
-        stim.cmd("measure_tput", label + "_packets", f"{tags[0]:08X}", f"{tags[-1]:08X}", bound)
+        alone.append(tags[0])
+
+        for number, tag in enumerate(alone):
+            stim.cmd("measure_enc", f"{label}_alone{number}", f"{tag:08X}", bound)
+        stim.cmd("measure_enc_pairs", f"{label}_pairs", f"{tags[0]:08X}", f"{tags[-1]:08X}",
+                 bound)
     stim.check_counters()
 
 
