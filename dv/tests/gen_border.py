@@ -115,11 +115,11 @@ class Batch:
         self.items.append(Item(desc, result, send, False, note))
         return result
 
-    def flush(self, busy_wait=False):
-        """Post every descriptor, wait for their reads, then queue the
-        frames back to back and check that each met the one before. With
-        busy_wait, every valid encode frame must wait until the encoder has
-        sent the packet of the job before."""
+    def flush(self, busy_wait=False, settle=0):
+        """Post every descriptor, wait for their reads and `settle` cycles,
+        then queue the frames back to back and check that each met the one
+        before. With busy_wait, every valid encode frame must wait until the
+        encoder has sent the packet of the job before."""
         if not self.items:
             return
         stim = self.stim
@@ -128,6 +128,8 @@ class Batch:
             stim.post(item.desc, NORMAL)
         self.fetched += len(self.items)
         stim.cmd("wait_fetch", self.fetched)
+        if settle:
+            stim.cmd("wait", settle)
         for item in self.items:
             item.send()
             expect(stim, item.result)
@@ -283,9 +285,10 @@ def test_enc_border_random_gf32(stim):
 
 def test_enc_tput(stim):
     """Encode jobs with both streams always ready and no decode. Two jobs
-    of each code run alone, then a batch runs back to back, whose first job
-    is alone too. Each job alone and each packet end after the one before
-    must be within T_enc."""
+    of each code run alone, the first with its frame right behind the read
+    of its descriptor and the second 32 cycles after it. A batch then runs
+    back to back, whose first job is alone too. Each job alone and each
+    packet end after the one before must be within T_enc."""
     if only(stim, "default"):
         return
     batch = border_setup(stim, ["gf4_n3888", "gf32_n928", "gf4_z16_mb2", "gf4_z8_mb1"], 0xB300)
@@ -299,11 +302,11 @@ def test_enc_tput(stim):
 
         # Jobs alone
         alone = []
-        for _ in range(2):
+        for settle in [0, 32]:
             result = batch.encode(entry, s, note=f"alone, at most {bound} cycles")
             assert result.completion.status == OK
             alone.append(result.completion.tag)
-            batch.flush()
+            batch.flush(settle=settle)
 
         # Back to back
         tags = []
