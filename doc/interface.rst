@@ -529,7 +529,10 @@ whose slot is still held by a live job waits at its ring head, and the lower
 rings may be served meanwhile.
 
 A descriptor is taken into the job table at the rising edge at which
-``RING_HEAD`` moves past it, and only a taken descriptor is run. A descriptor
+``RING_HEAD`` moves past it, and only a taken descriptor is run. While
+fetching runs, no ring of higher priority is non-empty and no live job holds
+its slot, that is the edge after the one at which its read data beat is
+accepted. A descriptor
 read is open from the rising edge that raises ``ARVALID`` up to and including
 the edge at which its data beat is accepted. The block keeps at most one
 descriptor read open at a time. A descriptor read that is open
@@ -906,8 +909,11 @@ The encoder takes the information symbols one block column at a time and
 adds each block of the column to the info syndrome of its block row. After
 the last information block column it solves the parity of section 5.3 one
 block row per cycle. The job is then ready for output, and its packet is
-sent as section 8.9 orders it. The encoder is free again after the last beat
-of the packet is accepted.
+sent as section 8.9 orders it. The encoder is free again in the cycle in
+which the completion record of the job enters the internal completion queue,
+which is at the earliest the second cycle after the edge that takes the last
+beat of the packet. The record is written to the completion ring from that
+queue (section 8.5).
 
 The completion record of an encode job is written after its last output
 beat is accepted, with status ``OK``, ``iters`` 0, ``unsat`` 0,
@@ -929,19 +935,67 @@ only while the internal completion queue has room for its record.
 -----------------------
 
 With the input stream and the output stream always ready, one encode job
-occupies the encoder for
+takes
 
-  T_enc = (nb − mb)·mb + 2·mb + ceil((N − S)·w / 256) + 16 cycles
+  T_enc = (nb − mb)·mb + 2·mb + ceil((N − S)·w / 256) + 24 cycles
 
-at most, counted from the edge that takes the first beat of its frame to
-the edge that takes the last output beat, while no decode reads code table rows. The code table
-serves a decode's row reads first, so a decode that starts its row reads
-during an encode job delays that job by at most its mb rows plus one cycle. The first term is one cycle per block of the information
-part, present or absent. The team's GF(4) code (S = 0) takes at most 125
-cycles per codeword and the team's GF(32) code (S = 91) at most 141, which
-is 31.8 Gb/s and 14.5 Gb/s of information at 575 MHz. A frame waiting at the
-stream head for the encoder delays every frame behind it by up to the rest
-of T_enc, or longer under output backpressure.
+at most, counted to the edge that takes the last beat of its packet, while
+no decode reads code table rows. The count starts at the edge that takes the
+first beat of its frame, or at the second edge after the one at which its
+descriptor is taken into the job table (section 8.1) when that is later,
+because the job queue checks a new descriptor for two cycles before it
+answers a frame head for it. The first term is one cycle per block of the information part, present
+or absent. Eight cycles of the constant are the stages between the encoder
+and the ports listed below. Without them, T_enc bounds the encoder alone from
+its first input beat to its last output beat.
+
+.. list-table:: Port stages of T_enc
+   :header-rows: 1
+
+   * - Stage
+     - Cycles
+     - Description
+   * - Head decision
+     - 1
+     - The job queue answers the frame head in the cycle after the edge that
+       takes its first beat.
+   * - Encoder start
+     - 1
+     - The intake registers the encoder start from the answer.
+   * - Start taken
+     - 1
+     - The encoder registers the code header of the start.
+   * - Setup
+     - 2
+     - The encoder computes the number of information symbols and then the
+       frame length in beats.
+   * - Input ready
+     - 1
+     - The encoder's input ready leaves a register, so the first beat, held
+       in the intake, is taken one cycle after setup.
+   * - Output FIFO
+     - 1
+     - Every beat of the packet passes the output stream's FIFO before the
+       port.
+   * - Packet end
+     - 1
+     - The job queue registers the end of the packet and puts the
+       completion record into the internal completion queue in the next
+       cycle, in which the next encode frame can be taken.
+
+A job alone does not spend the packet end stage. Under the same conditions,
+back-to-back encode jobs, whose frames wait at the stream head for the
+encoder, end their packets no more than T_enc apart, counted from the edge
+that takes the last beat of one packet to the edge that takes the last beat
+of the next.
+
+The team's GF(4) code (S = 0) takes at most 133 cycles per codeword and the
+team's GF(32) code (S = 91) at most 149, which is 29.9 Gb/s and 13.7 Gb/s of
+information at 575 MHz. The code table serves a decode's row reads first, so
+a decode that starts its row reads during an encode job delays that job by
+at most its mb rows plus one cycle. A frame waiting at the stream head for the
+encoder delays every frame behind it by up to the rest of T_enc, or longer
+under output backpressure.
 
 9. Errors
 =========
@@ -1014,8 +1068,8 @@ register map.
    * - 0x0000
      - ``ID``
      - RO
-     - 0xE7100007, minimum build 0xE7100000
-     - [31:24] 0xE7, [23:16] version 0x10, [2] ``HAS_ENC``, [1] ``HAS_HARQ``, [0] ``HAS_GF32``
+     - 0xE7110007, minimum build 0xE7110000
+     - [31:24] 0xE7, [23:16] version 0x11, [2] ``HAS_ENC``, [1] ``HAS_HARQ``, [0] ``HAS_GF32``
    * - 0x0004
      - ``CTRL``
      - RW
@@ -1154,8 +1208,9 @@ register map.
      - [7:0] shift, [12:8] coefficient, [15] present
 
 The version field of ``ID`` holds the major release in bits [23:20] and the
-minor release in bits [19:16], so release 1.0 reads 0x10 (``ERW_ID_VERSION``
-in the header).
+minor release in bits [19:16], so release 1.1 reads 0x11 (``ERW_ID_VERSION``
+in the header). Release 1.1 adds the early-termination rules of section 7.6
+and their registers to release 1.0.
 
 Ring index r is 0 urgent, 1 normal, 2 background and 3 completion. A write to
 ``RING_BASE`` or ``RING_SIZE`` while ``CTRL.ENABLE`` is set gets SLVERR and
