@@ -1312,29 +1312,50 @@ module tb;
     return exps[index].in_cycle < 0 || exps[index].in_cycle < edge_cycle;
   endfunction
 
-  // From the edge that takes the first beat of the frame to the edge that
-  // takes the last output beat. The job must be alone, its frame offered
-  // without gaps and the sink ready at every edge of the count.
+  // To the edge that takes the last output beat, from the edge that takes the
+  // first beat of the frame or from the third edge after the descriptor's
+  // read data beat when that is later. The descriptor must have met the
+  // conditions under which it is taken at the edge after that beat. The job
+  // must be alone, its frame offered without gaps and the sink ready from
+  // its first input beat on.
   function automatic void check_enc_time(input string label, input logic [31:0] tag,
                                          input int bound);
     int     index;
+    longint entry;
+    longint start;
     longint taken;
     index = find_tag(tag);
     if (index < 0 || !exps[index].pkt_seen || exps[index].in_cycle < 0) begin
       fail($sformatf("measure_enc %s: no frame and packet for tag %0h", label, tag));
       return;
     end
-    taken = longint'(exps[index].pkt_cycle) - exps[index].in_cycle;
+    if (!entry_data_cycle.exists(tag)) begin
+      fail($sformatf("measure_enc %s: no descriptor read for tag %0h", label, tag));
+      return;
+    end
+    entry = longint'(entry_data_cycle[tag]) + 1;
+    start = exps[index].in_cycle > entry + 2 ? exps[index].in_cycle : entry + 2;
+    taken = longint'(exps[index].pkt_cycle) - start;
     $display("MEASURE %s %0d bound %0d", label, taken, bound);
     info($sformatf(
-         "%s: tag %0h first input beat at %0d, last output beat at %0d",
+         "%s: tag %0h descriptor taken at %0d, first input beat at %0d, last output beat at %0d",
          label,
          tag,
+         entry,
          exps[index].in_cycle,
          exps[index].pkt_cycle
          ));
 
     // Condition of the count
+    if (entry_held[tag] != "") begin
+      fail($sformatf(
+           "measure_enc %s: the descriptor of tag %0h may not be taken at edge %0d, %s",
+           label,
+           tag,
+           entry,
+           entry_held[tag]
+           ));
+    end
     foreach (exps[i]) begin
       if (i != index && in_flight(i, exps[index].in_cycle)) begin
         fail($sformatf(
@@ -1365,10 +1386,11 @@ module tb;
 
     if (taken > longint'(bound)) begin
       fail($sformatf(
-           "measure_enc %s: tag %0h took %0d cycles from its first input beat to its last output beat, bound %0d",
+           "measure_enc %s: tag %0h took %0d cycles from edge %0d to its last output beat, bound %0d",
            label,
            tag,
            taken,
+           start,
            bound
            ));
     end

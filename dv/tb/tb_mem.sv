@@ -58,6 +58,7 @@ module tb_mem
   logic [127:0] w_q    [$];
   logic [ 15:0] wstrb_q[$];
   req_t         b_q    [$];
+  logic [ 31:0] r_addr;
 
   // ===========================================================================
   // Address attributes
@@ -107,6 +108,7 @@ module tb_mem
       r_release_set    = 1'b0;
       halt_with_read   = 1'b0;
       reads_open.delete();
+      entry_next = 1'b0;
       arready_o <= 1'b0;
       awready_o <= 1'b0;
       wready_o  <= 1'b0;
@@ -137,6 +139,7 @@ module tb_mem
       arready_o <= chance(READY_PERCENT);
 
       // Read data, in order
+      note_entry(rvalid_o && rready_i && rresp_o == 2'b00, rdata_o, r_addr);
       if (rvalid_o && rready_i) begin
         rvalid_o <= 1'b0;
         desc_fetched++;
@@ -154,6 +157,7 @@ module tb_mem
         request  = read_q.pop_front();
         data     = memory.exists(request.addr[31:4]) ? memory[request.addr[31:4]] : '0;
         note_fetch(request.addr, data);
+        r_addr = request.addr;
         rvalid_o <= 1'b1;
         rid_o    <= request.id;
         rdata_o  <= data;

@@ -185,8 +185,18 @@ package tb_pkg;
   logic [31:0] ring_read_addr[3];
   logic [31:0] withdrawn_addr[3];
   bit cpl_halted = 1'b0;
+  bit fetch_enable = 1'b0;
   bit record_addr_lost = 1'b0;
   bit code_q32[16];
+
+  // Descriptors whose read data beat was accepted and whose record is not
+  // yet written, by tag
+  typedef struct {
+    int         ring;
+    logic [3:0] slot;
+  } live_t;
+
+  live_t live_jobs[logic [31:0]];
 
   function automatic void rings_reset();
     for (int r = 0; r < 4; r++) begin
@@ -203,12 +213,15 @@ package tb_pkg;
     last_read_addr   = '1;
     repeat_read_addr = '1;
     cpl_halted       = 1'b0;
+    fetch_enable     = 1'b0;
     record_addr_lost = 1'b0;
+    live_jobs.delete();
   endfunction
 
   function automatic void note_register_write(input logic [15:0] addr, input logic [31:0] data);
     int ring;
     if (addr >= 16'h4000 && addr[9:0] == 10'h000) code_q32[addr[13:10]] = data[0];
+    if (addr == 16'h0004) fetch_enable = data[0];
     if (addr < 16'h0040 || addr > 16'h007C) return;
     ring = int'(addr[5:4]);
     case (addr[3:2])
@@ -398,6 +411,70 @@ package tb_pkg;
     jobs_by_tag[desc[31:0]] = job;
   endfunction
 
+  // ===========================================================================
+  // Descriptor entry
+  // ===========================================================================
+
+  // Edge that accepted the read data beat of each descriptor, by tag, and
+  // why the descriptor may not have been taken at the edge after it
+  longint unsigned entry_data_cycle[logic [31:0]];
+  string entry_held[logic [31:0]];
+  logic [31:0] entry_next_tag;
+  bit entry_next = 1'b0;
+
+  // The testbench cannot see RING_HEAD move, so a ring of higher priority
+  // counts as non-empty while it holds a descriptor not yet read or one
+  // whose record is not yet written. Records count as written when the
+  // memory model takes them.
+  function automatic string fetch_held(input logic [31:0] tag);
+    live_t job;
+    if (!fetch_enable) return "CTRL.ENABLE clear";
+    if (cpl_halted) return "rings halted";
+    if (!live_jobs.exists(tag)) return "descriptor not read";
+    job = live_jobs[tag];
+    if (job.ring < 0) return "descriptor outside the rings";
+    for (int r = 0; r < job.ring; r++) begin
+      if (ring_head[r] != ring_tail[r]) return $sformatf("ring %0d not empty", r);
+    end
+    foreach (live_jobs[other]) begin
+      if (other == tag) continue;
+      if (live_jobs[other].ring < job.ring) begin
+        return $sformatf("tag %0h of ring %0d not recorded", other, live_jobs[other].ring);
+      end
+      if (live_jobs[other].slot == job.slot) begin
+        return $sformatf("tag %0h holds slot %0d", other, job.slot);
+      end
+    end
+    return "";
+  endfunction
+
+  // At the edge that accepts a descriptor's read data beat and at the next
+  function automatic void note_entry(input bit data_taken, input logic [127:0] desc,
+                                     input logic [31:0] addr);
+    live_t job;
+    string held;
+    if (entry_next) begin
+      held = fetch_held(entry_next_tag);
+      if (entry_held[entry_next_tag] == "" && held != "") begin
+        entry_held[entry_next_tag] = {held, " at the edge after the read data beat"};
+      end
+      entry_next = 1'b0;
+    end
+    if (!data_taken) return;
+
+    job.ring = -1;
+    for (int r = 0; r < 3; r++) begin
+      if (addr >= ring_base[r] && addr < ring_base[r] + 32'(ring_size[r]) * 16) job.ring = r;
+    end
+    job.slot                     = desc[35:32];
+    live_jobs[desc[31:0]]        = job;
+    entry_data_cycle[desc[31:0]] = cycle;
+    held                         = fetch_held(desc[31:0]);
+    entry_held[desc[31:0]]       = held == "" ? "" : {held, " at the read data beat"};
+    entry_next_tag               = desc[31:0];
+    entry_next                   = 1'b1;
+  endfunction
+
   function automatic bit decoded_status(input logic [7:0] status);
     return status <= 8'd1 || (status >= 8'd6 && status <= 8'd8);
   endfunction
@@ -406,6 +483,7 @@ package tb_pkg;
   function automatic void cover_record(input logic [31:0] tag, input logic [7:0] status,
                                        input logic [1:0] rule);
     job_t job;
+    live_jobs.delete(tag);
     if (status <= 8'd5) cover_events[status]++;
     if (status >= 8'd6 && status <= 8'd8) cover_events[COVER_STATUS_STOP_STALL+int'(status)-6]++;
     if (rule != 2'd0) cover_events[COVER_RULE_STALL+int'(rule)-1]++;

@@ -287,8 +287,10 @@ def test_enc_tput(stim):
     """Encode jobs with both streams always ready and no decode. Two jobs
     of each code run alone, the first with its frame right behind the read
     of its descriptor and the second 32 cycles after it. A batch then runs
-    back to back, whose first job is alone too. Each job alone and each
-    packet end after the one before must be within T_enc."""
+    back to back, whose first job is alone too. Each job alone must end
+    within T_enc of its first beat or of the second edge after its
+    descriptor is taken, whichever is later, and each packet end within
+    T_enc of the one before."""
     if only(stim, "default"):
         return
     batch = border_setup(stim, ["gf4_n3888", "gf32_n928", "gf4_z16_mb2", "gf4_z8_mb1"], 0xB300)
