@@ -800,24 +800,18 @@ table gives the findings.
        known failure only because the list of known failures still holds it for
        the old question of which edges T_enc counts.
      - medium
-     - Section 8.10 now starts the count at the first beat, or at the second
+     - Section 8.10 now starts the count at the first beat, or at the third
        edge after the one at which the descriptor is taken into the job table
-       when that is later. The job answers its frame only after the third such
-       edge, so this start uses the cycle that a job alone keeps at the packet
-       end stage and leaves the Z = 16 code no margin. Starting at the third
-       edge would state the delay exactly. ``enc_tput`` must start its count of
-       a job alone at the same edge. The README row on the encoder's throughput
-       at the ports (section 5) and the entry of ``enc_tput`` in the list of
-       known failures still give 125 and 141 cycles and the old reason, and the
-       README row on the row port still calls 141 cycles the specification's
-       bound.
-     - top-level ``enc_tput`` on the simulator with all changes merged,
-       ``MEASURE enc_gf4_z16_alone0 38 bound 37``. A probe of the fetch unit
-       and the job table showed the descriptor taken at edge 4612, the first
-       beat at 4613, slot 8 in its check state from 4613 to 4615 and the answer
-       in the cycle after 4615. Counted from the second edge after the one that
-       took the descriptor, as section 8.10 now states, the job takes 37 cycles
-       against 37, and the team codes 148 and 131 against 149 and 133.
+       when that is later, the edge at which the job answers its frame head.
+       ``enc_tput`` starts its count of every job at the same edge, measures
+       jobs alone and back to back against T_enc, and checks that each job
+       alone was taken as section 8.1 describes. It left the list of known
+       failures, and the README rows on the encoder at the ports and on the
+       row port were brought in line.
+     - top-level ``enc_tput`` on both simulators. GF(4) team code 131, 130
+       and 131 cycles (alone behind its read, alone, back to back) against
+       133, GF(32) team code at S = 91 148, 147 and 148 against 149, Z = 16
+       37, 36 and 37 against 37, Z = 8 29, 28 and 29 against 30
    * - 46
      - Section 8.8 said that the encoder is free again in the cycle that writes
        the completion record of its job, and the packet end stage of section
@@ -844,11 +838,12 @@ table gives the findings.
        fans out across all tiles in one cycle is therefore not met, although
        the large loads are gone.
      - low
-     - Take these registers in every cycle as well, because the read stage and
-       the select shells use them only under their own registered valids, or
-       name the remaining enables in section 1.1 of the README. No timing run
-       was made, so it is not known whether these paths matter.
-     - reading of ``erw_qmem_bank`` after the change, not run
+     - No RTL change. The 17 flip-flops per tile that the three valids still
+       enable are named in section 1.1 of the README. They are few against the
+       loads that were removed, and none of them lies on a path that the
+       whole-build synthesis reports among its worst.
+     - ``make synth`` of the default build, ``make synth-border`` and
+       ``make pnr-erw_qmem_bank``
 
 The reviewer also worked the cases below through the changes and found them
 consistent. In the bank tile every data register that lost its enable, and the
