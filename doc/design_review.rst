@@ -803,11 +803,13 @@ table gives the findings.
      - Section 8.10 now starts the count at the first beat, or at the third
        edge after the one at which the descriptor is taken into the job table
        when that is later, the edge at which the job answers its frame head.
-       ``enc_tput`` starts its count of every job at the same edge, measures
-       jobs alone and back to back against T_enc, and checks that each job
-       alone was taken as section 8.1 describes. It left the list of known
-       failures, and the README rows on the encoder at the ports and on the
-       row port were brought in line.
+       ``enc_tput`` measures jobs alone and back to back against T_enc and
+       checks that each job alone was taken as section 8.1 describes. It
+       starts its count of a job alone one edge earlier than section 8.10,
+       at the second edge after the descriptor's entry, so its bound is one
+       cycle stricter than the specification's. It left the list of known
+       failures. The README's signoff row and its introduction to the known
+       issues still call it a known failure.
      - top-level ``enc_tput`` on both simulators. GF(4) team code 131, 130
        and 131 cycles (alone behind its read, alone, back to back) against
        133, GF(32) team code at S = 91 148, 147 and 148 against 149, Z = 16
@@ -838,10 +840,11 @@ table gives the findings.
        fans out across all tiles in one cycle is therefore not met, although
        the large loads are gone.
      - low
-     - No RTL change. The 17 flip-flops per tile that the three valids still
-       enable are named in section 1.1 of the README. They are few against the
-       loads that were removed, and none of them lies on a path that the
-       whole-build synthesis reports among its worst.
+     - No RTL change. The 17 flip-flops per tile stay enabled by the three
+       valids, and the README does not name them yet. None of them is among
+       the latest paths of the default build's layout estimate in
+       ``make synth``. Its list of endpoints before repair, with an ideal
+       clock, holds ``dr_beat_q`` into a select shell at −80.7 ps.
      - ``make synth`` of the default build, ``make synth-border`` and
        ``make pnr-erw_qmem_bank``
 
