@@ -843,8 +843,9 @@ table gives the findings.
      - No RTL change. The 17 flip-flops per tile stay enabled by the three
        valids, and the README does not name them yet. None of them is among
        the latest paths of the default build's layout estimate in
-       ``make synth``. Its list of endpoints before repair, with an ideal
-       clock, holds ``dr_beat_q`` into a select shell at −80.7 ps.
+       ``make synth``. Its list of the worst endpoint of each unit instance,
+       with an ideal clock, holds ``dr_beat_q`` into a select shell at
+       −80.7 ps.
      - ``make synth`` of the default build, ``make synth-border`` and
        ``make pnr-erw_qmem_bank``
 
