@@ -59,6 +59,7 @@ module erw_jobq_fetch
   logic   [NUM_RINGS-1:0]                 candidate;
   logic   [NUM_RINGS-1:0]                 enter;
   logic   [NUM_RINGS-1:0][RING_PTR_W-1:0] head_next;
+  logic   [NUM_RINGS-1:0]                 further;
   logic                                   new_valid_q;
   desc_t                                  new_q;
   class_e                                 new_class_q;
@@ -73,6 +74,7 @@ module erw_jobq_fetch
     assign slot_busy[r] = !slot_free_i[buf_q[r].slot] || in_entry[r];
     assign candidate[r] = pending[r] && !(buf_valid_q[r] && slot_busy[r]);
     assign head_next[r] = (head_q[r] + 1'b1 == cfg_i.ring_size[r]) ? '0 : head_q[r] + 1'b1;
+    assign further[r]   = head_next[r] != cfg_i.desc_tail[r];
   end
 
   // Entry into the job table
@@ -138,6 +140,7 @@ module erw_jobq_fetch
   logic                  ar_valid_q;
   logic [AXI_ADDR_W-1:0] ar_addr_q;
   logic [ NUM_RINGS-1:0] want_rd;
+  logic                  rd_hold;
   logic                  rd_start;
   logic [           1:0] rd_ring;
   logic                  r_fire;
@@ -164,7 +167,12 @@ module erw_jobq_fetch
     if (rd_ring == 2'd2) rd_head = head_q[2];
   end
 
-  assign rd_start = !rd_busy_q && |want_rd;
+  // A ring whose head enters while it holds a further descriptor is read
+  // next, so no read starts in its entry cycle. Every ring that wants a read
+  // in that cycle is of lower priority, because the entering ring is the
+  // highest candidate.
+  assign rd_hold = |(enter & further);
+  assign rd_start = !rd_busy_q && |want_rd && !rd_hold;
   assign r_fire = r_valid_i && r_ready_o;
 
   // A tail written back to the head withdraws the descriptor under read
