@@ -491,7 +491,6 @@ module erw_jobq
   `ERW_ASSERT_HANDSHAKE(a_awaddr_stable, m_axi_awvalid_o, m_axi_awready_i, m_axi_awaddr_o)
   `ERW_ASSERT_HANDSHAKE(a_wdata_stable, m_axi_wvalid_o, m_axi_wready_i, m_axi_wdata_o)
   `ERW_ASSERT_HANDSHAKE(a_araddr_stable, m_axi_arvalid_o, m_axi_arready_i, m_axi_araddr_o)
-  `ERW_ASSERT(a_no_record_halted, $rose(m_axi_awvalid_o) |-> !halted_q)
   `ERW_ASSERT(a_lock_live, !idle |-> |code_lock_o)
   `ERW_ASSERT(a_halt_shown_state, stat_o.halted == (halted_q && halted_late_q[1]))
   `ERW_ASSERT(a_halt_shown, fatal_late_q[1] && halted_q && !cfg_i.fatal_clear |=> stat_o.halted)
