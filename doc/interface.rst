@@ -526,7 +526,10 @@ discarded. The block fetches descriptors only while ``CTRL.ENABLE`` is set and
 the rings are not halted. It always fetches from the highest-priority
 non-empty ring whose head descriptor can enter the job table. A descriptor
 whose slot is still held by a live job waits at its ring head, and the lower
-rings may be served meanwhile.
+rings may be served meanwhile. Descriptor reads keep the same order. No read
+of a lower-priority ring starts at the edge at which a ring's head descriptor
+is taken while that ring holds a further descriptor, so the further
+descriptor is read first.
 
 A descriptor is taken into the job table at the rising edge at which
 ``RING_HEAD`` moves past it, and only a taken descriptor is run. While
