@@ -187,14 +187,19 @@ module erw_jobq_fetch
       ar_valid_q <= 1'b0;
       ar_addr_q  <= '0;
     end else begin
-      if (rd_start) begin
-        rd_busy_q <= 1'b1;
-        rd_drop_q <= 1'b0;
-        rd_ring_q <= rd_ring;
-        ar_valid_q <= 1'b1;
+      // The address is loaded whenever a read is wanted, held back or not, so
+      // that the hold on the read start does not reach the wide address
+      // enable. ARVALID is low whenever the address changes.
+      if (!rd_busy_q && |want_rd) begin
         ar_addr_q <= {
           cfg_i.ring_base[rd_ring][AXI_ADDR_W-1:4] + (AXI_ADDR_W - 4)'(rd_head), 4'b0000
         };
+      end
+      if (rd_start) begin
+        rd_busy_q  <= 1'b1;
+        rd_drop_q  <= 1'b0;
+        rd_ring_q  <= rd_ring;
+        ar_valid_q <= 1'b1;
       end else begin
         if (ar_valid_q && ar_ready_i) begin
           ar_valid_q <= 1'b0;
