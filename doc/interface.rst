@@ -110,6 +110,10 @@ invalid). An input frame that was partly received before the reset is not
 resumed, and the next beat on the input stream after the reset is taken as
 the first beat of a new frame.
 
+A reset abandons every AXI4 transaction and output packet that is open. The
+AXI4 manager's interconnect port and the output stream's sink must be reset
+with ``rst_ni``, as AXI4 requires of both ends of an interface.
+
 4. Data formats
 ===============
 
