@@ -941,18 +941,24 @@ only while the internal completion queue has room for its record.
 With the input stream and the output stream always ready, one encode job
 takes
 
-  T_enc = (nb − mb)·mb + 2·mb + ceil((N − S)·w / 256) + 24 cycles
+  T_enc = (nb − mb)·max(mb, ceil(Z·w / 256)) + 3·mb + ceil((N − S)·w / 256) + 22 cycles
 
 at most, counted to the edge that takes the last beat of its packet, while
 no decode reads code table rows. The count starts at the edge that takes the
 first beat of its frame, or at the third edge after the one at which its
 descriptor is taken into the job table (section 8.1) when that is later. The
 job queue checks a new descriptor in the cycles up to that edge and answers a
-frame head for it only then, as for a first beat taken at that edge. The
-first term is one cycle per block of the information part, present or
-absent. Eight cycles of the constant are the stages between the encoder and
-the ports listed below. Without them, T_enc bounds the encoder alone from its
-first input beat to its last output beat.
+frame head for it only then, as for a first beat taken at that edge.
+
+The first term gives each block column of the information part one cycle per
+block, present or absent, or ceil(Z·w / 256) cycles when that is more,
+because the encoder takes at most one input beat every two cycles once its
+two input buffers are full. The second term counts three cycles per block
+row: the encoder reads the mb rows of the code one per cycle before its first
+block, solves one block row per cycle, and adds the parity of one row per
+cycle to the packet. Eight cycles of the constant are the stages between the
+encoder and the ports listed below. Without them, T_enc bounds the encoder
+alone from its first input beat to its last output beat.
 
 .. list-table:: Port stages of T_enc
    :header-rows: 1
@@ -994,8 +1000,8 @@ encoder, end their packets no more than T_enc apart, counted from the edge
 that takes the last beat of one packet to the edge that takes the last beat
 of the next.
 
-The team's GF(4) code (S = 0) takes at most 133 cycles per codeword and the
-team's GF(32) code (S = 91) at most 149, which is 29.9 Gb/s and 13.7 Gb/s of
+The team's GF(4) code (S = 0) takes at most 134 cycles per codeword and the
+team's GF(32) code (S = 91) at most 151, which is 29.7 Gb/s and 13.5 Gb/s of
 information at 575 MHz. The code table serves a decode's row reads first, so
 a decode that starts its row reads during an encode job delays that job by
 at most its mb rows plus one cycle. A frame waiting at the stream head for the

@@ -28,8 +28,9 @@ def small_gf32():
 def enc_time(code, s):
     """T_enc of the specification, in cycles at the ports."""
     width = {4: 2, 32: 5}[code.q]
+    column = max(code.mb, -(-code.z * width // 256))
     out_beats = -(-(code.n - s) * width // 256)
-    return (code.nb - code.mb) * code.mb + 2 * code.mb + out_beats + 24
+    return (code.nb - code.mb) * column + 3 * code.mb + out_beats + 22
 
 
 # =============================================================================

@@ -565,8 +565,11 @@ module tb_enc;
   localparam int PortStages = 8;
 
   function automatic int enc_bound();
-    return (nb - mb) * mb + 2 * mb + ((nb * z - s) * (q == 32 ? 5 : 2) + 255) / 256 + 24 -
-      PortStages;
+    int width;
+    int column;
+    width  = q == 32 ? 5 : 2;
+    column = (z * width + 255) / 256 > mb ? (z * width + 255) / 256 : mb;
+    return (nb - mb) * column + 3 * mb + ((nb * z - s) * width + 255) / 256 + 22 - PortStages + 1;
   endfunction
 
   // Armed before the start, which the load counts from. No rows, no load.
