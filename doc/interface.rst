@@ -236,11 +236,14 @@ An entry is locked while any job that refers to it is in the job table
 completion record. A descriptor fetched but not yet validated does not lock
 its entry. A write to any word of a locked entry, its commit word included,
 gets SLVERR and has no effect. Reads are always allowed. A commit answers
-after its checks, a few cycles plus one per block row. When the entry becomes
-locked while a commit runs, the commit gets SLVERR and has no effect. A write
-to ``CODE_CMD`` with bit 0 clear has no effect. When a code table write and
-the validation of a descriptor that names the same entry fall in the same
-cycle, the validation goes first and the write gets SLVERR.
+after its checks, and ``BVALID`` rises at most mb + 6 cycles after the edge
+that takes the later of its write address and data, plus one cycle for each
+row read of a decode or of the encoder that it meets, and later when a code
+table read is already open. When the entry becomes locked while a commit runs,
+the commit gets SLVERR and has no effect. A write to ``CODE_CMD`` with bit 0
+clear has no effect. When a code table write and the validation of a
+descriptor that names the same entry fall in the same cycle, the validation
+goes first and the write gets SLVERR.
 
 5.3 Encodable codes
 -------------------
@@ -279,11 +282,11 @@ codeword. With S shortened and P punctured symbols:
   beyond L are repeats.
 
 Rate recovery normalizes every received vector and adds the vectors received
-for one position in frame order, normalizing the running sum after each
-addition and saturating each entry at 255. It
-fills each shortened position with a certain zero symbol (cost 0 for element
-0 and 255 for every other element), and fills punctured and unsent positions
-with a zero vector (all costs 0, hard decision 0).
+for one position in frame order. After each addition the running sum is
+normalized, then each entry saturated at 255. It fills each shortened position
+with a certain zero symbol (cost 0 for element 0 and 255 for every other
+element), and fills punctured and unsent positions with a zero vector (all
+costs 0, hard decision 0).
 
 Every position that a frame does not carry is written before the frame's
 first symbol: the punctured and shortened positions, then, when E < L, the
@@ -639,19 +642,27 @@ the job table whose slot equals ``TUSER[3:0]``, whose sequence number equals
 job with another sequence number is dropped at once when its number is older,
 that is when (job seq − frame seq) mod 16 is 1 to 7. Otherwise a frame that
 matches no job waits at the head of the stream. When it has waited for the
-frame timeout it is dropped and counted. The block takes the first beat of
-the frame at the head of the stream to read its ``TUSER``, so a frame that
-waits there, for a job, a context or the encoder, has had its first beat
+frame timeout it is dropped and counted. A frame for no job whose first beat
+is taken at edge F is dropped at edge F + FRAME_TIMEOUT + 1, or later when the
+intake is still busy with the frame before it, because the wait counts from
+the edge at which the frame reaches the stream head. The block takes the first
+beat of the frame at the head of the stream to read its ``TUSER``, so a frame
+that waits there, for a job, a context or the encoder, has had its first beat
 taken at the port and waits from its second beat on.
 
 A job whose frame has not started within the frame timeout completes with
-status ``FRAME_MISSING``. Its timer runs only while the block could accept
-that frame, so it stops while the frame at the stream head waits for a
-context (section 8.4) or for the encoder (section 8.8). A FRAME_TIMEOUT of 0
-disables both timeouts. The timers keep counting while it is 0 and stop at
-their maximum, so a job that has already waited longer than a timeout written
-later expires at once. A job holds its slot until its completion record is
-written, so a full completion ring keeps slots held.
+status ``FRAME_MISSING``. The timer of a job starts at the third edge after
+its descriptor is taken into the job table (section 8.1), where the descriptor
+check ends, and counts the edges after that one. Its timer stops only while
+the frame at the stream head waits for a context (section 8.4) or for the
+encoder (section 8.8), and runs while a frame for no job waits there. A job
+whose descriptor is taken at edge T and whose timer runs throughout completes
+at edge T + FRAME_TIMEOUT + 4, or later while its record waits to enter the
+internal completion queue (section 11). A FRAME_TIMEOUT of 0 disables both
+timeouts. The timers keep counting while it is 0 and stop at their maximum, so
+a job that has already waited longer than a timeout written later expires at
+once. A job holds its slot until its completion record is written, so a full
+completion ring keeps slots held.
 
 A frame of an invalid job is consumed and dropped, and the job completes with
 ``DESC_INVALID`` when the drop is decided. If the frame does not arrive within
@@ -723,8 +734,10 @@ Let T be the rising edge at which the write response of a record is accepted
 ``STATUS.IDLE``, ``ERR_INFO``, the counters and ``IRQ_STATUS`` all take the
 values that include the record at the second rising edge after T (T + 2), and
 ``irq_o`` follows one edge later (T + 3). A register read returns the value
-held at the rising edge that raises ``RVALID``. A record that is discarded
-while the rings are halted changes none of these.
+that the register held before the rising edge that raises ``RVALID``. A
+record that is discarded while the rings are halted changes none of these.
+``STATUS.IDLE`` falls at the third edge after the one at which a descriptor is
+taken (section 8.1).
 
 A record write whose response is SLVERR or DECERR is not a completion. The
 failing record changes neither the completion ``RING_TAIL`` nor any counter,
@@ -768,9 +781,15 @@ table.
    * - 54
      - ``harq_reset``
      - 1 when ``harq_combine`` was set but the HARQ process was restarted from zero vectors (section 8.7)
+   * - 55
+     - reserved
+     - 0
    * - 57:56
      - ``rule``
      - the rule that stopped the decode (section 7.6): 0 none, 1 stall, 2 threshold, 3 frozen
+   * - 63:58
+     - reserved
+     - 0
    * - 95:64
      - ``latency``
      - cycles from the frame's last input beat to the end of the output, which the block marks one cycle after the last output beat is accepted, or 0 for a job without output. It stops at 2^32 − 1
@@ -780,6 +799,9 @@ table.
    * - 127:106
      - reserved
      - 0
+
+A job whose frame has a length error completes at the edges that section 9
+gives.
 
 8.6 Status codes
 ----------------
@@ -830,7 +852,8 @@ With HARQ built, the block keeps eight HARQ processes, one for each decode
 slot (slot s uses process s). A process holds one soft vector in the format
 of section 4.6 for each mother-code position n of the last code written into
 it, up to 1,024 GF(32) or 3,888 GF(4) positions. A process is either valid or
-invalid. After a reset every process is invalid.
+invalid. After a reset every process is invalid. Without ``HAS_HARQ``,
+``harq_combine`` is ignored and ``harq_reset`` is 0.
 
 Every accepted frame of a decode job writes its process, whether the frame
 goes straight into a context or into the process only. The vectors written
@@ -857,8 +880,8 @@ zero vector:
      - 1
 
 Every frame symbol for position n is normalized and added to the running sum
-in frame order. After each addition the sum is normalized again and each
-entry saturates at 255, so the sum never wraps. A position that the frame does
+in frame order. After each addition the sum is normalized, then each entry
+saturated at 255, so the sum never wraps. A position that the frame does
 not carry (punctured, or not reached by the frame) keeps its start vector.
 A shortened position always holds the certain zero symbol. For example, with
 the GF(4) costs (0, 90, 200, 250) in the process and one received vector
@@ -1050,6 +1073,18 @@ Every error case and its outcome is listed below.
      - SLVERR, data 0
      - none
 
+A length error is found at the edge at which the intake, or for an encode job
+the encoder, takes the beat with ``TLAST`` when it comes early, or the
+frame's expected last beat when that beat has no ``TLAST``. The beats after
+it are taken and dropped up to ``TLAST``. An encode job then completes at the
+third edge after the one at which the encoder takes the beat with ``TLAST``.
+A decode job completes at the second edge after the intake ends the frame,
+which is the edge after the one at which the intake takes ``TLAST``, or the
+second edge after it when ``TLAST`` comes early. The intake ends the frame
+later while it still writes the symbols of the beats before the error, as it
+does after the last beat of a frame without error. These edges hold while the record
+enters the internal completion queue without waiting (section 11).
+
 While the rings are halted, jobs that complete write no record and raise no
 event, and only the first AXI error sets ``FATAL_INFO``. Writing 1 to
 ``IRQ_STATUS.FATAL`` clears the halt. The rings then resume from
@@ -1090,7 +1125,8 @@ register map.
      - ``STATUS``
      - RO
      - 0x2
-     - [0] ``HALTED``, [1] ``IDLE`` no live job, [3:2] context busy
+     - [0] ``HALTED``, [1] ``IDLE`` no live job, [2 + c] decode context c is
+       bound, reserved, loading, decoding or sending its packet
    * - 0x000C
      - ``OFFSET``
      - RW
@@ -1105,7 +1141,8 @@ register map.
      - ``IRQ_STATUS``
      - W1C
      - 0
-     - [0] ``CPL``, [1] ``ERR``, [2] ``FAIL``, [3] ``DROP``, [4] ``FATAL``, [5] ``CODE``
+     - [0] ``CPL``, a completion record was written, whatever its status,
+       [1] ``ERR``, [2] ``FAIL``, [3] ``DROP``, [4] ``FATAL``, [5] ``CODE``
    * - 0x0018
      - ``IRQ_ENABLE``
      - RW
@@ -1222,6 +1259,16 @@ The version field of ``ID`` holds the major release in bits [23:20] and the
 minor release in bits [19:16], so release 1.1 reads 0x11 (``ERW_ID_VERSION``
 in the header). Release 1.1 adds the early-termination rules of section 7.6
 and their registers to release 1.0.
+
+Bit 2 + c of ``STATUS`` rises at the edge at which context c is given to a
+job. For a frame that goes straight into the context, that is the edge that
+answers its frame head, the edge after the one that takes its first beat when
+the job already awaits it. For a ready or reserving job it is the edge of its
+claim (section 8.4). The bit falls at the edge at which the job's completion
+record enters the internal completion queue, which is at the earliest the
+second edge after the one that takes the last beat of its packet. For a
+context reserved by a frame that ends with a length error, the bit falls at
+the end of that frame.
 
 Ring index r is 0 urgent, 1 normal, 2 background and 3 completion. A write to
 ``RING_BASE`` or ``RING_SIZE`` while ``CTRL.ENABLE`` is set gets SLVERR and

@@ -218,8 +218,8 @@ struct erw_cpl {
   uint32_t tag;
   uint8_t  status;
   uint8_t  slot_seq;   /* [3:0] slot, [7:4] seq */
-  uint8_t  iter_flags; /* [4:0] iterations, [5] unsat, [6] harq_reset */
-  uint8_t  rule;       /* [1:0] rule that stopped the decode */
+  uint8_t  iter_flags; /* [4:0] iterations, [5] unsat, [6] harq_reset, [7] reserved, 0 */
+  uint8_t  rule;       /* [1:0] rule that stopped the decode, [7:2] reserved, 0 */
   uint32_t latency;
   uint16_t u_last;     /* [9:0] unsatisfied checks of the last iteration */
   uint16_t rsvd1;
