@@ -15,10 +15,13 @@ JOBQ_VFLAGS = --binary --timing --assert --timescale 1ns/1ps --x-initial unique 
 
 test-jobq: test-jobq-verilator test-jobq-sim
 
-# Both builds share the job queue, the minimum build only changes the package
+# Both builds share the job queue, the minimum build only changes the package.
+# Every build and seed runs, and the names of the failed cases are listed,
+# before a failure fails the target.
 test-jobq-verilator:
 	@mkdir -p $(JOBQ_OUT)
-	@for b in default min; do \
+	@fail=0; \
+	for b in default min; do \
 	  def=$$( [ $$b = min ] && echo -DERW_MIN_BUILD ); \
 	  $(VERILATOR) $(JOBQ_VFLAGS) $$def -f $(JOBQ_DIR)/jobq.f --top-module tb \
 	    -Mdir $(JOBQ_OUT)/verilator_$$b -o tb > $(JOBQ_OUT)/verilator_$$b.log 2>&1 \
@@ -28,22 +31,27 @@ test-jobq-verilator:
 	    $(JOBQ_OUT)/verilator_$$b/tb +verilator+rand+reset+2 +verilator+seed+$$s \
 	      > $(JOBQ_OUT)/verilator_$$b.$$s.log 2>&1; rc=$$?; \
 	    grep -E "^[0-9]+ passed" $(JOBQ_OUT)/verilator_$$b.$$s.log || tail -n 5 $(JOBQ_OUT)/verilator_$$b.$$s.log; \
-	    [ $$rc = 0 ] || exit 1; \
+	    grep -E ": FAIL \([0-9]+\)$$" $(JOBQ_OUT)/verilator_$$b.$$s.log; \
+	    [ $$rc = 0 ] || fail=1; \
 	  done; \
-	done
+	done; \
+	exit $$fail
 
 test-jobq-sim:
 	@mkdir -p $(JOBQ_OUT)
-	@for b in default min; do \
+	@fail=0; \
+	for b in default min; do \
 	  def=$$( [ $$b = min ] && echo +define+ERW_MIN_BUILD ); \
 	  for s in $(JOBQ_SEEDS); do \
 	    echo "jobq simulator $$b seed $$s"; \
 	    $(SIM) $(SIM_FLAGS) $$def -f $(JOBQ_DIR)/jobq.f $(call SIM_TOP,tb) $(call SIM_SEED,$$s) \
 	      $(call SIM_RANDOM,$$s,erw_jobq) > $(JOBQ_OUT)/sim_$$b.$$s.log 2>&1; rc=$$?; \
 	    grep -E "^[0-9]+ passed" $(JOBQ_OUT)/sim_$$b.$$s.log || tail -n 5 $(JOBQ_OUT)/sim_$$b.$$s.log; \
-	    [ $$rc = 0 ] || exit 1; \
+	    grep -E ": FAIL \([0-9]+\)$$" $(JOBQ_OUT)/sim_$$b.$$s.log; \
+	    [ $$rc = 0 ] || fail=1; \
 	  done; \
-	done
+	done; \
+	exit $$fail
 
 # The case of a known RTL fault runs on its own, in the default build, which
 # is the only one with HARQ
