@@ -1161,7 +1161,8 @@ module tb;
   else $error("encode-slot job decoded");
 
   int                                   lock_errors = 0;
-  int                                   entry_log       [$];
+  int                                   entry_log       [        $];
+  int                                   entry_edge      [NUM_SLOTS];
   logic [NUM_RINGS-1:0][RING_PTR_W-1:0] head_prev;
   logic [  NUM_RINGS:0]                 ring_reset_prev;
 
@@ -1173,6 +1174,7 @@ module tb;
           d = desc_t'(mem_read(RING_BASE_ADDR[r] + {head_prev[r], 4'b0000}));
           if (!code_lock[d.code]) lock_errors++;
           entry_log.push_back(r);
+          entry_edge[d.slot] = int'(cycle);
           if (open_job[d.slot] && !halt_seen) acct_errors++;
           open_job[d.slot]   = 1'b1;
           open_tag[d.slot]   = d.tag;
@@ -3553,6 +3555,171 @@ module tb;
     end_test();
   endtask
 
+  // ===========================================================================
+  // Completion order, fetch order and a halt at a record write
+  // ===========================================================================
+
+  // The ports do not show the depth of the internal completion queue, so it
+  // is taken from the DEPTH parameter of erw_jobq_cpl
+  localparam int CplQueueDepth = 4;
+
+  // Section 11 order of jobs that complete in one cycle, after the job
+  // answered at the stream head, which these cases do not have. A length
+  // error of a frame written into its process only is not in that list and
+  // is put last.
+  localparam int RankCtx0 = 0;
+  localparam int RankCtx1 = 1;
+  localparam int RankEnc = 2;
+  localparam int RankTimeout = 3;
+  localparam int RankProcess = 4;
+
+  typedef struct {
+    int edge_n;
+    int rank;
+    int slot;
+  } found_t;
+
+  found_t                  done_found                 [        $];
+  int                      found_edge                 [NUM_SLOTS];
+  int                      start_edge                 [        $];
+  int                      start_slot                 [        $];
+  int                      aw_rise_log                [        $];
+  int                      b_okay_log                 [        $];
+  int                      head_move_log              [        $];
+  int                      frame_slot_q               [        $];
+  int                      frame_rank_q               [        $];
+  int                      rd_late = 0;
+  bit                      ar_taken_prev;
+  bit                      awvalid_prev;
+  bit                      shorten_after_start = 1'b0;
+  logic   [RING_PTR_W-1:0] cpl_head_prev;
+
+  // Port events by edge, numbered as the cycle count after the edge. A job
+  // completes at the edge that takes the end report of its packet or frame.
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      frame_slot_q.delete();
+      frame_rank_q.delete();
+    end else begin
+      if (frm_act_valid && frm_act.act == FRM_ACCEPT) begin
+        frame_slot_q.push_back(int'(frm_slot));
+        if (frm_act.enc) frame_rank_q.push_back(RankEnc);
+        else if (frm_act.ctx_off) frame_rank_q.push_back(RankProcess);
+        else frame_rank_q.push_back(frm_act.ctx ? RankCtx1 : RankCtx0);
+      end
+      if (frm_done_valid && frame_slot_q.size() > 0) begin
+        int slot;
+        int rank;
+        slot = frame_slot_q.pop_front();
+        rank = frame_rank_q.pop_front();
+        if (frm_done.len_err) begin
+          found_edge[slot] = int'(cycle) + 1;
+          done_found.push_back('{int'(cycle) + 1, rank, slot});
+        end
+      end
+      if (out_done_valid) begin
+        int rank;
+        rank = out_done.slot[SLOT_W-1] ? RankEnc : out_done.ctx ? RankCtx1 : RankCtx0;
+        found_edge[out_done.slot] = int'(cycle) + 1;
+        done_found.push_back('{int'(cycle) + 1, rank, int'(out_done.slot)});
+      end
+
+      // A nonblocking update keeps the packet taken at this edge long
+      if (out_cmd_valid && out_cmd_ready) begin
+        start_edge.push_back(int'(cycle) + 1);
+        start_slot.push_back(int'(out_cmd.slot));
+        if (shorten_after_start) begin
+          shorten_after_start = 1'b0;
+          out_time <= 2;
+        end
+      end
+
+      if (m_axi_awvalid && !awvalid_prev) aw_rise_log.push_back(int'(cycle));
+      if (m_axi_bvalid && m_axi_bready && m_axi_bresp == 2'b00) begin
+        b_okay_log.push_back(int'(cycle) + 1);
+      end
+      if (cfg_dut.cpl_head != cpl_head_prev) head_move_log.push_back(int'(cycle) + 1);
+      if (ar_taken_prev && !m_axi_rvalid) rd_late++;
+    end
+    ar_taken_prev <= m_axi_arvalid && m_axi_arready;
+    awvalid_prev  <= m_axi_awvalid;
+    cpl_head_prev <= cfg_dut.cpl_head;
+  end
+
+  task automatic clear_port_logs();
+    done_found.delete();
+    start_edge.delete();
+    start_slot.delete();
+    aw_rise_log.delete();
+    b_okay_log.delete();
+    head_move_log.delete();
+    rd_late = 0;
+    foreach (found_edge[s]) found_edge[s] = -1;
+    foreach (entry_edge[s]) entry_edge[s] = -1;
+  endtask
+
+  function automatic string int_list(ref int values[$]);
+    string text;
+    text = "";
+    foreach (values[i]) text = {text, i == 0 ? "" : " ", $sformatf("%0d", values[i])};
+    return text;
+  endfunction
+
+  function automatic bit same_list(ref int a[$], ref int b[$]);
+    if (a.size() != b.size()) return 1'b0;
+    foreach (a[i]) if (a[i] != b[i]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Descriptor reads in ring priority. Fetching is off while the rings get
+  // their descriptors, all for free slots, and memory answers each read in
+  // one cycle. Tags are 700 + slot.
+  task automatic fetch_order_run(input int counts[NUM_RINGS], input string what);
+    int seen [$];
+    int want [$];
+    int slot;
+    do_reset();
+    clear_port_logs();
+    ready_pct      = 100;
+    code_enc_ok[0] = 1'b1;
+    slot           = 0;
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      for (int i = 0; i < counts[r]; i++) begin
+        put_desc(r, slot, 0, 700 + slot, .encode(slot >= 8));
+        want.push_back(r);
+        slot++;
+      end
+    end
+    cycles(10);
+    check(ar_log.size() == 0 && stat.desc_head == '0 && stat.idle, $sformatf(
+          "%s: read or entry before fetching was enabled", what));
+    enable();
+    cycles(20 * want.size());
+    foreach (ar_log[i]) begin
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        if (ar_log[i][31:16] == RING_BASE_ADDR[r][31:16]) seen.push_back(r);
+      end
+    end
+    check(same_list(seen, want), $sformatf(
+          "%s: reads from rings %s, expected %s", what, int_list(seen), int_list(want)));
+    check(entry_log.size() == want.size(), $sformatf(
+          "%s: %0d of %0d descriptors taken", what, entry_log.size(), want.size()));
+    check(ar_log.size() == want.size() && rd_late == 0, $sformatf(
+          "%s: %0d reads, %0d answered later than one cycle", what, ar_log.size(), rd_late));
+    set_timeout(10);
+    wait_cpl(want.size(), 1000);
+    code_enc_ok = '0;
+    ready_pct   = 70;
+    wait_idle();
+  endtask
+
+  task automatic test_fetch_ring_order();
+    begin_test("descriptor reads in ring priority");
+    fetch_order_run('{5, 5, 5}, "five on each ring");
+    fetch_order_run('{2, 1, 0}, "two urgent and one normal");
+    end_test();
+  endtask
+
   // The reset falls after time 0 so that the unit's release register sees an
   // edge, whatever value it starts with
   initial begin
@@ -3619,6 +3786,7 @@ module tb;
     test_latency_saturation();
     if (HAS_HARQ) test_harq_wait_saturation();
     test_skid_wait();
+    test_fetch_ring_order();
 
     begin_test("no AXI attribute or lock error");
     check(attr_errors == 0, "AXI attributes");
