@@ -3658,6 +3658,13 @@ module tb;
     foreach (entry_edge[s]) entry_edge[s] = -1;
   endtask
 
+  function automatic int count_below(ref int edges[$], input int limit);
+    int n;
+    n = 0;
+    foreach (edges[i]) if (edges[i] < limit) n++;
+    return n;
+  endfunction
+
   function automatic string int_list(ref int values[$]);
     string text;
     text = "";
@@ -3670,6 +3677,257 @@ module tb;
     foreach (a[i]) if (a[i] != b[i]) return 1'b0;
     return 1'b1;
   endfunction
+
+  task automatic wait_found(input int slot, input int limit = 400);
+    int t;
+    t = 0;
+    while (found_edge[slot] < 0 && t < limit) begin
+      @(negedge clk_i);
+      t++;
+    end
+  endtask
+
+  task automatic wait_entry(input int slot, input int limit = 100);
+    int t;
+    t = 0;
+    while (entry_edge[slot] < 0 && t < limit) begin
+      @(negedge clk_i);
+      t++;
+    end
+  endtask
+
+  // At each packet start after the watch edge, the records owed are those
+  // found and not yet started as a write, and the packet still open. A write
+  // whose AWVALID rises one edge after the start counts as started.
+  task automatic check_packet_room(input string round, input int watch_edge,
+                                   input int owed_at_watch, input int starts);
+    int checked;
+    checked = 0;
+    foreach (start_edge[i]) begin
+      int owed;
+      int open;
+      if (start_edge[i] < watch_edge) continue;
+      owed = owed_at_watch;
+      foreach (done_found[j]) begin
+        if (done_found[j].edge_n >= watch_edge && done_found[j].edge_n < start_edge[i]) owed++;
+      end
+      foreach (aw_rise_log[j]) begin
+        if (aw_rise_log[j] >= watch_edge && aw_rise_log[j] <= start_edge[i] + 1) owed--;
+      end
+      open = 0;
+      for (int j = 0; j < i; j++) begin
+        if (found_edge[start_slot[j]] >= start_edge[i]) open++;
+      end
+      checked++;
+      check(owed + open + 1 <= CplQueueDepth, $sformatf(
+            "%s: packet of slot %0d started at edge %0d, %0d records owed, %0d packet open",
+            round,
+            start_slot[i],
+            start_edge[i],
+            owed,
+            open
+            ));
+    end
+    check(checked == starts, $sformatf("%s: %0d of %0d packet starts", round, checked, starts));
+  endtask
+
+  // Records in completion order (tags 500 + slot). Decode job Y (slot 1)
+  // ends its packet from context 1, then encode job E (slot 8), then decode
+  // job X (slot 0) from context 0, while the ring of four entries is full,
+  // four records wait in the queue and software frees one entry every
+  // OrderFreeGap cycles. The round with errors adds frame-missing job T
+  // (slot 5), which expires during the packet of Y, and where HARQ is built
+  // length error P (slot 4) of a frame written into its process only, found
+  // before the first free.
+  localparam int OrderTimeout = 40;
+  localparam int OrderFreeGap = 40;
+
+  task automatic order_round(input bit with_errors);
+    int     fill_slots    [6] = '{10, 11, 12, 13, 14, 15};
+    int     expected_tags [$];
+    int     seen_tags     [$];
+    found_t order         [$];
+    int     errors;
+    int     jobs;
+    int     x_frame;
+    int     t_found;
+    int     watch_edge;
+    int     owed_at_watch;
+    int     wait_count;
+    string  round;
+    round  = with_errors ? "round with errors" : "round of packets";
+    errors = with_errors ? 1 + int'(HAS_HARQ) : 0;
+    jobs   = 2 + int'(HAS_ENC) + errors;
+    do_reset();
+    clear_port_logs();
+    ready_pct = 100;
+    set_timeout(0);
+    set_dec(1'b0);
+    @(negedge clk_i);
+    cfg.ring_size[3] = 16'd4;
+    auto_consume     = 1'b0;
+    cfg.cpl_head     = '0;
+    code_enc_ok[0]   = 1'b1;
+    enc_ready        = 1'b0;
+    dec_time         = 30;
+    out_time         = 2;
+    enable();
+
+    // V holds context 0 so that Y takes context 1
+    put_desc(1, 6, 0, 506);
+    put_desc(1, 1, 0, 501);
+    if (HAS_ENC) put_desc(1, 8, 0, 508, .encode(1'b1));
+    foreach (fill_slots[i]) put_desc(1, fill_slots[i], 0, 500 + fill_slots[i]);
+    send_frame(6, 0);
+    send_frame(1, 0);
+    if (HAS_ENC) send_frame(8, 0);
+    wait_count = 0;
+    while (act_log.size() < 2 + int'(HAS_ENC) && wait_count < 400) begin
+      @(negedge clk_i);
+      wait_count++;
+    end
+    check(act_log.size() == 2 + int'(HAS_ENC), $sformatf("%s: frames not taken", round));
+    if (act_log.size() >= 2) begin
+      check(!act_log[0].ctx_off && !act_log[0].ctx && !act_log[1].ctx_off && act_log[1].ctx,
+            $sformatf("%s: V and Y not in contexts 0 and 1", round));
+    end
+    if (HAS_ENC && act_log.size() >= 3) begin
+      check(act_log[2].enc, $sformatf("%s: E not taken by the encoder", round));
+    end
+
+    // V decoded and written
+    set_dec(1'b1);
+    wait_decodes(1);
+    set_dec(1'b0);
+    wait_cpl(1);
+
+    // Fill jobs time out in one cycle, two records to the ring, four queued
+    set_timeout(4);
+    cycles(10);
+    set_timeout(0);
+    cycles(20);
+    check(cpl_log.size() == 3 && stat.cpl_tail == 3, $sformatf(
+          "%s: %0d records, tail %0d after the fill", round, cpl_log.size(), stat.cpl_tail));
+
+    // X into context 0
+    x_frame = act_log.size();
+    put_desc(1, 0, 0, 500);
+    send_frame(0, 0);
+    cycles(40);
+    check(act_log.size() > x_frame && !act_log[x_frame].ctx_off && !act_log[x_frame].ctx, $sformatf(
+          "%s: X not in context 0", round));
+
+    // P into its process only
+    if (with_errors && HAS_HARQ) begin
+      put_desc(1, 4, 0, 504);
+      send_frame(4, 0, 4, 1'b1);
+      wait_found(4);
+      check(act_log.size() == x_frame + 2 && act_log[x_frame+1].ctx_off, $sformatf(
+            "%s: P not into its process only", round));
+    end
+
+    // Y decoded, E ready, X decoded
+    set_dec(1'b1);
+    wait_decodes(2);
+    cycles(dec_time + 4);
+    enc_ready = 1'b1;
+    wait_decodes(3);
+    cycles(dec_time + 20);
+    check(dec_log.size() == 3 && dec_log[1] == 1 && dec_log[2] == 0, $sformatf(
+          "%s: Y and X not decoded in turn", round));
+    check(
+      cpl_log.size() == 3 && out_log.size() == 1, $sformatf(
+      "%s: %0d records, %0d packets before the first free", round, cpl_log.size(), out_log.size()));
+
+    // T, timed so that the first free can start the long packet of Y ahead
+    // of its expiry. The timeout stays set, because T is complete once it
+    // has expired.
+    t_found = -1;
+    if (with_errors) begin
+      set_timeout(OrderTimeout);
+      put_desc(1, 5, 0, 505);
+      wait_entry(5);
+      check(entry_edge[5] >= 0, $sformatf("%s: T not taken", round));
+      t_found = entry_edge[5] + OrderTimeout;
+      while (int'(cycle) < t_found - 11) @(negedge clk_i);
+      out_time            = 24;
+      shorten_after_start = 1'b1;
+    end
+
+    // Free one entry at a time
+    watch_edge    = int'(cycle) + 1;
+    owed_at_watch = 7 + int'(with_errors && HAS_HARQ) - aw_rise_log.size();
+    repeat (10) begin
+      @(negedge clk_i);
+      cfg.cpl_head = (cfg.cpl_head + 1'b1) % 4;
+      cycles(OrderFreeGap);
+    end
+    @(negedge clk_i);
+    auto_consume = 1'b1;
+    wait_cpl(7 + jobs, 2000);
+    cycles(20);
+
+    // Records against the completion order
+    if (with_errors) order.push_back('{t_found, RankTimeout, 5});
+    foreach (done_found[i]) begin
+      if (done_found[i].slot inside {0, 1, 4, 8}) order.push_back(done_found[i]);
+    end
+    order.sort(f) with (f.edge_n * 128 + f.rank * 16 + f.slot);
+    expected_tags = {506};
+    foreach (fill_slots[i]) expected_tags.push_back(500 + fill_slots[i]);
+    foreach (order[i]) expected_tags.push_back(500 + order[i].slot);
+    foreach (cpl_log[i]) seen_tags.push_back(int'(cpl_log[i].tag));
+    check(same_list(seen_tags, expected_tags), $sformatf(
+          "%s: records %s, expected %s", round, int_list(seen_tags), int_list(expected_tags)));
+    expect_cpl(501, ST_OK, 1);
+    expect_cpl(500, ST_OK, 0);
+    if (HAS_ENC) expect_cpl(508, ST_OK, 8);
+    if (with_errors) expect_cpl(505, ST_FRAME_MISSING, 5);
+    if (with_errors && HAS_HARQ) expect_cpl(504, ST_FRAME_LENGTH, 4);
+
+    // Reached: each job completed after the fill and before a free that
+    // came ahead of its record, and nothing else completed near T
+    check(order.size() == jobs, $sformatf("%s: %0d of %0d jobs done", round, order.size(), jobs));
+    foreach (order[i]) begin
+      int written;
+      int frees;
+      written = cpl_at(500 + order[i].slot);
+      frees = count_below(head_move_log, written) - count_below(head_move_log, order[i].edge_n + 1);
+      check(written > 0 && frees > 0, $sformatf(
+            "%s: slot %0d found at edge %0d, no free before its record",
+            round,
+            order[i].slot,
+            order[i].edge_n
+            ));
+    end
+    if (with_errors) begin
+      foreach (done_found[i]) begin
+        check(done_found[i].edge_n < t_found - 4 || done_found[i].edge_n > t_found + 12, $sformatf(
+              "%s: slot %0d found at edge %0d, beside the expiry of T",
+              round,
+              done_found[i].slot,
+              done_found[i].edge_n
+              ));
+      end
+    end
+
+    check_packet_room(round, watch_edge, owed_at_watch, 2 + int'(HAS_ENC));
+
+    code_enc_ok         = '0;
+    enc_ready           = 1'b1;
+    dec_time            = 20;
+    out_time            = 6;
+    ready_pct           = 70;
+    shorten_after_start = 1'b0;
+    wait_idle();
+  endtask
+
+  task automatic test_cpl_order_full_ring();
+    begin_test("records in completion order behind a full completion ring");
+    order_round(1'b0);
+    order_round(1'b1);
+    end_test();
+  endtask
 
   // Descriptor reads in ring priority. Fetching is off while the rings get
   // their descriptors, all for free slots, and memory answers each read in
@@ -3787,6 +4045,7 @@ module tb;
     if (HAS_HARQ) test_harq_wait_saturation();
     test_skid_wait();
     test_fetch_ring_order();
+    test_cpl_order_full_ring();
 
     begin_test("no AXI attribute or lock error");
     check(attr_errors == 0, "AXI attributes");
