@@ -220,6 +220,7 @@ module tb;
 
   int                    ready_pct = 70;
   bit                    rd_err_next = 1'b0;
+  bit                    rd_hold = 1'b0;
   logic [           1:0] rd_err_resp = 2'b10;
   bit                    wr_err_next = 1'b0;
   logic [           1:0] wr_err_resp = 2'b10;
@@ -266,11 +267,13 @@ module tb;
       // Read data
       if (m_axi_rvalid && m_axi_rready) begin
         m_axi_rvalid <= 1'b0;
-      end else if (!m_axi_rvalid && rd_pending.size() > 0 && $urandom_range(99) < ready_pct) begin
-        m_axi_rvalid <= 1'b1;
-        m_axi_rdata  <= mem_read(rd_pending.pop_front());
-        m_axi_rresp  <= rd_err_next ? rd_err_resp : 2'b00;
-        rd_err_next = 1'b0;
+      end else if (!m_axi_rvalid && rd_pending.size() > 0 && !rd_hold) begin
+        if ($urandom_range(99) < ready_pct) begin
+          m_axi_rvalid <= 1'b1;
+          m_axi_rdata  <= mem_read(rd_pending.pop_front());
+          m_axi_rresp  <= rd_err_next ? rd_err_resp : 2'b00;
+          rd_err_next = 1'b0;
+        end
       end
 
       // Record writes
@@ -1217,6 +1220,7 @@ module tb;
     mem.delete();
     rd_err_next  = 1'b0;
     rd_err_resp  = 2'b10;
+    rd_hold      = 1'b0;
     clear_by_csr = 1'b0;
     head_at_done = 1'b0;
     wr_err_next  = 1'b0;
@@ -3978,6 +3982,83 @@ module tb;
     end_test();
   endtask
 
+  // Read error at the edge that raises a record write. Decode job J (slot 1,
+  // tag 801) ends its packet while the read of K's descriptor (slot 2, tag
+  // 802) waits for its data beat, which is answered DECERR. The beat is
+  // released one cycle later per trial until it is taken at the edge that
+  // raises AWVALID for the record of J. That write completes, counts and
+  // moves the completion tail, and K is read again after the clear.
+  task automatic test_read_error_at_record();
+    int hits;
+    int read_edge;
+    int wait_count;
+    int reads;
+    begin_test("descriptor read error on the edge that raises a record write");
+    hits = 0;
+    for (int lag = 1; lag <= 8 && hits == 0; lag++) begin
+      do_reset();
+      clear_port_logs();
+      ready_pct = 100;
+      enable();
+      put_desc(1, 1, 0, 801);
+      send_frame(1, 0);
+      wait_entry(1);
+
+      // Read of K held open
+      rd_hold     = 1'b1;
+      rd_err_resp = 2'b11;
+      rd_err_next = 1'b1;
+      rd_err_edge = -1;
+      put_desc(1, 2, 0, 802);
+      wait_count = 0;
+      while (!out_done_valid && wait_count < 200) begin
+        @(negedge clk_i);
+        wait_count++;
+      end
+      check(out_done_valid && rd_pending.size() == 1 && !m_axi_rvalid, $sformatf(
+            "lag %0d: read of K not open at the end of the packet of J", lag));
+
+      // Data beat taken lag edges after the end report
+      repeat (lag - 1) @(negedge clk_i);
+      rd_hold    = 1'b0;
+      wait_count = 0;
+      while (rd_err_edge < 0 && wait_count < 40) begin
+        @(negedge clk_i);
+        wait_count++;
+      end
+      cycles(8);
+      read_edge = rd_err_edge;
+      if (verbose) begin
+        $display("lag %0d: read error at edge %0d, AWVALID rises at %s", lag, read_edge, int_list(
+                 aw_rise_log));
+      end
+      if (read_edge < 0 || aw_rise_log.size() == 0 || aw_rise_log[0] != read_edge) continue;
+
+      hits++;
+      cycles(40);
+      check(cpl_log.size() == 1 && b_okay_log.size() == 1, $sformatf(
+            "%0d records, %0d OKAY responses after the halt", cpl_log.size(), b_okay_log.size()));
+      expect_cpl(801, ST_OK, 1);
+      check(
+        stat.cpl_tail == 1 && u_csr.cnt_frames_q == 1, $sformatf(
+        "completion tail %0d, CNT_FRAMES %0d after the record", stat.cpl_tail, u_csr.cnt_frames_q));
+      check(stat.halted && stat.fatal_info == 8'b0011_0010, $sformatf(
+            "HALTED %b, FATAL_INFO %b", stat.halted, stat.fatal_info));
+      reads = ar_log.size();
+      pulse_fatal_clear();
+      send_frame(2, 0);
+      wait_cpl(2);
+      expect_cpl(802, ST_OK, 2);
+      check(ar_log.size() == reads + 1 && ar_log[reads] == RING_BASE_ADDR[1] + 16,
+            "K not read again after the clear");
+      wait_idle();
+    end
+    check(hits == 1, "no trial took the read error at the edge that raised AWVALID");
+    rd_err_resp = 2'b10;
+    ready_pct   = 70;
+    end_test();
+  endtask
+
   // The reset falls after time 0 so that the unit's release register sees an
   // edge, whatever value it starts with
   initial begin
@@ -4062,6 +4143,10 @@ module tb;
       end
     end
     end_test();
+
+    // Last, so that an assertion of the unit that stops the run here leaves
+    // every other result in the log
+    test_read_error_at_record();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("job queue unit test failed");
