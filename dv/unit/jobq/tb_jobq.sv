@@ -220,6 +220,7 @@ module tb;
 
   int                    ready_pct = 70;
   bit                    rd_err_next = 1'b0;
+  bit                    rd_hold = 1'b0;
   logic [           1:0] rd_err_resp = 2'b10;
   bit                    wr_err_next = 1'b0;
   logic [           1:0] wr_err_resp = 2'b10;
@@ -266,11 +267,13 @@ module tb;
       // Read data
       if (m_axi_rvalid && m_axi_rready) begin
         m_axi_rvalid <= 1'b0;
-      end else if (!m_axi_rvalid && rd_pending.size() > 0 && $urandom_range(99) < ready_pct) begin
-        m_axi_rvalid <= 1'b1;
-        m_axi_rdata  <= mem_read(rd_pending.pop_front());
-        m_axi_rresp  <= rd_err_next ? rd_err_resp : 2'b00;
-        rd_err_next = 1'b0;
+      end else if (!m_axi_rvalid && rd_pending.size() > 0 && !rd_hold) begin
+        if ($urandom_range(99) < ready_pct) begin
+          m_axi_rvalid <= 1'b1;
+          m_axi_rdata  <= mem_read(rd_pending.pop_front());
+          m_axi_rresp  <= rd_err_next ? rd_err_resp : 2'b00;
+          rd_err_next = 1'b0;
+        end
       end
 
       // Record writes
@@ -1161,7 +1164,8 @@ module tb;
   else $error("encode-slot job decoded");
 
   int                                   lock_errors = 0;
-  int                                   entry_log       [$];
+  int                                   entry_log       [        $];
+  int                                   entry_edge      [NUM_SLOTS];
   logic [NUM_RINGS-1:0][RING_PTR_W-1:0] head_prev;
   logic [  NUM_RINGS:0]                 ring_reset_prev;
 
@@ -1173,6 +1177,7 @@ module tb;
           d = desc_t'(mem_read(RING_BASE_ADDR[r] + {head_prev[r], 4'b0000}));
           if (!code_lock[d.code]) lock_errors++;
           entry_log.push_back(r);
+          entry_edge[d.slot] = int'(cycle);
           if (open_job[d.slot] && !halt_seen) acct_errors++;
           open_job[d.slot]   = 1'b1;
           open_tag[d.slot]   = d.tag;
@@ -1215,6 +1220,7 @@ module tb;
     mem.delete();
     rd_err_next  = 1'b0;
     rd_err_resp  = 2'b10;
+    rd_hold      = 1'b0;
     clear_by_csr = 1'b0;
     head_at_done = 1'b0;
     wr_err_next  = 1'b0;
@@ -3553,6 +3559,506 @@ module tb;
     end_test();
   endtask
 
+  // ===========================================================================
+  // Completion order, fetch order and a halt at a record write
+  // ===========================================================================
+
+  // The ports do not show the depth of the internal completion queue, so it
+  // is taken from the DEPTH parameter of erw_jobq_cpl
+  localparam int CplQueueDepth = 4;
+
+  // Section 11 order of jobs that complete in one cycle, after the job
+  // answered at the stream head, which these cases do not have. A length
+  // error of a frame written into its process only is not in that list and
+  // is put last.
+  localparam int RankCtx0 = 0;
+  localparam int RankCtx1 = 1;
+  localparam int RankEnc = 2;
+  localparam int RankTimeout = 3;
+  localparam int RankProcess = 4;
+
+  typedef struct {
+    int edge_n;
+    int rank;
+    int slot;
+  } found_t;
+
+  found_t                  done_found                 [        $];
+  int                      found_edge                 [NUM_SLOTS];
+  int                      start_edge                 [        $];
+  int                      start_slot                 [        $];
+  int                      aw_rise_log                [        $];
+  int                      b_okay_log                 [        $];
+  int                      head_move_log              [        $];
+  int                      frame_slot_q               [        $];
+  int                      frame_rank_q               [        $];
+  int                      rd_late = 0;
+  bit                      ar_taken_prev;
+  bit                      awvalid_prev;
+  bit                      shorten_after_start = 1'b0;
+  logic   [RING_PTR_W-1:0] cpl_head_prev;
+
+  // Port events by edge, numbered as the cycle count after the edge. A job
+  // completes at the edge that takes the end report of its packet or frame.
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      frame_slot_q.delete();
+      frame_rank_q.delete();
+    end else begin
+      if (frm_act_valid && frm_act.act == FRM_ACCEPT) begin
+        frame_slot_q.push_back(int'(frm_slot));
+        if (frm_act.enc) frame_rank_q.push_back(RankEnc);
+        else if (frm_act.ctx_off) frame_rank_q.push_back(RankProcess);
+        else frame_rank_q.push_back(frm_act.ctx ? RankCtx1 : RankCtx0);
+      end
+      if (frm_done_valid && frame_slot_q.size() > 0) begin
+        int slot;
+        int rank;
+        slot = frame_slot_q.pop_front();
+        rank = frame_rank_q.pop_front();
+        if (frm_done.len_err) begin
+          found_edge[slot] = int'(cycle) + 1;
+          done_found.push_back('{int'(cycle) + 1, rank, slot});
+        end
+      end
+      if (out_done_valid) begin
+        int rank;
+        rank = out_done.slot[SLOT_W-1] ? RankEnc : out_done.ctx ? RankCtx1 : RankCtx0;
+        found_edge[out_done.slot] = int'(cycle) + 1;
+        done_found.push_back('{int'(cycle) + 1, rank, int'(out_done.slot)});
+      end
+
+      // A nonblocking update keeps the packet taken at this edge long
+      if (out_cmd_valid && out_cmd_ready) begin
+        start_edge.push_back(int'(cycle) + 1);
+        start_slot.push_back(int'(out_cmd.slot));
+        if (shorten_after_start) begin
+          shorten_after_start = 1'b0;
+          out_time <= 2;
+        end
+      end
+
+      if (m_axi_awvalid && !awvalid_prev) aw_rise_log.push_back(int'(cycle));
+      if (m_axi_bvalid && m_axi_bready && m_axi_bresp == 2'b00) begin
+        b_okay_log.push_back(int'(cycle) + 1);
+      end
+      if (cfg_dut.cpl_head != cpl_head_prev) head_move_log.push_back(int'(cycle) + 1);
+      if (ar_taken_prev && !m_axi_rvalid) rd_late++;
+    end
+    ar_taken_prev <= m_axi_arvalid && m_axi_arready;
+    awvalid_prev  <= m_axi_awvalid;
+    cpl_head_prev <= cfg_dut.cpl_head;
+  end
+
+  task automatic clear_port_logs();
+    done_found.delete();
+    start_edge.delete();
+    start_slot.delete();
+    aw_rise_log.delete();
+    b_okay_log.delete();
+    head_move_log.delete();
+    rd_late = 0;
+    foreach (found_edge[s]) found_edge[s] = -1;
+    foreach (entry_edge[s]) entry_edge[s] = -1;
+  endtask
+
+  function automatic int count_below(ref int edges[$], input int limit);
+    int n;
+    n = 0;
+    foreach (edges[i]) if (edges[i] < limit) n++;
+    return n;
+  endfunction
+
+  function automatic string int_list(ref int values[$]);
+    string text;
+    text = "";
+    foreach (values[i]) text = {text, i == 0 ? "" : " ", $sformatf("%0d", values[i])};
+    return text;
+  endfunction
+
+  function automatic bit same_list(ref int a[$], ref int b[$]);
+    if (a.size() != b.size()) return 1'b0;
+    foreach (a[i]) if (a[i] != b[i]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  task automatic wait_found(input int slot, input int limit = 400);
+    int t;
+    t = 0;
+    while (found_edge[slot] < 0 && t < limit) begin
+      @(negedge clk_i);
+      t++;
+    end
+  endtask
+
+  task automatic wait_entry(input int slot, input int limit = 100);
+    int t;
+    t = 0;
+    while (entry_edge[slot] < 0 && t < limit) begin
+      @(negedge clk_i);
+      t++;
+    end
+  endtask
+
+  // At each packet start after the watch edge, the records owed are those
+  // found and not yet started as a write, and the packet still open. A write
+  // whose AWVALID rises one edge after the start counts as started.
+  task automatic check_packet_room(input string round, input int watch_edge,
+                                   input int owed_at_watch, input int starts);
+    int checked;
+    checked = 0;
+    foreach (start_edge[i]) begin
+      int owed;
+      int open;
+      if (start_edge[i] < watch_edge) continue;
+      owed = owed_at_watch;
+      foreach (done_found[j]) begin
+        if (done_found[j].edge_n >= watch_edge && done_found[j].edge_n < start_edge[i]) owed++;
+      end
+      foreach (aw_rise_log[j]) begin
+        if (aw_rise_log[j] >= watch_edge && aw_rise_log[j] <= start_edge[i] + 1) owed--;
+      end
+      open = 0;
+      for (int j = 0; j < i; j++) begin
+        if (found_edge[start_slot[j]] >= start_edge[i]) open++;
+      end
+      checked++;
+      check(owed + open + 1 <= CplQueueDepth, $sformatf(
+            "%s: packet of slot %0d started at edge %0d, %0d records owed, %0d packet open",
+            round,
+            start_slot[i],
+            start_edge[i],
+            owed,
+            open
+            ));
+    end
+    check(checked == starts, $sformatf("%s: %0d of %0d packet starts", round, checked, starts));
+  endtask
+
+  // Records in completion order (tags 500 + slot). Decode job Y (slot 1)
+  // ends its packet from context 1, then encode job E (slot 8), then decode
+  // job X (slot 0) from context 0, while the ring of four entries is full,
+  // four records wait in the queue and software frees one entry every
+  // OrderFreeGap cycles. The round with errors adds frame-missing job T
+  // (slot 5), which expires during the packet of Y, and where HARQ is built
+  // length error P (slot 4) of a frame written into its process only, found
+  // before the first free.
+  localparam int OrderTimeout = 40;
+  localparam int OrderFreeGap = 40;
+
+  task automatic order_round(input bit with_errors);
+    int     fill_slots    [6] = '{10, 11, 12, 13, 14, 15};
+    int     expected_tags [$];
+    int     seen_tags     [$];
+    found_t order         [$];
+    int     errors;
+    int     jobs;
+    int     x_frame;
+    int     t_found;
+    int     watch_edge;
+    int     owed_at_watch;
+    int     wait_count;
+    string  round;
+    round  = with_errors ? "round with errors" : "round of packets";
+    errors = with_errors ? 1 + int'(HAS_HARQ) : 0;
+    jobs   = 2 + int'(HAS_ENC) + errors;
+    do_reset();
+    clear_port_logs();
+    ready_pct = 100;
+    set_timeout(0);
+    set_dec(1'b0);
+    @(negedge clk_i);
+    cfg.ring_size[3] = 16'd4;
+    auto_consume     = 1'b0;
+    cfg.cpl_head     = '0;
+    code_enc_ok[0]   = 1'b1;
+    enc_ready        = 1'b0;
+    dec_time         = 30;
+    out_time         = 2;
+    enable();
+
+    // V holds context 0 so that Y takes context 1
+    put_desc(1, 6, 0, 506);
+    put_desc(1, 1, 0, 501);
+    if (HAS_ENC) put_desc(1, 8, 0, 508, .encode(1'b1));
+    foreach (fill_slots[i]) put_desc(1, fill_slots[i], 0, 500 + fill_slots[i]);
+    send_frame(6, 0);
+    send_frame(1, 0);
+    if (HAS_ENC) send_frame(8, 0);
+    wait_count = 0;
+    while (act_log.size() < 2 + int'(HAS_ENC) && wait_count < 400) begin
+      @(negedge clk_i);
+      wait_count++;
+    end
+    check(act_log.size() == 2 + int'(HAS_ENC), $sformatf("%s: frames not taken", round));
+    if (act_log.size() >= 2) begin
+      check(!act_log[0].ctx_off && !act_log[0].ctx && !act_log[1].ctx_off && act_log[1].ctx,
+            $sformatf("%s: V and Y not in contexts 0 and 1", round));
+    end
+    if (HAS_ENC && act_log.size() >= 3) begin
+      check(act_log[2].enc, $sformatf("%s: E not taken by the encoder", round));
+    end
+
+    // V decoded and written
+    set_dec(1'b1);
+    wait_decodes(1);
+    set_dec(1'b0);
+    wait_cpl(1);
+
+    // Fill jobs time out in one cycle, two records to the ring, four queued
+    set_timeout(4);
+    cycles(10);
+    set_timeout(0);
+    cycles(20);
+    check(cpl_log.size() == 3 && stat.cpl_tail == 3, $sformatf(
+          "%s: %0d records, tail %0d after the fill", round, cpl_log.size(), stat.cpl_tail));
+
+    // X into context 0
+    x_frame = act_log.size();
+    put_desc(1, 0, 0, 500);
+    send_frame(0, 0);
+    cycles(40);
+    check(act_log.size() > x_frame && !act_log[x_frame].ctx_off && !act_log[x_frame].ctx, $sformatf(
+          "%s: X not in context 0", round));
+
+    // P into its process only
+    if (with_errors && HAS_HARQ) begin
+      put_desc(1, 4, 0, 504);
+      send_frame(4, 0, 4, 1'b1);
+      wait_found(4);
+      check(act_log.size() == x_frame + 2 && act_log[x_frame+1].ctx_off, $sformatf(
+            "%s: P not into its process only", round));
+    end
+
+    // Y decoded, E ready, X decoded
+    set_dec(1'b1);
+    wait_decodes(2);
+    cycles(dec_time + 4);
+    enc_ready = 1'b1;
+    wait_decodes(3);
+    cycles(dec_time + 20);
+    check(dec_log.size() == 3 && dec_log[1] == 1 && dec_log[2] == 0, $sformatf(
+          "%s: Y and X not decoded in turn", round));
+    check(
+      cpl_log.size() == 3 && out_log.size() == 1, $sformatf(
+      "%s: %0d records, %0d packets before the first free", round, cpl_log.size(), out_log.size()));
+
+    // T, timed so that the first free can start the long packet of Y ahead
+    // of its expiry. The timeout stays set, because T is complete once it
+    // has expired.
+    t_found = -1;
+    if (with_errors) begin
+      set_timeout(OrderTimeout);
+      put_desc(1, 5, 0, 505);
+      wait_entry(5);
+      check(entry_edge[5] >= 0, $sformatf("%s: T not taken", round));
+      t_found = entry_edge[5] + OrderTimeout;
+      while (int'(cycle) < t_found - 11) @(negedge clk_i);
+      out_time            = 24;
+      shorten_after_start = 1'b1;
+    end
+
+    // Free one entry at a time
+    watch_edge    = int'(cycle) + 1;
+    owed_at_watch = 7 + int'(with_errors && HAS_HARQ) - aw_rise_log.size();
+    repeat (10) begin
+      @(negedge clk_i);
+      cfg.cpl_head = (cfg.cpl_head + 1'b1) % 4;
+      cycles(OrderFreeGap);
+    end
+    @(negedge clk_i);
+    auto_consume = 1'b1;
+    wait_cpl(7 + jobs, 2000);
+    cycles(20);
+
+    // Records against the completion order
+    if (with_errors) order.push_back('{t_found, RankTimeout, 5});
+    foreach (done_found[i]) begin
+      if (done_found[i].slot inside {0, 1, 4, 8}) order.push_back(done_found[i]);
+    end
+    order.sort(f) with (f.edge_n * 128 + f.rank * 16 + f.slot);
+    expected_tags = {506};
+    foreach (fill_slots[i]) expected_tags.push_back(500 + fill_slots[i]);
+    foreach (order[i]) expected_tags.push_back(500 + order[i].slot);
+    foreach (cpl_log[i]) seen_tags.push_back(int'(cpl_log[i].tag));
+    check(same_list(seen_tags, expected_tags), $sformatf(
+          "%s: records %s, expected %s", round, int_list(seen_tags), int_list(expected_tags)));
+    expect_cpl(501, ST_OK, 1);
+    expect_cpl(500, ST_OK, 0);
+    if (HAS_ENC) expect_cpl(508, ST_OK, 8);
+    if (with_errors) expect_cpl(505, ST_FRAME_MISSING, 5);
+    if (with_errors && HAS_HARQ) expect_cpl(504, ST_FRAME_LENGTH, 4);
+
+    // Reached: each job completed after the fill and before a free that
+    // came ahead of its record, and nothing else completed near T
+    check(order.size() == jobs, $sformatf("%s: %0d of %0d jobs done", round, order.size(), jobs));
+    foreach (order[i]) begin
+      int written;
+      int frees;
+      written = cpl_at(500 + order[i].slot);
+      frees = count_below(head_move_log, written) - count_below(head_move_log, order[i].edge_n + 1);
+      check(written > 0 && frees > 0, $sformatf(
+            "%s: slot %0d found at edge %0d, no free before its record",
+            round,
+            order[i].slot,
+            order[i].edge_n
+            ));
+    end
+    if (with_errors) begin
+      foreach (done_found[i]) begin
+        check(done_found[i].edge_n < t_found - 4 || done_found[i].edge_n > t_found + 12, $sformatf(
+              "%s: slot %0d found at edge %0d, beside the expiry of T",
+              round,
+              done_found[i].slot,
+              done_found[i].edge_n
+              ));
+      end
+    end
+
+    check_packet_room(round, watch_edge, owed_at_watch, 2 + int'(HAS_ENC));
+
+    code_enc_ok         = '0;
+    enc_ready           = 1'b1;
+    dec_time            = 20;
+    out_time            = 6;
+    ready_pct           = 70;
+    shorten_after_start = 1'b0;
+    wait_idle();
+  endtask
+
+  task automatic test_cpl_order_full_ring();
+    begin_test("records in completion order behind a full completion ring");
+    order_round(1'b0);
+    order_round(1'b1);
+    end_test();
+  endtask
+
+  // Descriptor reads in ring priority. Fetching is off while the rings get
+  // their descriptors, all for free slots, and memory answers each read in
+  // one cycle. Tags are 700 + slot.
+  task automatic fetch_order_run(input int counts[NUM_RINGS], input string what);
+    int seen [$];
+    int want [$];
+    int slot;
+    do_reset();
+    clear_port_logs();
+    ready_pct      = 100;
+    code_enc_ok[0] = 1'b1;
+    slot           = 0;
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      for (int i = 0; i < counts[r]; i++) begin
+        put_desc(r, slot, 0, 700 + slot, .encode(slot >= 8));
+        want.push_back(r);
+        slot++;
+      end
+    end
+    cycles(10);
+    check(ar_log.size() == 0 && stat.desc_head == '0 && stat.idle, $sformatf(
+          "%s: read or entry before fetching was enabled", what));
+    enable();
+    cycles(20 * want.size());
+    foreach (ar_log[i]) begin
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        if (ar_log[i][31:16] == RING_BASE_ADDR[r][31:16]) seen.push_back(r);
+      end
+    end
+    check(same_list(seen, want), $sformatf(
+          "%s: reads from rings %s, expected %s", what, int_list(seen), int_list(want)));
+    check(entry_log.size() == want.size(), $sformatf(
+          "%s: %0d of %0d descriptors taken", what, entry_log.size(), want.size()));
+    check(ar_log.size() == want.size() && rd_late == 0, $sformatf(
+          "%s: %0d reads, %0d answered later than one cycle", what, ar_log.size(), rd_late));
+    set_timeout(10);
+    wait_cpl(want.size(), 1000);
+    code_enc_ok = '0;
+    ready_pct   = 70;
+    wait_idle();
+  endtask
+
+  task automatic test_fetch_ring_order();
+    begin_test("descriptor reads in ring priority");
+    fetch_order_run('{5, 5, 5}, "five on each ring");
+    fetch_order_run('{2, 1, 0}, "two urgent and one normal");
+    end_test();
+  endtask
+
+  // Read error at the edge that raises a record write. Decode job J (slot 1,
+  // tag 801) ends its packet while the read of K's descriptor (slot 2, tag
+  // 802) waits for its data beat, which is answered DECERR. The beat is
+  // released one cycle later per trial until it is taken at the edge that
+  // raises AWVALID for the record of J. That write completes, counts and
+  // moves the completion tail, and K is read again after the clear.
+  task automatic test_read_error_at_record();
+    int hits;
+    int read_edge;
+    int wait_count;
+    int reads;
+    begin_test("descriptor read error on the edge that raises a record write");
+    hits = 0;
+    for (int lag = 1; lag <= 8 && hits == 0; lag++) begin
+      do_reset();
+      clear_port_logs();
+      ready_pct = 100;
+      enable();
+      put_desc(1, 1, 0, 801);
+      send_frame(1, 0);
+      wait_entry(1);
+
+      // Read of K held open
+      rd_hold     = 1'b1;
+      rd_err_resp = 2'b11;
+      rd_err_next = 1'b1;
+      rd_err_edge = -1;
+      put_desc(1, 2, 0, 802);
+      wait_count = 0;
+      while (!out_done_valid && wait_count < 200) begin
+        @(negedge clk_i);
+        wait_count++;
+      end
+      check(out_done_valid && rd_pending.size() == 1 && !m_axi_rvalid, $sformatf(
+            "lag %0d: read of K not open at the end of the packet of J", lag));
+
+      // Data beat taken lag edges after the end report
+      repeat (lag - 1) @(negedge clk_i);
+      rd_hold    = 1'b0;
+      wait_count = 0;
+      while (rd_err_edge < 0 && wait_count < 40) begin
+        @(negedge clk_i);
+        wait_count++;
+      end
+      cycles(8);
+      read_edge = rd_err_edge;
+      if (verbose) begin
+        $display("lag %0d: read error at edge %0d, AWVALID rises at %s", lag, read_edge, int_list(
+                 aw_rise_log));
+      end
+      if (read_edge < 0 || aw_rise_log.size() == 0 || aw_rise_log[0] != read_edge) continue;
+
+      hits++;
+      cycles(40);
+      check(cpl_log.size() == 1 && b_okay_log.size() == 1, $sformatf(
+            "%0d records, %0d OKAY responses after the halt", cpl_log.size(), b_okay_log.size()));
+      expect_cpl(801, ST_OK, 1);
+      check(
+        stat.cpl_tail == 1 && u_csr.cnt_frames_q == 1, $sformatf(
+        "completion tail %0d, CNT_FRAMES %0d after the record", stat.cpl_tail, u_csr.cnt_frames_q));
+      check(stat.halted && stat.fatal_info == 8'b0011_0010, $sformatf(
+            "HALTED %b, FATAL_INFO %b", stat.halted, stat.fatal_info));
+      reads = ar_log.size();
+      pulse_fatal_clear();
+      send_frame(2, 0);
+      wait_cpl(2);
+      expect_cpl(802, ST_OK, 2);
+      check(ar_log.size() == reads + 1 && ar_log[reads] == RING_BASE_ADDR[1] + 16,
+            "K not read again after the clear");
+      wait_idle();
+    end
+    check(hits == 1, "no trial took the read error at the edge that raised AWVALID");
+    rd_err_resp = 2'b10;
+    ready_pct   = 70;
+    end_test();
+  endtask
+
   // The reset falls after time 0 so that the unit's release register sees an
   // edge, whatever value it starts with
   initial begin
@@ -3619,6 +4125,8 @@ module tb;
     test_latency_saturation();
     if (HAS_HARQ) test_harq_wait_saturation();
     test_skid_wait();
+    test_fetch_ring_order();
+    test_cpl_order_full_ring();
 
     begin_test("no AXI attribute or lock error");
     check(attr_errors == 0, "AXI attributes");
@@ -3635,6 +4143,10 @@ module tb;
       end
     end
     end_test();
+
+    // Last, so that an assertion of the unit that stops the run here leaves
+    // every other result in the log
+    test_read_error_at_record();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("job queue unit test failed");
