@@ -515,6 +515,134 @@ module tb;
   endtask
 
   // ===========================================================================
+  // Record write lined up with a descriptor read error
+  // ===========================================================================
+
+  localparam int MEET_IDLE = 0;
+  localparam int MEET_ARMED = 1;
+  localparam int MEET_DONE = 2;
+  localparam int MEET_WAIT = 64;
+
+  int record_offset = -1;
+  int meet_state = MEET_IDLE;
+
+  // Called at an edge at which the held sink is offered the last beat of a
+  // packet. The sink takes it two edges later, and the edge that raises the
+  // AWVALID of its record is returned. The release goes in at falling edges,
+  // because the sink draws its ready at the rising edge.
+  task automatic release_packet(input int read_offset, output longint unsigned taken,
+                                output longint unsigned raised, output bit ok);
+    logic [7:0] tuser;
+    int         records;
+    tuser  = m_axis_tuser;
+    taken  = cycle + 2;
+    raised = 0;
+    ok     = 1'b1;
+    @(negedge clk);
+    sink_force = 1;
+    if (read_offset > 0) begin
+      r_release_edge = taken + longint'(read_offset) - 1;
+      r_release_set  = 1'b1;
+    end
+    @(posedge clk);
+    @(negedge clk);
+    sink_force = 0;
+    @(posedge clk);
+    records = records_seen;
+    if (!(m_axis_tvalid && m_axis_tready && m_axis_tlast) || cycle != taken) begin
+      fail($sformatf(
+           "line %0d: last beat of packet %02h not taken at edge %0d", line_no, tuser, taken));
+      ok = 1'b0;
+    end
+    if (m_axi_awvalid) begin
+      fail($sformatf("line %0d: a record write is open at edge %0d", line_no, taken));
+      ok = 1'b0;
+    end
+    for (int i = 0; i < MEET_WAIT && raised == 0; i++) begin
+      @(posedge clk);
+      if (m_axi_awvalid) raised = cycle - 1;
+    end
+    for (int i = 0; i < MEET_WAIT && records_seen == records; i++) @(posedge clk);
+    if (raised == 0 || records_seen == records || last_record_tuser != tuser) begin
+      fail($sformatf(
+           "line %0d: no record for packet %02h raised after edge %0d (AWVALID at %0d, %0d records)",
+           line_no,
+           tuser,
+           taken,
+           raised,
+           records_seen - records
+           ));
+      ok = 1'b0;
+    end
+    sink_force = -1;
+  endtask
+
+  // The sink is held until it is offered the last beat of a packet, and
+  // the edge from that beat to the AWVALID of the record is measured
+  task automatic calibrate_record();
+    longint unsigned taken;
+    longint unsigned raised;
+    bit              ok;
+    sink_force = 0;
+    do @(posedge clk); while (!(m_axis_tvalid && m_axis_tlast));
+    release_packet(0, taken, raised, ok);
+    if (ok) begin
+      record_offset = int'(raised - taken);
+      info($sformatf(
+           "record AWVALID raised at edge %0d, %0d edges after the last beat was taken at edge %0d",
+           raised,
+           record_offset,
+           taken
+           ));
+    end
+  endtask
+
+  // Armed by meet_read_error. The next descriptor read armed to fail is held
+  // until the sink is offered the last beat of a packet, and its data beat
+  // is then answered so that it is taken at the edge that raises the AWVALID
+  // of that packet's record.
+  task automatic meet_read();
+    longint unsigned taken;
+    longint unsigned raised;
+    longint unsigned planned;
+    int              answered;
+    bit              ok;
+    answered = read_errors_answered;
+    release_packet(record_offset, taken, raised, ok);
+    planned = taken + longint'(record_offset);
+    for (int i = 0; i < MEET_WAIT && read_errors_answered == answered; i++) @(posedge clk);
+    meet_state = MEET_DONE;
+    if (!ok) return;
+    if (read_errors_answered == answered) begin
+      fail($sformatf("meet_read_error: no descriptor read error taken after edge %0d", taken));
+      return;
+    end
+    info($sformatf(
+         "last output beat taken at edge %0d, record AWVALID raised at edge %0d, read error taken at edge %0d",
+         taken,
+         raised,
+         last_read_error_edge
+         ));
+    if (raised != planned || last_read_error_edge != planned) begin
+      fail($sformatf(
+           "meet_read_error: record AWVALID raised at edge %0d and read error taken at edge %0d, both planned at %0d",
+           raised,
+           last_read_error_edge,
+           planned
+           ));
+    end
+  endtask
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (meet_state == MEET_ARMED && rst_n && m_axis_tvalid && m_axis_tlast && read_err_due) begin
+        meet_read();
+      end
+    end
+  end
+
+  // ===========================================================================
   // Completion probe
   // ===========================================================================
 
@@ -666,7 +794,8 @@ module tb;
     forever begin
       @(posedge clk);
       if (rst_n && reset_done && !read_busy && records_pending.size() > 0) probe_record();
-      else if (rst_n && reset_done && !read_busy && read_err_waiting) probe_read_error();
+      else if (rst_n && reset_done && !read_busy && read_err_waiting && meet_state != MEET_ARMED)
+        probe_read_error();
       else if (rst_n && reset_done && !read_busy && frame_ended) probe_harq();
     end
   end
@@ -867,6 +996,8 @@ module tb;
     release_cycle = cycle;
     reset_done    = 1'b1;
     rings_reset();
+    sink_force = -1;
+    meet_state = MEET_IDLE;
   endtask
 
   // A write, a read and one input beat, each offered first at the fifth edge
@@ -1596,6 +1727,22 @@ module tb;
       check_enc_pairs(pairs_label[i], pairs_first[i], pairs_last[i], pairs_bound[i]);
     end
     foreach (after_first[i]) check_after(after_first[i], after_next[i]);
+    if (read_order_seen.size() < read_order_expected.size()) begin
+      fail($sformatf(
+           "fetch_order: %0d descriptor reads seen, %0d expected (rings read %s, expected %s)",
+           read_order_seen.size(),
+           read_order_expected.size(),
+           ring_list(
+             read_order_seen
+           ),
+           ring_list(
+             read_order_expected
+           )
+           ));
+    end
+    if (meet_state == MEET_ARMED) begin
+      fail("meet_read_error: the sink was never offered a last beat with a read error waiting");
+    end
     if (after_first.size() > 0 && after_checked == 0) begin
       fail("frame_after: no frame of two beats or more was checked");
     end
@@ -2139,6 +2286,41 @@ module tb;
       end
 
       "order": in_order = 1'b1;
+
+      "mem_ready": begin
+        if ($sscanf(text, "%s %d", word, n) != 2 || n < 0 || n > 100) bad_line(text);
+        else mem_ready_percent = n;
+      end
+
+      "fetch_order": begin
+        int start;
+        read_order_expected.delete();
+        read_order_seen.delete();
+        read_order_failed = 1'b0;
+        start             = 0;
+        while (start < text.len() && (text[start] == " " || text[start] == "\t")) start++;
+        for (int i = start + word.len(); i < text.len(); i++) begin
+          if (text[i] >= "0" && text[i] <= "2") read_order_expected.push_back(int'(text[i] - "0"));
+          else if (text[i] != " " && text[i] != "\t" && text[i] != "\n" && text[i] != "\r") begin
+            read_order_expected.delete();
+            break;
+          end
+        end
+        if (read_order_expected.size() == 0) bad_line(text);
+      end
+
+      "calibrate_record": calibrate_record();
+
+      "meet_read_error": begin
+        if (record_offset <= 0) begin
+          fail($sformatf("line %0d: meet_read_error without a calibrate_record before", line_no));
+        end else begin
+          meet_state     = MEET_ARMED;
+          sink_force     = 0;
+          r_release_set  = 1'b1;
+          r_release_edge = '1;
+        end
+      end
 
       "irq": begin
         if ($sscanf(text, "%s %h", word, a) != 2) bad_line(text);

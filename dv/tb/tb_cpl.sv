@@ -532,6 +532,7 @@ module tb_cpl
             // A read taken on this edge, address or data, counts as open
             if (fetches_open > 0 || (m_axi_arvalid && m_axi_arready)) allow_repeat_read();
             cpl_halted = 1'b1;
+            halt_edge  = now;
             idle_lost  = 1'b1;
             if (records_pending.size() > 0 && !records_lost) begin
               records_lost = 1'b1;
@@ -567,6 +568,7 @@ module tb_cpl
                ));
           if (fetches_open > 0) allow_repeat_read();
           cpl_halted = 1'b1;
+          halt_edge  = now;
           idle_lost  = 1'b1;
         end else if (reads_answered > 0 && (answered_addr == withdrawn_addr[0] ||
                                          answered_addr == withdrawn_addr[1] ||

@@ -43,7 +43,6 @@ module tb_mem
   output logic         rlast_o
 );
 
-  localparam int READY_PERCENT = 75;
   localparam int HOLD_LIMIT = 32;
   localparam int HALT_READ_LIMIT = 4000;
 
@@ -95,6 +94,11 @@ module tb_mem
   // Channels
   // ===========================================================================
 
+  // Edge that raised AWVALID, for each address taken
+  longint unsigned aw_raised_q[$];
+  longint unsigned aw_raised;
+  bit              aw_high;
+
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_q.delete();
@@ -102,6 +106,8 @@ module tb_mem
       w_q.delete();
       wstrb_q.delete();
       b_q.delete();
+      aw_raised_q.delete();
+      aw_high          = 1'b0;
       b_presented      = 0;
       b_release_record = 0;
       read_err_waiting = 1'b0;
@@ -131,12 +137,13 @@ module tb_mem
       // Read address
       if (arvalid_i && arready_o) begin
         check_attr("read", arid_i, araddr_i, arlen_i, arsize_i, arburst_i, arcache_i, arprot_i);
+        note_read_order(araddr_i);
         check_descriptor_read(araddr_i);
         reads_open.push_back(araddr_i);
         read_q.push_back('{id: arid_i, addr: araddr_i, due: due_cycle()});
         mem_reads++;
       end
-      arready_o <= chance(READY_PERCENT);
+      arready_o <= chance(mem_ready_percent);
 
       // Read data, in order
       note_entry(rvalid_o && rready_i && rresp_o == 2'b00, rdata_o, r_addr);
@@ -170,11 +177,16 @@ module tb_mem
         rlast_o <= 1'b1;
       end
       read_err_waiting = read_q.size() > 0 && error_armed(read_q[0].addr);
+      read_err_due     = read_err_waiting && read_q[0].due <= cycle;
 
-      // Write address and data
+      // Write address and data. AWVALID seen high first at this edge was
+      // raised at the edge before.
+      if (awvalid_i && !aw_high) aw_raised = cycle - 1;
+      aw_high = awvalid_i && !awready_o;
       if (awvalid_i && awready_o) begin
         check_attr("write", awid_i, awaddr_i, awlen_i, awsize_i, awburst_i, awcache_i, awprot_i);
         aw_q.push_back('{id: awid_i, addr: awaddr_i, due: 0});
+        aw_raised_q.push_back(aw_raised);
       end
       if (wvalid_i && wready_o) begin
         if (!wlast_i) fail("write data beat without WLAST");
@@ -182,8 +194,8 @@ module tb_mem
         w_q.push_back(wdata_i);
         wstrb_q.push_back(wstrb_i);
       end
-      awready_o <= chance(READY_PERCENT);
-      wready_o  <= chance(READY_PERCENT);
+      awready_o <= chance(mem_ready_percent);
+      wready_o  <= chance(mem_ready_percent);
 
       // Every write is a completion record
       if (aw_q.size() > 0 && w_q.size() > 0) begin
@@ -197,7 +209,7 @@ module tb_mem
         end
         memory[request.addr[31:4]] = old;
         mem_writes++;
-        check_record_addr(request.addr);
+        check_record_addr(request.addr, aw_raised_q.pop_front());
         check_record(request.addr, data);
         records_pending.push_back('{addr: request.addr, data: data});
         request.due = due_cycle();

@@ -34,6 +34,10 @@ package tb_pkg;
   int border_percent = -1;
   int mem_lat_min = 1;
   int mem_lat_max = 4;
+  int mem_ready_percent = 75;
+
+  // The sink follows sink_percent, or is held low (0) or high (1)
+  int sink_force = -1;
 
   // The source offers no beat past this count of accepted beats, -1 for none
   int input_limit = -1;
@@ -125,6 +129,7 @@ package tb_pkg;
   bit in_order = 1'b0;
   int records_seen = 0;
   int packets_seen = 0;
+  logic [7:0] last_record_tuser = '0;
 
   // Last edge at which the output sink was not ready
   longint unsigned sink_low_cycle = 0;
@@ -188,6 +193,9 @@ package tb_pkg;
   bit fetch_enable = 1'b0;
   bit record_addr_lost = 1'b0;
   bit code_q32[16];
+
+  // Edge of the last halt
+  longint unsigned halt_edge = 0;
 
   // Descriptors whose read data beat was accepted and whose record is not
   // yet written, by tag
@@ -254,6 +262,62 @@ package tb_pkg;
     return ring_read_addr[ring] == ring_base[ring] + 32'(index) * 16;
   endfunction
 
+  // Ring of a descriptor address, -1 outside the rings
+  function automatic int ring_of(input logic [31:0] addr);
+    for (int r = 0; r < 3; r++) begin
+      if (addr >= ring_base[r] && addr < ring_base[r] + 32'(ring_size[r]) * 16) return r;
+    end
+    return -1;
+  endfunction
+
+  // Rings of the descriptor reads from a fetch_order command on
+  int read_order_expected[$];
+  int read_order_seen[$];
+  bit read_order_failed = 1'b0;
+
+  function automatic string ring_list(input int rings[$]);
+    string text;
+    text = "";
+    foreach (rings[i]) text = {text, i == 0 ? "" : " ", $sformatf("%0d", rings[i])};
+    return text;
+  endfunction
+
+  function automatic void note_read_order(input logic [31:0] addr);
+    int ring;
+    int number;
+    if (read_order_seen.size() >= read_order_expected.size()) return;
+    ring = ring_of(addr);
+    read_order_seen.push_back(ring);
+    number = read_order_seen.size();
+    if (ring != read_order_expected[number-1] && !read_order_failed) begin
+      read_order_failed = 1'b1;
+      fail($sformatf(
+           "descriptor read %0d at %08h from ring %0d, expected ring %0d (rings read %s, expected %s)",
+           number,
+           addr,
+           ring,
+           read_order_expected[number-1],
+           ring_list(
+             read_order_seen
+           ),
+           ring_list(
+             read_order_expected
+           )
+           ));
+    end
+    if (number == read_order_expected.size()) begin
+      info($sformatf(
+           "descriptor reads from rings %s, expected %s",
+           ring_list(
+             read_order_seen
+           ),
+           ring_list(
+             read_order_expected
+           )
+           ));
+    end
+  endfunction
+
   // A descriptor whose read failed may be read again after the halt.
   function automatic void check_descriptor_read(input logic [31:0] addr);
     if (addr == read_failed_addr) begin
@@ -291,10 +355,19 @@ package tb_pkg;
     repeat_read_addr = last_read_addr;
   endfunction
 
-  function automatic void check_record_addr(input logic [31:0] addr);
+  // A write whose AWVALID rose at or before the halt edge was open at the
+  // halt, and it completes
+  function automatic void check_record_addr(input logic [31:0] addr, input longint unsigned raised);
     logic [31:0] expected;
     expected = ring_base[3] + 32'(ring_tail[3]) * 16;
-    if (cpl_halted) fail($sformatf("record written at %08h while the rings are halted", addr));
+    if (cpl_halted && raised > halt_edge) begin
+      fail($sformatf(
+           "record written at %08h while the rings are halted (AWVALID raised at edge %0d, halt at %0d)",
+           addr,
+           raised,
+           halt_edge
+           ));
+    end
     if (record_addr_lost) return;
     if (addr != expected) begin
       fail($sformatf("record written at %08h, completion ring tail is at %08h", addr, expected));
@@ -660,6 +733,7 @@ package tb_pkg;
       return;
     end
 
+    last_record_tuser       = {seq, slot};
     exps[index].rec_seen    = 1'b1;
     exps[index].rec_latency = longint'(latency);
     exps[index].rec_cycle   = longint'(cycle);
@@ -838,6 +912,7 @@ package tb_pkg;
   // A descriptor read armed to fail is answered the same way, at an edge
   // the probe picks
   bit read_err_waiting = 1'b0;
+  bit read_err_due = 1'b0;
   bit r_release_set = 1'b0;
   longint unsigned r_release_edge = 0;
   int read_errors_answered = 0;

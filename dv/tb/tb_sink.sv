@@ -44,7 +44,7 @@ module tb_sink
           beats.delete();
         end
       end
-      tready_o <= chance(sink_percent);
+      tready_o <= sink_force >= 0 ? sink_force[0] : chance(sink_percent);
     end
   end
 
