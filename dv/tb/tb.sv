@@ -358,6 +358,16 @@ module tb;
 `endif
 
   // ===========================================================================
+  // Completion order
+  // ===========================================================================
+
+  always @(posedge clk) if (rst_n) note_order_edge();
+
+  // Counts that expect_held asks for
+  int held_expected = -1;
+  int behind_expected    [3];
+
+  // ===========================================================================
   // Result
   // ===========================================================================
 
@@ -419,6 +429,7 @@ module tb;
     logic [15:0] size_set[4];
     logic [15:0] head_set[4];
     logic [15:0] tail_set[4];
+    logic [31:0] hdr_old;
 
     // Address first, data first or both at once
     aw_wait = 0;
@@ -462,10 +473,11 @@ module tb;
     // Ring pointers follow the write once the block has taken it. If it is
     // refused, only the pointers that the write itself set go back, because
     // records and descriptor reads may move the others before the response.
-    base = ring_base;
-    size = ring_size;
-    head = ring_head;
-    tail = ring_tail;
+    base    = ring_base;
+    size    = ring_size;
+    head    = ring_head;
+    tail    = ring_tail;
+    hdr_old = code_hdr[addr[13:10]];
     note_register_write(addr, data);
     base_set = ring_base;
     size_set = ring_size;
@@ -481,6 +493,7 @@ module tb;
     resp = s_axil_bresp;
     s_axil_bready <= 1'b0;
     if (resp != 2'b00) begin
+      if (addr >= 16'h4000 && addr[9:0] == 10'h000) code_hdr[addr[13:10]] = hdr_old;
       for (int r = 0; r < 4; r++) begin
         if (base_set[r] != base[r]) ring_base[r] = base[r];
         if (size_set[r] != size[r]) ring_size[r] = size[r];
@@ -814,8 +827,9 @@ module tb;
   // driven at a given edge always lands the same number of edges later
   task automatic drive_write(input logic [15:0] addr, input logic [31:0] data,
                              output longint unsigned taken, output logic [1:0] resp);
-    bit aw_done;
-    bit w_done;
+    bit          aw_done;
+    bit          w_done;
+    logic [31:0] hdr_old;
     s_axil_awvalid <= 1'b1;
     s_axil_awaddr  <= addr;
     s_axil_awprot  <= '0;
@@ -835,12 +849,14 @@ module tb;
         s_axil_wvalid <= 1'b0;
       end
     end
-    taken = cycle;
+    taken   = cycle;
+    hdr_old = code_hdr[addr[13:10]];
     note_register_write(addr, data);
     s_axil_bready <= 1'b1;
     do @(posedge clk); while (!(s_axil_bvalid && s_axil_bready));
     resp = s_axil_bresp;
     s_axil_bready <= 1'b0;
+    if (resp != 2'b00 && addr >= 16'h4000 && addr[9:0] == 10'h000) code_hdr[addr[13:10]] = hdr_old;
   endtask
 
   // Hold the write response of the next record until released
@@ -996,6 +1012,7 @@ module tb;
     release_cycle = cycle;
     reset_done    = 1'b1;
     rings_reset();
+    order_reset();
     sink_force = -1;
     meet_state = MEET_IDLE;
   endtask
@@ -1743,6 +1760,30 @@ module tb;
     if (meet_state == MEET_ARMED) begin
       fail("meet_read_error: the sink was never offered a last beat with a read error waiting");
     end
+    info($sformatf(
+         "%0d completions without output placed before their record, %0d held while the completion ring was full, behind a decode still waiting: %0d decode, %0d encode, %0d error",
+         placed_count,
+         held_count,
+         behind_count[DONE_DECODE],
+         behind_count[DONE_ENCODE],
+         behind_count[DONE_ERROR]
+         ));
+    if (held_expected >= 0 && (held_count < held_expected ||
+                               behind_count[DONE_DECODE] < behind_expected[DONE_DECODE] ||
+                               behind_count[DONE_ENCODE] < behind_expected[DONE_ENCODE] ||
+                               behind_count[DONE_ERROR] < behind_expected[DONE_ERROR])) begin
+      fail($sformatf(
+           "expect_held: %0d held, behind a decode %0d decode, %0d encode, %0d error, expected at least %0d, %0d, %0d, %0d",
+           held_count,
+           behind_count[DONE_DECODE],
+           behind_count[DONE_ENCODE],
+           behind_count[DONE_ERROR],
+           held_expected,
+           behind_expected[DONE_DECODE],
+           behind_expected[DONE_ENCODE],
+           behind_expected[DONE_ERROR]
+           ));
+    end
     if (after_first.size() > 0 && after_checked == 0) begin
       fail("frame_after: no frame of two beats or more was checked");
     end
@@ -2319,6 +2360,16 @@ module tb;
           sink_force     = 0;
           r_release_set  = 1'b1;
           r_release_edge = '1;
+        end
+      end
+
+      "expect_held": begin
+        if ($sscanf(text, "%s %d %d %d %d", word, a, b, c, d) != 5) bad_line(text);
+        else begin
+          held_expected                = int'(a);
+          behind_expected[DONE_DECODE] = int'(b);
+          behind_expected[DONE_ENCODE] = int'(c);
+          behind_expected[DONE_ERROR]  = int'(d);
         end
       end
 

@@ -147,6 +147,7 @@ module tb_mem
 
       // Read data, in order
       note_entry(rvalid_o && rready_i && rresp_o == 2'b00, rdata_o, r_addr);
+      if (rvalid_o && rready_i && rresp_o == 2'b00) start_timer(rdata_o[31:0]);
       if (rvalid_o && rready_i) begin
         rvalid_o <= 1'b0;
         desc_fetched++;

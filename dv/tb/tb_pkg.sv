@@ -193,6 +193,9 @@ package tb_pkg;
   bit fetch_enable = 1'b0;
   bit record_addr_lost = 1'b0;
   bit code_q32[16];
+  logic [31:0] code_hdr[16];
+  logic [31:0] frame_timeout = 32'd65536;
+  longint unsigned timeout_written = 0;
 
   // Edge of the last halt
   longint unsigned halt_edge = 0;
@@ -223,13 +226,23 @@ package tb_pkg;
     cpl_halted       = 1'b0;
     fetch_enable     = 1'b0;
     record_addr_lost = 1'b0;
+    frame_timeout    = 32'd65536;
+    timeout_written  = cycle;
+    foreach (code_hdr[i]) code_hdr[i] = '0;
     live_jobs.delete();
   endfunction
 
   function automatic void note_register_write(input logic [15:0] addr, input logic [31:0] data);
     int ring;
-    if (addr >= 16'h4000 && addr[9:0] == 10'h000) code_q32[addr[13:10]] = data[0];
+    if (addr >= 16'h4000 && addr[9:0] == 10'h000) begin
+      code_q32[addr[13:10]] = data[0];
+      code_hdr[addr[13:10]] = data;
+    end
     if (addr == 16'h0004) fetch_enable = data[0];
+    if (addr == 16'h0010) begin
+      frame_timeout   = {8'h0, data[23:0]};
+      timeout_written = cycle;
+    end
     if (addr < 16'h0040 || addr > 16'h007C) return;
     ring = int'(addr[5:4]);
     case (addr[3:2])
@@ -455,11 +468,14 @@ package tb_pkg;
   int cover_hits[COVER_COUNT];
 
   typedef struct {
-    int         ring;
-    logic [3:0] code;
-    logic [7:0] tuser;
-    bit         encode;
-    bit         recorded;
+    int          ring;
+    logic [3:0]  code;
+    logic [7:0]  tuser;
+    bit          encode;
+    bit          recorded;
+    logic [15:0] e;
+    logic [15:0] s;
+    logic [31:0] hdr;
   } job_t;
 
   job_t jobs_by_tag[logic [31:0]];
@@ -481,6 +497,9 @@ package tb_pkg;
     job.tuser               = desc[39:32];
     job.encode              = desc[44];
     job.recorded            = 1'b0;
+    job.e                   = desc[79:64];
+    job.s                   = desc[111:96];
+    job.hdr                 = code_hdr[desc[43:40]];
     jobs_by_tag[desc[31:0]] = job;
   endfunction
 
@@ -673,6 +692,298 @@ package tb_pkg;
   endfunction
 
   // ===========================================================================
+  // Completion order
+  // ===========================================================================
+
+  // A packet ends at the edge that takes its last beat, but an error is found
+  // some cycles after the port event that shows it. The specification gives
+  // no such latency, so two completions of which one is an error are ordered
+  // only when more than ORDER_MARGIN edges lie between them.
+  localparam int ORDER_MARGIN = 8;
+
+  // Allowance for the frame timer's start after the descriptor's entry, and
+  // for the head answer of a dropped frame
+  localparam int TIMER_SLACK = 4;
+
+  localparam int DONE_DECODE = 0;
+  localparam int DONE_ENCODE = 1;
+  localparam int DONE_ERROR = 2;
+  localparam string DONE_NAMES[3] = '{"decode", "encode", "error"};
+
+  // Frames as the block delimits them, by TLAST, with the edge of each beat
+  typedef struct {
+    logic [7:0] tuser;
+    int         first;
+    int         beats;
+    bit         ended;
+  } port_frame_t;
+
+  port_frame_t port_frames[$];
+  longint unsigned beat_edges[$];
+  bit port_in_frame = 1'b0;
+
+  // A frame may wait at the stream head from its first beat until its second
+  // is taken, and a frame of one beat until the next frame starts. The frame
+  // timers stop only while a frame waits there.
+  bit head_may_wait = 1'b0;
+
+  // Frame timer of each live job, counted from the edge after its read data
+  // beat over the edges at which no frame may wait at the head
+  typedef struct {
+    longint unsigned data_edge;
+    longint unsigned timeout;
+    longint unsigned running;
+    longint          expired;
+  } timer_t;
+
+  timer_t timers[logic [31:0]];
+
+  // Edges at which the completion ring was full, as intervals
+  longint unsigned full_from[$];
+  longint unsigned full_until[$];
+  bit ring_full = 1'b0;
+
+  typedef struct {
+    logic [31:0] tag;
+    int          kind;
+    logic [7:0]  status;
+    longint      lo;
+    longint      hi;
+    longint      record;
+    bit          held;
+    string       how;
+  } done_t;
+
+  done_t done_log[$];
+  int held_count = 0;
+  int placed_count = 0;
+  int behind_count[3] = '{0, 0, 0};
+
+  function automatic void order_reset();
+    port_frames.delete();
+    beat_edges.delete();
+    port_in_frame = 1'b0;
+    head_may_wait = 1'b0;
+    timers.delete();
+    full_from.delete();
+    full_until.delete();
+    ring_full = 1'b0;
+    done_log.delete();
+  endfunction
+
+  function automatic void note_port_beat(input logic [7:0] tuser, input logic tlast);
+    int last;
+    if (!port_in_frame) begin
+      port_frame_t entry;
+      entry.tuser = tuser;
+      entry.first = beat_edges.size();
+      entry.beats = 0;
+      entry.ended = 1'b0;
+      port_frames.push_back(entry);
+    end
+    last = port_frames.size() - 1;
+    beat_edges.push_back(cycle);
+    port_frames[last].beats++;
+    port_frames[last].ended = tlast;
+    port_in_frame           = !tlast;
+    head_may_wait           = port_frames[last].beats < 2;
+  endfunction
+
+  function automatic void start_timer(input logic [31:0] tag);
+    timer_t timer;
+    timer.data_edge = cycle;
+    timer.timeout   = longint'(frame_timeout);
+    timer.running   = 0;
+    timer.expired   = -1;
+    timers[tag]     = timer;
+  endfunction
+
+  // Every edge: the frame timers and the state of the completion ring
+  function automatic void note_order_edge();
+    bit full;
+    foreach (timers[tag]) begin
+      if (timers[tag].data_edge >= cycle) continue;
+      if (!head_may_wait) timers[tag].running++;
+      if (timers[tag].expired < 0 && timers[tag].timeout != 0 &&
+          timers[tag].running >= timers[tag].timeout) begin
+        timers[tag].expired = longint'(cycle);
+      end
+    end
+    full = ring_size[3] < 16'd2 || next_index(3, ring_tail[3]) == ring_head[3];
+    if (full && !ring_full) begin
+      full_from.push_back(cycle);
+      full_until.push_back('1);
+    end
+    if (!full && ring_full) full_until[full_until.size()-1] = cycle - 1;
+    ring_full = full;
+  endfunction
+
+  function automatic bit ring_full_at(input longint edge_no);
+    for (int i = full_from.size() - 1; i >= 0; i--) begin
+      if (longint'(full_from[i]) <= edge_no) return longint'(full_until[i]) >= edge_no;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic int frame_beats_expected(input job_t job);
+    int z;
+    int k;
+    if (!job.encode) return job.hdr[0] ? (int'(job.e) + 1) / 2 : (int'(job.e) + 15) / 16;
+    z = int'(job.hdr[15:8]);
+    k = (int'(job.hdr[21:16]) - int'(job.hdr[26:24])) * z - int'(job.s);
+    if (k <= 0) return 0;
+    return (k * (job.hdr[0] ? 5 : 2) + 511) / 512;
+  endfunction
+
+  // The job's frame is the first with its TUSER whose second beat was taken
+  // after its read data beat, because every such frame goes to the job while
+  // it awaits one, and a later frame waits at the head until the record.
+  // Frames of one beat are not used.
+  function automatic int job_frame(input job_t job, input longint data);
+    foreach (port_frames[i]) begin
+      if (port_frames[i].tuser != job.tuser || port_frames[i].beats < 2) continue;
+      if (longint'(beat_edges[port_frames[i].first+1]) > data) return i;
+    end
+    return -1;
+  endfunction
+
+  function automatic longint beat_edge(input int frame, input int beat);
+    return longint'(beat_edges[port_frames[frame].first+beat-1]);
+  endfunction
+
+  // A short frame shows its error at its TLAST, a long one at beat n, the
+  // last one expected without TLAST, or at beat n + 1 at the latest
+  function automatic void length_edges(input job_t job, input longint data, inout longint lo,
+                                       inout longint hi, inout string how);
+    int frame;
+    int expected;
+    int beats;
+    frame    = job_frame(job, data);
+    expected = frame_beats_expected(job);
+    if (frame < 0 || expected <= 0) return;
+    beats = port_frames[frame].beats;
+    if (beats > expected) begin
+      if (beat_edge(frame, expected) > lo) lo = beat_edge(frame, expected);
+      hi  = beat_edge(frame, expected + 1);
+      how = $sformatf("beat %0d of a frame of %0d expected", expected + 1, expected);
+    end else if (port_frames[frame].ended && beats < expected) begin
+      lo  = beat_edge(frame, beats);
+      hi  = lo;
+      how = $sformatf("TLAST on beat %0d of %0d expected", beats, expected);
+    end
+  endfunction
+
+  // Entry at the edge after the read data beat, when nothing held it
+  function automatic void timer_edges(input logic [31:0] tag, input longint data, inout longint lo,
+                                      inout longint hi, inout string how);
+    if (!timers.exists(tag) || timers[tag].timeout == 0) return;
+    if (longint'(timeout_written) + 8 >= data) return;
+    lo = data + longint'(timers[tag].timeout);
+    if (timers[tag].expired >= 0 && entry_held.exists(tag) && entry_held[tag] == "") begin
+      hi  = timers[tag].expired + TIMER_SLACK;
+      how = $sformatf("frame timeout of %0d cycles", timers[tag].timeout);
+    end
+  endfunction
+
+  // An invalid job completes when the head answer drops its frame, at the
+  // third edge after its entry at the earliest, or at its frame timeout
+  function automatic void invalid_edges(input logic [31:0] tag, input job_t job, input longint data,
+                                        inout longint lo, inout longint hi, inout string how);
+    int     frame;
+    longint answer;
+    longint timer_lo;
+    timer_lo = lo;
+    timer_edges(tag, data, timer_lo, hi, how);
+    frame = job_frame(job, data);
+    if (frame < 0 || !entry_held.exists(tag) || entry_held[tag] != "") return;
+    answer = beat_edge(frame, 1) > data + 3 ? beat_edge(frame, 1) : data + 3;
+    if (answer + 1 + TIMER_SLACK < hi) begin
+      hi  = answer + 1 + TIMER_SLACK;
+      how = "head answer that drops its frame";
+    end
+  endfunction
+
+  function automatic string done_text(input done_t done);
+    if (done.kind != DONE_ERROR) begin
+      return $sformatf("%s job %0h (last output beat at edge %0d)", DONE_NAMES[done.kind], done.tag,
+                       done.hi);
+    end
+    if (done.lo == done.hi) begin
+      return
+        $sformatf("job %0h status %0d (%s at edge %0d)", done.tag, done.status, done.how, done.lo);
+    end
+    return $sformatf(
+      "job %0h status %0d (%s, edges %0d to %0d)", done.tag, done.status, done.how, done.lo, done.hi
+    );
+  endfunction
+
+  // Called at the record write. The record must come after those of every
+  // completion that lies clearly before its own.
+  function automatic void note_completion(input int index, input logic [31:0] tag,
+                                          input logic [7:0] status);
+    done_t  done;
+    job_t   job;
+    longint data;
+    bit     known;
+    int     margin;
+    known       = jobs_by_tag.exists(tag);
+    data        = entry_data_cycle.exists(tag) ? longint'(entry_data_cycle[tag]) : 0;
+    done.tag    = tag;
+    done.status = status;
+    done.record = longint'(cycle);
+    if (known) job = jobs_by_tag[tag];
+    if (exps[index].nbeats > 0 && exps[index].pkt_seen) begin
+      done.kind = known && job.encode ? DONE_ENCODE : DONE_DECODE;
+      done.lo   = longint'(exps[index].pkt_cycle);
+      done.hi   = done.lo;
+      done.how  = "last output beat";
+    end else begin
+      done.kind = DONE_ERROR;
+      done.lo   = data + 1;
+      done.hi   = done.record;
+      done.how  = "after its read data beat";
+      if (known && status == 8'd3) length_edges(job, data, done.lo, done.hi, done.how);
+      if (status == 8'd4) timer_edges(tag, data, done.lo, done.hi, done.how);
+      if (known && status == 8'd2) invalid_edges(tag, job, data, done.lo, done.hi, done.how);
+      if (done.hi < done.record) placed_count++;
+    end
+    timers.delete(tag);
+
+    foreach (done_log[i]) begin
+      margin = (done.kind != DONE_ERROR && done_log[i].kind != DONE_ERROR) ? 0 : ORDER_MARGIN;
+      if (done.hi + margin < done_log[i].lo) begin
+        fail($sformatf(
+             "record of %s written at edge %0d, after the record of %s written at edge %0d",
+             done_text(
+               done
+             ),
+             done.record,
+             done_text(
+               done_log[i]
+             ),
+             done_log[i].record
+             ));
+        break;
+      end
+    end
+
+    // Held while the ring was full, behind an earlier decode still waiting
+    done.held = ring_full_at(done.hi);
+    if (done.held) begin
+      held_count++;
+      foreach (done_log[i]) begin
+        margin = done.kind != DONE_ERROR ? 0 : ORDER_MARGIN;
+        if (done_log[i].kind == DONE_DECODE && done_log[i].hi + margin < done.lo &&
+            done_log[i].record > done.hi) begin
+          behind_count[done.kind]++;
+          break;
+        end
+      end
+    end
+    done_log.push_back(done);
+  endfunction
+
+  // ===========================================================================
   // Completion record check
   // ===========================================================================
 
@@ -737,6 +1048,7 @@ package tb_pkg;
     exps[index].rec_seen    = 1'b1;
     exps[index].rec_latency = longint'(latency);
     exps[index].rec_cycle   = longint'(cycle);
+    note_completion(index, tag, status);
     if (status != exps[index].status) begin
       fail($sformatf("%s status %0d, expected %0d", where, status, exps[index].status));
     end

@@ -82,6 +82,7 @@ module tb_src
       if (offered && !tready_i) held++;
       if (offered && tready_i) begin
         beats_sent++;
+        note_port_beat(current.tuser, current.tlast);
         if (!in_frame) begin
           start_cycle  = cycle;
           second_cycle = -1;
