@@ -121,7 +121,7 @@ TOP_SIM_CI      = $(shell echo dv/tests/cases/stim/*.stim $(STIM_DIR)/$(1)/*.sti
 
 .PRECIOUS: $(STIM_DIR)/%/.done
 
-$(STIM_DIR)/%/.done: dv/tests/gen_tests.py dv/tests/gen_conflict.py dv/tests/gen_harq.py dv/tests/gen_soak.py dv/tests/gen_soak2.py dv/tests/gen_soak3.py dv/tests/gen_rings.py dv/tests/gen_directed.py dv/tests/gen_harq_store.py dv/tests/gen_border.py dv/tests/gen_latency.py \
+$(STIM_DIR)/%/.done: dv/tests/gen_tests.py dv/tests/gen_conflict.py dv/tests/gen_harq.py dv/tests/gen_soak.py dv/tests/gen_soak2.py dv/tests/gen_soak3.py dv/tests/gen_rings.py dv/tests/gen_directed.py dv/tests/gen_harq_store.py dv/tests/gen_border.py dv/tests/gen_latency.py dv/tests/gen_order.py \
                        $(wildcard dv/model/*.py dv/fer/*.py) | venv
 	@mkdir -p $(STIM_DIR)/$*
 	$(VPY) dv/tests/gen_tests.py --out $(STIM_DIR)/$* --build $* --jobs $(JOBS)

@@ -36,6 +36,7 @@ from gen_border import BORDER_TESTS  # noqa: E402
 from gen_directed import DIRECTED_TESTS  # noqa: E402
 from gen_harq_store import HARQ_STORE_TESTS  # noqa: E402
 from gen_latency import LATENCY_TESTS  # noqa: E402
+from gen_order import ORDER_TESTS  # noqa: E402
 from gen_et import ET_TESTS  # noqa: E402
 from gen_rings import RING_TESTS  # noqa: E402
 from gen_soak import SOAK_TESTS  # noqa: E402
@@ -1499,6 +1500,7 @@ TESTS = {
     **BORDER_TESTS,
     **LATENCY_TESTS,
     **ET_TESTS,
+    **ORDER_TESTS,
 }
 
 
