@@ -358,6 +358,16 @@ module tb;
 `endif
 
   // ===========================================================================
+  // Completion order
+  // ===========================================================================
+
+  always @(posedge clk) if (rst_n) note_order_edge();
+
+  // Counts that expect_held asks for
+  int held_expected = -1;
+  int behind_expected    [3];
+
+  // ===========================================================================
   // Result
   // ===========================================================================
 
@@ -419,6 +429,7 @@ module tb;
     logic [15:0] size_set[4];
     logic [15:0] head_set[4];
     logic [15:0] tail_set[4];
+    logic [31:0] hdr_old;
 
     // Address first, data first or both at once
     aw_wait = 0;
@@ -462,10 +473,11 @@ module tb;
     // Ring pointers follow the write once the block has taken it. If it is
     // refused, only the pointers that the write itself set go back, because
     // records and descriptor reads may move the others before the response.
-    base = ring_base;
-    size = ring_size;
-    head = ring_head;
-    tail = ring_tail;
+    base    = ring_base;
+    size    = ring_size;
+    head    = ring_head;
+    tail    = ring_tail;
+    hdr_old = code_hdr[addr[13:10]];
     note_register_write(addr, data);
     base_set = ring_base;
     size_set = ring_size;
@@ -481,6 +493,7 @@ module tb;
     resp = s_axil_bresp;
     s_axil_bready <= 1'b0;
     if (resp != 2'b00) begin
+      if (addr >= 16'h4000 && addr[9:0] == 10'h000) code_hdr[addr[13:10]] = hdr_old;
       for (int r = 0; r < 4; r++) begin
         if (base_set[r] != base[r]) ring_base[r] = base[r];
         if (size_set[r] != size[r]) ring_size[r] = size[r];
@@ -513,6 +526,134 @@ module tb;
     s_axil_rready <= 1'b0;
     read_busy = 1'b0;
   endtask
+
+  // ===========================================================================
+  // Record write lined up with a descriptor read error
+  // ===========================================================================
+
+  localparam int MEET_IDLE = 0;
+  localparam int MEET_ARMED = 1;
+  localparam int MEET_DONE = 2;
+  localparam int MEET_WAIT = 64;
+
+  int record_offset = -1;
+  int meet_state = MEET_IDLE;
+
+  // Called at an edge at which the held sink is offered the last beat of a
+  // packet. The sink takes it two edges later, and the edge that raises the
+  // AWVALID of its record is returned. The release goes in at falling edges,
+  // because the sink draws its ready at the rising edge.
+  task automatic release_packet(input int read_offset, output longint unsigned taken,
+                                output longint unsigned raised, output bit ok);
+    logic [7:0] tuser;
+    int         records;
+    tuser  = m_axis_tuser;
+    taken  = cycle + 2;
+    raised = 0;
+    ok     = 1'b1;
+    @(negedge clk);
+    sink_force = 1;
+    if (read_offset > 0) begin
+      r_release_edge = taken + longint'(read_offset) - 1;
+      r_release_set  = 1'b1;
+    end
+    @(posedge clk);
+    @(negedge clk);
+    sink_force = 0;
+    @(posedge clk);
+    records = records_seen;
+    if (!(m_axis_tvalid && m_axis_tready && m_axis_tlast) || cycle != taken) begin
+      fail($sformatf(
+           "line %0d: last beat of packet %02h not taken at edge %0d", line_no, tuser, taken));
+      ok = 1'b0;
+    end
+    if (m_axi_awvalid) begin
+      fail($sformatf("line %0d: a record write is open at edge %0d", line_no, taken));
+      ok = 1'b0;
+    end
+    for (int i = 0; i < MEET_WAIT && raised == 0; i++) begin
+      @(posedge clk);
+      if (m_axi_awvalid) raised = cycle - 1;
+    end
+    for (int i = 0; i < MEET_WAIT && records_seen == records; i++) @(posedge clk);
+    if (raised == 0 || records_seen == records || last_record_tuser != tuser) begin
+      fail($sformatf(
+           "line %0d: no record for packet %02h raised after edge %0d (AWVALID at %0d, %0d records)",
+           line_no,
+           tuser,
+           taken,
+           raised,
+           records_seen - records
+           ));
+      ok = 1'b0;
+    end
+    sink_force = -1;
+  endtask
+
+  // The sink is held until it is offered the last beat of a packet, and
+  // the edge from that beat to the AWVALID of the record is measured
+  task automatic calibrate_record();
+    longint unsigned taken;
+    longint unsigned raised;
+    bit              ok;
+    sink_force = 0;
+    do @(posedge clk); while (!(m_axis_tvalid && m_axis_tlast));
+    release_packet(0, taken, raised, ok);
+    if (ok) begin
+      record_offset = int'(raised - taken);
+      info($sformatf(
+           "record AWVALID raised at edge %0d, %0d edges after the last beat was taken at edge %0d",
+           raised,
+           record_offset,
+           taken
+           ));
+    end
+  endtask
+
+  // Armed by meet_read_error. The next descriptor read armed to fail is held
+  // until the sink is offered the last beat of a packet, and its data beat
+  // is then answered so that it is taken at the edge that raises the AWVALID
+  // of that packet's record.
+  task automatic meet_read();
+    longint unsigned taken;
+    longint unsigned raised;
+    longint unsigned planned;
+    int              answered;
+    bit              ok;
+    answered = read_errors_answered;
+    release_packet(record_offset, taken, raised, ok);
+    planned = taken + longint'(record_offset);
+    for (int i = 0; i < MEET_WAIT && read_errors_answered == answered; i++) @(posedge clk);
+    meet_state = MEET_DONE;
+    if (!ok) return;
+    if (read_errors_answered == answered) begin
+      fail($sformatf("meet_read_error: no descriptor read error taken after edge %0d", taken));
+      return;
+    end
+    info($sformatf(
+         "last output beat taken at edge %0d, record AWVALID raised at edge %0d, read error taken at edge %0d",
+         taken,
+         raised,
+         last_read_error_edge
+         ));
+    if (raised != planned || last_read_error_edge != planned) begin
+      fail($sformatf(
+           "meet_read_error: record AWVALID raised at edge %0d and read error taken at edge %0d, both planned at %0d",
+           raised,
+           last_read_error_edge,
+           planned
+           ));
+    end
+  endtask
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (meet_state == MEET_ARMED && rst_n && m_axis_tvalid && m_axis_tlast && read_err_due) begin
+        meet_read();
+      end
+    end
+  end
 
   // ===========================================================================
   // Completion probe
@@ -666,7 +807,8 @@ module tb;
     forever begin
       @(posedge clk);
       if (rst_n && reset_done && !read_busy && records_pending.size() > 0) probe_record();
-      else if (rst_n && reset_done && !read_busy && read_err_waiting) probe_read_error();
+      else if (rst_n && reset_done && !read_busy && read_err_waiting && meet_state != MEET_ARMED)
+        probe_read_error();
       else if (rst_n && reset_done && !read_busy && frame_ended) probe_harq();
     end
   end
@@ -685,8 +827,9 @@ module tb;
   // driven at a given edge always lands the same number of edges later
   task automatic drive_write(input logic [15:0] addr, input logic [31:0] data,
                              output longint unsigned taken, output logic [1:0] resp);
-    bit aw_done;
-    bit w_done;
+    bit          aw_done;
+    bit          w_done;
+    logic [31:0] hdr_old;
     s_axil_awvalid <= 1'b1;
     s_axil_awaddr  <= addr;
     s_axil_awprot  <= '0;
@@ -706,12 +849,14 @@ module tb;
         s_axil_wvalid <= 1'b0;
       end
     end
-    taken = cycle;
+    taken   = cycle;
+    hdr_old = code_hdr[addr[13:10]];
     note_register_write(addr, data);
     s_axil_bready <= 1'b1;
     do @(posedge clk); while (!(s_axil_bvalid && s_axil_bready));
     resp = s_axil_bresp;
     s_axil_bready <= 1'b0;
+    if (resp != 2'b00 && addr >= 16'h4000 && addr[9:0] == 10'h000) code_hdr[addr[13:10]] = hdr_old;
   endtask
 
   // Hold the write response of the next record until released
@@ -867,6 +1012,9 @@ module tb;
     release_cycle = cycle;
     reset_done    = 1'b1;
     rings_reset();
+    order_reset();
+    sink_force = -1;
+    meet_state = MEET_IDLE;
   endtask
 
   // A write, a read and one input beat, each offered first at the fifth edge
@@ -1596,6 +1744,46 @@ module tb;
       check_enc_pairs(pairs_label[i], pairs_first[i], pairs_last[i], pairs_bound[i]);
     end
     foreach (after_first[i]) check_after(after_first[i], after_next[i]);
+    if (read_order_seen.size() < read_order_expected.size()) begin
+      fail($sformatf(
+           "fetch_order: %0d descriptor reads seen, %0d expected (rings read %s, expected %s)",
+           read_order_seen.size(),
+           read_order_expected.size(),
+           ring_list(
+             read_order_seen
+           ),
+           ring_list(
+             read_order_expected
+           )
+           ));
+    end
+    if (meet_state == MEET_ARMED) begin
+      fail("meet_read_error: the sink was never offered a last beat with a read error waiting");
+    end
+    info($sformatf(
+         "%0d completions without output placed before their record, %0d held while the completion ring was full, behind a decode still waiting: %0d decode, %0d encode, %0d error",
+         placed_count,
+         held_count,
+         behind_count[DONE_DECODE],
+         behind_count[DONE_ENCODE],
+         behind_count[DONE_ERROR]
+         ));
+    if (held_expected >= 0 && (held_count < held_expected ||
+                               behind_count[DONE_DECODE] < behind_expected[DONE_DECODE] ||
+                               behind_count[DONE_ENCODE] < behind_expected[DONE_ENCODE] ||
+                               behind_count[DONE_ERROR] < behind_expected[DONE_ERROR])) begin
+      fail($sformatf(
+           "expect_held: %0d held, behind a decode %0d decode, %0d encode, %0d error, expected at least %0d, %0d, %0d, %0d",
+           held_count,
+           behind_count[DONE_DECODE],
+           behind_count[DONE_ENCODE],
+           behind_count[DONE_ERROR],
+           held_expected,
+           behind_expected[DONE_DECODE],
+           behind_expected[DONE_ENCODE],
+           behind_expected[DONE_ERROR]
+           ));
+    end
     if (after_first.size() > 0 && after_checked == 0) begin
       fail("frame_after: no frame of two beats or more was checked");
     end
@@ -2139,6 +2327,51 @@ module tb;
       end
 
       "order": in_order = 1'b1;
+
+      "mem_ready": begin
+        if ($sscanf(text, "%s %d", word, n) != 2 || n < 0 || n > 100) bad_line(text);
+        else mem_ready_percent = n;
+      end
+
+      "fetch_order": begin
+        int start;
+        read_order_expected.delete();
+        read_order_seen.delete();
+        read_order_failed = 1'b0;
+        start             = 0;
+        while (start < text.len() && (text[start] == " " || text[start] == "\t")) start++;
+        for (int i = start + word.len(); i < text.len(); i++) begin
+          if (text[i] >= "0" && text[i] <= "2") read_order_expected.push_back(int'(text[i] - "0"));
+          else if (text[i] != " " && text[i] != "\t" && text[i] != "\n" && text[i] != "\r") begin
+            read_order_expected.delete();
+            break;
+          end
+        end
+        if (read_order_expected.size() == 0) bad_line(text);
+      end
+
+      "calibrate_record": calibrate_record();
+
+      "meet_read_error": begin
+        if (record_offset <= 0) begin
+          fail($sformatf("line %0d: meet_read_error without a calibrate_record before", line_no));
+        end else begin
+          meet_state     = MEET_ARMED;
+          sink_force     = 0;
+          r_release_set  = 1'b1;
+          r_release_edge = '1;
+        end
+      end
+
+      "expect_held": begin
+        if ($sscanf(text, "%s %d %d %d %d", word, a, b, c, d) != 5) bad_line(text);
+        else begin
+          held_expected                = int'(a);
+          behind_expected[DONE_DECODE] = int'(b);
+          behind_expected[DONE_ENCODE] = int'(c);
+          behind_expected[DONE_ERROR]  = int'(d);
+        end
+      end
 
       "irq": begin
         if ($sscanf(text, "%s %h", word, a) != 2) bad_line(text);
