@@ -714,6 +714,18 @@ completes when its error is found. Records are written in completion order.
 While the completion ring is full, completions are held back, and the output
 stream stalls once the internal completion queue is full.
 
+For the completion order a job completes at one rising edge: a job with a
+packet at the edge after the one that takes the last beat of its packet, a job
+whose frame has a length error at the edge after the one at which the intake
+ends the frame, a job whose frame timer reaches the frame timeout at that
+edge, and a job ended by the answer to a frame head (a frame of an invalid job
+dropped, a job preempted in a build without HARQ) at the edge that begins the
+cycle of the answer. Records enter the internal completion queue one per cycle
+in that order, those of jobs that complete at one edge in the order of
+section 11, so an answer that ends a job waits while the record of a job that
+completed earlier waits to enter the queue. A job whose frame is taken before
+the record of its timeout enters the queue does not time out.
+
 Let T be the rising edge at which the write response of a record is accepted
 (``BVALID`` and ``BREADY`` both high). The completion ring's ``RING_TAIL``,
 ``STATUS.IDLE``, ``ERR_INFO``, the counters and ``IRQ_STATUS`` all take the
@@ -929,7 +941,8 @@ of two jobs. A decode job is ready for output when its decode ends, and an
 encode job when its last parity block row is solved. Packets are sent in the
 order their jobs became ready. Jobs that became ready in the same cycle are
 sent in this order: context 0, context 1, then the encoder. A packet starts
-only while the internal completion queue has room for its record.
+only in a cycle in which the internal completion queue has more free entries
+than there are completed jobs whose records wait to enter it.
 
 8.10 Encoder throughput
 -----------------------
@@ -1286,8 +1299,8 @@ The table gives the outcome wherever two requests can meet on one resource.
      - the lower slot is served first within their class
    * - ``HARQ_CLEAR`` of a process whose slot holds a job
      - SLVERR, no effect
-   * - several jobs complete in one cycle
-     - their records are queued in this order: the job answered at the stream head, the job of context 0, of context 1, the encode job, then timed-out jobs by increasing slot
+   * - several jobs complete at one edge (section 8.5)
+     - their records are queued in this order: the job answered at the stream head, the job of context 0, of context 1, the encode job, then the other jobs by increasing slot
    * - decode output and encode output ready together
      - the order of section 8.9
    * - AXI error responses on a descriptor read and on a record write in one cycle

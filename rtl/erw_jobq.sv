@@ -160,6 +160,7 @@ module erw_jobq
   logic                                       push_valid;
   cpl_t                                       push;
   logic                                       push_ready;
+  logic      [      SLOT_W:0]                 push_free;
   logic                                       free_valid;
   logic      [    SLOT_W-1:0]                 free_slot;
   logic      [RING_PTR_W-1:0]                 cpl_tail;
@@ -260,6 +261,7 @@ module erw_jobq
     .push_valid_o    (push_valid),
     .push_o          (push),
     .push_ready_i    (push_ready),
+    .push_free_i     (push_free),
     .free_valid_i    (free_valid),
     .free_slot_i     (free_slot),
     .harq_valid_i    (harq_valid_i),
@@ -319,6 +321,7 @@ module erw_jobq
     .push_valid_i (push_valid),
     .push_i       (push),
     .push_ready_o (push_ready),
+    .push_free_o  (push_free),
     .aw_valid_o   (m_axi_awvalid_o),
     .aw_ready_i   (m_axi_awready_i),
     .aw_addr_o    (m_axi_awaddr_o),

@@ -12,9 +12,10 @@ module erw_jobq_cpl
   input logic clk_i,
   input logic rst_ni,
 
-  input  logic push_valid_i,
-  input  cpl_t push_i,
-  output logic push_ready_o,
+  input  logic            push_valid_i,
+  input  cpl_t            push_i,
+  output logic            push_ready_o,
+  output logic [SLOT_W:0] push_free_o,
 
   output logic                  aw_valid_o,
   input  logic                  aw_ready_i,
@@ -67,6 +68,7 @@ module erw_jobq_cpl
   assign fifo_empty   = fifo_count_q == '0;
   assign fifo_head    = fifo_q[fifo_rd_q];
   assign push_ready_o = !fifo_full;
+  assign push_free_o  = (SLOT_W + 1)'(DEPTH) - (SLOT_W + 1)'(fifo_count_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -18,7 +18,7 @@ module erw_jobq_enc
   input  logic                 head_enc_i,
   input  logic    [SLOT_W-1:0] head_slot_i,
   input  logic                 push_enc_i,
-  input  logic                 push_ready_i,
+  input  logic                 out_room_i,
   input  logic                 recv_proc_i,
   output logic                 recv_enc_o,
   output logic                 enc_free_o,
@@ -86,7 +86,7 @@ module erw_jobq_enc
   logic                     out_fire;
 
   assign out_ctx   = (&ctx_decoded_i) ? out_older_q : !ctx_decoded_i[0];
-  assign out_start = !out_cmd_valid_q && (|ctx_decoded_i || enc_first) && push_ready_i;
+  assign out_start = !out_cmd_valid_q && (|ctx_decoded_i || enc_first) && out_room_i;
   assign out_fire  = out_cmd_valid_q && out_cmd_ready_i;
 
   // The encoder goes ahead of a context only when it became ready in an

@@ -54,6 +54,7 @@ module erw_jobq_table
   output logic              push_valid_o,
   output cpl_t              push_o,
   input  logic              push_ready_i,
+  input  logic [  SLOT_W:0] push_free_i,
   input  logic              free_valid_i,
   input  logic [SLOT_W-1:0] free_slot_i,
 
@@ -208,6 +209,10 @@ module erw_jobq_table
   logic                               head_enc;
   logic                               enc_take;
   logic                               enc_wait;
+  logic                               head_room;
+  logic                               old_any;
+  logic                               old_enc;
+  logic                               out_room;
 
   assign head_start = frm_head_valid_i && !frm_act_valid_o && head_matched && !head_bad;
 
@@ -223,10 +228,9 @@ module erw_jobq_table
   end
 
   // The next encode frame is taken in the cycle that writes the record of the
-  // job before. A record written then cannot lose to a context, and a head
-  // that pushes a record of its own is no encode frame.
+  // job before, and a head that pushes a record of its own is no encode frame
   assign head_enc = frm_slot_i[SLOT_W-1];
-  assign enc_take = enc_free || (enc_finish && push_ready_i && !(|ctx_finish));
+  assign enc_take = enc_free || (push_ready_i && (old_any ? old_enc : enc_finish && !(|ctx_finish)));
   assign enc_wait = frm_head_valid_i && |slot_head[NUM_SLOTS-1:NUM_SLOTS/2] && !enc_take;
   assign ctx_wait = !HAS_HARQ && frm_head_valid_i && |slot_head[NUM_SLOTS/2-1:0] &&
                     !any_free && !any_preempt &&
@@ -311,9 +315,10 @@ module erw_jobq_table
     end
   end
 
-  // One answer per frame head; the head changes only after the answer
+  // One answer per frame head; the head changes only after the answer. An
+  // answer with a record waits while an older completion waits.
   assign decide = frm_head_valid_i && !frm_act_valid_o && head_act != HEAD_WAIT &&
-                  (!head_push || push_ready_i);
+                  (!head_push || head_room);
   assign accept = decide && head_act == HEAD_ACCEPT;
 
   // Unmatched frames age, frames that wait for a context do not. The high
@@ -412,25 +417,179 @@ module erw_jobq_table
     end
   end
 
-  assign expired_any  = |job_expired;
+  assign expired_any = |job_expired;
 
-  // One record per cycle: frame answer, then contexts, then timeouts
-  assign push_head    = decide && head_push;
-  assign push_ctx     = !push_head && |ctx_finish && push_ready_i;
-  assign push_ctx_sel = !ctx_finish[0];
-  assign push_enc     = !push_head && !push_ctx && enc_finish && push_ready_i;
-  assign push_timeout = !decide && !push_ctx && !push_enc && expired_any && push_ready_i;
+  // ===========================================================================
+  // Completion order
+  // ===========================================================================
 
+  // A completion is found at the edge at which its context, the encoder or
+  // the job table first holds it, and it waits there until its record is
+  // pushed. A timed-out job stays found until its record is pushed or its
+  // frame is taken. cpl_older_q orders the slots of waiting completions by
+  // the edge at which they were found, and those found at one edge in the
+  // order of the pushes below. One bit per pair of slots i < j is set when
+  // slot i goes first.
+  localparam int Pairs = NUM_SLOTS * (NUM_SLOTS - 1) / 2;
+
+  logic [  NUM_CTX-1:0][NUM_SLOTS-1:0] ctx_pend;
+  logic [NUM_SLOTS-1:0]                enc_pend;
+  logic [NUM_SLOTS-1:0]                pend;
+  logic [NUM_SLOTS-1:0]                pend_new;
+  logic [NUM_SLOTS-1:0]                pend_old;
+  logic [    Pairs-1:0]                cpl_older_q;
+  logic [NUM_SLOTS-1:0]                first;
+  logic [NUM_SLOTS-1:0]                second;
+  logic [   SLOT_W-1:0]                first_slot;
+  logic [   SLOT_W-1:0]                second_slot;
+  logic [NUM_SLOTS-1:0]                pend_prev_q;
+  logic [   SLOT_W-1:0]                old_slot_q;
+  logic                                old_ok;
+  logic [  NUM_CTX-1:0]                old_ctx;
+  logic                                old_tab;
+  logic                                push_pend;
+  logic                                pend_ctx;
+  logic                                pend_enc;
+  logic [   SLOT_W-1:0]                pend_slot;
+  logic [   SLOT_W-1:0]                head_slot;
+  cpl_t                                pend_rec;
+  cpl_t                                head_rec;
+  logic [     SLOT_W:0]                pend_count;
+
+  function automatic int pair(input int i, input int j);
+    return i * NUM_SLOTS - i * (i + 1) / 2 + j - i - 1;
+  endfunction
+
+  function automatic logic older(input logic [Pairs-1:0] o, input int i, input int j);
+    return i < j ? o[pair(i, j)] : !o[pair(j, i)];
+  endfunction
+
+  // Of two completions found at one edge, slot i goes before slot j
+  function automatic logic new_before(input int i, input int j);
+    return ctx_pend[0][i] || (ctx_pend[1][i] && !ctx_pend[0][j]) ||
+           (enc_pend[i] && job_expired[j]) || (job_expired[i] && job_expired[j] && i < j);
+  endfunction
+
+  // Whether one and whether two of the bits are set, by a balanced tree
+  function automatic logic [1:0] one_two(input logic [NUM_SLOTS-1:0] bits);
+    logic [NUM_SLOTS-1:0] one;
+    logic [NUM_SLOTS-1:0] two;
+    one = bits;
+    two = '0;
+    for (int w = NUM_SLOTS / 2; w >= 1; w /= 2) begin
+      for (int k = 0; k < w; k++) begin
+        two[k] = two[2*k] || two[2*k+1] || (one[2*k] && one[2*k+1]);
+        one[k] = one[2*k] || one[2*k+1];
+      end
+    end
+    return {two[0], one[0]};
+  endfunction
+
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_pend
+    for (genvar c = 0; c < NUM_CTX; c++) begin : g_ctx
+      assign ctx_pend[c][s] = ctx_finish[c] && ctx_slot[c] == SLOT_W'(s);
+    end
+    assign enc_pend[s] = enc_finish && enc_slot == SLOT_W'(s);
+    assign pend[s]     = ctx_pend[0][s] || ctx_pend[1][s] || enc_pend[s] || job_expired[s] ||
+                         (pend_prev_q[s] && job_state_q[s] == JOB_WAIT);
+    assign pend_new[s] = pend[s] && !pend_prev_q[s];
+    // The same as pend && pend_prev_q, without the timer compare
+    assign pend_old[s] = pend_prev_q[s] && (ctx_pend[0][s] || ctx_pend[1][s] || enc_pend[s] ||
+                                            job_state_q[s] inside {JOB_WAIT, JOB_FAILED});
+  end
+
+  // The first and second waiting completion of this cycle, those found
+  // earlier before those found at the last edge
   always_comb begin
-    push_slot = expired_slot;
-    if (push_head) begin
-      push_slot = head_preempt ? ctx_slot[head_ctx] : frm_slot_i;
-    end else if (push_ctx) begin
-      push_slot = ctx_slot[push_ctx_sel];
-    end else if (push_enc) begin
-      push_slot = enc_slot;
+    for (int i = 0; i < NUM_SLOTS; i++) begin
+      logic [NUM_SLOTS-1:0] ahead;
+      logic [          1:0] count;
+      ahead = '0;
+      for (int j = 0; j < NUM_SLOTS; j++) begin
+        if (j != i) begin
+          ahead[j] = pend_old[j] && (!pend_old[i] || older(cpl_older_q, j, i)) ||
+            pend_new[j] && pend_new[i] && new_before(j, i);
+        end
+      end
+      count     = one_two(ahead);
+      first[i]  = pend[i] && !count[0];
+      second[i] = pend[i] && count == 2'b01;
+    end
+    first_slot  = '0;
+    second_slot = '0;
+    for (int i = 0; i < NUM_SLOTS; i++) begin
+      if (first[i]) first_slot |= SLOT_W'(i);
+      if (second[i]) second_slot |= SLOT_W'(i);
+    end
+    pend_count = '0;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      pend_count += (SLOT_W + 1)'(pend[s]);
     end
   end
+
+  // A record of a waiting completion is always of the first one, so the
+  // oldest of the next cycle is the second when a record is pushed now
+  assign push_pend = push_ctx || push_enc || push_timeout;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pend_prev_q <= '0;
+      cpl_older_q <= '0;
+      old_slot_q  <= '0;
+    end else begin
+      pend_prev_q <= pend;
+      old_slot_q  <= push_pend ? second_slot : first_slot;
+      for (int i = 0; i < NUM_SLOTS; i++) begin
+        for (int j = i + 1; j < NUM_SLOTS; j++) begin
+          if (pend_new[i] && pend_new[j]) begin
+            cpl_older_q[pair(i, j)] <= new_before(i, j);
+          end else if (pend_new[j]) begin
+            cpl_older_q[pair(i, j)] <= 1'b1;
+          end else if (pend_new[i]) begin
+            cpl_older_q[pair(i, j)] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // The oldest completion found before this cycle comes from registers. A
+  // timed-out job chosen there may have had its frame taken at the last
+  // edge; then nothing is pushed in this cycle.
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_old_ctx
+    assign old_ctx[c] = ctx_finish[c] && ctx_slot[c] == old_slot_q;
+  end
+
+  assign old_any = |pend_old;
+  assign old_enc = enc_finish && enc_slot == old_slot_q;
+  assign old_tab = !(|old_ctx) && !old_enc && job_state_q[old_slot_q] inside {JOB_WAIT, JOB_FAILED};
+  assign old_ok = |old_ctx || old_enc || old_tab;
+
+  // A packet starts only while the queue has room for its record besides the
+  // completions that wait
+  assign out_room = push_free_i > pend_count;
+
+  // One record per cycle: the oldest completion that waits from an earlier
+  // cycle, else the frame answer, then contexts, the encoder and timeouts.
+  // The frame answer goes only when no completion waits from an earlier
+  // cycle.
+  assign head_room = push_ready_i && !old_any;
+
+  // The record that waits to go first comes from registers, and the frame
+  // answer takes its place late in the cycle
+  assign pend_ctx = old_any ? |old_ctx : |ctx_finish;
+  assign pend_enc = !pend_ctx && (old_any ? old_enc : enc_finish);
+  assign pend_slot    = old_any ? old_slot_q : pend_ctx ? ctx_slot[push_ctx_sel] :
+                        pend_enc ? enc_slot : expired_slot;
+  assign head_slot = head_preempt ? ctx_slot[head_ctx] : frm_slot_i;
+
+  assign push_head = decide && head_push;
+  assign push_ctx = push_ready_i && pend_ctx && (old_any || !push_head);
+  assign push_ctx_sel = old_any ? old_ctx[1] : !ctx_finish[0];
+  assign push_enc = push_ready_i && pend_enc && (old_any || !push_head);
+  assign push_timeout = !decide && push_ready_i && !pend_ctx && !pend_enc &&
+                        (old_any ? old_tab : expired_any);
+  assign push_slot = push_head ? head_slot : pend_slot;
 
   // Statuses of a decode that ran, whose output is delivered
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_decode_status
@@ -439,29 +598,33 @@ module erw_jobq_table
   end
 
   always_comb begin
-    push_o      = '0;
-    push_o.tag  = job_tag_q[push_slot];
-    push_o.slot = push_slot;
-    push_o.seq  = job_seq_q[push_slot];
-    if (push_head) begin
-      push_o.status = head_status;
-    end else if (push_ctx) begin
-      push_o.status     = ctx_status[push_ctx_sel];
-      push_o.iters      = ctx_iters[push_ctx_sel];
-      push_o.unsat      = ctx_decode_status[push_ctx_sel] && ctx_status[push_ctx_sel] != ST_OK;
-      push_o.harq_reset = job_harq_reset_q[push_slot];
-      push_o.rule       = ctx_rule[push_ctx_sel];
-      push_o.u_last     = ctx_u_last[push_ctx_sel];
-      push_o.latency    = ctx_decode_status[push_ctx_sel] ? ctx_lat[push_ctx_sel] : '0;
-    end else if (push_enc) begin
-      push_o.status  = enc_status;
-      push_o.latency = enc_status == ST_OK ? enc_lat : '0;
-    end else if (job_state_q[push_slot] == JOB_FAILED) begin
-      push_o.status     = ST_FRAME_LENGTH;
-      push_o.harq_reset = job_harq_reset_q[push_slot];
+    pend_rec      = '0;
+    pend_rec.tag  = job_tag_q[pend_slot];
+    pend_rec.slot = pend_slot;
+    pend_rec.seq  = job_seq_q[pend_slot];
+    if (pend_ctx) begin
+      pend_rec.status     = ctx_status[push_ctx_sel];
+      pend_rec.iters      = ctx_iters[push_ctx_sel];
+      pend_rec.unsat      = ctx_decode_status[push_ctx_sel] && ctx_status[push_ctx_sel] != ST_OK;
+      pend_rec.harq_reset = job_harq_reset_q[pend_slot];
+      pend_rec.rule       = ctx_rule[push_ctx_sel];
+      pend_rec.u_last     = ctx_u_last[push_ctx_sel];
+      pend_rec.latency    = ctx_decode_status[push_ctx_sel] ? ctx_lat[push_ctx_sel] : '0;
+    end else if (pend_enc) begin
+      pend_rec.status  = enc_status;
+      pend_rec.latency = enc_status == ST_OK ? enc_lat : '0;
+    end else if (job_state_q[pend_slot] == JOB_FAILED) begin
+      pend_rec.status     = ST_FRAME_LENGTH;
+      pend_rec.harq_reset = job_harq_reset_q[pend_slot];
     end else begin
-      push_o.status = job_bad_q[push_slot] ? ST_DESC_INVALID : ST_FRAME_MISSING;
+      pend_rec.status = job_bad_q[pend_slot] ? ST_DESC_INVALID : ST_FRAME_MISSING;
     end
+    head_rec        = '0;
+    head_rec.tag    = job_tag_q[head_slot];
+    head_rec.slot   = head_slot;
+    head_rec.seq    = job_seq_q[head_slot];
+    head_rec.status = head_status;
+    push_o          = push_head ? head_rec : pend_rec;
   end
 
   assign push_valid_o = push_head || push_ctx || push_enc || push_timeout;
@@ -733,7 +896,7 @@ module erw_jobq_table
     .head_enc_i      (head_enc),
     .head_slot_i     (frm_slot_i),
     .push_enc_i      (push_enc),
-    .push_ready_i    (push_ready_i),
+    .out_room_i      (out_room),
     .recv_proc_i     (recv_proc),
     .recv_enc_o      (recv_enc),
     .enc_free_o      (enc_free),
@@ -859,6 +1022,31 @@ module erw_jobq_table
   end
   `ERW_ASSERT_HANDSHAKE(a_head_stable, frm_head_valid_i, frm_act_valid_o, {frm_slot_i, frm_seq_i})
   `ERW_ASSERT(a_act_on_head, frm_act_valid_o |-> frm_head_valid_i)
+
+  // Records enter in the order of completion: a record of a context, the
+  // encoder or the job table is of a waiting completion, the oldest when one
+  // waits from an earlier cycle, and a frame answer passes none of those
+  logic [NUM_SLOTS-1:0] oldest;
+
+  always_comb begin
+    for (int i = 0; i < NUM_SLOTS; i++) begin
+      oldest[i] = pend_old[i];
+      for (int j = 0; j < NUM_SLOTS; j++) begin
+        if (j != i && pend_old[j] && older(cpl_older_q, j, i)) oldest[i] = 1'b0;
+      end
+    end
+  end
+
+  `ERW_ASSERT(a_cpl_one_oldest, $onehot0(oldest) && old_any == |oldest)
+  `ERW_ASSERT(a_cpl_old_choice, old_any && old_ok |-> oldest[old_slot_q])
+  `ERW_ASSERT(a_cpl_oldest, push_pend |-> pend[push_slot] && (!old_any || oldest[push_slot]))
+  `ERW_ASSERT(a_cpl_head_alone, push_head |-> !old_any)
+  `ERW_ASSERT(a_cpl_wait_count,
+              pend_count <= (SLOT_W + 1)'(NUM_SLOTS) && (pend & slot_free_o) == '0)
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_cpl_asserts
+    `ERW_ASSERT(a_cpl_one_source, $onehot0(
+                {ctx_pend[0][s], ctx_pend[1][s], enc_pend[s], job_expired[s]}))
+  end
 `endif
 
 endmodule
