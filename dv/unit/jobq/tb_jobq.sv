@@ -2764,13 +2764,15 @@ module tb;
     return AXI_DATA_W'(d);
   endfunction
 
-  // Records held back by a full ring are released in one cycle, with one
-  // record of every source waiting
+  // Records held back by a full ring, with one record of every source
+  // waiting, leave in the order their jobs completed. The frame answer of
+  // the invalid job waits behind them, and its job times out at the edge of
+  // the last two timeouts, so those three go by slot.
   task automatic test_cpl_same_cycle();
     int         expected   [$];
     int         wait_count;
     logic [5:0] held;
-    begin_test("completions of one cycle in order");
+    begin_test("held completions in completion order");
     do_reset();
     set_timeout(0);
     @(negedge clk_i);
@@ -2845,7 +2847,7 @@ module tb;
       wait_count++;
     end
     held = {
-      u_dut.u_table.decide && u_dut.u_table.head_push,
+      !(u_dut.u_table.decide && u_dut.u_table.head_push),
       u_dut.u_table.ctx_finish[0],
       u_dut.u_table.ctx_finish[1],
       u_dut.u_table.enc_finish || !HAS_ENC,
@@ -2854,8 +2856,10 @@ module tb;
     };
     check(held == '1, $sformatf("sources at the release edge %b", held));
 
-    expected = {201, 202, 203, 204, 213, 210, 211};
+    expected = {201, 202, 203, 204, 211};
     if (HAS_ENC) expected.push_back(212);
+    expected.push_back(210);
+    expected.push_back(213);
     expected.push_back(214);
     expected.push_back(215);
     wait_cpl(expected.size(), 4000);
@@ -3701,8 +3705,9 @@ module tb;
   endtask
 
   // At each packet start after the watch edge, the records owed are those
-  // found and not yet started as a write, and the packet still open. A write
-  // whose AWVALID rises one edge after the start counts as started.
+  // found and not yet started as a write. A write whose AWVALID rises one
+  // edge after the start counts as started. A packet still open holds no
+  // room, because its job has not completed.
   task automatic check_packet_room(input string round, input int watch_edge,
                                    input int owed_at_watch, input int starts);
     int checked;
@@ -3723,7 +3728,7 @@ module tb;
         if (found_edge[start_slot[j]] >= start_edge[i]) open++;
       end
       checked++;
-      check(owed + open + 1 <= CplQueueDepth, $sformatf(
+      check(owed + 1 <= CplQueueDepth, $sformatf(
             "%s: packet of slot %0d started at edge %0d, %0d records owed, %0d packet open",
             round,
             start_slot[i],
