@@ -659,9 +659,9 @@ its descriptor is taken into the job table (section 8.1), where the descriptor
 check ends, and counts the edges after that one. Its timer stops only while
 the frame at the stream head waits for a context (section 8.4) or for the
 encoder (section 8.8), and runs while a frame for no job waits there. A job
-whose descriptor is taken at edge T and whose timer runs throughout completes
-at edge T + FRAME_TIMEOUT + 4, or later while its record waits to enter the
-internal completion queue (section 11). A FRAME_TIMEOUT of 0 disables both
+whose descriptor is taken at edge T and whose timer runs throughout times out
+at edge T + FRAME_TIMEOUT + 3, and its record enters the internal completion
+queue at the next edge unless an earlier completion waits (section 8.5). A FRAME_TIMEOUT of 0 disables both
 timeouts. The timers keep counting while it is 0 and stop at their maximum, so
 a job that has already waited longer than a timeout written later expires at
 once. A job holds its slot until its completion record is written, so a full
@@ -1092,14 +1092,15 @@ Every error case and its outcome is listed below.
 A length error is found at the edge at which the intake, or for an encode job
 the encoder, takes the beat with ``TLAST`` when it comes early, or the
 frame's expected last beat when that beat has no ``TLAST``. The beats after
-it are taken and dropped up to ``TLAST``. An encode job then completes at the
-third edge after the one at which the encoder takes the beat with ``TLAST``.
-A decode job completes at the second edge after the intake ends the frame,
-which is the edge after the one at which the intake takes ``TLAST``, or the
-second edge after it when ``TLAST`` comes early. The intake ends the frame
-later while it still writes the symbols of the beats before the error, as it
-does after the last beat of a frame without error. These edges hold while the record
-enters the internal completion queue without waiting (section 11).
+it are taken and dropped up to ``TLAST``. The record of an encode job then
+enters the internal completion queue at the third edge after the one at which
+the encoder takes the beat with ``TLAST``. That of a decode job enters at the
+second edge after the intake ends the frame, which is the edge after the one
+at which the intake takes ``TLAST``, or the second edge after it when
+``TLAST`` comes early. The intake ends the frame later while it still writes
+the symbols of the beats before the error, as it does after the last beat of a
+frame without error. These edges hold while no earlier completion waits
+(section 8.5).
 
 While the rings are halted, jobs that complete write no record and raise no
 event, and only the first AXI error sets ``FATAL_INFO``. Writing 1 to
