@@ -808,8 +808,7 @@ table gives the findings.
        starts its count of a job alone one edge earlier than section 8.10,
        at the second edge after the descriptor's entry, so its bound is one
        cycle stricter than the specification's. It left the list of known
-       failures. The README's signoff row and its introduction to the known
-       issues still call it a known failure.
+       failures.
      - top-level ``enc_tput`` on both simulators. GF(4) team code 131, 130
        and 131 cycles (alone behind its read, alone, back to back) against
        133, GF(32) team code at S = 91 148, 147 and 148 against 149, Z = 16
