@@ -277,10 +277,12 @@ package tb_pkg;
 
   // Ring of a descriptor address, -1 outside the rings
   function automatic int ring_of(input logic [31:0] addr);
+    int ring;
+    ring = -1;
     for (int r = 0; r < 3; r++) begin
-      if (addr >= ring_base[r] && addr < ring_base[r] + 32'(ring_size[r]) * 16) return r;
+      if (addr >= ring_base[r] && addr < ring_base[r] + 32'(ring_size[r]) * 16) ring = r;
     end
-    return -1;
+    return ring;
   endfunction
 
   // Rings of the descriptor reads from a fetch_order command on
@@ -489,10 +491,7 @@ package tb_pkg;
 
   function automatic void note_fetch(input logic [31:0] addr, input logic [127:0] desc);
     job_t job;
-    job.ring = -1;
-    for (int r = 0; r < 3; r++) begin
-      if (addr >= ring_base[r] && addr < ring_base[r] + 32'(ring_size[r]) * 16) job.ring = r;
-    end
+    job.ring                = ring_of(addr);
     job.code                = desc[43:40];
     job.tuser               = desc[39:32];
     job.encode              = desc[44];
@@ -554,10 +553,7 @@ package tb_pkg;
     end
     if (!data_taken) return;
 
-    job.ring = -1;
-    for (int r = 0; r < 3; r++) begin
-      if (addr >= ring_base[r] && addr < ring_base[r] + 32'(ring_size[r]) * 16) job.ring = r;
-    end
+    job.ring                     = ring_of(addr);
     job.slot                     = desc[35:32];
     live_jobs[desc[31:0]]        = job;
     entry_data_cycle[desc[31:0]] = cycle;
