@@ -83,8 +83,11 @@ module erw_out
   logic   [SLOT_W-1:0] slot_q;
   logic   [ SEQ_W-1:0] seq_q;
   logic   [   Z_W-1:0] z_q;
-  logic   [       5:0] info_cols_q;
-  logic   [   K_W-1:0] s_q;
+  logic   [   K_W-1:0] cmd_nb;
+  logic   [   K_W-1:0] cmd_mb;
+  logic   [   K_W-1:0] cmd_z;
+  logic   [   K_W-1:0] cmd_s;
+  logic   [   K_W-1:0] k_total_q;
   logic   [   K_W-1:0] k_read_q;
   logic   [ COL_W-1:0] bank_q;
   logic                last_sent;
@@ -159,12 +162,21 @@ module erw_out
     end
   end
 
+  // K is computed as the command is taken, which keeps the multiply off the
+  // setup cycle's path from the first read to the flight count. It is written
+  // as one sum of products on the upper bits of Z, so that nothing waits for
+  // nb - mb. The code entry rules keep mb below nb and Z a multiple of 8, so
+  // the sum equals (nb - mb) * Z - S.
+  assign cmd_nb = K_W'(out_cmd_i.hdr.nb);
+  assign cmd_mb = K_W'(out_cmd_i.hdr.mb);
+  assign cmd_z  = K_W'({out_cmd_i.hdr.z[Z_W-1:LANE_W], LANE_W'(0)});
+  assign cmd_s  = K_W'(out_cmd_i.s);
+
   always_ff @(posedge clk_i) begin
     if (cmd_take) begin
-      q32_q       <= HAS_GF32 && out_cmd_i.hdr.q32;
-      z_q         <= out_cmd_i.hdr.z;
-      info_cols_q <= out_cmd_i.hdr.nb - 6'(out_cmd_i.hdr.mb);
-      s_q         <= K_W'(out_cmd_i.s);
+      q32_q     <= HAS_GF32 && out_cmd_i.hdr.q32;
+      z_q       <= out_cmd_i.hdr.z;
+      k_total_q <= cmd_nb * cmd_z - cmd_mb * cmd_z - cmd_s;
     end
   end
 
@@ -186,7 +198,6 @@ module erw_out
   logic [    ACC_W-1:0]             acc_q;
   logic [   ACNT_W-1:0]             flight_q;
   logic [   ACNT_W-1:0]             flight_d;
-  logic [      K_W-1:0]             k_total;
   logic [      K_W-1:0]             k_left;
   logic [    COL_W-1:0]             bank_next;
   logic [      Z_W-1:0]             rd_len;
@@ -204,9 +215,8 @@ module erw_out
   logic [   ACNT_W-1:0]             land_bits;
   logic [    COL_W-1:0]             dr_bank_q;
 
-  assign k_total   = K_W'(info_cols_q) * K_W'(z_q) - s_q;
   assign reading   = (state_q == OS_SETUP) || (state_q == OS_RUN);
-  assign k_left    = (state_q == OS_SETUP) ? k_total : k_read_q;
+  assign k_left    = (state_q == OS_SETUP) ? k_total_q : k_read_q;
   assign bank_next = (state_q == OS_SETUP) ? '0 : bank_q;
   assign rd_len    = (k_left < K_W'(z_q)) ? Z_W'(k_left) : z_q;
   assign rd_bits   = q32_q ? ACNT_W'(rd_len) * ACNT_W'(GF32_W) : ACNT_W'(rd_len) * ACNT_W'(GF4_W);
@@ -235,11 +245,14 @@ module erw_out
       bank_q   <= bank_next + COL_W'(rd_issue);
     end
     if (rd_issue) begin
-      dr_bank_q    <= bank_next;
-      rd_bits_q[0] <= rd_bits;
-      for (int i = 0; i < MAX_Z; i++) begin
-        rd_mask_q[0][i] <= Z_W'(i) < rd_len;
-      end
+      dr_bank_q <= bank_next;
+    end
+
+    // Length and mask load in every cycle to keep rd_issue off their enables.
+    // Only a read that lands uses them.
+    rd_bits_q[0] <= rd_bits;
+    for (int i = 0; i < MAX_Z; i++) begin
+      rd_mask_q[0][i] <= Z_W'(i) < rd_len;
     end
     for (int d = 1; d < RD_STAGES; d++) begin
       rd_bits_q[d] <= rd_bits_q[d-1];
@@ -381,6 +394,20 @@ module erw_out
   // Assertions
   // ===========================================================================
 
+`ifndef SYNTHESIS
+  logic [    5:0] info_cols_q;
+  logic [K_W-1:0] s_q;
+
+  always_ff @(posedge clk_i) begin
+    if (cmd_take) begin
+      info_cols_q <= out_cmd_i.hdr.nb - 6'(out_cmd_i.hdr.mb);
+      s_q         <= cmd_s;
+    end
+  end
+`endif
+
+  `ERW_ASSERT(a_out_k_total,
+              state_q == OS_SETUP |-> k_total_q == K_W'(info_cols_q) * K_W'(z_q) - s_q)
   `ERW_ASSERT_HANDSHAKE(a_out_hold, m_axis_tvalid_o, m_axis_tready_i, {
                         m_axis_tdata_o, m_axis_tuser_o, m_axis_tlast_o})
   `ERW_ASSERT_FIFO(a_out_fifo, push, pop, fifo_cnt_q == FCNT_W'(FIFO_D), fifo_cnt_q == '0)
