@@ -227,12 +227,12 @@ module erw_jobq_table
   logic [NUM_SLOTS-1:0] slot_match;
   logic [NUM_SLOTS-1:0] slot_head;
   logic [NUM_SLOTS-1:0] slot_bad;
+  logic [NUM_SLOTS-1:0] bad_pending;
 
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot_head
     assign slot_match[s] = frm_slot_i == SLOT_W'(s) && job_state_q[s] == JOB_WAIT &&
                            job_seq_q[s] == frm_seq_i;
     assign slot_head[s] = slot_match[s] && !job_bad_q[s];
-    assign slot_bad[s] = slot_match[s] && job_bad_q[s];
   end
 
   // The next encode frame is taken in the cycle that writes the record of the
@@ -247,11 +247,8 @@ module erw_jobq_table
   assign ctx_choice = any_preempt || (head_class != CLASS_URGENT && |urgent_waiting);
   assign ctx_wait = ctx_full && !ctx_choice;
 
-  // An answer with a record waits while the queue has no room or an older
-  // completion waits. The timers run on when the head job's own record
-  // waits, because that answer can go only after the record, and the frame
-  // then matches no job.
-  assign push_wait = frm_head_valid_i && !frm_act_valid_o && !head_room && !head_pending &&
+  // An answer with a record waits for room, and all timers stop meanwhile
+  assign push_wait = frm_head_valid_i && !frm_act_valid_o && !head_room &&
                      (|slot_bad || (ctx_full && ctx_choice));
 
   // A decode frame waits while the ready choice catches up with the ready set
@@ -304,7 +301,7 @@ module erw_jobq_table
     if (head_matched) begin
       if (head_bad) begin
         head_act  = HEAD_DROP;
-        head_push = 1'b1;
+        head_push = !bad_pending[frm_slot_i];
       end else if (head_enc) begin
         if (HAS_ENC && enc_take) begin
           head_act = HEAD_ACCEPT;
@@ -333,8 +330,7 @@ module erw_jobq_table
     end
   end
 
-  // One answer per frame head; the head changes only after the answer. An
-  // answer with a record waits while an older completion waits.
+  // One answer per frame head; the head changes only after the answer
   assign decide = frm_head_valid_i && !frm_act_valid_o && head_act != HEAD_WAIT &&
                   (!head_push || head_room);
   assign accept = decide && head_act == HEAD_ACCEPT;
@@ -532,6 +528,15 @@ module erw_jobq_table
   // The head job's own record waits
   assign head_pending = |(slot_match & pend_prev_q);
 
+  // A bad job whose record waits drops its frame without a record, and the
+  // waiting record completes the job. The answer takes the flag through the
+  // head mux, which is shorter than the slot match.
+  assign bad_pending  = job_bad_q & pend_prev_q;
+
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot_bad
+    assign slot_bad[s] = slot_match[s] && job_bad_q[s] && !pend_prev_q[s];
+  end
+
   // The first and second waiting completion of this cycle, those found
   // earlier before those found at the last edge
   always_comb begin
@@ -588,7 +593,7 @@ module erw_jobq_table
   end
 
   // The oldest completion found before this cycle comes from registers. A
-  // timed-out job chosen there may have had its frame taken at the last
+  // timed-out job chosen there may have had its frame answered at the last
   // edge; then nothing is pushed in this cycle.
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_old_ctx
     assign old_ctx[c] = ctx_finish[c] && ctx_slot[c] == old_slot_q;
@@ -605,9 +610,16 @@ module erw_jobq_table
 
   // One record per cycle: the oldest completion that waits from an earlier
   // cycle, else the frame answer, then contexts, the encoder and timeouts.
-  // The frame answer goes only when no completion waits from an earlier
-  // cycle.
-  assign head_room = push_ready_i && !old_any;
+  // The frame answer goes only when no completion of another job waits from
+  // an earlier cycle, and it replaces the head job's own timeout record.
+  // Only a matched head pushes, so the head slot stands for the head job.
+  // With HARQ only a bad job's drop pushes, and only while its own record
+  // does not wait, so old_any is enough there.
+  if (HAS_HARQ) begin : g_head_room
+    assign head_room = push_ready_i && !old_any;
+  end else begin : g_head_room_own
+    assign head_room = push_ready_i && !(|(pend_old & ~(NUM_SLOTS'(1) << frm_slot_i)));
+  end
 
   // The record that waits to go first comes from registers, and the frame
   // answer takes its place late in the cycle
@@ -1060,7 +1072,7 @@ module erw_jobq_table
 
   // Records enter in the order of completion: a record of a context, the
   // encoder or the job table is of a waiting completion, the oldest when one
-  // waits from an earlier cycle, and a frame answer passes none of those
+  // waits from an earlier cycle, and a frame answer passes none of another job
   logic [NUM_SLOTS-1:0] oldest;
 
   always_comb begin
@@ -1075,7 +1087,7 @@ module erw_jobq_table
   `ERW_ASSERT(a_cpl_one_oldest, $onehot0(oldest) && old_any == |oldest)
   `ERW_ASSERT(a_cpl_old_choice, old_any && old_ok |-> oldest[old_slot_q])
   `ERW_ASSERT(a_cpl_oldest, push_pend |-> pend[push_slot] && (!old_any || oldest[push_slot]))
-  `ERW_ASSERT(a_cpl_head_alone, push_head |-> !old_any)
+  `ERW_ASSERT(a_cpl_head_alone, push_head |-> !push_pend && (pend_old & ~slot_match) == '0)
   `ERW_ASSERT(a_cpl_wait_count,
               pend_count <= (SLOT_W + 1)'(NUM_SLOTS) && (pend & slot_free_o) == '0)
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_cpl_asserts
@@ -1088,12 +1100,24 @@ module erw_jobq_table
   logic                 head_push_wait;
   logic [TIMEOUT_W-1:0] head_job_wait;
 
-  assign head_push_wait = frm_head_valid_i && !frm_act_valid_o && head_push && !head_room &&
-                          !pend_prev_q[frm_slot_i];
-  assign head_job_wait = job_wait_q[frm_slot_i];
+  assign head_push_wait = frm_head_valid_i && !frm_act_valid_o && head_push && !head_room;
+  assign head_job_wait  = job_wait_q[frm_slot_i];
 
   `ERW_ASSERT(a_push_wait_exact, push_wait == head_push_wait)
   `ERW_ASSERT(a_push_wait_hold, head_push_wait |=> $stable(head_job_wait))
+
+  // The head job's own waiting record never holds back the answer to its
+  // frame, and a bad head job then drops its frame at once, uncounted
+  logic head_open;
+  logic other_old;
+
+  assign head_open = frm_head_valid_i && !frm_act_valid_o && head_pending;
+  assign other_old = |(pend_old & ~slot_match);
+
+  `ERW_ASSERT(a_head_own_record,
+              head_open && head_act != HEAD_WAIT && push_ready_i && !other_old |-> decide)
+  `ERW_ASSERT(a_head_bad_at_once,
+              head_open && head_bad |-> decide && !head_push && !head_drop_count)
 `endif
 
 endmodule
