@@ -3177,107 +3177,257 @@ module tb;
     end_test();
   endtask
 
-  // Invalid job 606 times out while the queue is full, and its frame then
-  // reaches the stream head. That frame can be answered only after the
-  // record of 606, so the timers run on, and job 601, taken just before,
-  // times out on time. The frame is dropped as a frame for no job once the
-  // record is written.
-  localparam int LateSlack = 12;
+  // ===========================================================================
+  // Frames of jobs whose own timeout record waits
+  // ===========================================================================
 
-  task automatic test_late_invalid_frame();
+  function automatic int count_cpl(input int tag);
+    int n;
+    n = 0;
+    foreach (cpl_log[i]) if (cpl_log[i].tag == 32'(tag)) n++;
+    return n;
+  endfunction
+
+  // The job times out while the queue is full, so its record waits
+  task automatic wait_own_expiry(input int slot, input int tag);
     int wait_count;
+    wait_count = 0;
+    while (!u_dut.u_table.job_expired[slot] && wait_count < HoldTimeout + 200) begin
+      @(negedge clk_i);
+      wait_count++;
+    end
+    check(u_dut.u_table.job_expired[slot] && !u_dut.push_ready, $sformatf(
+          "record of tag %0d not waiting", tag));
+  endtask
+
+  // Waits for the frame of the slot at the stream head and checks that the
+  // job's own record waits there, behind a full queue
+  task automatic wait_own_head(input int slot, input int tag, output int head_edge);
+    for (int t = 0; t < 1000 && !(frm_head_valid && int'(frm_slot) == slot); t++) begin
+      @(negedge clk_i);
+    end
+    head_edge = int'(cycle);
+    check(frm_head_valid && int'(frm_slot) == slot, $sformatf(
+          "frame of slot %0d never at the head", slot));
+    check(u_dut.u_table.head_pending && !u_dut.push_ready && cpl_log.size() == 0, $sformatf(
+          "record of tag %0d not waiting when its frame reached the head", tag));
+  endtask
+
+  // The answer to the frame of the slot waits for room behind the full
+  // queue, with the job's own record waiting, for HoldCycles. The timer of
+  // the watched job must not move meanwhile. Room is given after that.
+  task automatic hold_own_answer(input int slot, input int watch, output int room_edge);
+    int                   held;
+    logic [TIMEOUT_W-1:0] watch_wait;
+    for (int t = 0; t < 1000 && !answer_held(slot); t++) @(negedge clk_i);
+    check(answer_held(slot), $sformatf("answer to the frame of slot %0d never waits for room", slot
+          ));
+    watch_wait = u_dut.u_table.job_wait_q[watch];
+    held       = 0;
+    repeat (HoldCycles) begin
+      @(negedge clk_i);
+      if (answer_held(slot) && u_dut.u_table.head_pending) held++;
+    end
+    check(held == HoldCycles, $sformatf(
+          "answer to the frame of slot %0d held with its own record %0d of %0d cycles",
+          slot,
+          held,
+          HoldCycles
+          ));
+    check(u_dut.u_table.job_wait_q[watch] == watch_wait, $sformatf(
+          "timer of slot %0d moved from %0d to %0d while the answer waited",
+          watch,
+          watch_wait,
+          u_dut.u_table.job_wait_q[watch]
+          ));
+    auto_consume = 1'b1;
+    room_edge    = int'(cycle);
+  endtask
+
+  // Invalid job 606 times out while the queue is full, and its frame then
+  // reaches the stream head. The frame is dropped at once and not counted,
+  // and the waiting record completes the job. Job 607 sends its frame right
+  // behind and takes it. Room is given only after the timeout of 607 would
+  // have fallen.
+  task automatic test_late_invalid_frame();
     int late_expired_edge;
     int late_head_edge;
-    int missing_edge;
-    int held_in_wait;
-    int missing_late;
+    int answer_delay;
     int room_edge;
-    int record_edge;
-    int drop_late;
+    int answers;
     int i;
-    int order             [6] = '{612, 613, 614, 615, 606, 601};
+    int order             [6] = '{612, 613, 614, 615, 606, 607};
     begin_test("late frame of a timed-out invalid job");
     fill_cpl_queue(600);
 
     // Invalid job timed out without its frame
     put_desc(1, 6, 0, 606, .cap(0));
-    wait_count = 0;
-    while (!u_dut.u_table.job_expired[6] && wait_count < HoldTimeout + 200) begin
-      @(negedge clk_i);
-      wait_count++;
-    end
+    wait_own_expiry(6, 606);
     late_expired_edge = int'(cycle);
-    check(u_dut.u_table.job_expired[6] && !u_dut.push_ready, "record of tag 606 not waiting");
 
-    // Job without a frame, then the late frame
-    entry_edge[1] = -1;
-    put_desc(1, 1, 0, 601);
-    wait_entry(1);
-    check(entry_edge[1] >= 0, "tag 601 not taken");
+    // Late frame, and a valid job with its frame right behind
+    entry_edge[7]     = -1;
+    put_desc(1, 7, 0, 607);
+    wait_entry(7);
+    check(entry_edge[7] >= 0, "tag 607 not taken");
     send_frame(6, 0);
-
-    // Watch the head until the job without a frame expires
-    late_head_edge = -1;
-    missing_edge   = -1;
-    held_in_wait   = 0;
-    wait_count     = 0;
-    while (wait_count < 2 * HoldTimeout && (missing_edge < 0 || int'(cycle) < missing_edge + 20))
-    begin
-      @(negedge clk_i);
-      wait_count++;
-      if (late_head_edge < 0 && frm_head_valid && frm_slot == 6) late_head_edge = int'(cycle);
-      if (missing_edge < 0 && u_dut.u_table.job_expired[1]) missing_edge = int'(cycle);
-      if (missing_edge < 0 && answer_held(6) && u_dut.u_table.head_pending) held_in_wait++;
-    end
-
-    // Reached: expiry before the frame, and the frame held past the slack
+    send_frame(7, 0);
+    wait_own_head(6, 606, late_head_edge);
     check(late_head_edge > late_expired_edge, $sformatf(
           "frame of slot 6 at the head at edge %0d, its job expired at edge %0d",
           late_head_edge,
           late_expired_edge
           ));
-    check(held_in_wait > LateSlack, $sformatf(
-          "frame of slot 6 held %0d cycles without room while tag 601 waited, slack %0d",
-          held_in_wait,
-          LateSlack
-          ));
-    missing_late = missing_edge - entry_edge[1] - HoldTimeout;
-    check(missing_edge >= 0 && missing_late >= 0 && missing_late <= LateSlack, $sformatf(
-          "tag 601 expired at edge %0d, taken at edge %0d, timeout %0d",
-          missing_edge,
-          entry_edge[1],
-          HoldTimeout
-          ));
-    check(act_index(6) < 0 && cpl_log.size() == 0, "answer or record before the room");
 
-    // Records, then the frame for no job
+    // Answered in its first cycle at the head
+    answer_delay = 0;
+    while (!frm_act_valid && answer_delay < 2 * HoldTimeout) begin
+      @(negedge clk_i);
+      answer_delay++;
+    end
+    check(answer_delay == 1 && frm_act.act == FRM_DROP && int'(frm_slot) == 6, $sformatf(
+          "frame of slot 6 answered %0d cycles after it reached the head, expected a drop after 1",
+          answer_delay
+          ));
+
+    // Room only after the timeout of 607 would have fallen
+    while (int'(cycle) < entry_edge[7] + 2 * HoldTimeout) @(negedge clk_i);
+    i = act_index(7);
+    check(cpl_log.size() == 0 && i >= 0, "frame of slot 7 not answered before the room");
+    if (i >= 0) begin
+      check(act_log[i].act == FRM_ACCEPT, $sformatf(
+            "frame of slot 7 answered %s", act_log[i].act.name()));
+    end
     auto_consume = 1'b1;
     room_edge    = int'(cycle);
+
+    // One record for 606, and 607 decoded
     wait_cpl(6, 2000);
+    wait_idle();
+    cycles(10);
     expect_cpl(606, ST_DESC_INVALID, 6);
-    expect_cpl(601, ST_FRAME_MISSING, 1);
+    expect_cpl(607, ST_OK, 7);
+    check(count_cpl(606) == 1, "tag 606 not completed exactly once");
+    check(cpl_log.size() == 6, $sformatf("%0d records, expected 6", cpl_log.size()));
     for (int k = 0; k < 6 && k < cpl_log.size(); k++) begin
       check(cpl_log[k].tag == 32'(order[k]), $sformatf(
             "record %0d tag %0d, expected %0d", k, cpl_log[k].tag, order[k]));
     end
+    check(cpl_at(606) >= room_edge, "record of tag 606 before the room");
+    check(drops_seen == 0 && u_csr.cnt_drops_q == 0, $sformatf(
+          "%0d frames counted as drops, CNT_DROPS %0d", drops_seen, u_csr.cnt_drops_q));
+    answers = 0;
+    foreach (act_slot_log[k]) if (act_slot_log[k] == 6) answers++;
+    check(answers == 1, $sformatf("frame of slot 6 answered %0d times", answers));
+    end_test();
+  endtask
+
+  // Without HARQ. Jobs 700 and 701 are decoded and hold both contexts,
+  // because their packets wait for room. Normal job 703 times out while the
+  // queue is full, and its frame reaches the stream head while urgent job
+  // 704 awaits its frame. The PREEMPTED drop takes the place of the waiting
+  // FRAME_MISSING record.
+  task automatic test_own_record_drop();
+    int head_edge;
+    int room_edge;
+    begin_test("preempted drop of a timed-out job");
+    fill_cpl_queue(700);
+
+    // Contexts held by decoded jobs
+    put_desc(2, 0, 0, 700);
+    put_desc(2, 1, 0, 701);
+    send_frame(0, 0);
+    send_frame(1, 0);
+    wait_decodes(2);
+    cycles(dec_time + 20);
+    check(stat.ctx_busy == 2'b11 && !dec_busy && out_log.size() == 0,
+          "contexts not held by decoded jobs");
+
+    // Normal job timed out, urgent job waiting, then the late frame
+    put_desc(1, 3, 0, 703);
+    wait_own_expiry(3, 703);
+    entry_edge[4] = -1;
+    put_desc(0, 4, 0, 704);
+    wait_entry(4);
+    cycles(4);
+    check(entry_edge[4] >= 0 && u_dut.u_table.urgent_waiting[4], "tag 704 not waiting as urgent");
+    send_frame(3, 0);
+    send_frame(4, 0);
+    wait_own_head(3, 703, head_edge);
+    hold_own_answer(3, 4, room_edge);
+
+    // Records and answers after the room
+    wait_cpl(8, 2000);
     wait_idle();
     cycles(10);
-    i = act_index(6);
-    check(i >= 0, "frame of slot 6 never answered");
-    if (i >= 0) begin
-      check(act_log[i].act == FRM_DROP, $sformatf(
-            "frame of slot 6 answered %s", act_log[i].act.name()));
-      record_edge = cpl_at(606);
-      drop_late   = act_edge_log[i] - room_edge - HoldTimeout;
-      check(act_edge_log[i] > record_edge && drop_late >= 0 && drop_late <= LateSlack, $sformatf(
-            "frame of slot 6 dropped at edge %0d, record of tag 606 at edge %0d, room at edge %0d",
-            act_edge_log[i],
-            record_edge,
-            room_edge
-            ));
+    expect_cpl(703, ST_PREEMPTED, 3);
+    expect_cpl(700, ST_OK, 0);
+    expect_cpl(701, ST_OK, 1);
+    expect_cpl(704, ST_OK, 4);
+    check(count_cpl(703) == 1, "tag 703 not completed exactly once");
+    check(cpl_log.size() == 8, $sformatf("%0d records, expected 8", cpl_log.size()));
+    for (int k = 0; k < 5 && k < cpl_log.size(); k++) begin
+      check(cpl_log[k].tag == 32'(k < 4 ? 712 + k : 703), $sformatf(
+            "record %0d tag %0d", k, cpl_log[k].tag));
     end
-    check(drops_seen == 1 && u_csr.cnt_drops_q == 1, $sformatf(
-          "%0d frames counted as drops, CNT_DROPS %0d", drops_seen, u_csr.cnt_drops_q));
+    expect_answer(3, FRM_DROP, 703, room_edge);
+    expect_taken_in_time(4);
+    end_test();
+  endtask
+
+  // Without HARQ. Jobs 800 and 801 are loaded with the decoder stopped, and
+  // the decode of 800 is offered, so only 801 can be preempted. Urgent job
+  // 804 times out while the queue is full, and its frame then preempts 801
+  // in place of the waiting FRAME_MISSING record. Job 805 sends no frame.
+  task automatic test_own_record_preempt();
+    int head_edge;
+    int room_edge;
+    int i;
+    begin_test("preempting frame of a timed-out urgent job");
+    fill_cpl_queue(800);
+
+    // Contexts held by loaded jobs
+    set_dec(1'b0);
+    put_desc(2, 0, 0, 800);
+    put_desc(2, 1, 0, 801);
+    send_frame(0, 0);
+    send_frame(1, 0);
+    cycles(100);
+    check(stat.ctx_busy == 2'b11 && act_index(1) >= 0 && dec_log.size() == 0,
+          "contexts not held by loaded jobs");
+
+    // Urgent job timed out, a job without a frame, then the late frame
+    put_desc(0, 4, 0, 804);
+    wait_own_expiry(4, 804);
+    entry_edge[5] = -1;
+    put_desc(1, 5, 0, 805);
+    wait_entry(5);
+    check(entry_edge[5] >= 0, "tag 805 not taken");
+    send_frame(4, 0);
+    wait_own_head(4, 804, head_edge);
+    hold_own_answer(4, 5, room_edge);
+
+    // Decoder started once the head frame is answered
+    for (int t = 0; t < 1000 && act_index(4) < 0; t++) @(negedge clk_i);
+    set_dec(1'b1);
+    wait_cpl(8, 2000);
+    wait_idle();
+    cycles(10);
+    expect_cpl(801, ST_PREEMPTED, 1);
+    expect_cpl(800, ST_OK, 0);
+    expect_cpl(804, ST_OK, 4);
+    expect_cpl(805, ST_FRAME_MISSING, 5);
+    check(count_cpl(804) == 1, "tag 804 not completed exactly once");
+    check(cpl_log.size() == 8, $sformatf("%0d records, expected 8", cpl_log.size()));
+    for (int k = 0; k < 5 && k < cpl_log.size(); k++) begin
+      check(cpl_log[k].tag == 32'(k < 4 ? 812 + k : 801), $sformatf(
+            "record %0d tag %0d", k, cpl_log[k].tag));
+    end
+    expect_answer(4, FRM_ACCEPT, 801, room_edge);
+    i = act_index(4);
+    if (i >= 0) check(!act_log[i].ctx_off && act_log[i].ctx, "frame of slot 4 not in context 1");
+    check(4 inside {dec_log}, "urgent job 804 not decoded");
+    expect_missing_after_hold(805, 5);
     end_test();
   endtask
 
@@ -4527,6 +4677,8 @@ module tb;
     if (!HAS_HARQ) begin
       test_preempt_drop_held();
       test_preempt_accept_held();
+      test_own_record_drop();
+      test_own_record_preempt();
     end
     test_code_write_validation();
     test_doorbell_fetch();
