@@ -335,9 +335,11 @@ module erw_jobq_table
                   (!head_push || head_room);
   assign accept = decide && head_act == HEAD_ACCEPT;
 
-  // Unmatched frames age, frames that wait for a context do not. The high
-  // half steps from a registered all-ones flag of the low half, and the two
-  // flags together mark saturation.
+  // Unmatched frames age, and so does the frame of a job whose own timeout
+  // record waits, because that frame matches no job once the record enters
+  // and its wait counts from its arrival. Other frames that wait for a
+  // context do not age. The high half steps from a registered all-ones flag
+  // of the low half, and the two flags together mark saturation.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_wait_q           <= '0;
@@ -347,7 +349,8 @@ module erw_jobq_table
       head_wait_q           <= '0;
       head_wait_low_full_q  <= 1'b0;
       head_wait_high_full_q <= 1'b0;
-    end else if (!head_matched && !(head_wait_low_full_q && head_wait_high_full_q)) begin
+    end else if ((!head_matched || head_pending) &&
+                 !(head_wait_low_full_q && head_wait_high_full_q)) begin
       head_wait_q[WaitHalf-1:0] <= head_wait_q[WaitHalf-1:0] + 1'b1;
       head_wait_low_full_q      <= head_wait_q[WaitHalf-1:0] == HalfNearFull;
       if (head_wait_low_full_q) begin

@@ -3375,6 +3375,79 @@ module tb;
     end_test();
   endtask
 
+  // Without HARQ. Jobs 700 and 701 are decoded and hold both contexts, and
+  // normal job 703 times out while the queue is full. Its frame then waits
+  // at the stream head for a context, with no urgent job waiting. Once room
+  // is given the FRAME_MISSING record enters, and the frame, which has waited
+  // longer than the frame timeout, is dropped and counted at once.
+  task automatic test_own_record_ctx_wait();
+    int head_edge;
+    int room_edge;
+    int record_edge;
+    int held;
+    int i;
+    begin_test("frame of a timed-out job waiting for a context");
+    fill_cpl_queue(700);
+
+    // Contexts held by decoded jobs
+    put_desc(2, 0, 0, 700);
+    put_desc(2, 1, 0, 701);
+    send_frame(0, 0);
+    send_frame(1, 0);
+    wait_decodes(2);
+    cycles(dec_time + 20);
+    check(stat.ctx_busy == 2'b11 && !dec_busy && out_log.size() == 0,
+          "contexts not held by decoded jobs");
+
+    // Timed-out job, then its late frame
+    put_desc(1, 3, 0, 703);
+    wait_own_expiry(3, 703);
+    send_frame(3, 0);
+    wait_own_head(3, 703, head_edge);
+    held = 0;
+    repeat (HoldCycles) begin
+      @(negedge clk_i);
+      if (frm_head_valid && int'(frm_slot) == 3 && u_dut.u_table.ctx_wait &&
+          u_dut.u_table.head_pending) begin
+        held++;
+      end
+    end
+    check(held == HoldCycles, $sformatf(
+          "frame of slot 3 waited for a context with its own record %0d of %0d cycles",
+          held,
+          HoldCycles
+          ));
+    auto_consume = 1'b1;
+    room_edge    = int'(cycle);
+
+    // Record, then the drop of the frame for no job
+    wait_cpl(7, 4000);
+    wait_idle();
+    cycles(10);
+    expect_cpl(703, ST_FRAME_MISSING, 3);
+    expect_cpl(700, ST_OK, 0);
+    expect_cpl(701, ST_OK, 1);
+    check(count_cpl(703) == 1, "tag 703 not completed exactly once");
+    record_edge = cpl_at(703);
+    i           = act_index(3);
+    check(i >= 0, "frame of slot 3 never answered");
+    if (i >= 0) begin
+      check(act_log[i].act == FRM_DROP && act_edge_log[i] >= room_edge &&
+            act_edge_log[i] <= record_edge + 4, $sformatf(
+            "frame of slot 3 answered %s at edge %0d, its job's record at edge %0d",
+            act_log[i].act.name(),
+            act_edge_log[i],
+            record_edge
+            ));
+    end
+    check(drops_seen == 1 && u_csr.cnt_drops_q == 1, $sformatf(
+          "%0d frames counted as drops, CNT_DROPS %0d, expected 1",
+          drops_seen,
+          u_csr.cnt_drops_q
+          ));
+    end_test();
+  endtask
+
   // Without HARQ. Jobs 800 and 801 are loaded with the decoder stopped, and
   // the decode of 800 is offered, so only 801 can be preempted. Urgent job
   // 804 times out while the queue is full, and its frame then preempts 801
@@ -4679,6 +4752,7 @@ module tb;
       test_preempt_accept_held();
       test_own_record_drop();
       test_own_record_preempt();
+      test_own_record_ctx_wait();
     end
     test_code_write_validation();
     test_doorbell_fetch();
