@@ -3412,11 +3412,10 @@ module tb;
         held++;
       end
     end
-    check(held == HoldCycles, $sformatf(
-          "frame of slot 3 waited for a context with its own record %0d of %0d cycles",
-          held,
-          HoldCycles
-          ));
+    check(
+      held == HoldCycles, $sformatf(
+      "frame of slot 3 waited for a context with its own record %0d of %0d cycles", held, HoldCycles
+      ));
     auto_consume = 1'b1;
     room_edge    = int'(cycle);
 
@@ -3432,19 +3431,18 @@ module tb;
     i           = act_index(3);
     check(i >= 0, "frame of slot 3 never answered");
     if (i >= 0) begin
-      check(act_log[i].act == FRM_DROP && act_edge_log[i] >= room_edge &&
-            act_edge_log[i] <= record_edge + 4, $sformatf(
-            "frame of slot 3 answered %s at edge %0d, its job's record at edge %0d",
-            act_log[i].act.name(),
-            act_edge_log[i],
-            record_edge
-            ));
+      check(
+        act_log[i].act == FRM_DROP && act_edge_log[i] >= room_edge &&
+            act_edge_log[i] <= record_edge + 4,
+        $sformatf(
+        "frame of slot 3 answered %s at edge %0d, its job's record at edge %0d",
+        act_log[i].act.name(),
+        act_edge_log[i],
+        record_edge
+        ));
     end
     check(drops_seen == 1 && u_csr.cnt_drops_q == 1, $sformatf(
-          "%0d frames counted as drops, CNT_DROPS %0d, expected 1",
-          drops_seen,
-          u_csr.cnt_drops_q
-          ));
+          "%0d frames counted as drops, CNT_DROPS %0d, expected 1", drops_seen, u_csr.cnt_drops_q));
     end_test();
   endtask
 
