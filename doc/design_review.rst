@@ -517,9 +517,10 @@ fails, what was built, its cost and the runs that cover it.
      - Each unit and tile releases its reset through one register stage of
        its own behind the block's two, so the release is a one-cycle path
        inside its layout, where recovery and removal are timed.
-     - Every unit leaves reset a cycle later, so the readies rise at the
-       fourth rising edge after ``rst_ni`` rises (interface specification,
-       section 3). The equivalence step runs with plain controls, and in
+     - Every unit leaves reset a cycle later, so the AXI4-Lite readies rise
+       at the fourth rising edge after ``rst_ni`` rises, and the first input
+       frame reaches the stream head at the fifth at the earliest (interface
+       specification, section 3). The equivalence step runs with plain controls, and in
        simulation a unit whose reset starts low takes it at the first clock
        edge (section 5 of the README).
      - recovery and removal in ``make pnr-<unit>``; ``make netlist-reset``

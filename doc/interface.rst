@@ -101,9 +101,12 @@ output stream drives them on every beat.
 
 While ``rst_ni`` is low, and for three clock cycles after it rises, every
 valid and ready output of the block is low, so no port accepts or offers a
-transfer. The AXI4-Lite readies and ``s_axis_tready_o`` rise at the fourth
-rising edge after ``rst_ni`` rises, so the first transfer can be accepted at
-the fifth.
+transfer. The AXI4-Lite readies rise at the fourth rising edge after
+``rst_ni`` rises, so the first AXI4-Lite transfer can be accepted at the
+fifth. ``s_axis_tready_o`` stays low until the first frame is answered
+(section 8.3). A frame whose first beat is offered for the fifth edge reaches
+the stream head at that edge.
+
 A reset abandons every job, frame, ring pointer and counter. Registers and
 the code table return to their reset values (the code table entries become
 invalid). An input frame that was partly received before the reset is not
@@ -291,9 +294,11 @@ costs 0, hard decision 0).
 Every position that a frame does not carry is written before the frame's
 first symbol: the punctured and shortened positions, then, when E < L, the
 unsent positions. The frame's symbols follow in frame order. Fill is written
-at up to 16 GF(4) or 2 GF(32) positions per cycle. The intake can take the
-first four beats of a frame meanwhile, and it then holds the input stream
-until the fill is written.
+at up to 16 GF(4) or 2 GF(32) positions per cycle. While the fill of an
+accepted decode frame is written, the intake takes the frame's beats as it
+has room for them, except the beat that completes the E symbols, which it
+takes only after the fill is written. No fill is therefore left to write
+after the last input beat, whatever E, S, P and k0 are.
 
 With HARQ built, the running sum of a position can start from a HARQ process
 vector instead (section 8.7).
@@ -644,15 +649,17 @@ the job table whose slot equals ``TUSER[3:0]``, whose sequence number equals
 ``TUSER[7:4]`` and which awaits its frame. A frame whose slot holds a waiting
 job with another sequence number is dropped at once when its number is older,
 that is when (job seq − frame seq) mod 16 is 1 to 7. Otherwise a frame that
-matches no job waits at the head of the stream. When it has waited for the
-frame timeout it is dropped and counted. The wait counts from the edge at
-which the frame reaches the stream head. That is the edge F that takes its
-first beat, or the edge after the one at which the intake ends the frame
-before it (section 9) when that is later, and the frame is dropped
-FRAME_TIMEOUT + 1 edges after it. The block takes the first beat of the frame
-at the head of the stream to read its ``TUSER``, so a frame that waits there,
-for a job, a context, the encoder or room for a record, has had its first beat
-taken at the port and waits from its second beat on.
+matches no job waits at the head of the stream, and it is dropped and counted
+FRAME_TIMEOUT + 1 edges after the edge F at which it reached the head.
+
+The block reads ``TUSER`` of a frame's first beat while that beat waits at
+the port, and it holds ``s_axis_tready_o`` low until it has answered the
+frame by accepting or dropping it. A frame that waits at the stream head,
+for a job, a context, the encoder or room for a record, therefore has none
+of its beats taken, and its first beat is taken after the answer. The frame
+reaches the stream head at edge F, the first edge that samples ``TVALID``
+high with its first beat at the port, or the edge after the one at which the
+intake ends the frame before it (section 9) when that is later.
 
 A job whose frame has not started within the frame timeout completes with
 status ``FRAME_MISSING``. The timer of a job starts at the third edge after
@@ -674,6 +681,10 @@ ring keeps slots held.
 A frame of an invalid job is consumed and dropped, and the job completes with
 ``DESC_INVALID`` when the drop is decided. If the frame does not arrive within
 the frame timeout, the job completes with ``DESC_INVALID`` at the timeout.
+A frame that reaches the stream head after that timeout, while the job's
+``DESC_INVALID`` record still waits to enter the internal completion queue,
+is dropped at once and not counted in ``CNT_DROPS``, and the job completes
+once, with the record that waits.
 
 8.4 Contexts and priority
 -------------------------
@@ -710,7 +721,8 @@ became ready in the same cycle are served by increasing slot.
 A context that is free is given out in this order:
 
 1. To an urgent job whose frame is being written into its process only. From
-   the frame's first beat the job reserves the next context that comes free.
+   the acceptance of its frame the job reserves the next context that comes
+   free.
    A context taken this way stays reserved until the frame ends and is then
    loaded.
 2. To the first ready job, unless a frame starts in the same cycle whose class
@@ -744,10 +756,19 @@ edge, and a job ended by the answer to a frame head (a frame of an invalid job
 dropped, a job preempted in a build without HARQ) at the edge that begins the
 cycle of the answer. Records enter the internal completion queue one per cycle
 in that order, those of jobs that complete at one edge in the order of
-section 11. An answer that ends a job is given only when the queue has room
-for its record and no record of a job that completed earlier waits to enter
-it. A job whose frame is taken before the record of its timeout enters the
-queue does not time out.
+section 11. An answer that pushes a record is given only when the queue has
+room for that record and no record of another job that completed earlier
+waits to enter it. The waiting timeout record of the head job itself never
+holds back the answer to its frame. A frame of an invalid job whose
+``DESC_INVALID`` record waits is dropped at once without a record (section
+8.3). A valid job whose frame is answered before the record of its timeout
+enters the queue does not time out, and its ``FRAME_MISSING`` record is
+withdrawn. Without HARQ, the answer can still push a record. When the frame
+is dropped for a waiting urgent job, the job's ``PREEMPTED`` record takes the
+place of the withdrawn one. When the frame starts by preempting another
+job's context, the ``PREEMPTED`` record of that job does, and the head job is
+decoded. Either answer waits for room and for earlier records of other jobs
+as above.
 
 Let T be the rising edge at which the write response of a record is accepted
 (``BVALID`` and ``BREADY`` both high). The completion ring's ``RING_TAIL``,
@@ -988,11 +1009,12 @@ takes
   T_enc = (nb − mb)·max(mb, ceil(Z·w / 256)) + 3·mb + ceil((N − S)·w / 256) + 22 cycles
 
 at most, counted to the edge that takes the last beat of its packet, while
-no decode reads code table rows. The count starts at the edge that takes the
-first beat of its frame, or at the third edge after the one at which its
-descriptor is taken into the job table (section 8.1) when that is later. The
-job queue checks a new descriptor in the cycles up to that edge and answers a
-frame head for it only then, as for a first beat taken at that edge.
+no decode reads code table rows. The count starts at the edge F at which its
+frame reaches the stream head (section 8.3), or at the third edge after the
+one at which its descriptor is taken into the job table (section 8.1) when
+that is later. The job queue checks a new descriptor in the cycles up to that
+edge, so it answers a frame head for the job no earlier than the cycle after
+it, as for a frame that reaches the head there.
 
 The first term gives each block column of the information part one cycle per
 block, present or absent, or ceil(Z·w / 256) cycles when that is more,
@@ -1012,8 +1034,8 @@ alone from its first input beat to its last output beat.
      - Description
    * - Head decision
      - 1
-     - The job queue answers the frame head in the cycle after the edge that
-       takes its first beat.
+     - The job queue answers the frame head in the cycle after the edge at
+       which the frame reaches the stream head.
    * - Encoder start
      - 1
      - The intake registers the encoder start from the answer.
@@ -1026,8 +1048,8 @@ alone from its first input beat to its last output beat.
        frame length in beats.
    * - Input ready
      - 1
-     - The encoder's input ready leaves a register, so the first beat, held
-       in the intake, is taken one cycle after setup.
+     - The encoder's input ready leaves a register, so the encoder takes the
+       first beat one cycle after setup.
    * - Output FIFO
      - 1
      - Every beat of the packet passes the output stream's FIFO before the
@@ -1110,11 +1132,9 @@ frame without error. These edges hold while no earlier completion waits
 The intake ends a frame, with or without a length error, no later than the
 table below gives. The edges are counted from the edge that takes the beat
 with ``TLAST`` at the port, or from the edge that ends the cycle in which the
-frame head is answered when that is later. A decode frame of at most four
-beats can be taken whole while the intake still writes its fill (section 6).
-The bound of a longer decode frame comes from repeats over a buffer of eight
-positions, because a repeated symbol waits for the write of the symbol before
-it at the same position.
+frame head is answered when that is later. The bound of a decode frame comes
+from repeats over a buffer of eight positions, because a repeated symbol
+waits for the write of the symbol before it at the same position.
 
 .. list-table:: Frame end
    :header-rows: 1
@@ -1122,12 +1142,9 @@ it at the same position.
    * - Frame
      - Default build
      - Minimum build
-   * - decode, more than four beats
+   * - decode
      - 240
      - 80
-   * - decode, at most four beats
-     - 546
-     - 269
    * - dropped
      - 2
      - 2
@@ -1312,13 +1329,13 @@ and their registers to release 1.0.
 
 Bit 2 + c of ``STATUS`` rises at the edge at which context c is given to a
 job. For a frame that goes straight into the context, that is the edge that
-answers its frame head, the edge after the one that takes its first beat when
-the job already awaits it. For a ready or reserving job it is the edge of its
-claim (section 8.4). The bit falls at the edge at which the job's completion
-record enters the internal completion queue, which is at the earliest the
-second edge after the one that takes the last beat of its packet. For a
-context reserved by a frame that ends with a length error, the bit falls at
-the end of that frame.
+answers its frame head, the edge after the one at which the frame reaches the
+stream head when the job already awaits it. For a ready or reserving job it
+is the edge of its claim (section 8.4). The bit falls at the edge at which
+the job's completion record enters the internal completion queue, which is
+at the earliest the second edge after the one that takes the last beat of its
+packet. For a context reserved by a frame that ends with a length error, the
+bit falls at the end of that frame.
 
 Ring index r is 0 urgent, 1 normal, 2 background and 3 completion. A write to
 ``RING_BASE`` or ``RING_SIZE`` while ``CTRL.ENABLE`` is set gets SLVERR and
