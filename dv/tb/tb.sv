@@ -1019,7 +1019,9 @@ module tb;
   endtask
 
   // A write, a read and one input beat, each offered first at the fifth edge
-  // after the reset ends and each to be taken at that edge
+  // after the reset ends. The write and the read are taken at that edge. The
+  // frame reaches the stream head there, because the intake waits at the
+  // head from the reset on, and its beat waits for the frame's answer.
   task automatic first_edge_access(input logic [15:0] write_addr, input logic [31:0] write_data,
                                    input logic [15:0] read_addr, input logic [31:0] read_data,
                                    input logic [31:0] read_mask, input beat_t beat);
@@ -1082,11 +1084,7 @@ module tb;
     beat_edge = 0;
     b_edge    = 0;
     r_edge    = 0;
-    for (
-      int i = 0;
-      i < FIRST_TRANSFER_WAIT && rst_n && (b_edge == 0 || r_edge == 0 || beat_edge == 0);
-      i++
-    ) begin
+    for (int i = 0; i < FIRST_TRANSFER_WAIT && rst_n && (b_edge == 0 || r_edge == 0); i++) begin
       @(posedge clk);
       if (i == 0) begin
         gaps_percent = gaps;
@@ -1146,9 +1144,10 @@ module tb;
     read_busy = 1'b0;
     if (aw_edge != 0 && w_edge != 0) note_register_write(write_addr, write_data);
 
-    // Every transfer taken at the fifth edge and answered
+    // The register transfers taken at the fifth edge and answered, and the
+    // frame at the stream head from that edge with its beat not yet taken
     info($sformatf(
-         "reset ended at edge %0d, transfers offered at %0d, taken at aw %0d w %0d ar %0d beat %0d",
+         "reset ended at edge %0d, transfers offered at %0d, taken at aw %0d w %0d ar %0d, beat taken at %0d (0 while it waits)",
          release_cycle,
          offer_edge,
          aw_edge,
@@ -1156,16 +1155,28 @@ module tb;
          ar_edge,
          beat_edge
          ));
-    if (aw_edge != offer_edge || w_edge != offer_edge || ar_edge != offer_edge ||
-        beat_edge != offer_edge) begin
+    if (aw_edge != offer_edge || w_edge != offer_edge || ar_edge != offer_edge) begin
       fail($sformatf(
-           "line %0d: transfers offered at the fifth edge after the reset (%0d) taken at aw %0d w %0d ar %0d beat %0d",
+           "line %0d: transfers offered at the fifth edge after the reset (%0d) taken at aw %0d w %0d ar %0d",
            line_no,
            offer_edge,
            aw_edge,
            w_edge,
-           ar_edge,
-           beat_edge
+           ar_edge
+           ));
+    end
+    if (beat_edge == offer_edge) begin
+      fail($sformatf(
+           "line %0d: input beat taken at the fifth edge after the reset (%0d), at which its frame only reaches the stream head",
+           line_no,
+           offer_edge
+           ));
+    end
+    if (port_frames.size() != 1 || port_frames[0].head_lo != longint'(offer_edge) ||
+        port_frames[0].head_hi != longint'(offer_edge)) begin
+      fail($sformatf(
+           "testbench: the frame offered at the fifth edge after the reset (%0d) is not placed at the stream head there",
+           offer_edge
            ));
     end
     if (b_edge == 0 || r_edge == 0) begin
@@ -1450,23 +1461,25 @@ module tb;
          ));
   endfunction
 
-  // A job is in flight at an edge from the first beat of its frame until its
-  // record. A job whose frame is not known counts as in flight until its
-  // record, because its frame may have started before the edge.
+  // A job is in flight at an edge from the edge at which its frame reaches
+  // the stream head until its record. A job whose frame is not known counts
+  // as in flight until its record, because its frame may have started
+  // before the edge.
   function automatic bit in_flight(input int index, input longint edge_cycle);
     if (exps[index].rec_seen && exps[index].rec_cycle >= 0 &&
         exps[index].rec_cycle <= edge_cycle) begin
       return 1'b0;
     end
-    return exps[index].in_cycle < 0 || exps[index].in_cycle < edge_cycle;
+    return exps[index].in_head < 0 || exps[index].in_head < edge_cycle;
   endfunction
 
-  // To the edge that takes the last output beat, from the edge that takes the
-  // first beat of the frame or from the third edge after the descriptor's
-  // read data beat when that is later. The descriptor must have met the
-  // conditions under which it is taken at the edge after that beat. The job
-  // must be alone, its frame offered without gaps and the sink ready from
-  // its first input beat on.
+  // To the edge that takes the last output beat, from the edge at which the
+  // frame reaches the stream head or from the third edge after the
+  // descriptor's read data beat when that is later. The descriptor must have
+  // met the conditions under which it is taken at the edge after that beat.
+  // The job must be alone, so the intake waits at the head and the frame
+  // reaches it at the first edge that samples its first beat valid. The
+  // frame must be offered without gaps and the sink ready from that edge on.
   function automatic void check_enc_time(input string label, input logic [31:0] tag,
                                          input int bound);
     int     index;
@@ -1474,7 +1487,7 @@ module tb;
     longint start;
     longint taken;
     index = find_tag(tag);
-    if (index < 0 || !exps[index].pkt_seen || exps[index].in_cycle < 0) begin
+    if (index < 0 || !exps[index].pkt_seen || exps[index].in_head < 0) begin
       fail($sformatf("measure_enc %s: no frame and packet for tag %0h", label, tag));
       return;
     end
@@ -1483,14 +1496,15 @@ module tb;
       return;
     end
     entry = longint'(entry_data_cycle[tag]) + 1;
-    start = exps[index].in_cycle > entry + 2 ? exps[index].in_cycle : entry + 2;
+    start = exps[index].in_head > entry + 2 ? exps[index].in_head : entry + 2;
     taken = longint'(exps[index].pkt_cycle) - start;
     $display("MEASURE %s %0d bound %0d", label, taken, bound);
     info($sformatf(
-         "%s: tag %0h descriptor taken at %0d, first input beat at %0d, last output beat at %0d",
+         "%s: tag %0h descriptor taken at %0d, frame at the stream head at %0d, first input beat at %0d, last output beat at %0d",
          label,
          tag,
          entry,
+         exps[index].in_head,
          exps[index].in_cycle,
          exps[index].pkt_cycle
          ));
@@ -1506,13 +1520,13 @@ module tb;
            ));
     end
     foreach (exps[i]) begin
-      if (i != index && in_flight(i, exps[index].in_cycle)) begin
+      if (i != index && in_flight(i, exps[index].in_head)) begin
         fail($sformatf(
-             "measure_enc %s: tag %0h in flight at the first input beat of tag %0h (edge %0d)",
+             "measure_enc %s: tag %0h in flight when the frame of tag %0h reaches the stream head (edge %0d)",
              label,
              exps[i].tag,
              tag,
-             exps[index].in_cycle
+             exps[index].in_head
              ));
       end
     end
@@ -1524,7 +1538,7 @@ module tb;
            exps[index].in_gaps
            ));
     end
-    if (longint'(exps[index].pkt_sink_low) > exps[index].in_cycle) begin
+    if (longint'(exps[index].pkt_sink_low) > exps[index].in_head) begin
       fail($sformatf(
            "measure_enc %s: sink not ready at edge %0d, inside the count of tag %0h",
            label,
@@ -1548,7 +1562,8 @@ module tb;
   // Consecutive jobs from a to b, each packet the next on the stream. Each
   // frame after the first must be waiting at the stream head when the packet
   // before it ends, its first beat offered before that edge, and both
-  // streams must be ready from the first beat of the earlier frame on.
+  // streams must be ready from the edge at which the earlier frame reaches
+  // the stream head on.
   function automatic void check_enc_pairs(input string label, input logic [31:0] first_tag,
                                           input logic [31:0] last_tag, input int bound);
     int     first;
@@ -1565,7 +1580,7 @@ module tb;
       return;
     end
     for (int i = first; i <= last; i++) begin
-      if (!exps[i].pkt_seen || exps[i].in_cycle < 0) begin
+      if (!exps[i].pkt_seen || exps[i].in_head < 0) begin
         fail($sformatf("measure_enc_pairs %s: no frame and packet for tag %0h", label, exps[i].tag
              ));
         return;
@@ -1616,9 +1631,9 @@ module tb;
              exps[i].in_gaps
              ));
       end
-      if (longint'(exps[i].pkt_sink_low) > exps[i-1].in_cycle) begin
+      if (longint'(exps[i].pkt_sink_low) > exps[i-1].in_head) begin
         fail($sformatf(
-             "measure_enc_pairs %s: sink not ready at edge %0d, between the first input beat of tag %0h and the last output beat of tag %0h",
+             "measure_enc_pairs %s: sink not ready at edge %0d, between the edge at which the frame of tag %0h reaches the stream head and the last output beat of tag %0h",
              label,
              exps[i].pkt_sink_low,
              exps[i-1].tag,
@@ -1634,9 +1649,9 @@ module tb;
     end
   endfunction
 
-  // The block takes the first beat of a frame at the stream head to read its
-  // TUSER, so an encode frame that waits for the encoder waits from its
-  // second beat on
+  // No beat of a frame is taken before the block answers it, so an encode
+  // frame that waits for the encoder has its first beat taken after the
+  // packet before it ends
   function automatic void check_after(input logic [31:0] first, input logic [31:0] next);
     int a;
     int b;
@@ -1644,22 +1659,20 @@ module tb;
     b = find_tag(next);
     if (a < 0 || b < 0 || !exps[a].pkt_seen || !exps[b].pkt_seen || exps[b].in_cycle < 0) begin
       fail($sformatf("frame_after: no packets and frame for tags %0h and %0h", first, next));
-    end else if (exps[b].in_second_cycle < 0) begin
-      info($sformatf("tag %0h has a frame of one beat, which waits inside the block", next));
-    end else if (exps[b].in_second_cycle <= longint'(exps[a].pkt_cycle)) begin
+    end else if (exps[b].in_cycle <= longint'(exps[a].pkt_cycle)) begin
       fail($sformatf(
-           "frame_after: second beat of tag %0h taken at edge %0d, the last output beat of tag %0h at edge %0d",
+           "frame_after: first beat of tag %0h taken at edge %0d, the last output beat of tag %0h at edge %0d",
            next,
-           exps[b].in_second_cycle,
+           exps[b].in_cycle,
            first,
            exps[a].pkt_cycle
            ));
     end else begin
       after_checked++;
       info($sformatf(
-           "tag %0h second beat %0d edges after the last output beat of tag %0h",
+           "tag %0h first beat %0d edges after the last output beat of tag %0h",
            next,
-           exps[b].in_second_cycle - longint'(exps[a].pkt_cycle),
+           exps[b].in_cycle - longint'(exps[a].pkt_cycle),
            first
            ));
     end
@@ -1668,21 +1681,6 @@ module tb;
   // ===========================================================================
   // Frames waiting at the stream head
   // ===========================================================================
-
-  // First edge at which the second beat of a frame was offered and not
-  // taken, keyed by the edge that took the frame's first beat
-  longint unsigned second_held_from[longint unsigned];
-
-  always @(posedge clk) begin
-    int last;
-    last = port_frames.size() - 1;
-    if (rst_n && s_axis_tvalid && !s_axis_tready && port_in_frame && last >= 0 &&
-        port_frames[last].beats == 1) begin
-      longint unsigned first;
-      first = beat_edges[port_frames[last].first];
-      if (!second_held_from.exists(first)) second_held_from[first] = cycle;
-    end
-  end
 
   logic   [31:0] head_wait_tag    [$];
   int            head_wait_margin [$];
@@ -1707,7 +1705,7 @@ module tb;
     end
   end
 
-  // Frame of a job, with two beats or more
+  // Frame of a job, answered by the end of the test
   function automatic int head_frame(input string command, input logic [31:0] tag,
                                     output longint data);
     int frame;
@@ -1718,7 +1716,10 @@ module tb;
     end
     data  = longint'(entry_data_cycle[tag]);
     frame = job_frame(jobs_by_tag[tag], data);
-    if (frame < 0) fail($sformatf("%s: no frame of two beats or more for tag %0h", command, tag));
+    if (frame < 0 || port_frames[frame].first < 0) begin
+      fail($sformatf("%s: no frame answered for tag %0h", command, tag));
+      return -1;
+    end
     return frame;
   endfunction
 
@@ -1727,9 +1728,8 @@ module tb;
   function automatic void check_head_wait(input logic [31:0] tag, input int margin);
     longint data;
     longint expiry;
+    longint head;
     longint first;
-    longint second;
-    longint held;
     int     frame;
     frame = head_frame("head_wait", tag, data);
     if (frame < 0) return;
@@ -1749,25 +1749,23 @@ module tb;
            ));
       return;
     end
+    head   = head_latest(frame);
     first  = beat_edge(frame, 1);
-    second = beat_edge(frame, 2);
-    held   = second_held_from.exists(first) ? longint'(second_held_from[first]) : second;
     expiry = data + longint'(frame_timeout) + 4;
     info($sformatf(
-         "tag %0h read data at edge %0d, timer would expire at %0d, first beat taken at %0d, second beat held from %0d and taken at %0d",
+         "tag %0h read data at edge %0d, timer would expire at %0d, frame at the stream head by %0d, first beat taken at %0d",
          tag,
          data,
          expiry,
-         first,
-         held,
-         second
+         head,
+         first
          ));
-    if (held > expiry || second < expiry + longint'(margin)) begin
+    if (head > expiry || first < expiry + longint'(margin)) begin
       fail($sformatf(
-           "head_wait: second beat of tag %0h held from edge %0d to %0d, not from edge %0d or before to %0d or after",
+           "head_wait: frame of tag %0h at the stream head from edge %0d with its first beat taken at %0d, not from edge %0d or before to %0d or after",
            tag,
-           held,
-           second,
+           head,
+           first,
            expiry,
            expiry + longint'(margin)
            ));
@@ -1930,6 +1928,18 @@ module tb;
          behind_count[DONE_ERROR]
          ));
     info($sformatf("%0d records checked against a frame at the stream head", head_checked));
+    info($sformatf(
+         "%0d first beats taken, %0d of them at an edge at which their frame could not yet be answered, %0d frames for no job checked against the frame timeout",
+         heads_taken,
+         heads_early,
+         no_job_checked
+         ));
+    info($sformatf(
+         "%0d last beats by E checked against the fill, %0d offered before the fill could end, %0d taken before it",
+         fill_checked,
+         fill_held,
+         fill_early
+         ));
     if (held_expected >= 0 && (held_count < held_expected ||
                                behind_count[DONE_DECODE] < behind_expected[DONE_DECODE] ||
                                behind_count[DONE_ENCODE] < behind_expected[DONE_ENCODE] ||
@@ -1947,7 +1957,7 @@ module tb;
            ));
     end
     if (after_first.size() > 0 && after_checked == 0) begin
-      fail("frame_after: no frame of two beats or more was checked");
+      fail("frame_after: no frame was checked");
     end
     info($sformatf(
          "%0d records, %0d packets, %0d frames sent, %0d descriptor reads",
@@ -2157,8 +2167,8 @@ module tb;
           entry.pkt_sink_low    = 0;
           entry.latency         = -1;
           entry.in_offer_cycle  = -1;
+          entry.in_head         = -1;
           entry.in_cycle        = -1;
-          entry.in_second_cycle = -1;
           entry.in_gaps         = 0;
           entry.rec_latency     = -1;
           entry.rec_cycle       = -1;

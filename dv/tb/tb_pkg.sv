@@ -66,7 +66,8 @@ package tb_pkg;
   // held before the edge that takes it while it is offered and not taken,
   // and after that edge while the next beat is offered and not taken, up to
   // the first edge at which the stream is ready again. The gaps are the edges
-  // inside the frame at which the source offered no beat.
+  // inside the frame at which the source offered no beat. The head edge is
+  // the earliest edge at which the frame can have reached the stream head.
   typedef struct {
     logic [7:0]      tuser;
     longint unsigned cycle;
@@ -74,8 +75,8 @@ package tb_pkg;
     int              held_before;
     int              held_after;
     longint unsigned offer_cycle;
+    longint          head_cycle;
     longint unsigned start_cycle;
-    longint          second_cycle;
     int              gaps;
   } frame_end_t;
 
@@ -114,8 +115,8 @@ package tb_pkg;
     int              pkt_index;
     longint unsigned pkt_sink_low;
     longint          in_offer_cycle;
+    longint          in_head;
     longint          in_cycle;
-    longint          in_second_cycle;
     int              in_gaps;
     longint          latency;
     longint          rec_latency;
@@ -198,6 +199,10 @@ package tb_pkg;
   logic [31:0] timeout_before = 32'd65536;
   longint unsigned timeout_written = 0;
 
+  // Every FRAME_TIMEOUT value since the reset, with the edge of its write
+  longint unsigned timeout_edges[$];
+  logic [31:0] timeout_values[$];
+
   // Edge of the last halt
   longint unsigned halt_edge = 0;
 
@@ -230,6 +235,10 @@ package tb_pkg;
     frame_timeout    = 32'd65536;
     timeout_before   = 32'd65536;
     timeout_written  = cycle;
+    timeout_edges.delete();
+    timeout_values.delete();
+    timeout_edges.push_back(cycle);
+    timeout_values.push_back(frame_timeout);
     foreach (code_hdr[i]) code_hdr[i] = '0;
     live_jobs.delete();
   endfunction
@@ -245,6 +254,8 @@ package tb_pkg;
       timeout_before  = frame_timeout;
       frame_timeout   = {8'h0, data[23:0]};
       timeout_written = cycle;
+      timeout_edges.push_back(cycle);
+      timeout_values.push_back(frame_timeout);
     end
     if (addr < 16'h0040 || addr > 16'h007C) return;
     ring = int'(addr[5:4]);
@@ -478,8 +489,10 @@ package tb_pkg;
     logic [7:0]  tuser;
     bit          encode;
     bit          recorded;
+    longint      record_edge;
     logic [15:0] e;
     logic [15:0] s;
+    logic [15:0] p;
     logic [31:0] hdr;
   } job_t;
 
@@ -499,8 +512,10 @@ package tb_pkg;
     job.tuser               = desc[39:32];
     job.encode              = desc[44];
     job.recorded            = 1'b0;
+    job.record_edge         = -1;
     job.e                   = desc[79:64];
     job.s                   = desc[111:96];
+    job.p                   = desc[127:112];
     job.hdr                 = code_hdr[desc[43:40]];
     jobs_by_tag[desc[31:0]] = job;
   endfunction
@@ -597,7 +612,8 @@ package tb_pkg;
       last_q32     = code_q32[job.code];
       last_q_valid = 1'b1;
     end
-    jobs_by_tag[tag].recorded = 1'b1;
+    jobs_by_tag[tag].recorded    = 1'b1;
+    jobs_by_tag[tag].record_edge = longint'(cycle);
 
     // A later job may take the same slot and sequence number
     frame_done.delete(job.tuser);
@@ -709,9 +725,19 @@ package tb_pkg;
   localparam int DONE_ERROR = 2;
   localparam string DONE_NAMES[3] = '{"decode", "encode", "error"};
 
-  // Frames as the block delimits them, by TLAST, with the edge of each beat
+  // Frames as the block delimits them, by TLAST, each entered when its
+  // first beat is offered, with the edge that takes each beat and the first
+  // edge that samples it valid. A frame reaches the stream head at an edge
+  // from head_lo to head_hi. That edge samples its first beat valid, it
+  // comes after the edge that takes the last beat of the frame before and
+  // not before the fifth edge after a reset, and the intake has ended the
+  // frame before by FRAME_END_LIMIT edges after that last beat. First is
+  // the index of the first beat in beat_edges, -1 until it is taken.
   typedef struct {
     logic [7:0] tuser;
+    longint     offer;
+    longint     head_lo;
+    longint     head_hi;
     int         first;
     int         beats;
     bit         ended;
@@ -719,12 +745,24 @@ package tb_pkg;
 
   port_frame_t port_frames[$];
   longint unsigned beat_edges[$];
+  longint unsigned beat_offers[$];
   bit port_in_frame = 1'b0;
 
-  // A frame may wait at the stream head from its first beat until its second
-  // is taken, and a frame of one beat until the next frame starts. The frame
-  // timers stop only while a frame waits there.
-  bit head_may_wait = 1'b0;
+  // Longer than the intake takes to end any frame after its last beat
+  localparam int FRAME_END_LIMIT = 256;
+
+  // Edge that took the last beat with TLAST since the reset, -1 for none,
+  // and the fifth edge after the reset
+  longint last_tlast_edge = -1;
+  longint stream_open_edge = 0;
+
+  // Head answers and fills seen at the port
+  int heads_taken = 0;
+  int heads_early = 0;
+  int fill_checked = 0;
+  int fill_held = 0;
+  int fill_early = 0;
+  int no_job_checked = 0;
 
   // Frame timer of each live job, counted from the edge after its read data
   // beat over the edges at which no frame may wait at the head. The shortest
@@ -779,20 +817,19 @@ package tb_pkg;
   // job, before the frame counts as left there
   localparam int HEAD_GRACE = 8;
 
-  // Edges beyond the fill of a codeword before a frame whose first beat was
-  // taken is sure to be at the stream head
-  localparam int INTAKE_MARGIN = 16;
-
   // head_wait_after requests
   logic [31:0] after_wait_tag[$];
   logic [31:0] after_wait_job[$];
   int after_wait_cycles[$];
 
+  // Called at the edge that ends a reset
   function automatic void order_reset();
     port_frames.delete();
     beat_edges.delete();
-    port_in_frame = 1'b0;
-    head_may_wait = 1'b0;
+    beat_offers.delete();
+    port_in_frame    = 1'b0;
+    last_tlast_edge  = -1;
+    stream_open_edge = longint'(cycle) + 5;
     timers.delete();
     full_from.delete();
     full_until.delete();
@@ -801,22 +838,153 @@ package tb_pkg;
     head_left.delete();
   endfunction
 
-  function automatic void note_port_beat(input logic [7:0] tuser, input logic tlast);
-    int last;
-    if (!port_in_frame) begin
-      port_frame_t entry;
-      entry.tuser = tuser;
-      entry.first = beat_edges.size();
-      entry.beats = 0;
-      entry.ended = 1'b0;
-      port_frames.push_back(entry);
+  // Called by the source at the edge that drives the first beat of a frame,
+  // so the block samples it valid from the next edge on
+  function automatic void note_head_offer(input logic [7:0] tuser);
+    port_frame_t entry;
+    longint      valid;
+    valid         = longint'(cycle) + 1;
+    entry.tuser   = tuser;
+    entry.offer   = valid;
+    entry.head_lo = valid > stream_open_edge ? valid : stream_open_edge;
+    entry.head_hi = entry.head_lo;
+    if (last_tlast_edge >= 0 && last_tlast_edge + 1 > entry.head_lo) begin
+      entry.head_lo = last_tlast_edge + 1;
     end
+    if (last_tlast_edge >= 0 && last_tlast_edge + 1 + FRAME_END_LIMIT > entry.head_hi) begin
+      entry.head_hi = last_tlast_edge + 1 + FRAME_END_LIMIT;
+    end
+    entry.first = -1;
+    entry.beats = 0;
+    entry.ended = 1'b0;
+    port_frames.push_back(entry);
+  endfunction
+
+  // Offered is the first edge that sampled the beat valid
+  function automatic void note_port_beat(input logic [7:0] tuser, input logic tlast,
+                                         input longint unsigned offered);
+    int last;
     last = port_frames.size() - 1;
+    if (!port_in_frame && (last < 0 || port_frames[last].first >= 0 ||
+                           port_frames[last].tuser != tuser)) begin
+      fail($sformatf("testbench: first beat of frame %02h taken without its offer", tuser));
+      note_head_offer(tuser);
+      last = port_frames.size() - 1;
+    end
+    if (!port_in_frame) port_frames[last].first = beat_edges.size();
     beat_edges.push_back(cycle);
+    beat_offers.push_back(offered);
     port_frames[last].beats++;
     port_frames[last].ended = tlast;
     port_in_frame           = !tlast;
-    head_may_wait           = port_frames[last].beats < 2;
+    if (tlast) last_tlast_edge = longint'(cycle);
+    if (port_frames[last].beats == 1) check_head_answer(last);
+  endfunction
+
+  // The block answers a frame in the cycle after the edge at which it
+  // reaches the stream head at the earliest, and takes no beat of it before
+  // the answer
+  function automatic void check_head_answer(input int frame);
+    heads_taken++;
+    if (longint'(cycle) > port_frames[frame].head_lo) begin
+      check_no_job_drop(frame);
+      return;
+    end
+    heads_early++;
+    if (heads_early == 1) begin
+      fail($sformatf(
+           "first beat of frame %02h taken at edge %0d, valid from edge %0d, so the block took it before it could answer the frame at the stream head (edge %0d at the earliest)",
+           port_frames[frame].tuser,
+           cycle,
+           port_frames[frame].offer,
+           port_frames[frame].head_lo
+           ));
+    end
+  endfunction
+
+  // Latest edge at which the frame can have reached the stream head, before
+  // the answer that let its first beat be taken
+  function automatic longint head_latest(input int frame);
+    longint latest;
+    latest = port_frames[frame].head_hi;
+    if (port_frames[frame].first >= 0 && beat_edge(frame, 1) - 1 < latest) begin
+      latest = beat_edge(frame, 1) - 1;
+    end
+    return latest > port_frames[frame].head_lo ? latest : port_frames[frame].head_lo;
+  endfunction
+
+  // A frame may wait at the stream head from the first edge that samples its
+  // first beat valid up to the edge that takes that beat. The frame timers
+  // stop only while a frame waits there. A frame of one beat can end at the
+  // edge at which the next is offered, so the two last frames are looked at.
+  function automatic bit head_may_wait(input longint edge_no);
+    for (int i = port_frames.size() - 1; i >= 0 && i >= port_frames.size() - 2; i--) begin
+      if (port_frames[i].offer <= edge_no &&
+          (port_frames[i].first < 0 || edge_no <= beat_edge(i, 1))) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Least non-zero FRAME_TIMEOUT in force at some edge from one edge to
+  // another, 0 for none
+  function automatic longint least_timeout(input longint from, input longint to);
+    longint least;
+    least = 0;
+    foreach (timeout_values[i]) begin
+      if (longint'(timeout_edges[i]) > to) break;
+      if (i + 1 < timeout_edges.size() && longint'(timeout_edges[i+1]) <= from) continue;
+      least = longint'(shorter_timeout(least, timeout_values[i]));
+    end
+    return least;
+  endfunction
+
+  // A frame whose slot holds no job while it waits is a frame for no job,
+  // dropped FRAME_TIMEOUT + 1 edges after it reaches the stream head. That
+  // edge begins the cycle of the answer, so the first beat is taken at the
+  // edge after it at the earliest. A write of a shorter timeout ends the wait
+  // at once, allowed 8 edges from its write.
+  function automatic void check_no_job_drop(input int frame);
+    longint taken;
+    longint least;
+    longint last;
+    longint lo;
+    longint hi;
+    taken = longint'(cycle);
+    foreach (jobs_by_tag[tag]) begin
+      if (jobs_by_tag[tag].tuser[3:0] != port_frames[frame].tuser[3:0]) continue;
+      if (!entry_data_cycle.exists(tag)) continue;
+      if (longint'(entry_data_cycle[tag]) + 5 < stream_open_edge) continue;
+      if (longint'(entry_data_cycle[tag]) > taken) continue;
+      if (jobs_by_tag[tag].recorded && jobs_by_tag[tag].record_edge < port_frames[frame].head_lo) begin
+        continue;
+      end
+      return;
+    end
+    least = least_timeout(port_frames[frame].head_lo - 8, taken);
+    last  = longint'(timeout_values[timeout_values.size()-1]);
+    if (least == 0 || last == 0) return;
+    lo = port_frames[frame].head_lo + least + 2;
+    hi = port_frames[frame].head_hi + last + 1;
+    if (longint'(timeout_edges[timeout_edges.size()-1]) + 8 > hi) begin
+      hi = longint'(timeout_edges[timeout_edges.size()-1]) + 8;
+    end
+    hi = hi + 1 + TIMER_SLACK;
+    no_job_checked++;
+    if (taken < lo || taken > hi) begin
+      fail($sformatf(
+           "frame %02h for no job at the stream head from edge %0d to %0d, first beat taken at edge %0d, expected from %0d to %0d for a frame timeout of %0d to %0d",
+           port_frames[frame].tuser,
+           port_frames[frame].head_lo,
+           port_frames[frame].head_hi,
+           taken,
+           lo,
+           hi,
+           least,
+           last
+           ));
+    end
   endfunction
 
   function automatic longint unsigned shorter_timeout(input longint unsigned shortest,
@@ -845,7 +1013,7 @@ package tb_pkg;
     foreach (timers[tag]) begin
       timers[tag].shortest = shorter_timeout(timers[tag].shortest, frame_timeout);
       if (timers[tag].data_edge >= cycle) continue;
-      if (!head_may_wait) timers[tag].running++;
+      if (!head_may_wait(longint'(cycle))) timers[tag].running++;
       if (timers[tag].expired < 0 && timers[tag].timeout != 0 &&
           timers[tag].running >= timers[tag].timeout) begin
         timers[tag].expired = longint'(cycle);
@@ -877,14 +1045,15 @@ package tb_pkg;
     return (k * (job.hdr[0] ? 5 : 2) + 511) / 512;
   endfunction
 
-  // The job's frame is the first with its TUSER whose second beat was taken
-  // after its read data beat, because every such frame goes to the job while
-  // it awaits one, and a later frame waits at the head until the record.
-  // Frames of one beat are not used.
+  // The job's frame is the first with its TUSER whose first beat was not
+  // taken by its read data beat, because no beat is taken before the block
+  // answers the frame, every frame answered while the job awaits one goes to
+  // the job, and a later frame waits at the head until the record. The frame
+  // may still wait there, with no beat taken.
   function automatic int job_frame(input job_t job, input longint data);
     foreach (port_frames[i]) begin
-      if (port_frames[i].tuser != job.tuser || port_frames[i].beats < 2) continue;
-      if (longint'(beat_edges[port_frames[i].first+1]) > data) return i;
+      if (port_frames[i].tuser != job.tuser) continue;
+      if (port_frames[i].first < 0 || beat_edge(i, 1) > data) return i;
     end
     return -1;
   endfunction
@@ -893,8 +1062,14 @@ package tb_pkg;
     return longint'(beat_edges[port_frames[frame].first+beat-1]);
   endfunction
 
+  function automatic longint beat_offer(input int frame, input int beat);
+    return longint'(beat_offers[port_frames[frame].first+beat-1]);
+  endfunction
+
   // A short frame shows its error at its TLAST, a long one at beat n, the
-  // last one expected without TLAST, or at beat n + 1 at the latest
+  // last one expected without TLAST, or at beat n + 1 at the latest. A
+  // frame of one beat is left out, because the first beat of an encode
+  // frame reaches the encoder some cycles after the port takes it.
   function automatic void length_edges(input job_t job, input longint data, inout longint lo,
                                        inout longint hi, inout string how);
     int frame;
@@ -908,7 +1083,7 @@ package tb_pkg;
       if (beat_edge(frame, expected) > lo) lo = beat_edge(frame, expected);
       hi  = beat_edge(frame, expected + 1);
       how = $sformatf("beat %0d of a frame of %0d expected", expected + 1, expected);
-    end else if (port_frames[frame].ended && beats < expected) begin
+    end else if (port_frames[frame].ended && beats >= 2 && beats < expected) begin
       lo  = beat_edge(frame, beats);
       hi  = lo;
       how = $sformatf("TLAST on beat %0d of %0d expected", beats, expected);
@@ -926,12 +1101,10 @@ package tb_pkg;
       head_left[i].held++;
       if (head_left[i].held > HEAD_GRACE) begin
         fail($sformatf(
-             "frame of tag %0h (TUSER %02h, first beat at edge %0d) still waits at the stream head after the job's record of status %0d at edge %0d, so it was not dropped as the job's",
+             "frame of tag %0h (TUSER %02h, at the stream head from edge %0d) still waits there after the job's record of status %0d at edge %0d, so it was not dropped as the job's",
              head_left[i].tag,
              port_frames[head_left[i].frame].tuser,
-             beat_edge(
-               head_left[i].frame, 1
-             ),
+             port_frames[head_left[i].frame].head_lo,
              head_left[i].status,
              head_left[i].record
              ));
@@ -940,54 +1113,27 @@ package tb_pkg;
     end
   endfunction
 
-  // A frame has left the head once its second beat is taken, and a frame of
-  // one beat once the next frame starts
+  // A frame has left the head once its first beat is taken
   function automatic bit head_left_passed(input int frame);
-    if (port_frames[frame].beats >= 2) return 1'b1;
-    return port_frames[frame].ended && port_frames.size() > frame + 1;
+    return port_frames[frame].first >= 0;
   endfunction
 
-  // Longest fill of a codeword of any code written, 16 GF(4) or 2 GF(32)
-  // positions per cycle
-  function automatic longint intake_fill();
-    longint longest;
-    longint positions;
-    longest = 0;
-    foreach (code_hdr[c]) begin
-      positions = longint'(code_hdr[c][21:16]) * longint'(code_hdr[c][15:8]);
-      positions = code_hdr[c][0] ? (positions + 1) / 2 : (positions + 15) / 16;
-      if (positions > longest) longest = positions;
-    end
-    return longest + INTAKE_MARGIN;
-  endfunction
-
-  // First frame of the job's TUSER whose first beat was taken after its read
-  // data beat. Every frame of one beat counts too.
-  function automatic int arrived_frame(input job_t job, input longint data);
-    foreach (port_frames[i]) begin
-      if (port_frames[i].tuser == job.tuser && beat_edge(i, 1) > data) return i;
-    end
-    return -1;
-  endfunction
-
-  // Called at the record write. A frame reaches the stream head at its first
-  // beat, or once the intake has filled the codeword of the frame before it.
-  // From then on the job's timer stops until the frame is answered, so a job
-  // whose timer could not yet run out there does not end FRAME_MISSING, and
-  // an invalid or preempted job leaves no frame at the head.
+  // Called at the record write. From the edge at which the job's frame
+  // reaches the stream head the job's timer stops until the frame is
+  // answered, so a job whose timer could not yet run out by then does not
+  // end FRAME_MISSING, and an invalid or preempted job leaves no frame at
+  // the head.
   function automatic void check_head_frame(input logic [31:0] tag, input job_t job,
                                            input longint data, input logic [7:0] status);
     int     frame;
-    longint first;
     longint head;
     longint count;
     if (!(status inside {8'd2, 8'd4, 8'd5})) return;
     if (!timers.exists(tag) || !entry_held.exists(tag) || entry_held[tag] != "") return;
-    frame = arrived_frame(job, data);
+    frame = job_frame(job, data);
     if (frame < 0) return;
-    first = beat_edge(frame, 1);
-    if (first >= longint'(cycle)) return;
-    head = first + intake_fill();
+    if (port_frames[frame].head_lo >= longint'(cycle)) return;
+    head = head_latest(frame);
     if (head < data + 4) head = data + 4;
     count = head - data - 4;
     if (status != 8'd5 && timers[tag].shortest != 0 &&
@@ -997,11 +1143,15 @@ package tb_pkg;
     head_checked++;
     if (status == 8'd4) begin
       fail($sformatf(
-           "record of tag %0h FRAME_MISSING, but its frame (TUSER %02h) had its first beat taken at edge %0d, %0d edges after its read data beat, with a frame timeout of %0d at the least",
+           "record of tag %0h FRAME_MISSING, but its frame (TUSER %02h) was at the stream head by edge %0d, %0d edges after its read data beat, with a frame timeout of %0d at the least",
            tag,
            job.tuser,
-           first,
-           first - data,
+           head_latest(
+             frame
+           ),
+           head_latest(
+             frame
+           ) - data,
            timers[tag].shortest
            ));
     end else if (!head_left_passed(frame)) begin
@@ -1010,43 +1160,93 @@ package tb_pkg;
     end
   endfunction
 
-  // The job's frame waited at the stream head, from before the read data
-  // beat of job after to at least n edges after it
+  // The job's frame reached the stream head before the read data beat of job
+  // after, and its first beat was taken at least n edges after that beat
   function automatic void check_after_wait(input logic [31:0] tag, input logic [31:0] after,
                                            input int n);
     int     frame;
     bit     known;
     longint start;
+    longint head;
     longint first;
-    longint second;
     known = jobs_by_tag.exists(tag) && entry_data_cycle.exists(tag);
     if (!known || !entry_data_cycle.exists(after)) begin
       fail($sformatf("head_wait_after: no descriptors read for tags %0h and %0h", tag, after));
       return;
     end
-    frame = arrived_frame(jobs_by_tag[tag], longint'(entry_data_cycle[tag]));
+    frame = job_frame(jobs_by_tag[tag], longint'(entry_data_cycle[tag]));
     start = longint'(entry_data_cycle[after]);
-    if (frame < 0 || port_frames[frame].beats < 2) begin
-      fail($sformatf("head_wait_after: no frame of two beats or more for tag %0h", tag));
+    if (frame < 0 || port_frames[frame].first < 0) begin
+      fail($sformatf("head_wait_after: no frame answered for tag %0h", tag));
       return;
     end
-    first  = beat_edge(frame, 1);
-    second = beat_edge(frame, 2);
+    head  = head_latest(frame);
+    first = beat_edge(frame, 1);
     info($sformatf(
-         "tag %0h frame first beat at edge %0d, second at %0d, read data beat of tag %0h at %0d",
+         "tag %0h frame at the stream head by edge %0d, first beat taken at %0d, read data beat of tag %0h at %0d",
          tag,
+         head,
          first,
-         second,
          after,
          start
          ));
-    if (first >= start || second < start + longint'(n)) begin
+    if (head >= start || first < start + longint'(n)) begin
       fail($sformatf(
            "head_wait_after: frame of tag %0h waited at the stream head %0d edges after the read data beat of tag %0h, expected at least %0d",
            tag,
-           first >= start ? 0 : second - start,
+           head >= start ? 0 : first - start,
            after,
            n
+           ));
+    end
+  endfunction
+
+  // The last beat by E of an accepted decode frame waits until the fill is
+  // written. The job queue answers the frame at the earliest in the cycle
+  // after the later of the edge at which the frame reaches the stream head
+  // and the third edge after the descriptor's entry, and the fill of
+  // N - E' positions, with E' = min(E, L), takes at least ceil((N - E') / r)
+  // cycles from there. A beat offered before that edge was held.
+  function automatic void check_fill_hold(input logic [31:0] tag, input job_t job,
+                                          input longint data);
+    int     frame;
+    int     per_beat;
+    int     last_beat;
+    longint length;
+    longint carried;
+    longint fill;
+    longint start;
+    longint earliest;
+    longint taken;
+    if (job.encode || !entry_data_cycle.exists(tag)) return;
+    frame = job_frame(job, data);
+    if (frame < 0 || port_frames[frame].first < 0) return;
+    // V symbols a beat, and as many fill positions a cycle
+    per_beat  = job.hdr[0] ? 2 : 16;
+    last_beat = (int'(job.e) + per_beat - 1) / per_beat;
+    if (port_frames[frame].beats < last_beat) return;
+    length  = longint'(job.hdr[21:16]) * longint'(job.hdr[15:8]);
+    carried = length - longint'(job.s) - longint'(job.p);
+    if (longint'(job.e) < carried) carried = longint'(job.e);
+    fill     = length - carried;
+    start    = port_frames[frame].head_lo > data + 4 ? port_frames[frame].head_lo : data + 4;
+    earliest = start + (fill + per_beat - 1) / per_beat;
+    taken    = beat_edge(frame, last_beat);
+    fill_checked++;
+    if (beat_offer(frame, last_beat) < earliest) fill_held++;
+    if (taken >= earliest) return;
+    fill_early++;
+    if (fill_early == 1) begin
+      fail($sformatf(
+           "beat %0d of the frame of tag %0h (TUSER %02h), the last by E = %0d, taken at edge %0d, before the fill of %0d positions could be written from edge %0d (edge %0d at the earliest)",
+           last_beat,
+           tag,
+           job.tuser,
+           job.e,
+           taken,
+           fill,
+           start,
+           earliest
            ));
     end
   endfunction
@@ -1073,7 +1273,8 @@ package tb_pkg;
     timer_lo = lo;
     timer_edges(tag, data, timer_lo, hi, how);
     frame = job_frame(job, data);
-    if (frame < 0 || !entry_held.exists(tag) || entry_held[tag] != "") return;
+    if (frame < 0 || port_frames[frame].first < 0) return;
+    if (!entry_held.exists(tag) || entry_held[tag] != "") return;
     answer = beat_edge(frame, 1) > data + 3 ? beat_edge(frame, 1) : data + 3;
     if (answer + 1 + TIMER_SLACK < hi) begin
       hi  = answer + 1 + TIMER_SLACK;
@@ -1115,12 +1316,16 @@ package tb_pkg;
       done.lo   = longint'(exps[index].pkt_cycle);
       done.hi   = done.lo;
       done.how  = "last output beat";
+      if (known && decoded_status(status)) check_fill_hold(tag, job, data);
     end else begin
       done.kind = DONE_ERROR;
       done.lo   = data + 1;
       done.hi   = done.record;
       done.how  = "after its read data beat";
-      if (known && status == 8'd3) length_edges(job, data, done.lo, done.hi, done.how);
+      if (known && status == 8'd3) begin
+        length_edges(job, data, done.lo, done.hi, done.how);
+        check_fill_hold(tag, job, data);
+      end
       if (status == 8'd4) timer_edges(tag, data, done.lo, done.hi, done.how);
       if (known && status == 8'd2) invalid_edges(tag, job, data, done.lo, done.hi, done.how);
       if (known) check_head_frame(tag, job, data, status);
@@ -1339,8 +1544,8 @@ package tb_pkg;
     exps[index].pkt_sink_low    = sink_low_cycle;
     exps[index].latency         = -1;
     exps[index].in_offer_cycle  = -1;
+    exps[index].in_head         = -1;
     exps[index].in_cycle        = -1;
-    exps[index].in_second_cycle = -1;
 
     // The job's frame is the last of its TUSER to end before the packet
     // starts. Earlier ones were dropped or belong to jobs without output.
@@ -1353,8 +1558,8 @@ package tb_pkg;
       exps[index].held_before     = frame_ends[frame].held_before;
       exps[index].held_after      = frame_ends[frame].held_after;
       exps[index].in_offer_cycle  = longint'(frame_ends[frame].offer_cycle);
+      exps[index].in_head         = frame_ends[frame].head_cycle;
       exps[index].in_cycle        = longint'(frame_ends[frame].start_cycle);
-      exps[index].in_second_cycle = frame_ends[frame].second_cycle;
       exps[index].in_gaps         = frame_ends[frame].gaps;
       for (int i = frame; i >= 0; i--) begin
         if (frame_ends[i].tuser == tuser) frame_ends.delete(i);

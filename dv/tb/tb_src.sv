@@ -21,8 +21,9 @@ module tb_src
   bit              in_frame = 1'b0;
   bit              ended;
   longint unsigned offer_cycle = 0;
+  longint unsigned beat_valid = 0;
+  longint          head_cycle;
   longint unsigned start_cycle;
-  longint          second_cycle;
   int              gaps = 0;
 
   // Hold of the current beat and of the last frame end
@@ -82,13 +83,11 @@ module tb_src
       if (offered && !tready_i) held++;
       if (offered && tready_i) begin
         beats_sent++;
-        note_port_beat(current.tuser, current.tlast);
+        note_port_beat(current.tuser, current.tlast, beat_valid);
         if (!in_frame) begin
-          start_cycle  = cycle;
-          second_cycle = -1;
-          gaps         = 0;
-        end else if (second_cycle < 0) begin
-          second_cycle = longint'(cycle);
+          start_cycle = cycle;
+          head_cycle  = port_frames[port_frames.size()-1].head_lo;
+          gaps        = 0;
         end
         in_frame = !current.frame_end;
         ended    = current.frame_end;
@@ -101,8 +100,8 @@ module tb_src
           entry.held_before  = held;
           entry.held_after   = 0;
           entry.offer_cycle  = offer_cycle;
+          entry.head_cycle   = head_cycle;
           entry.start_cycle  = start_cycle;
-          entry.second_cycle = second_cycle;
           entry.gaps         = gaps;
           frame_ends.push_back(entry);
           after_open = 1'b1;
@@ -121,9 +120,11 @@ module tb_src
             border_prev.push_back(current.tuser);
             border_next.push_back(src_beats[0].tuser);
           end
-          current = src_beats.pop_front();
-          offered = 1'b1;
+          current    = src_beats.pop_front();
+          offered    = 1'b1;
+          beat_valid = cycle + 1;
           if (!in_frame) offer_cycle = cycle;
+          if (!port_in_frame) note_head_offer(current.tuser);
           tvalid_o <= 1'b1;
           tdata_o  <= current.data;
           tuser_o  <= current.tuser;

@@ -135,16 +135,15 @@ module tb_sva
          )
          ));
 
-  // The readies are checked at the fifth edge with no condition. What may
-  // hold one low later, an open register access or a frame waiting at the
-  // stream head, needs a transfer taken after the reset, and no job exists
-  // yet, so a stream that expects no frame is covered as well.
+  // The AXI4-Lite readies are checked at the fifth edge with no condition.
+  // What may hold one low later, an open register access, needs a transfer
+  // taken after the reset.
   reset_ready :
   assert property (@(posedge clk_i) (armed && ready_edge) |->
-    (s_axil_awready && s_axil_wready && s_axil_arready && s_axis_tready))
+    (s_axil_awready && s_axil_wready && s_axil_arready))
   else
     fail($sformatf(
-         "ready low at the fifth edge after reset (aw %0d w %0d ar %0d, tready %0d)",
+         "ready low at the fifth edge after reset (aw %0d w %0d ar %0d)",
          $sampled(
            s_axil_awready
          ),
@@ -153,11 +152,31 @@ module tb_sva
          ),
          $sampled(
            s_axil_arready
-         ),
-         $sampled(
-           s_axis_tready
          )
          ));
+
+  // The intake waits at the stream head from the reset on and holds the
+  // stream until it answers the first frame, which it does in the cycle
+  // after that frame reaches the head at the earliest. The first edge after
+  // the reset with the stream ready must therefore come after the fifth and
+  // take an offered beat. Later edges are left to the port checks of the
+  // testbench, so a block that is ready too early fails once per reset.
+  logic stream_ready_seen;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) stream_ready_seen <= 1'b0;
+    else if (s_axis_tready) stream_ready_seen <= 1'b1;
+  end
+
+  reset_stream_fifth :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (armed && !stream_ready_seen && ready_edge) |-> !s_axis_tready)
+  else fail("s_axis_tready_o high at the fifth edge after reset, before any frame is answered");
+
+  reset_stream_offer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (armed && !stream_ready_seen && !ready_edge && s_axis_tready) |-> s_axis_tvalid)
+  else fail("s_axis_tready_o high with no beat offered before the first frame after reset is answered");
 
   reset_irq :
   assert property (@(posedge clk_i) (armed && quiet) |-> !irq_o)
