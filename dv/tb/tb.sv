@@ -369,6 +369,216 @@ module tb;
   int behind_expected    [3];
 
   // ===========================================================================
+  // Frames that reach the stream head after a timeout
+  // ===========================================================================
+
+  // Edges after its last beat by which the intake has ended any frame, more
+  // than every frame-end bound of section 9
+  localparam int HEAD_IDLE = 600;
+
+  // The frame of a tracked job is the first with its TUSER whose first beat
+  // is offered after the job's read data beat. It reaches the stream head at
+  // the first edge that samples TVALID high with that beat, provided the last
+  // beat of the frame before was taken at least HEAD_IDLE edges earlier.
+  typedef struct {
+    longint reach;
+    longint idle;
+    longint expired;
+    longint last;
+  } head_track_t;
+
+  head_track_t        head_tracks           [logic [31:0]];
+  bit                 track_in_frame = 1'b0;
+  longint             track_frame_end = -1;
+
+  logic        [31:0] late_head_tag         [$];
+  logic        [31:0] end_head_tag          [$];
+  int                 end_head_bound        [$];
+  logic        [31:0] past_head_tag         [$];
+  logic        [31:0] past_head_other       [$];
+  int                 past_head_margin      [$];
+
+  function automatic void track_head(input logic [31:0] tag);
+    if (head_tracks.exists(tag)) return;
+    head_tracks[tag] = '{reach: -1, idle: -1, expired: -1, last: -1};
+  endfunction
+
+  always @(posedge clk) begin
+    longint idle;
+    if (!rst_n) begin
+      track_in_frame = 1'b0;
+    end else begin
+      idle = track_frame_end < 0 ? longint'(cycle) : longint'(cycle) - track_frame_end;
+      if (s_axis_tvalid && !track_in_frame) begin
+        foreach (head_tracks[tag]) begin
+          if (head_tracks[tag].reach >= 0 || !entry_data_cycle.exists(tag)) continue;
+          if (!jobs_by_tag.exists(tag) || s_axis_tuser != jobs_by_tag[tag].tuser) continue;
+          if (cycle > entry_data_cycle[tag]) begin
+            head_tracks[tag].reach   = longint'(cycle);
+            head_tracks[tag].idle    = idle;
+            head_tracks[tag].expired = timers.exists(tag) ? timers[tag].expired : -1;
+          end
+        end
+      end
+      if (s_axis_tvalid && s_axis_tready) begin
+        track_in_frame = !s_axis_tlast;
+        if (s_axis_tlast) begin
+          track_frame_end = longint'(cycle);
+          foreach (head_tracks[tag]) begin
+            if (head_tracks[tag].reach >= 0 && head_tracks[tag].last < 0) begin
+              head_tracks[tag].last = longint'(cycle);
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Frame of a tracked job that reached the head with the stream idle, and
+  // the edge of its job's read data beat. FRAME_TIMEOUT must be non-zero and
+  // not written from 8 edges before that beat on.
+  function automatic bit tracked_head(input string command, input logic [31:0] tag,
+                                      output head_track_t track, output longint data);
+    data = -1;
+    if (!head_tracks.exists(tag) || !entry_data_cycle.exists(tag)) begin
+      fail($sformatf("%s: no descriptor read for tag %0h", command, tag));
+      return 1'b0;
+    end
+    track = head_tracks[tag];
+    data  = longint'(entry_data_cycle[tag]);
+    info($sformatf(
+         "tag %0h read data at edge %0d, frame at the stream head from edge %0d, %0d edges after the frame before, last beat taken at %0d",
+         tag,
+         data,
+         track.reach,
+         track.idle,
+         track.last
+         ));
+    if (track.reach < 0) begin
+      fail($sformatf("%s: the frame of tag %0h never reached the stream head", command, tag));
+      return 1'b0;
+    end
+    if (track.idle < HEAD_IDLE) begin
+      fail($sformatf(
+           "%s: the frame of tag %0h was offered %0d edges after the frame before, fewer than %0d",
+           command,
+           tag,
+           track.idle,
+           HEAD_IDLE
+           ));
+      return 1'b0;
+    end
+    if (entry_held[tag] != "") begin
+      fail($sformatf(
+           "%s: the descriptor of tag %0h may not be taken at edge %0d, %s",
+           command,
+           tag,
+           data + 1,
+           entry_held[tag]
+           ));
+      return 1'b0;
+    end
+    if (frame_timeout == 0 || longint'(timeout_written) + 8 >= data) begin
+      fail($sformatf(
+           "%s: FRAME_TIMEOUT is 0 or was written from 8 edges before the read data beat of tag %0h",
+           command,
+           tag
+           ));
+      return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // The job's timer ran out before its frame reached the head, and its
+  // record was still held back by a full completion ring there
+  function automatic void check_late_head(input logic [31:0] tag);
+    head_track_t track;
+    longint      data;
+    longint      record;
+    int          index;
+    if (!tracked_head("head_after_timeout", tag, track, data)) return;
+    index  = find_tag(tag);
+    record = index >= 0 ? exps[index].rec_cycle : -1;
+    if (record >= 0 && record <= track.reach) begin
+      fail($sformatf(
+           "head_after_timeout: the record of tag %0h was written at edge %0d, before its frame reached the stream head at edge %0d",
+           tag,
+           record,
+           track.reach
+           ));
+    end else if (track.expired < 0) begin
+      fail($sformatf(
+           "head_after_timeout: the timer of tag %0h had not run out when its frame reached the stream head at edge %0d",
+           tag,
+           track.reach
+           ));
+    end else if (track.reach <= track.expired + TIMER_SLACK) begin
+      fail($sformatf(
+           "head_after_timeout: the frame of tag %0h reached the stream head at edge %0d, its timer runs out at edge %0d",
+           tag,
+           track.reach,
+           track.expired + TIMER_SLACK
+           ));
+    end else if (!ring_full_at(track.reach)) begin
+      fail($sformatf(
+           "head_after_timeout: the completion ring was not full at edge %0d, when the frame of tag %0h reached the stream head",
+           track.reach,
+           tag
+           ));
+    end
+  endfunction
+
+  function automatic void check_end_head(input logic [31:0] tag, input int bound);
+    head_track_t track;
+    longint      data;
+    if (!tracked_head("head_end_within", tag, track, data)) return;
+    if (track.last < 0 || track.last > track.reach + longint'(bound)) begin
+      fail($sformatf(
+           "head_end_within: last beat of tag %0h taken at edge %0d, expected by edge %0d, %0d after the frame reached the stream head",
+           tag,
+           track.last,
+           track.reach + longint'(bound),
+           bound
+           ));
+    end
+  endfunction
+
+  // A timer of job other that ran through the wait of the frame at the head
+  // would have run out at D + FRAME_TIMEOUT + 4, with D its read data beat
+  function automatic void check_past_head(input logic [31:0] tag, input logic [31:0] other,
+                                          input int margin);
+    head_track_t track;
+    longint      data;
+    longint      other_data;
+    longint      expiry;
+    if (!tracked_head("head_wait_past", tag, track, data)) return;
+    if (!entry_data_cycle.exists(other)) begin
+      fail($sformatf("head_wait_past: no descriptor read for tag %0h", other));
+      return;
+    end
+    other_data = longint'(entry_data_cycle[other]);
+    if (entry_held[other] != "" || longint'(timeout_written) + 8 >= other_data) begin
+      fail($sformatf(
+           "head_wait_past: the descriptor of tag %0h may not be taken at the edge after its read data beat, or FRAME_TIMEOUT was written from 8 edges before it",
+           other
+           ));
+      return;
+    end
+    expiry = other_data + longint'(frame_timeout) + 4;
+    info($sformatf("tag %0h timer runs out at edge %0d when it runs throughout", other, expiry));
+    if (track.reach >= expiry || track.last < expiry + longint'(margin)) begin
+      fail($sformatf(
+           "head_wait_past: the frame of tag %0h was at the stream head from edge %0d to its last beat at %0d, not from before edge %0d to %0d or after",
+           tag,
+           track.reach,
+           track.last,
+           expiry,
+           expiry + longint'(margin)
+           ));
+    end
+  endfunction
+
+  // ===========================================================================
   // Result
   // ===========================================================================
 
@@ -1949,6 +2159,11 @@ module tb;
     if (after_first.size() > 0 && after_checked == 0) begin
       fail("frame_after: no frame of two beats or more was checked");
     end
+    foreach (late_head_tag[i]) check_late_head(late_head_tag[i]);
+    foreach (end_head_tag[i]) check_end_head(end_head_tag[i], end_head_bound[i]);
+    foreach (past_head_tag[i]) begin
+      check_past_head(past_head_tag[i], past_head_other[i], past_head_margin[i]);
+    end
     info($sformatf(
          "%0d records, %0d packets, %0d frames sent, %0d descriptor reads",
          records_seen,
@@ -2562,6 +2777,33 @@ module tb;
           behind_expected[DONE_DECODE] = int'(b);
           behind_expected[DONE_ENCODE] = int'(c);
           behind_expected[DONE_ERROR]  = int'(d);
+        end
+      end
+
+      "head_after_timeout": begin
+        if ($sscanf(text, "%s %h", word, a) != 2) bad_line(text);
+        else begin
+          track_head(a);
+          late_head_tag.push_back(a);
+        end
+      end
+
+      "head_end_within": begin
+        if ($sscanf(text, "%s %h %d", word, a, n) != 3 || n <= 0) bad_line(text);
+        else begin
+          track_head(a);
+          end_head_tag.push_back(a);
+          end_head_bound.push_back(n);
+        end
+      end
+
+      "head_wait_past": begin
+        if ($sscanf(text, "%s %h %h %d", word, a, b, n) != 4 || n <= 0) bad_line(text);
+        else begin
+          track_head(a);
+          past_head_tag.push_back(a);
+          past_head_other.push_back(b);
+          past_head_margin.push_back(n);
         end
       end
 
