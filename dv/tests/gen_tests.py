@@ -535,12 +535,25 @@ def test_mb1(stim):
         stim.job(desc, frame, note=f"Es/N0 {snr} dB")
 
 
+def require_bound(stim, result):
+    """Stop the writer unless the job ran to the cap and gets the latency
+    bound. Call it after the job's record has been waited for."""
+    cpl = result.completion
+    if cpl.iters != LATENCY_CAP:
+        raise AssertionError(f"{stim.name}: job {cpl.tag:08X} runs {cpl.iters} iterations, "
+                             f"not {LATENCY_CAP}")
+    if cpl.tag not in stim.bounded or stim.backpressure:
+        raise AssertionError(f"{stim.name}: job {cpl.tag:08X} gets no latency bound")
+
+
 def test_latency(stim):
     [code] = stim.setup_codes("gf4_n3888")
     ten = lambda r: r.completion.iters == 10  # noqa: E731
     desc, frame, _ = find_frame(code, 0, ten, range(400, 440), 5.0, stim.offset, stim.build,
                                 tag=0x1A000001, slot=0, nc=1, cap=10)
-    stim.job(desc, frame, note="runs to the cap")
+    result = stim.job(desc, frame, note="runs to the cap")
+    stim.cmd("wait_cpl", stim.jobs)
+    require_bound(stim, result)
     stim.cmd("measure", f"{desc.tag:08X}", "latency_gf4_cap10")
 
 
@@ -1083,8 +1096,9 @@ def latency_case(stim, shape, tag, seed):
     desc, frame, _ = awgn_job(team, 0, tag, 0, snr4, nrng, rng, nc=1, cap=LATENCY_CAP,
                               **fields4)
     length = buffer_length(team, desc.s, desc.p)
-    stim.job(desc, frame, note=f"{es_n0(snr4)}, {shape}, E {desc.e} of L {length}")
+    result = stim.job(desc, frame, note=f"{es_n0(snr4)}, {shape}, E {desc.e} of L {length}")
     stim.cmd("wait_cpl", stim.jobs)
+    require_bound(stim, result)
     stim.cmd("measure", f"{desc.tag:08X}", f"latency_gf4_cap10_{shape}")
 
     if stim.build.has_gf32:
