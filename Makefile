@@ -149,7 +149,9 @@ test-top-sim-%: $(STIM_DIR)/%/.done
 # =============================================================================
 
 MEASURE_CASES = latency latency_harq latency_e400 latency_punctured latency_shortened \
-                latency_repeats throughput throughput_e400 throughput_punctured \
+                latency_repeats latency_short_e1 latency_short_e16 latency_short_e32 \
+                latency_short_e33_k0 latency_short_e48 latency_short_e64 \
+                latency_short_e64_fail throughput throughput_e400 throughput_punctured \
                 throughput_shortened throughput_repeats gf32_timing urgent_wait \
                 urgent_wait_gf32 urgent_wait_gf32_max
 

@@ -4,6 +4,7 @@
 # =============================================================================
 
 import argparse
+import dataclasses
 import functools
 import multiprocessing
 import os
@@ -16,8 +17,8 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(HERE, ".."))
 
 from model.block import (DECODED, DEFAULT_BUILD, DESC_INVALID, ERRORS, FAILED,  # noqa: E402
-                         MIN_BUILD, OK, DECODE_FAIL, PREEMPTED, Completion, Descriptor,
-                         JobResult, frame_beats, output_beats, run_job)
+                         MIN_BUILD, OK, DECODE_FAIL, PREEMPTED, VECTORS_PER_BEAT, Completion,
+                         Descriptor, JobResult, frame_beats, output_beats, run_job)
 from model.channel import COST_SCALE, make_frame  # noqa: E402
 from model.checknode import Stats  # noqa: E402
 from model.code import Code  # noqa: E402
@@ -1126,6 +1127,90 @@ def test_latency_repeats(stim):
     latency_case(stim, "repeats", 0x1B000031, 1431)
 
 
+# Frames of one to four beats of the GF(4) team code, with the status each
+# must reach. The fill of nearly the whole codeword is written ahead of the
+# frame's few symbols and takes far longer than the frame itself. Every frame
+# is chosen to need the check-only pass after its 10 iterations, the longest
+# decode at the cap.
+SHORT_SNR = 4.0
+
+SHORT_SHAPES = {
+    "e1":       (dict(e=1, s=3455),                 None),
+    "e16":      (dict(e=16, s=3448),                None),
+    "e32":      (dict(e=32, s=3452),                None),
+    "e33_k0":   (dict(e=33, k0=250, s=3000, p=420), None),
+    "e48":      (dict(e=48, s=3440),                None),
+    "e64":      (dict(e=64, s=3436),                OK),
+    "e64_fail": (dict(e=64, p=3416),                DECODE_FAIL),
+}
+
+
+def short_latency_case(stim, shape, tag, seed):
+    [team] = stim.setup_codes("gf4_n3888")
+    fields, status = SHORT_SHAPES[shape]
+
+    def reached(result):
+        cpl = result.completion
+        return (cpl.iters == LATENCY_CAP and result.decode.check_pass
+                and status in (None, cpl.status))
+
+    first, frame, _ = find_frame(team, 0, reached, range(seed, seed + 60), SHORT_SNR,
+                                 stim.offset, stim.build, tag=tag, slot=0, nc=1, cap=LATENCY_CAP,
+                                 et_disable=True, **fields)
+    beats = len(frame_beats(team.q, frame))
+    if not 1 <= beats <= 4 or beats != -(-first.e // VECTORS_PER_BEAT[team.q]):
+        raise AssertionError(f"{stim.name}: frame of {beats} beats for E {first.e}")
+    length = buffer_length(team, first.s, first.p)
+    note = f"{es_n0(SHORT_SNR)}, E {first.e} of L {length}, {beats} beats, check-only pass"
+
+    # The same frame twice, each sent alone. The first is queued with its
+    # descriptor and waits at the stream head for the job. The second is
+    # offered only after the descriptor read.
+    second = dataclasses.replace(first, tag=tag + 1, slot=1, seq=(tag + 1) & 0xF)
+    for desc, label, after_read in [(first, shape, False), (second, shape + "_late", True)]:
+        result = stim.predict(desc, frame, note=note)
+        stim.post(desc)
+        if after_read:
+            stim.cmd("wait_fetch", stim.jobs + 1)
+            stim.cmd("wait", 8)
+        stim.send(desc, frame)
+        stim.expect(result)
+        stim.results.append(result)
+
+        stim.cmd("wait_cpl", stim.jobs)
+        require_bound(stim, result)
+        stim.cmd("measure", f"{desc.tag:08X}", f"latency_gf4_cap10_short_{label}")
+    stim.check_counters()
+
+
+def test_latency_short_e1(stim):
+    short_latency_case(stim, "e1", 0x1B100001, 1501)
+
+
+def test_latency_short_e16(stim):
+    short_latency_case(stim, "e16", 0x1B100011, 1511)
+
+
+def test_latency_short_e32(stim):
+    short_latency_case(stim, "e32", 0x1B100021, 1521)
+
+
+def test_latency_short_e33_k0(stim):
+    short_latency_case(stim, "e33_k0", 0x1B100031, 1531)
+
+
+def test_latency_short_e48(stim):
+    short_latency_case(stim, "e48", 0x1B100041, 1541)
+
+
+def test_latency_short_e64(stim):
+    short_latency_case(stim, "e64", 0x1B100051, 1551)
+
+
+def test_latency_short_e64_fail(stim):
+    short_latency_case(stim, "e64_fail", 0x1B100061, 1561)
+
+
 def test_throughput_e400(stim):
     [code] = stim.setup_codes("gf4_n3888")
     tags = []
@@ -1496,6 +1581,13 @@ TESTS = {
     "latency_punctured": test_latency_punctured,
     "latency_shortened": test_latency_shortened,
     "latency_repeats": test_latency_repeats,
+    "latency_short_e1": test_latency_short_e1,
+    "latency_short_e16": test_latency_short_e16,
+    "latency_short_e32": test_latency_short_e32,
+    "latency_short_e33_k0": test_latency_short_e33_k0,
+    "latency_short_e48": test_latency_short_e48,
+    "latency_short_e64": test_latency_short_e64,
+    "latency_short_e64_fail": test_latency_short_e64_fail,
     "throughput_e400": test_throughput_e400,
     "throughput_punctured": test_throughput_punctured,
     "throughput_shortened": test_throughput_shortened,
