@@ -919,8 +919,9 @@ package tb_pkg;
   // edge at which the next is offered, so the two last frames are looked at.
   function automatic bit head_may_wait(input longint edge_no);
     for (int i = port_frames.size() - 1; i >= 0 && i >= port_frames.size() - 2; i--) begin
-      if (port_frames[i].offer <= edge_no &&
-          (port_frames[i].first < 0 || edge_no <= beat_edge(i, 1))) begin
+      if (port_frames[i].offer <= edge_no && (port_frames[i].first < 0 || edge_no <= beat_edge(
+          i, 1
+        ))) begin
         return 1'b1;
       end
     end
@@ -1536,31 +1537,31 @@ package tb_pkg;
     end
 
     if (packets_seen > 1 && last_out_encode != tuser[3]) cover_events[COVER_SHARED_OUTPUT]++;
-    last_out_encode             = tuser[3];
+    last_out_encode            = tuser[3];
 
-    exps[index].pkt_seen        = 1'b1;
-    exps[index].pkt_cycle       = cycle;
-    exps[index].pkt_index       = packets_seen;
-    exps[index].pkt_sink_low    = sink_low_cycle;
-    exps[index].latency         = -1;
-    exps[index].in_offer_cycle  = -1;
-    exps[index].in_head         = -1;
-    exps[index].in_cycle        = -1;
+    exps[index].pkt_seen       = 1'b1;
+    exps[index].pkt_cycle      = cycle;
+    exps[index].pkt_index      = packets_seen;
+    exps[index].pkt_sink_low   = sink_low_cycle;
+    exps[index].latency        = -1;
+    exps[index].in_offer_cycle = -1;
+    exps[index].in_head        = -1;
+    exps[index].in_cycle       = -1;
 
     // The job's frame is the last of its TUSER to end before the packet
     // starts. Earlier ones were dropped or belong to jobs without output.
-    frame                       = -1;
+    frame                      = -1;
     foreach (frame_ends[i]) begin
       if (frame_ends[i].tuser == tuser && frame_ends[i].cycle < first_cycle) frame = i;
     end
     if (frame >= 0) begin
-      exps[index].latency         = longint'(cycle - frame_ends[frame].cycle);
-      exps[index].held_before     = frame_ends[frame].held_before;
-      exps[index].held_after      = frame_ends[frame].held_after;
-      exps[index].in_offer_cycle  = longint'(frame_ends[frame].offer_cycle);
-      exps[index].in_head         = frame_ends[frame].head_cycle;
-      exps[index].in_cycle        = longint'(frame_ends[frame].start_cycle);
-      exps[index].in_gaps         = frame_ends[frame].gaps;
+      exps[index].latency        = longint'(cycle - frame_ends[frame].cycle);
+      exps[index].held_before    = frame_ends[frame].held_before;
+      exps[index].held_after     = frame_ends[frame].held_after;
+      exps[index].in_offer_cycle = longint'(frame_ends[frame].offer_cycle);
+      exps[index].in_head        = frame_ends[frame].head_cycle;
+      exps[index].in_cycle       = longint'(frame_ends[frame].start_cycle);
+      exps[index].in_gaps        = frame_ends[frame].gaps;
       for (int i = frame; i >= 0; i--) begin
         if (frame_ends[i].tuser == tuser) frame_ends.delete(i);
       end

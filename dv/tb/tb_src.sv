@@ -94,15 +94,15 @@ module tb_src
         if (current.frame_end) begin
           frame_end_t entry;
           frames_sent++;
-          entry.tuser        = current.tuser;
-          entry.cycle        = cycle;
-          entry.id           = frame_end_count++;
-          entry.held_before  = held;
-          entry.held_after   = 0;
-          entry.offer_cycle  = offer_cycle;
-          entry.head_cycle   = head_cycle;
-          entry.start_cycle  = start_cycle;
-          entry.gaps         = gaps;
+          entry.tuser       = current.tuser;
+          entry.cycle       = cycle;
+          entry.id          = frame_end_count++;
+          entry.held_before = held;
+          entry.held_after  = 0;
+          entry.offer_cycle = offer_cycle;
+          entry.head_cycle  = head_cycle;
+          entry.start_cycle = start_cycle;
+          entry.gaps        = gaps;
           frame_ends.push_back(entry);
           after_open = 1'b1;
           after_id   = entry.id;

@@ -176,7 +176,9 @@ module tb_sva
   reset_stream_offer :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (armed && !stream_ready_seen && !ready_edge && s_axis_tready) |-> s_axis_tvalid)
-  else fail("s_axis_tready_o high with no beat offered before the first frame after reset is answered");
+  else
+    fail(
+      "s_axis_tready_o high with no beat offered before the first frame after reset is answered");
 
   reset_irq :
   assert property (@(posedge clk_i) (armed && quiet) |-> !irq_o)
