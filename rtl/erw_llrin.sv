@@ -98,20 +98,18 @@ module erw_llrin
   logic                  in_valid;
   logic                  in_ready;
   logic [LLR_DATA_W-1:0] in_data;
-  logic [   TUSER_W-1:0] in_user;
   logic                  in_last;
   logic                  tready_q;
   logic                  skid_valid_q;
   logic                  skid_valid_d;
   logic [LLR_DATA_W-1:0] skid_data_q;
-  logic [   TUSER_W-1:0] skid_user_q;
   logic                  skid_last_q;
   logic                  port_beat;
+  logic                  tready_d;
 
   assign port_beat    = s_axis_tvalid_i && tready_q;
   assign in_valid     = skid_valid_q || port_beat;
   assign in_data      = skid_valid_q ? skid_data_q : s_axis_tdata_i;
-  assign in_user      = skid_valid_q ? skid_user_q : s_axis_tuser_i;
   assign in_last      = skid_valid_q ? skid_last_q : s_axis_tlast_i;
 
   assign skid_valid_d = skid_valid_q ? !in_ready : (port_beat && !in_ready);
@@ -122,14 +120,13 @@ module erw_llrin
       tready_q     <= 1'b0;
     end else begin
       skid_valid_q <= skid_valid_d;
-      tready_q     <= !skid_valid_d;
+      tready_q     <= tready_d;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (!skid_valid_q && port_beat) begin
       skid_data_q <= s_axis_tdata_i;
-      skid_user_q <= s_axis_tuser_i;
       skid_last_q <= s_axis_tlast_i;
     end
   end
@@ -186,6 +183,8 @@ module erw_llrin
   logic                      len_missing;
   logic                      hold_load;
   logic                      walk_busy;
+  logic                      walk_fill;
+  logic                      walk_start;
   logic                      pipe_empty;
   logic                      run_done;
   logic                      end_done;
@@ -216,6 +215,49 @@ module erw_llrin
   assign drop_done     = (state_q == ST_DROP) && beat && in_last;
 
   assign enc_frame     = HAS_ENC && frm_act_i.enc;
+  assign walk_start    = act_take && frm_act_i.act == FRM_ACCEPT && !enc_frame;
+
+  // The port opens at the answer and closes at the beat with TLAST, so the
+  // first beat waits at the port while its head is answered, and the head
+  // is read from the port's TUSER. The beat that completes E symbols of a
+  // decode frame is held at the port until the walker has issued the
+  // frame's fill, so that no fill is left after the last beat. The symbols
+  // still due are counted at the port, because a beat may wait in the skid
+  // register. A frame reaches the head no earlier than the second edge
+  // after reset.
+  logic           port_live_q;
+  logic           port_open_q;
+  logic           port_open_d;
+  logic [E_W-1:0] port_rem_q;
+  logic           port_last;
+  logic           port_last2;
+  logic           act_last;
+  logic           last_hold;
+
+  assign act_last    = frm_act_i.e <= ((HAS_GF32 && frm_act_i.hdr.q32) ?
+                                       E_W'(SYMS_PER_BEAT32) : E_W'(BEAT_SYMS));
+  assign port_last = port_rem_q <= beat_syms;
+  assign port_last2 = port_rem_q <= (beat_syms << 1);
+  assign port_open_d = act_take || (port_open_q && !(port_beat && s_axis_tlast_i));
+  assign last_hold   = act_take ? (walk_start && act_last) :
+                                  (walk_fill && (port_beat ? port_last2 : port_last));
+  assign tready_d = port_open_d && !skid_valid_d && !last_hold;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_live_q <= 1'b0;
+      port_open_q <= 1'b0;
+      port_rem_q  <= '0;
+    end else begin
+      port_live_q <= 1'b1;
+      port_open_q <= port_open_d;
+      if (act_take) begin
+        port_rem_q <= frm_act_i.e;
+      end else if (port_beat) begin
+        port_rem_q <= port_last ? '0 : port_rem_q - beat_syms;
+      end
+    end
+  end
 
   always_comb begin
     unique case (state_q)
@@ -283,10 +325,10 @@ module erw_llrin
       in_rem_q     <= '0;
     end else begin
       state_q      <= state_d;
-      head_valid_q <= (state_q == ST_HEAD) && in_valid && !act_take;
+      head_valid_q <= port_live_q && (state_q == ST_HEAD) && s_axis_tvalid_i && !act_take;
       if (state_q == ST_HEAD && !head_valid_q) begin
-        slot_q <= in_user[SLOT_W-1:0];
-        seq_q  <= in_user[SLOT_W+:SEQ_W];
+        slot_q <= s_axis_tuser_i[SLOT_W-1:0];
+        seq_q  <= s_axis_tuser_i[SLOT_W+:SEQ_W];
       end
       if (act_take) begin
         ctx_q     <= frm_act_i.ctx;
@@ -482,12 +524,13 @@ module erw_llrin
   erw_llrin_walk u_walk (
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),
-    .start_i  (act_take && frm_act_i.act == FRM_ACCEPT && !enc_frame),
+    .start_i  (walk_start),
     .act_i    (frm_act_i),
     .abort_i  (state_q == ST_DRAIN || state_q == ST_END),
     .stall_i  (walk_stall),
     .avail_i  (ring_used),
     .busy_o   (walk_busy),
+    .fill_o   (walk_fill),
     .issue_o  (walk_issue),
     .new_o    (walk_new),
     .add_o    (walk_add),
@@ -794,7 +837,7 @@ module erw_llrin
   // The start leaves a cycle after the answer. The job queue holds frm_act
   // until the next frame head, so the encoder still reads this frame's code.
   // Beats pass through one register on their way to the encoder, and the
-  // frame closes at its last beat so that the next head is not taken early.
+  // frame closes at its last beat.
   logic [LLR_DATA_W-1:0] enc_data_q;
   logic                  enc_last_q;
 
@@ -849,6 +892,9 @@ module erw_llrin
   `ERW_ASSERT(a_llr_pop_counted, pop_q <= count_q)
   `ERW_ASSERT(a_llr_pop_bound, pop_q <= CNT_W'(BEAT_SYMS))
   `ERW_ASSERT(a_llr_skid_room, port_beat |-> !skid_valid_q)
+  `ERW_ASSERT(a_llr_head_closed, state_q == ST_HEAD |-> !tready_q && !skid_valid_q)
+  `ERW_ASSERT(a_llr_port_open, tready_q |-> port_open_q)
+  `ERW_ASSERT(a_llr_last_after_fill, port_beat && port_last |-> !walk_fill)
   `ERW_ASSERT(a_llr_skid_lat_low_full, skid_lat_low_full_q == &skid_lat_q[LAT_HALF-1:0])
   `ERW_ASSERT(a_llr_skid_lat_high_full, skid_lat_high_full_q == &skid_lat_q[LAT_W-1:LAT_HALF])
   `ERW_ASSERT(a_llr_skid_lat_start, $rose(skid_valid_q) |-> skid_lat_q == LAT_W'(2))

@@ -16,6 +16,7 @@ module erw_llrin_walk
   input  logic           stall_i,
   input  logic     [5:0] avail_i,
   output logic           busy_o,
+  output logic           fill_o,
 
   output logic                          issue_o,
   output logic                          new_o,
@@ -297,6 +298,13 @@ module erw_llrin_walk
                  (!chunk_new_q || avail_i >= 6'(chunk_len_q)) && (!chunk_add_q || !hazard);
 
   assign busy_o = (state_q != WK_IDLE) || chunk_valid_q;
+
+  // Setup, a fill region or unsent positions still to walk, or a fill chunk
+  // not yet issued. Every chunk of frame data is a new chunk.
+  assign fill_o = (state_q == WK_SETUP) ||
+                  ((state_q == WK_RUN) && (fill_regions_q || fill_left_q != '0)) ||
+                  (chunk_valid_q && !chunk_new_q);
+
   assign issue_o = issue;
   assign new_o = chunk_new_q;
   assign add_o = chunk_add_q;

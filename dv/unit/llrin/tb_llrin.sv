@@ -442,6 +442,8 @@ module tb;
   int                slot_force = -1;
   logic [SYM4_W-1:0] frame           [ E_MAX];
   logic [SYM4_W-1:0] expect_sym      [MAX_N4];
+  bit                fill_pos        [MAX_N4];
+  int                fill_total;
 
   function automatic logic [SYM4_W-1:0] norm(logic [SYM4_W-1:0] v);
     int                m = 255;
@@ -482,7 +484,10 @@ module tb;
       end
       have[n] = 1;
     end
+    fill_total = 0;
     for (int n = 0; n < n_p; n++) begin
+      fill_pos[n] = n < p_p || (n >= km_p - s_p && n < km_p) || !have[n];
+      if (fill_pos[n]) fill_total++;
       if (n < p_p) expect_sym[n] = '0;
       else if (n >= km_p - s_p && n < km_p) expect_sym[n] = SURE;
       else if (!have[n]) expect_sym[n] = '0;
@@ -529,6 +534,7 @@ module tb;
 
   int act_delay_max = 4;
   int act_delay_fixed = -1;
+  int stall_cycles = 0;
   int head_errors;
 
   initial begin
@@ -622,6 +628,121 @@ module tb;
       end
     end
   end
+
+  // ===========================================================================
+  // Fill writes
+  // ===========================================================================
+
+  // Fill writes of the GF(4) frame in progress as they leave the load port.
+  // A chunk that does not pass a HARQ process leaves it FILL_LD_LAT cycles
+  // after its issue, so the last fill write gives the edge of the last fill
+  // issue.
+  localparam int FILL_LD_LAT = LR_RD_LAT + 5;
+
+  int     fill_seen;
+  longint fill_last_edge;
+
+  always @(posedge clk) begin
+    int count;
+    count = 0;
+    if (rst_n && !tb_ld_sel && !q32_p) begin
+      for (int p = 0; p < 2; p++) begin
+        for (int l = 0; l < LANES; l++) begin
+          int n;
+          n = int'(ld_bank[p]) * z_p + 8 * int'(ld_word[p]) + l;
+          if (ld_valid[p] && ld_lane_en[p][l] && n < n_p && fill_pos[n]) count++;
+        end
+      end
+    end
+    if (count != 0) begin
+      fill_seen      <= fill_seen + count;
+      fill_last_edge <= longint'(cycle);
+    end
+  end
+
+  // ===========================================================================
+  // Port window and frame head
+  // ===========================================================================
+
+  // The port takes beats only from the edge after a head is answered up to
+  // the beat with TLAST. Each beat of the frame is kept with the edge at
+  // which it was first offered, the fill writes seen by then and the edge
+  // that took it. A frame reaches the head at the first edge that samples
+  // its first beat valid while the intake is at the head, and the head shows
+  // from the next edge.
+  bit     port_open;
+  longint act_edge;
+  longint offer_now;
+  int     offer_fill_now;
+  longint offer_edge     [$];
+  longint take_edge      [$];
+  int     offer_fill     [$];
+  int     reset_edges;
+  bit     at_head;
+  longint head_edge;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      port_open   = 0;
+      offer_now   = -1;
+      reset_edges = 0;
+      at_head     = 0;
+      head_edge   = -1;
+    end else begin
+      if (s_tready && !port_open) begin
+        $display("ERROR: port ready with no frame answered");
+        errors_mon++;
+      end
+      if (head_valid && (head_edge < 0 || longint'(cycle) <= head_edge)) begin
+        $display("ERROR: head shown before its frame reached the head");
+        errors_mon++;
+      end
+      if (head_edge >= 0 && longint'(cycle) == head_edge + 1 && !head_valid) begin
+        $display("ERROR: head not shown at the edge after its frame reached the head");
+        errors_mon++;
+      end
+      if (act_valid && head_valid) begin
+        act_edge  = longint'(cycle);
+        port_open = 1;
+        at_head   = 0;
+        head_edge = -1;
+        offer_edge.delete();
+        take_edge.delete();
+        offer_fill.delete();
+      end
+      if (s_tvalid && offer_now < 0) begin
+        offer_now      = longint'(cycle);
+        offer_fill_now = fill_seen;
+      end
+      if (s_tvalid && s_tready) begin
+        offer_edge.push_back(offer_now);
+        take_edge.push_back(longint'(cycle));
+        offer_fill.push_back(offer_fill_now);
+        offer_now = -1;
+        if (s_tlast) port_open = 0;
+      end
+      // The unit's reset ends at the first edge, so a frame can reach the
+      // head from the third
+      reset_edges++;
+      if (done_valid || reset_edges == 3) at_head = 1;
+      if (at_head && s_tvalid && head_edge < 0) head_edge = longint'(cycle);
+    end
+  end
+
+  // The first beat of a frame is taken at the edge after the answer, unless
+  // it is the last beat of a decode frame and waits for the fill
+  function automatic int first_take_errors(bit drop, int beat_syms);
+    bit held = !drop && e_p <= beat_syms;
+    if (take_edge.size() == 0) begin
+      $display("  no beat taken at the port");
+      return 1;
+    end
+    if (!held && take_edge[0] != act_edge + 1) begin
+      $display("  first beat taken %0d edges after the answer", take_edge[0] - act_edge);
+      return 1;
+    end
+    return 0;
+  endfunction
 
   // ===========================================================================
   // Stream driver
@@ -741,9 +862,11 @@ module tb;
       );
     reference();
     mem_fill(SENTINEL);
+    fill_seen       = 0;
+    fill_last_edge  = -1;
     no_write_window = drop;
     send_beats(sent, sent - 1);
-    wait_done(20000 + (act_delay_fixed > 0 ? act_delay_fixed : 0));
+    wait_done(20000 + (act_delay_fixed > 0 ? act_delay_fixed : 0) + stall_cycles);
     @(posedge clk);
     if (dones != d0 + 1) begin
       $display("  no frame done");
@@ -761,6 +884,7 @@ module tb;
       bad++;
     end
     if (!drop && beats_delta == 0) bad += mem_check();
+    bad += first_take_errors(drop, SYMS_PER_BEAT4);
     if (lat_want < lat_low || (lat_high >= 0 && lat_want > lat_high)) begin
       $display("  last beat reported %0d cycles after the port, outside %0d to %0d", lat_want,
                lat_low, lat_high);
@@ -833,6 +957,7 @@ module tb;
       bad++;
     end
     bad += mem32_check();
+    bad += first_take_errors(0, SYMS_PER_BEAT32);
     if (bad != 0 || head_errors != 0 || errors_mon != 0) begin
       $display("FAIL GF(32) frame: Z %0d nb %0d mb %0d S %0d P %0d k0 %0d E %0d L %0d", z_p, nb_p,
                mb_p, s_p, p_p, k0_p, e_p, l_p);
@@ -949,20 +1074,100 @@ module tb;
   endtask
 
   // ===========================================================================
-  // Last beats held in the skid register
+  // Last beats held behind the fill
   // ===========================================================================
 
-  // Two one-beat frames back to back into one context. The second beat
-  // waits in the skid register while the fill of the first frame is written.
-  // Both frames carry the same symbols, so the context ends as the reference.
-  task automatic run_pair(string name, int min_wait);
-    int bad = 0;
-    int d0 = dones;
-    int l0 = last_pulses;
-    drop_p = 0;
-    ctx_p  = 1'($urandom());
-    slot_p = SLOT_W'($urandom());
-    seq_p  = SEQ_W'($urandom());
+  // Extra checks of a case, each counted as a pass or a failure of its own
+  task automatic check(string name, bit ok);
+    if (ok) begin
+      passed++;
+    end else begin
+      $display("FAIL %s", name);
+      failed++;
+    end
+  endtask
+
+  // A short frame on the team code, most of whose buffer is fill, with or
+  // without a punctured region ahead of the unsent positions. The slot
+  // bypasses the HARQ processes, so every fill write leaves the load port
+  // FILL_LD_LAT cycles after its issue.
+  task automatic short_frame(int beats, bit punct = 1);
+    pick_code(1);
+    s_p             = 0;
+    p_p             = punct ? 2 * z_p : 0;
+    l_p             = n_p - p_p;
+    k0_p            = 0;
+    e_p             = 16 * beats;
+    gap_pct         = 0;
+    act_delay_fixed = 0;
+    slot_force      = HAS_HARQ ? 8 + $urandom_range(7) : $urandom_range(15);
+  endtask
+
+  // Random walker stalls, one choice a cycle, while stall_noise is set. The
+  // task is static, because a force may not name an automatic variable.
+  bit stall_noise;
+
+  task stall_noise_run();
+    while (stall_noise) begin
+      @(negedge clk);
+      if ($urandom_range(1) == 0) force u_llrin.walk_stall = 1'b1;
+      else release u_llrin.walk_stall;
+    end
+    release u_llrin.walk_stall;
+  endtask
+
+  // The frame's beats before its last are taken from the edge after the
+  // answer while the fill is written. The last beat is offered while the
+  // fill is written and taken only after the last fill issue. With stalls,
+  // the last fill chunk may wait for its issue after the walk has passed it.
+  task automatic run_held(string name, int beats, bit stalls, bit punct = 1);
+    longint fill_issue;
+    int     last;
+    short_frame(beats, punct);
+    stall_noise = stalls;
+    fork
+      begin
+        run_frame(name, 0, 0);
+        stall_noise = 0;
+      end
+      stall_noise_run();
+    join
+    slot_force      = -1;
+    act_delay_fixed = -1;
+    last            = take_edge.size() - 1;
+    fill_issue      = fill_last_edge - FILL_LD_LAT;
+    check({name, ": every beat taken"}, last == beats - 1);
+    if (last != beats - 1) return;
+    check({name, ": every fill position written once"}, fill_seen == fill_total);
+    for (int b = 0; b < last; b++) begin
+      check($sformatf("%s: beat %0d taken from the answer during the fill", name, b),
+            take_edge[b] == act_edge + 1 + b && take_edge[b] < fill_issue);
+    end
+    check({name, ": last beat offered during the fill"},
+          offer_edge[last] <= fill_issue && offer_fill[last] < fill_total);
+    check({name, ": last beat taken after the last fill issue"}, take_edge[last] > fill_issue);
+    check({name, ": fill not left after the last beat"}, done_cycle - last_beat_cycle <= TAIL_MAX);
+    $display("intake: %0d-beat frame, last beat offered %0d and taken %0d edges %s %0d, done %0d",
+             beats, offer_edge[last] - act_edge, take_edge[last] - act_edge,
+             "after the answer, last fill issue", fill_issue - act_edge,
+             done_cycle - last_beat_cycle);
+  endtask
+
+  // Two one-beat frames back to back into one context. The second beat is
+  // offered as soon as the first is taken, and waits at the port for the end
+  // of the first frame, its own answer and its own fill. Both frames carry
+  // the same symbols, so the context ends as the reference.
+  task automatic run_pair(string name);
+    int     bad = 0;
+    int     d0 = dones;
+    int     l0 = last_pulses;
+    longint min_wait;
+    short_frame(1);
+    drop_p   = 0;
+    ctx_p    = 1'($urandom());
+    slot_p   = SLOT_W'(slot_force);
+    seq_p    = SEQ_W'($urandom());
+    min_wait = (n_p - e_p) / (2 * LANES);
     for (int f = 0; f < e_p; f++) frame[f] = $urandom();
     reference();
     mem_fill(SENTINEL);
@@ -970,13 +1175,16 @@ module tb;
     send_beats(1, 0);
     for (int t = 0; t < 20000 && dones < d0 + 2; t++) @(posedge clk);
     @(posedge clk);
+    slot_force      = -1;
+    act_delay_fixed = -1;
     if (dones != d0 + 2 || done_seen.len_err || done_seen.dropped || last_pulses != l0 + 2) begin
       $display("  %0d frames done, %0d last pulses", dones - d0, last_pulses - l0);
       bad++;
     end
     bad += mem_check();
-    if (lat_want < min_wait) begin
-      $display("  second last beat waited %0d cycles, below %0d", lat_want, min_wait);
+    if (take_edge.size() != 1 || take_edge[0] - offer_edge[0] < min_wait) begin
+      $display("  second beat waited %0d cycles at the port, below %0d",
+               take_edge[0] - offer_edge[0], min_wait);
       bad++;
     end
     if (bad != 0 || head_errors != 0 || errors_mon != 0) begin
@@ -988,6 +1196,77 @@ module tb;
     end else begin
       passed++;
     end
+    $display("intake: one-beat frame behind the fill of another, waited %0d cycles at the port",
+             take_edge[0] - offer_edge[0]);
+  endtask
+
+  // A dropped frame is taken at one beat per cycle from the edge after the
+  // answer
+  task automatic run_drop_flow(int beats);
+    bit ok;
+    short_frame(beats);
+    act_delay_fixed = 5;
+    run_frame("dropped, beats from the answer", 0, 1);
+    slot_force      = -1;
+    act_delay_fixed = -1;
+    ok              = take_edge.size() == beats;
+    for (int b = 0; b < take_edge.size(); b++) ok &= take_edge[b] == act_edge + 1 + b;
+    check("dropped frame taken at one beat per cycle from the answer", ok);
+  endtask
+
+  task automatic hold_cases();
+    run_held("one-beat frame behind its fill", 1, 0);
+    run_held("four-beat frame behind its fill", 4, 0);
+    run_held("one-beat frame behind its unsent fill", 1, 0, 0);
+    for (int i = 0; i < 4; i++) begin
+      run_held("one-beat frame behind a stalled fill", 1, 1);
+      run_held("four-beat frame behind a stalled fill", 4, 1);
+    end
+    run_pair("one-beat frame behind the fill of another");
+    run_drop_flow(10);
+  endtask
+
+  // ===========================================================================
+  // Last beats held in the skid register
+  // ===========================================================================
+
+  // A frame of four beats over a buffer of 64 positions with no fill. The
+  // walker is stalled from the head on, so the first three beats fill the
+  // ring and the held beat, and the last beat waits in the skid register
+  // until the stall ends. The task is static, because a force may not name
+  // an automatic variable.
+  task stall_walk(input int cycles);
+    wait (head_valid);
+    @(negedge clk);
+    force u_llrin.walk_stall = 1'b1;
+    wait (u_llrin.skid_valid_q && u_llrin.skid_last_q);
+    repeat (cycles) @(posedge clk);
+    @(negedge clk);
+    release u_llrin.walk_stall;
+  endtask
+
+  task automatic stall_frame();
+    z_p     = 8;
+    nb_p    = 8;
+    mb_p    = 1;
+    n_p     = nb_p * z_p;
+    km_p    = (nb_p - mb_p) * z_p;
+    s_p     = 0;
+    p_p     = 0;
+    l_p     = n_p;
+    k0_p    = 0;
+    e_p     = n_p;
+    gap_pct = 0;
+  endtask
+
+  task automatic run_stall(string name, int cycles, longint lat_low, longint lat_high);
+    stall_frame();
+    stall_cycles = cycles;
+    fork
+      run_frame(name, 0, 0, lat_low, lat_high);
+      stall_walk(cycles);
+    join
+    stall_cycles = 0;
   endtask
 
   // The preset is deposited at a falling edge with force and release in one
@@ -1011,44 +1290,27 @@ module tb;
 
   task automatic run_preset(string name, logic [LAT_W-1:0] value, longint lat_low,
                             longint lat_high);
-    act_delay_fixed = 100;
+    stall_frame();
     fork
       run_frame(name, 0, 0, lat_low, lat_high);
+      stall_walk(100);
       begin
-        wait (u_llrin.skid_valid_q);
+        wait (u_llrin.skid_valid_q && u_llrin.skid_last_q);
         repeat (20) @(posedge clk);
         preset_skid_lat(value);
       end
     join
-    act_delay_fixed = -1;
-    lat_shift       = 0;
+    lat_shift = 0;
   endtask
 
   task automatic skid_cases();
-    // One-beat frame, waiting only for its head to be answered
-    pick_code(1);
-    s_p             = 0;
-    p_p             = 2 * z_p;
-    l_p             = n_p - p_p;
-    k0_p            = 0;
-    e_p             = 16;
-    gap_pct         = 0;
-    act_delay_fixed = 3;
-    run_frame("one-beat frame, short wait", 0, 0, 4, 20);
-    $display("intake: one-beat frame, last beat reported %0d cycles after the port", lat_want);
-
-    // One-beat frame behind the fill of another
-    act_delay_fixed = 0;
-    run_pair("one-beat frame behind fill", n_p / (2 * LANES));
-    $display("intake: one-beat frame behind the fill of %0d positions, reported %0d cycles %s",
-             n_p, lat_want, "after the port");
-
-    // Head answered past the carry of the count into its upper half
-    act_delay_fixed = 70000;
-    run_frame("one-beat frame, long head wait", 0, 0, 70000, 70100);
-    $display("intake: one-beat frame, long head wait, reported %0d cycles after the port",
+    // Last beat held in the skid register for a few cycles, then past the
+    // carry of the count into its upper half
+    run_stall("last beat in the skid register, short stall", 10, 10, 30);
+    $display("intake: last beat stalled 10 cycles, reported %0d cycles after the port", lat_want);
+    run_stall("last beat in the skid register, long stall", 70000, 70000, 70100);
+    $display("intake: last beat stalled 70000 cycles, reported %0d cycles after the port",
              lat_want);
-    act_delay_fixed = -1;
 
     // Presets across the carry, below the top and past it
     run_preset("skid count across its carry", 32'h0000_FFF0, 32'h0001_0000, 32'h0001_0100);
@@ -1207,7 +1469,9 @@ module tb;
     repeat (3) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
-    repeat (2) @(posedge clk);
+
+    // The next frame is offered from the first edge after the reset, so
+    // that it reaches the head at the earliest edge
     pick_rate();
     run_frame("after reset", 0, 0);
 
@@ -1275,12 +1539,19 @@ module tb;
       end
     end
 
-    // Last beats held in the skid register, and every report of the run
+    // Last beats held behind the fill and in the skid register, and every
+    // report of the run
+    hold_cases();
     skid_cases();
     $display("intake: %0d last-beat reports, %0d after a wait, %0d of them ending longer frames",
              lat_reports, lat_waits, lat_waits_multi);
     if (lat_waits_multi == 0) begin
       $display("FAIL: no last beat of a longer frame waited in the skid register");
+      failed++;
+    end
+
+    if (errors_mon != 0 || head_errors != 0) begin
+      $display("FAIL: %0d monitor errors after the last case", errors_mon + head_errors);
       failed++;
     end
 
