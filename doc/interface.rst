@@ -686,6 +686,14 @@ A frame that reaches the stream head after that timeout, while the job's
 is dropped at once and not counted in ``CNT_DROPS``, and the job completes
 once, with the record that waits.
 
+A frame whose job timed out before the frame reached the stream head is
+still that job's frame while the job's ``FRAME_MISSING`` record waits to
+enter the internal completion queue (section 8.5). When the record enters
+while the frame waits at the head for a context or the encoder, the frame
+matches no job from then on. It is dropped and counted FRAME_TIMEOUT + 1
+edges after F, or at the edge after the one at which the record enters when
+that is later.
+
 8.4 Contexts and priority
 -------------------------
 
