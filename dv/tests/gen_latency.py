@@ -1,5 +1,5 @@
 # =============================================================================
-# gen_latency.py : record latency of a last beat held in the block
+# gen_latency.py : record latency of a held last input beat
 # =============================================================================
 
 import os
@@ -61,10 +61,10 @@ def hold(stim, desc, cycles, why):
 
 def fill_case(stim, fill_code, small, tag):
     """Two one-beat frames whose descriptors leave nearly the whole codeword
-    to fill, and a one-beat frame of a small code behind them. The stream is
-    held while a fill is written, so each frame waits through the fill of
-    the frame ahead. In the default build the third frame finds no context
-    and is loaded from its process later."""
+    to fill, and a one-beat frame of a small code behind them. The beat that
+    completes a frame waits at the port while the frame's own fill is
+    written. In the default build the third frame finds no context and is
+    loaded from its process later."""
     stim.setup({0: fill_code, 1: small})
     store = HarqStore()
     rng = random.Random(tag)
@@ -76,9 +76,9 @@ def fill_case(stim, fill_code, small, tag):
     second = one_beat(stim, fill_code, 0, tag + 2, 1, 2, rng, e=v - 1, p=km - v)
     third = one_beat(stim, small, 1, tag + 3, 2, 3, rng, e=small.n // 2)
     queue(stim, store, [first, second, third], "one beat")
-    for (ahead, _), (desc, _) in [(first, second), (second, third)]:
-        hold(stim, desc, fill_cycles(fill_code, ahead) // 2,
-             f"while {fill_code.n - ahead.e} positions are filled ahead of it")
+    for desc, _ in [first, second]:
+        hold(stim, desc, fill_cycles(fill_code, desc) // 2,
+             f"while its own {fill_code.n - desc.e} positions are filled")
     stim.cmd("wait_cpl", stim.jobs)
 
     # The same behind random gaps and backpressure
@@ -89,8 +89,8 @@ def fill_case(stim, fill_code, small, tag):
                       k0=rng.randrange(100))
     third = one_beat(stim, small, 1, tag + 6, 2, 6, rng, e=small.n // 4, s=4, p=4)
     queue(stim, store, [first, second, third], "one beat, gaps and backpressure")
-    hold(stim, second[0], fill_cycles(fill_code, first[0]) // 4,
-         "while the fill of the frame ahead is written")
+    hold(stim, second[0], fill_cycles(fill_code, second[0]) // 4,
+         "while its own fill is written")
     stim.cmd("wait_cpl", stim.jobs)
     stim.cmd("gaps", 100)
     stim.cmd("sink", 100)
@@ -199,8 +199,9 @@ def test_held_beat_harq_repeats(stim):
     queue(stim, store, first, "first transmission")
     stim.cmd("wait_cpl", stim.jobs)
 
-    # A one-beat combining frame whose buffer of 12 positions repeats within
-    # the beat waits at the port while the frame ahead is filled
+    # A one-beat frame held at the port through its own fill, and behind it a
+    # one-beat combining frame whose buffer of 12 positions repeats within
+    # the beat
     ahead = one_beat(stim, team, 0, tag + 2, 0, 2, rng, e=16, p=1000)
     s, p = 8, 12
     repeat = Descriptor(tag=tag + 3, slot=2, seq=2, code=1, e=16, k0=5, s=s, p=p, nc=1, cap=4,
@@ -209,7 +210,7 @@ def test_held_beat_harq_repeats(stim):
     frame = noisy_frame(tiny, word, 1.0, 0x1BC3, e=16, k0=5, s=s, p=p)
     behind = one_beat(stim, tiny, 1, tag + 4, 6, 2, rng, e=16)
     queue(stim, store, [ahead, (repeat, frame), behind], "one beat, repeats")
-    hold(stim, repeat, fill_cycles(team, ahead[0]) // 2, "while the frame ahead is filled")
+    hold(stim, ahead[0], fill_cycles(team, ahead[0]) // 2, "while its own fill is written")
     stim.cmd("wait_cpl", stim.jobs)
 
     # Multi-beat combining frames with repeats behind one-beat fills, with
