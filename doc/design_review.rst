@@ -145,7 +145,7 @@ The table lists them.
      - With HARQ, an urgent frame that started while a context drained lost the
        context to a ready normal job and waited for two decodes.
      - high
-     - An urgent frame reserves the next free context from its first beat, and
+     - An urgent frame reserves the next free context from its acceptance, and
        a ready urgent job preempts a loaded lower-class job that has not
        started.
      - top-level ``urgent_drain``; unit ``jobq`` urgent reservation case
@@ -801,7 +801,8 @@ table gives the findings.
        known failure only because the list of known failures still holds it for
        the old question of which edges T_enc counts.
      - medium
-     - Section 8.10 now starts the count at the first beat, or at the third
+     - Section 8.10 now starts the count at the edge at which the frame
+       reaches the stream head, or at the third
        edge after the one at which the descriptor is taken into the job table
        when that is later, the edge at which the job answers its frame head.
        ``enc_tput`` measures jobs alone and back to back against T_enc and
