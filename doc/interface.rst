@@ -104,8 +104,8 @@ valid and ready output of the block is low, so no port accepts or offers a
 transfer. The AXI4-Lite readies rise at the fourth rising edge after
 ``rst_ni`` rises, so the first AXI4-Lite transfer can be accepted at the
 fifth. ``s_axis_tready_o`` stays low until the first frame is answered
-(section 8.3). A frame whose first beat is offered for the fifth edge reaches
-the stream head at that edge.
+(section 8.3). A frame whose first beat is offered for the fifth edge, or
+earlier, reaches the stream head at the fifth edge.
 
 A reset abandons every job, frame, ring pointer and counter. Registers and
 the code table return to their reset values (the code table entries become
@@ -297,8 +297,10 @@ unsent positions. The frame's symbols follow in frame order. Fill is written
 at up to 16 GF(4) or 2 GF(32) positions per cycle. While the fill of an
 accepted decode frame is written, the intake takes the frame's beats as it
 has room for them, except the beat that completes the E symbols, which it
-takes only after the fill is written. No fill is therefore left to write
-after the last input beat, whatever E, S, P and k0 are.
+takes only after the last write of the fill has been issued. At most that
+write, which leaves for the APP memory 7 cycles after its issue for GF(4)
+and 8 for GF(32), is therefore left after the last input beat, whatever E,
+S, P and k0 are.
 
 With HARQ built, the running sum of a position can start from a HARQ process
 vector instead (section 8.7).
@@ -767,11 +769,11 @@ in that order, those of jobs that complete at one edge in the order of
 section 11. An answer that pushes a record is given only when the queue has
 room for that record and no record of another job that completed earlier
 waits to enter it. The waiting timeout record of the head job itself never
-holds back the answer to its frame. A frame of an invalid job whose
-``DESC_INVALID`` record waits is dropped at once without a record (section
-8.3). A valid job whose frame is answered before the record of its timeout
-enters the queue does not time out, and its ``FRAME_MISSING`` record is
-withdrawn. Without HARQ, the answer can still push a record. When the frame
+holds back the answer to its frame, and the frame of an invalid job is then
+dropped without a record (section 8.3). A valid job whose frame is answered
+before the record of its timeout enters the queue does not time out, and its
+``FRAME_MISSING`` record is withdrawn. Without HARQ, the answer can still
+push a record. When the frame
 is dropped for a waiting urgent job, the job's ``PREEMPTED`` record takes the
 place of the withdrawn one. When the frame starts by preempting another
 job's context, the ``PREEMPTED`` record of that job does, and the head job is
