@@ -2922,6 +2922,19 @@ module tb;
     return -1;
   endfunction
 
+  // Background jobs tag and tag + 1 in slots 0 and 1 are decoded and hold
+  // both contexts, because their packets wait for room
+  task automatic hold_decoded_contexts(input int tag);
+    put_desc(2, 0, 0, tag);
+    put_desc(2, 1, 0, tag + 1);
+    send_frame(0, 0);
+    send_frame(1, 0);
+    wait_decodes(2);
+    cycles(dec_time + 20);
+    check(stat.ctx_busy == 2'b11 && !dec_busy && out_log.size() == 0,
+          "contexts not held by decoded jobs");
+  endtask
+
   // The completion ring is held full at tail 0, and four invalid jobs in the
   // encode slots time out into the internal completion queue
   task automatic fill_cpl_queue(input int tag);
@@ -3088,15 +3101,7 @@ module tb;
     begin_test("preempted drop held behind a full completion queue");
     fill_cpl_queue(400);
 
-    // Contexts held by decoded jobs
-    put_desc(2, 0, 0, 400);
-    put_desc(2, 1, 0, 401);
-    send_frame(0, 0);
-    send_frame(1, 0);
-    wait_decodes(2);
-    cycles(dec_time + 20);
-    check(stat.ctx_busy == 2'b11 && !dec_busy && out_log.size() == 0,
-          "contexts not held by decoded jobs");
+    hold_decoded_contexts(400);
 
     // Head frame waiting for a context
     put_desc(1, 3, 0, 403);
@@ -3333,15 +3338,7 @@ module tb;
     begin_test("preempted drop of a timed-out job");
     fill_cpl_queue(700);
 
-    // Contexts held by decoded jobs
-    put_desc(2, 0, 0, 700);
-    put_desc(2, 1, 0, 701);
-    send_frame(0, 0);
-    send_frame(1, 0);
-    wait_decodes(2);
-    cycles(dec_time + 20);
-    check(stat.ctx_busy == 2'b11 && !dec_busy && out_log.size() == 0,
-          "contexts not held by decoded jobs");
+    hold_decoded_contexts(700);
 
     // Normal job timed out, urgent job waiting, then the late frame
     put_desc(1, 3, 0, 703);
@@ -3389,15 +3386,7 @@ module tb;
     begin_test("frame of a timed-out job waiting for a context");
     fill_cpl_queue(700);
 
-    // Contexts held by decoded jobs
-    put_desc(2, 0, 0, 700);
-    put_desc(2, 1, 0, 701);
-    send_frame(0, 0);
-    send_frame(1, 0);
-    wait_decodes(2);
-    cycles(dec_time + 20);
-    check(stat.ctx_busy == 2'b11 && !dec_busy && out_log.size() == 0,
-          "contexts not held by decoded jobs");
+    hold_decoded_contexts(700);
 
     // Timed-out job, then its late frame
     put_desc(1, 3, 0, 703);
